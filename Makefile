@@ -1,0 +1,58 @@
+# Guadalupe-FH build targets
+
+SHELL := bash
+.SHELLFLAGS := -eu -o pipefail -c
+BUILD ?= build
+export TMPDIR := /tmp
+
+BUILDS := u
+TOP_u := gfh_top_u
+LIST_u := rtl/gfh_u.f
+
+.PHONY: all lint test elab model clean
+
+all: lint test elab
+
+# Lint every shipped build with Verilator and slang
+lint:
+	@for b in $(BUILDS); do \
+	  top=$$(case $$b in u) echo $(TOP_u);; esac); \
+	  list=$$(case $$b in u) echo $(LIST_u);; esac); \
+	  echo "lint: verilator -Wall, build $$b ($$top)"; \
+	  verilator --lint-only -Wall -Irtl rtl/lint.vlt -f $$list --top-module $$top; \
+	  echo "lint: slang, build $$b ($$top)"; \
+	  slang -q -I rtl -f $$list --top $$top; \
+	done
+	@echo "lint: clean"
+
+# Unit and top-level tests on fixed seeds
+test:
+	@BUILD=$(BUILD) dv/run_tests.sh
+
+# Read the whole design in Yosys and refuse latches, loops and bad drivers
+elab:
+	@mkdir -p $(BUILD)/elab
+	@for b in $(BUILDS); do \
+	  top=$$(case $$b in u) echo $(TOP_u);; esac); \
+	  list=$$(case $$b in u) echo $(LIST_u);; esac); \
+	  echo "elab: yosys, build $$b ($$top)"; \
+	  yosys -q -l $(BUILD)/elab/$$b.log -p "read_slang -D SYNTHESIS -I rtl -f $$list --top $$top; \
+	    hierarchy -check -top $$top; proc; flatten; opt_clean; \
+	    select -assert-none t:\$$dlatch t:\$$adlatch t:\$$dlatchsr t:\$$sr; \
+	    check -assert"; \
+	done
+	@echo "elab: clean"
+
+# Murphi models, outside CI
+model:
+	@mkdir -p $(BUILD)/model
+	@for m in dv/murphi/*.m; do \
+	  name=$$(basename $$m .m); \
+	  echo "model: $$name"; \
+	  rumur $$m --output $(BUILD)/model/$$name.c; \
+	  cc -O2 -mcx16 -o $(BUILD)/model/$$name $(BUILD)/model/$$name.c -lpthread; \
+	  $(BUILD)/model/$$name; \
+	done
+
+clean:
+	rm -rf $(BUILD)
