@@ -1,0 +1,5 @@
+rtl/gfh_pkg.sv
+rtl/gfh_rx.sv
+rtl/gfh_dgram_parse.sv
+rtl/gfh_dgram.sv
+dv/unit/gfh_frontend/tb_gfh_frontend.sv

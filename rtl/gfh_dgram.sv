@@ -1,0 +1,498 @@
+// Datagram decoder
+
+module gfh_dgram
+  import gfh_pkg::*;
+#(
+    parameter source_e SOURCE = SRC_LINE_A
+) (
+    input logic clk_i,
+    // Assertions sample rst_ni in disable iff
+    /* verilator lint_off SYNCASYNCNET */
+    input logic rst_ni,
+    /* verilator lint_on SYNCASYNCNET */
+
+    // Payload beats and frame result from gfh_rx
+    input logic     beat_valid_i,
+    input rx_beat_t beat_i,
+    input logic     done_valid_i,
+    input rx_done_t done_i,
+
+    // Message-aligned beats, no ready
+    output logic      msg_valid_o,
+    output msg_beat_t msg_o,
+
+    // Datagram header and result
+    output logic          header_valid_o,
+    output dgram_header_t header_o,
+    output logic          done_valid_o,
+    output frame_done_t   done_o,
+
+    // Counter events
+    output dgram_count_t events_o
+);
+
+  `include "gfh_assert.svh"
+
+  localparam int unsigned Depth = DGRAM_QUEUE_DEPTH;
+  localparam int unsigned PointerWidth = $clog2(Depth);
+  localparam int unsigned CountWidth = $clog2(Depth + 1);
+  localparam int unsigned BeatNumberWidth = DGRAM_ADDR_WIDTH - 3;
+  localparam int unsigned BufferBeats = 16;
+  localparam int unsigned BufferIndexWidth = $clog2(BufferBeats);
+  localparam int unsigned Records = 2;
+  localparam int unsigned SeqLow = SEQ_WIDTH / 2;
+  localparam int unsigned SeqHigh = SEQ_WIDTH - SeqLow;
+
+  typedef logic [BeatNumberWidth-1:0] beat_number_t;
+
+  // Beat buffer
+  beat_number_t                     write_beat_q;
+  logic          [  LINE_WIDTH-1:0] buffer_q           [BufferBeats];
+  logic          [             3:0] in_end_lane;
+  dgram_addr_t                      avail;
+  dgram_addr_t                      avail_q;
+
+  // Parser results
+  logic                             open_valid;
+  dgram_header_t                    open;
+  logic          [             2:0] push_count;
+  dgram_msg_t                       push               [          4];
+  logic                             close_valid;
+  logic                             close_record;
+  logic                             close_slot;
+  dgram_addr_t                      close_end;
+  logic                             close_framing;
+  logic                             close_overflow;
+
+  // Message queue
+  dgram_msg_t                       queue_q            [      Depth];
+  logic          [PointerWidth-1:0] queue_read_q;
+  logic          [PointerWidth-1:0] queue_write_q;
+  logic          [  CountWidth-1:0] queue_count_q;
+  logic          [  CountWidth-1:0] queue_free;
+  dgram_msg_t                       head;
+  logic                             head_here;
+
+  // Datagram records, one being parsed and one being sent at most
+  logic          [     Records-1:0] record_valid_q;
+  logic          [     Records-1:0] record_sent_q;
+  logic          [     Records-1:0] record_ended_q;
+  logic          [     Records-1:0] record_seen_q;
+  logic          [     Records-1:0] record_framing_q;
+  logic          [     Records-1:0] record_overflow_q;
+  logic          [     Records-1:0] record_fcs_q;
+  logic          [     Records-1:0] record_checksum_q;
+  logic          [     Records-1:0] record_length_q;
+  dgram_header_t                    record_header_q    [    Records];
+  dgram_addr_t                      record_end_q       [    Records];
+  logic                             record_write_q;
+  logic                             record_read_q;
+  frame_id_t                        frame_q;
+  logic                             await_q;
+  logic                             await_slot_q;
+  logic                             swallow_q;
+  logic                             swallow_overflow_q;
+  logic                             short_pending_q;
+  dgram_count_t                     short_events_q;
+
+  // Output stage
+  logic                             current;
+  logic                             live;
+  logic                             send_header;
+  logic                             try_beat;
+  logic                             send_done;
+  logic                             first_q;
+  dgram_addr_t                      next_start_q;
+  dgram_addr_t                      next_limit_q;
+  dgram_addr_t                      start;
+  dgram_addr_t                      limit;
+  dgram_addr_t                      end_address;
+  dgram_addr_t                      data_end;
+  dgram_addr_t                      byte_span;
+  dgram_addr_t                      rest;
+  logic                             ended;
+  logic                             ready;
+  logic                             closing;
+  logic                             beat_last;
+  logic                             aborted;
+  logic                             emit;
+  logic                             pop;
+  logic          [             4:0] byte_count;
+  logic          [  LINE_WIDTH-1:0] window_word        [          3];
+  logic          [3*LINE_WIDTH-1:0] window;
+  logic          [   MSG_WIDTH-1:0] shifted;
+  logic          [   MSG_WIDTH-1:0] masked;
+  logic          [      SeqLow-1:0] seq_low_q;
+  logic          [     SeqHigh-1:0] seq_high_q;
+  logic                             seq_low_full_q;
+  logic                             frame_failed;
+  dgram_header_t                    current_header;
+
+  // Compare buffer addresses that may have wrapped
+  function automatic logic later(input dgram_addr_t a, input dgram_addr_t b);
+    dgram_addr_t difference;
+    difference = a - b;
+    return (difference != '0) && !difference[DGRAM_ADDR_WIDTH-1];
+  endfunction
+
+  gfh_dgram_parse u_parse (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .beat_valid_i    (beat_valid_i),
+      .beat_i          (beat_i),
+      .beat_number_i   (write_beat_q),
+      .queue_free_i    (queue_free),
+      .record_free_i   (!record_valid_q[record_write_q]),
+      .record_slot_i   (record_write_q),
+      .open_valid_o    (open_valid),
+      .open_o          (open),
+      .push_count_o    (push_count),
+      .push_o          (push),
+      .close_valid_o   (close_valid),
+      .close_record_o  (close_record),
+      .close_slot_o    (close_slot),
+      .close_end_o     (close_end),
+      .close_framing_o (close_framing),
+      .close_overflow_o(close_overflow)
+  );
+
+  // Find the end of the arriving beat
+  always_comb begin
+    in_end_lane = '0;
+    for (int lane = 0; lane < LINE_KEEP_WIDTH; lane++) begin
+      if (beat_i.keep[lane]) begin
+        in_end_lane = 4'(lane + 1);
+      end
+    end
+  end
+
+  assign avail = !beat_valid_i ? avail_q :
+      (beat_i.last ? {write_beat_q, 3'b000} + DGRAM_ADDR_WIDTH'(in_end_lane) :
+                     {write_beat_q + 1'b1, 3'b000});
+
+  // Store every beat in the buffer
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      write_beat_q <= '0;
+      avail_q      <= '0;
+    end else if (beat_valid_i) begin
+      write_beat_q <= write_beat_q + 1'b1;
+      avail_q      <= avail;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (beat_valid_i) begin
+      buffer_q[write_beat_q[BufferIndexWidth-1:0]] <= beat_i.data;
+    end
+  end
+
+  // Choose the next output step for the datagram being sent
+  assign current = record_read_q;
+  assign current_header = record_header_q[current];
+  assign live = record_valid_q[current];
+  assign head = queue_q[queue_read_q];
+  assign head_here = (queue_count_q != '0) && (head.tag == current);
+  assign send_header = live && !record_sent_q[current];
+  assign try_beat = live && record_sent_q[current] && head_here;
+  assign send_done = live && record_sent_q[current] && !head_here && record_ended_q[current] &&
+      record_seen_q[current];
+
+  // Decide whether the next beat of the head message can go
+  assign start = first_q ? head.start : next_start_q;
+  assign limit = first_q ? head.first_limit : next_limit_q;
+  assign ended = record_ended_q[current];
+  assign end_address = record_end_q[current];
+  assign ready = ended || !later(limit, avail);
+  assign closing = ended && later(limit, end_address);
+  assign beat_last = closing || (limit == head.limit);
+  assign aborted = ended && later(head.limit, end_address);
+  assign emit = try_beat && ready;
+  assign pop = emit && beat_last;
+
+  assign data_end = closing ? end_address : limit;
+  assign byte_span = data_end - start;
+  assign byte_count = byte_span[DGRAM_ADDR_WIDTH-1] ? '0 :
+      ((byte_span > DGRAM_ADDR_WIDTH'(MSG_KEEP_WIDTH)) ? 5'(MSG_KEEP_WIDTH) : 5'(byte_span));
+  assign rest = head.limit - start;
+
+  // Read the three buffer beats under the message and shift its bytes to lane 0
+  always_comb begin
+    for (int i = 0; i < 3; i++) begin
+      beat_number_t number;
+      number = start[DGRAM_ADDR_WIDTH-1:3] + beat_number_t'(i);
+      if (beat_valid_i && (number == write_beat_q)) begin
+        window_word[i] = beat_i.data;
+      end else begin
+        window_word[i] = buffer_q[number[BufferIndexWidth-1:0]];
+      end
+    end
+  end
+
+  assign window  = {window_word[2], window_word[1], window_word[0]};
+  assign shifted = MSG_WIDTH'(window >> {start[2:0], 3'b000});
+
+  always_comb begin
+    for (int lane = 0; lane < MSG_KEEP_WIDTH; lane++) begin
+      masked[8*lane+:8] = (5'(lane) < byte_count) ? shifted[8*lane+:8] : 8'h00;
+    end
+  end
+
+  // Step through the head message
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      first_q      <= 1'b1;
+      next_start_q <= '0;
+      next_limit_q <= '0;
+    end else if (emit) begin
+      first_q <= beat_last;
+      next_start_q <= start + DGRAM_ADDR_WIDTH'(MSG_KEEP_WIDTH);
+      next_limit_q <= (rest >= DGRAM_ADDR_WIDTH'(2 * MSG_KEEP_WIDTH)) ?
+          start + DGRAM_ADDR_WIDTH'(2 * MSG_KEEP_WIDTH) : head.limit;
+    end
+  end
+
+  // Count message sequences with the carry into the high half registered
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      seq_low_q      <= '0;
+      seq_high_q     <= '0;
+      seq_low_full_q <= 1'b0;
+    end else if (send_header) begin
+      seq_low_q      <= current_header.seq[SeqLow-1:0];
+      seq_high_q     <= current_header.seq[SEQ_WIDTH-1:SeqLow];
+      seq_low_full_q <= current_header.seq[SeqLow-1:0] == '1;
+    end else if (pop) begin
+      seq_low_q      <= seq_low_q + 1'b1;
+      seq_high_q     <= seq_high_q + SeqHigh'(seq_low_full_q);
+      seq_low_full_q <= seq_low_q == {{(SeqLow - 1) {1'b1}}, 1'b0};
+    end
+  end
+
+  // Queue the parsed messages
+  assign queue_free = CountWidth'(Depth) - queue_count_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      queue_read_q  <= '0;
+      queue_write_q <= '0;
+      queue_count_q <= '0;
+    end else begin
+      queue_write_q <= queue_write_q + PointerWidth'(push_count);
+      queue_count_q <= queue_count_q + CountWidth'(push_count) - CountWidth'(pop);
+      if (pop) begin
+        queue_read_q <= queue_read_q + 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int k = 0; k < 4; k++) begin
+      if (3'(k) < push_count) begin
+        queue_q[queue_write_q+PointerWidth'(k)] <= push[k];
+      end
+    end
+  end
+
+  // Open, close and resolve datagram records
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      record_valid_q     <= '0;
+      record_sent_q      <= '0;
+      record_ended_q     <= '0;
+      record_seen_q      <= '0;
+      record_framing_q   <= '0;
+      record_overflow_q  <= '0;
+      record_fcs_q       <= '0;
+      record_checksum_q  <= '0;
+      record_length_q    <= '0;
+      record_write_q     <= 1'b0;
+      record_read_q      <= 1'b0;
+      frame_q            <= '0;
+      await_q            <= 1'b0;
+      await_slot_q       <= 1'b0;
+      swallow_q          <= 1'b0;
+      swallow_overflow_q <= 1'b0;
+    end else begin
+      if (open_valid) begin
+        record_valid_q[record_write_q] <= 1'b1;
+        record_sent_q[record_write_q]  <= 1'b0;
+        record_ended_q[record_write_q] <= 1'b0;
+        record_seen_q[record_write_q]  <= 1'b0;
+        record_write_q                 <= !record_write_q;
+        frame_q                        <= frame_q + 1'b1;
+      end
+
+      if (close_valid && close_record) begin
+        record_ended_q[close_slot]    <= 1'b1;
+        record_framing_q[close_slot]  <= close_framing;
+        record_overflow_q[close_slot] <= close_overflow;
+        await_q                       <= 1'b1;
+        await_slot_q                  <= close_slot;
+      end else if (close_valid) begin
+        swallow_q          <= 1'b1;
+        swallow_overflow_q <= close_overflow;
+      end
+
+      if (done_valid_i && swallow_q) begin
+        swallow_q <= 1'b0;
+      end else if (done_valid_i && await_q) begin
+        record_seen_q[await_slot_q]     <= 1'b1;
+        record_fcs_q[await_slot_q]      <= done_i.fcs_error;
+        record_checksum_q[await_slot_q] <= done_i.checksum_error;
+        record_length_q[await_slot_q]   <= done_i.length_error;
+        await_q                         <= 1'b0;
+      end
+
+      if (send_header) begin
+        record_sent_q[current] <= 1'b1;
+      end
+      if (send_done) begin
+        record_valid_q[current] <= 1'b0;
+        record_read_q           <= !record_read_q;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (open_valid) begin
+      record_header_q[record_write_q] <= open;
+      record_header_q[record_write_q].frame <= frame_q;
+    end
+    if (close_valid && close_record) begin
+      record_end_q[close_slot] <= close_end;
+    end
+  end
+
+  // Register the outputs
+  assign frame_failed = record_framing_q[current] || record_overflow_q[current] ||
+      record_length_q[current];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      msg_valid_o    <= 1'b0;
+      msg_o          <= '0;
+      header_valid_o <= 1'b0;
+      header_o       <= '0;
+      done_valid_o   <= 1'b0;
+      done_o         <= '0;
+    end else begin
+      msg_valid_o    <= emit;
+      header_valid_o <= send_header;
+      done_valid_o   <= send_done;
+      if (emit) begin
+        msg_o.first <= first_q;
+        msg_o.last <= beat_last;
+        msg_o.data <= masked;
+        msg_o.desc.seq <= {seq_high_q, seq_low_q};
+        msg_o.desc.ingress_time <= current_header.ingress_time;
+        msg_o.desc.source <= SOURCE;
+        msg_o.desc.len <= head.len;
+        msg_o.desc.frame <= current_header.frame;
+        msg_o.desc.epoch <= '0;
+        msg_o.desc.cls <= CLS_NONE;
+        msg_o.desc.flags <= '{
+            speculative: 1'b0,
+            aborted: aborted,
+            replayed: 1'b0,
+            stored: 1'b0
+        };
+      end
+      if (send_header) begin
+        header_o <= current_header;
+      end
+      if (send_done) begin
+        done_o.frame <= current_header.frame;
+        done_o.fcs_error <= record_fcs_q[current];
+        done_o.checksum_error <= record_checksum_q[current];
+        done_o.framing_error <= frame_failed;
+        done_o.ok <= !record_fcs_q[current] && !record_checksum_q[current] && !frame_failed;
+      end
+    end
+  end
+
+  // Count each frame once, under its first failure
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      events_o        <= '0;
+      short_pending_q <= 1'b0;
+      short_events_q  <= '0;
+    end else begin
+      events_o <= '0;
+      if (send_done) begin
+        events_o.fail_fcs <= record_fcs_q[current];
+        events_o.fail_checksum <= !record_fcs_q[current] && record_checksum_q[current];
+        events_o.fail_framing <= !record_fcs_q[current] && !record_checksum_q[current] &&
+            frame_failed;
+        events_o.datagram <= !record_fcs_q[current] && !record_checksum_q[current] && !frame_failed;
+        events_o.heartbeat <= !record_fcs_q[current] && !record_checksum_q[current] &&
+            !frame_failed && (current_header.kind == DG_HEARTBEAT);
+        events_o.overflow <= record_overflow_q[current];
+      end else if (short_pending_q) begin
+        events_o <= short_events_q;
+      end
+      if (done_valid_i && swallow_q) begin
+        short_pending_q              <= 1'b1;
+        short_events_q               <= '0;
+        short_events_q.fail_fcs      <= done_i.fcs_error;
+        short_events_q.fail_checksum <= !done_i.fcs_error && done_i.checksum_error;
+        short_events_q.fail_framing  <= !done_i.fcs_error && !done_i.checksum_error;
+        short_events_q.overflow      <= swallow_overflow_q;
+      end else if (!send_done) begin
+        short_pending_q <= 1'b0;
+      end
+    end
+  end
+
+  // Checks
+`ifndef SYNTHESIS
+  logic         in_message_q;
+  logic         frame_open_q;
+  frame_id_t    frame_open_id_q;
+  beat_number_t newest;
+  beat_number_t behind;
+  logic         record_open;
+
+  assign newest = beat_valid_i ? write_beat_q : write_beat_q - 1'b1;
+  assign behind = newest - start[DGRAM_ADDR_WIDTH-1:3];
+  assign record_open = record_valid_q[close_slot] || (open_valid && (record_write_q == close_slot));
+
+  // Follow the output stream
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      in_message_q    <= 1'b0;
+      frame_open_q    <= 1'b0;
+      frame_open_id_q <= '0;
+    end else begin
+      if (msg_valid_o) begin
+        in_message_q <= !msg_o.last;
+      end
+      if (header_valid_o) begin
+        frame_open_q    <= 1'b1;
+        frame_open_id_q <= header_o.frame;
+      end else if (done_valid_o) begin
+        frame_open_q <= 1'b0;
+      end
+    end
+  end
+`endif
+
+  `GFH_ASSERT(one_output_per_cycle, $onehot0({header_valid_o, msg_valid_o, done_valid_o}))
+  `GFH_ASSERT(message_starts_with_first, msg_valid_o |-> (msg_o.first == !in_message_q))
+  `GFH_ASSERT(header_between_messages, header_valid_o |-> !in_message_q && !frame_open_q)
+  `GFH_ASSERT(done_after_last_beat, done_valid_o |-> !in_message_q && frame_open_q)
+  `GFH_ASSERT(message_inside_frame,
+              msg_valid_o |-> frame_open_q && (msg_o.desc.frame == frame_open_id_q))
+  `GFH_ASSERT(done_matches_frame, done_valid_o |-> done_o.frame == frame_open_id_q)
+  `GFH_ASSERT(queue_bound, queue_count_q <= CountWidth'(Depth))
+  `GFH_ASSERT(buffer_holds_message,
+              emit && (byte_count != '0) |-> behind < beat_number_t'(BufferBeats))
+  `GFH_ASSERT(result_expected, done_valid_i |-> swallow_q || await_q)
+  `GFH_ASSERT(result_after_close, done_valid_i |-> !close_valid)
+  `GFH_ASSERT(close_has_record, close_valid && close_record |-> record_open)
+  `GFH_ASSERT(one_short_event, short_pending_q |-> !(done_valid_i && swallow_q))
+  `GFH_ASSERT(events_one_cause, $onehot0({events_o.fail_fcs, events_o.fail_checksum,
+                                          events_o.fail_framing, events_o.datagram}))
+  `GFH_ASSERT_KNOWN(outputs_known, {msg_valid_o, header_valid_o, done_valid_o, events_o})
+
+endmodule

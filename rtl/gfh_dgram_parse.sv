@@ -1,0 +1,339 @@
+// Datagram header and length-prefix parser
+
+module gfh_dgram_parse
+  import gfh_pkg::*;
+(
+    input logic clk_i,
+    // Assertions sample rst_ni in disable iff
+    /* verilator lint_off SYNCASYNCNET */
+    input logic rst_ni,
+    /* verilator lint_on SYNCASYNCNET */
+
+    // Payload beats and the buffer beat they are written to
+    input logic                                       beat_valid_i,
+    input rx_beat_t                                   beat_i,
+    input logic     [           DGRAM_ADDR_WIDTH-4:0] beat_number_i,
+    input logic     [$clog2(DGRAM_QUEUE_DEPTH+1)-1:0] queue_free_i,
+
+    // Datagram record allocation
+    input  logic          record_free_i,
+    input  logic          record_slot_i,
+    output logic          open_valid_o,
+    output dgram_header_t open_o,
+
+    // Messages found in this beat, in order
+    output logic       [2:0] push_count_o,
+    output dgram_msg_t       push_o      [4],
+
+    // Datagram end
+    output logic        close_valid_o,
+    output logic        close_record_o,
+    output logic        close_slot_o,
+    output dgram_addr_t close_end_o,
+    output logic        close_framing_o,
+    output logic        close_overflow_o
+);
+
+  `include "gfh_assert.svh"
+
+  localparam int unsigned Lanes = LINE_KEEP_WIDTH;
+  localparam int unsigned Chain = 4;
+  localparam int unsigned SkipWidth = 12;
+  localparam int unsigned FreeWidth = $clog2(DGRAM_QUEUE_DEPTH + 1);
+  localparam logic [15:0] MaxLength = 16'((1 << MSG_LEN_WIDTH) - 1);
+
+  typedef logic [SkipWidth-1:0] skip_t;
+
+  // Datagram state
+  logic               open_q;
+  logic        [ 2:0] first_lane_q;
+  logic        [ 1:0] header_beat_q;
+  logic        [ 7:0] header_q             [DGRAM_HEADER_BYTES];
+  logic               header_done_q;
+  logic               record_q;
+  logic               discard_q;
+  logic               tag_q;
+  skip_t              skip_q;
+  logic               pending_q;
+  logic        [ 7:0] pending_byte_q;
+  count_t             remaining_q;
+  logic               overflow_q;
+
+  // Beat view
+  logic        [ 7:0] lane_byte            [             Lanes];
+  logic        [ 2:0] low_lane;
+  logic        [ 3:0] end_lane;
+  logic        [ 2:0] first_lane;
+  logic        [ 1:0] header_beat;
+  dgram_addr_t        beat_base;
+
+  // Header
+  logic        [ 7:0] header_now           [DGRAM_HEADER_BYTES];
+  logic        [ 4:0] header_last_position;
+  logic               header_complete;
+  logic               create;
+  logic               record_now;
+  count_t             count_now;
+  count_t             expected;
+  count_t             remaining_now;
+
+  // Prefix ending in lane q, begun in lane q-1 or in the held byte
+  logic        [15:0] length_at            [             Lanes];
+  msg_len_t           clamped_at           [             Lanes];
+  logic               near_at              [             Lanes];
+  logic        [ 3:0] next_at              [             Lanes];
+  skip_t              skip_at              [             Lanes];
+  dgram_addr_t        start_at             [             Lanes];
+  dgram_addr_t        limit_at             [             Lanes];
+  dgram_addr_t        first_limit_at       [             Lanes];
+
+  // Chain through the beat
+  logic               chain_start;
+  logic        [ 3:0] chain_first;
+  logic        [ 3:0] found_position       [             Chain];
+  logic        [ 2:0] found;
+  logic               exit_far;
+  skip_t              exit_skip;
+  logic        [ 3:0] stop_position;
+  logic               count_reached;
+  logic               at_end;
+  logic               overflow_now;
+  logic        [ 2:0] allowed;
+
+  for (genvar lane = 0; lane < Lanes; lane++) begin : g_lane
+    assign lane_byte[lane] = beat_i.data[8*lane+:8];
+  end
+
+  // Locate the kept lanes
+  always_comb begin
+    low_lane = '0;
+    end_lane = '0;
+    for (int lane = Lanes - 1; lane >= 0; lane--) begin
+      if (beat_i.keep[lane]) begin
+        low_lane = 3'(lane);
+      end
+    end
+    for (int lane = 0; lane < Lanes; lane++) begin
+      if (beat_i.keep[lane]) begin
+        end_lane = 4'(lane + 1);
+      end
+    end
+  end
+
+  assign first_lane  = beat_i.first ? low_lane : first_lane_q;
+  assign header_beat = beat_i.first ? 2'd0 : header_beat_q;
+  assign beat_base   = {beat_number_i, 3'b000};
+
+  // Capture header bytes as they pass
+  always_comb begin
+    for (int h = 0; h < DGRAM_HEADER_BYTES; h++) begin
+      logic [4:0] position;
+      position = 5'(first_lane) + 5'(h);
+      header_now[h] = (header_beat == position[4:3]) ? lane_byte[position[2:0]] : header_q[h];
+    end
+  end
+
+  assign header_last_position = 5'(first_lane) + 5'(DGRAM_HEADER_BYTES - 1);
+  assign header_complete = beat_valid_i && (beat_i.first || !header_done_q) &&
+      (header_beat == header_last_position[4:3]) &&
+      ({1'b0, header_last_position[2:0]} < end_lane);
+  assign create = header_complete && record_free_i;
+  assign record_now = create || (record_q && !beat_i.first);
+
+  assign count_now = {header_now[DGRAM_HEADER_BYTES-2], header_now[DGRAM_HEADER_BYTES-1]};
+  assign expected = (count_now == COUNT_END_OF_SESSION) ? '0 : count_now;
+  assign remaining_now = create ? expected : remaining_q;
+
+  // Decode the header for the record
+  always_comb begin
+    logic [63:0] sequence_bytes;
+    open_o = '0;
+    for (int h = 0; h < 10; h++) begin
+      open_o.session[SESSION_WIDTH-1-8*h-:8] = header_now[h];
+    end
+    for (int h = 0; h < 8; h++) begin
+      sequence_bytes[63-8*h-:8] = header_now[10+h];
+    end
+    open_o.seq   = seq_t'(sequence_bytes);
+    open_o.count = count_now;
+    if (count_now == COUNT_HEARTBEAT) begin
+      open_o.kind = DG_HEARTBEAT;
+    end else if (count_now == COUNT_END_OF_SESSION) begin
+      open_o.kind = DG_END;
+    end else begin
+      open_o.kind = DG_DATA;
+    end
+    open_o.ingress_time = beat_i.ingress_time;
+  end
+
+  assign open_valid_o = create;
+
+  // Evaluate a prefix at every position of the beat
+  for (genvar q = 0; q < Lanes; q++) begin : g_position
+    logic [7:0] high_byte;
+    if (q == 0) begin : g_pending
+      assign high_byte = pending_byte_q;
+    end else begin : g_lane
+      assign high_byte = lane_byte[q-1];
+    end
+    assign length_at[q]  = {high_byte, lane_byte[q]};
+    assign clamped_at[q] = (length_at[q] > MaxLength) ? '1 : msg_len_t'(length_at[q]);
+    if (q < Lanes - 1) begin : g_near
+      assign near_at[q] = length_at[q] <= 16'(Lanes - 2 - q);
+    end else begin : g_far
+      assign near_at[q] = 1'b0;
+    end
+    assign next_at[q] = 4'(q + 2) + length_at[q][3:0];
+    assign skip_at[q] = SkipWidth'(q) + SkipWidth'(clamped_at[q]) - SkipWidth'(7);
+    assign start_at[q] = beat_base + DGRAM_ADDR_WIDTH'(q + 1);
+    assign limit_at[q] = start_at[q] + DGRAM_ADDR_WIDTH'(clamped_at[q]);
+    assign first_limit_at[q] = (clamped_at[q] >= msg_len_t'(16)) ?
+        start_at[q] + DGRAM_ADDR_WIDTH'(16) : limit_at[q];
+  end
+
+  // Follow the prefixes through the beat, at most four
+  assign chain_start = beat_valid_i && record_now && !beat_i.first &&
+      (pending_q || (skip_q < SkipWidth'(Lanes)));
+  assign chain_first = pending_q ? 4'd0 : 4'(skip_q) + 4'd1;
+
+  always_comb begin
+    logic       running;
+    logic [3:0] position;
+    running = chain_start;
+    position = chain_first;
+    found = '0;
+    exit_far = 1'b0;
+    exit_skip = '0;
+    for (int k = 0; k < Chain; k++) begin
+      found_position[k] = position;
+      if (running) begin
+        if ((position < end_lane) && (remaining_now > count_t'(k))) begin
+          found = 3'(k + 1);
+          if (near_at[position[2:0]]) begin
+            position = next_at[position[2:0]];
+          end else begin
+            running   = 1'b0;
+            exit_far  = 1'b1;
+            exit_skip = skip_at[position[2:0]];
+          end
+        end else begin
+          running = 1'b0;
+        end
+      end
+    end
+    stop_position = position;
+  end
+
+  // Check the message count and that the cursor lands on the datagram end, which also catches
+  // bytes after the last counted message
+  assign count_reached = remaining_now == count_t'(found);
+  always_comb begin
+    if (!chain_start) begin
+      at_end = beat_i.first ? 1'b0 : (skip_q == SkipWidth'(end_lane));
+    end else if (exit_far) begin
+      at_end = (exit_skip == '0) && (end_lane == 4'(Lanes));
+    end else begin
+      at_end = stop_position == end_lane + 4'd1;
+    end
+  end
+
+  // Push only what the queue can take. A datagram that overflows pushes nothing more.
+  assign allowed = (FreeWidth'(found) > queue_free_i) ? 3'(queue_free_i) : found;
+  assign overflow_now = (overflow_q && !beat_i.first) || (allowed != found);
+  assign push_count_o = (overflow_q && !beat_i.first) ? '0 : allowed;
+
+  always_comb begin
+    for (int k = 0; k < Chain; k++) begin
+      logic [2:0] q;
+      q = found_position[k][2:0];
+      push_o[k].start = start_at[q];
+      push_o[k].limit = limit_at[q];
+      push_o[k].first_limit = first_limit_at[q];
+      push_o[k].len = clamped_at[q];
+      push_o[k].tag = create ? record_slot_i : tag_q;
+    end
+  end
+
+  // Report the datagram end
+  assign close_valid_o = beat_valid_i && beat_i.last;
+  assign close_record_o = record_now;
+  assign close_slot_o = create ? record_slot_i : tag_q;
+  assign close_end_o = beat_base + DGRAM_ADDR_WIDTH'(end_lane);
+  assign close_framing_o = !(count_reached && at_end);
+  assign close_overflow_o = overflow_now || (discard_q && !beat_i.first) ||
+      (header_complete && !record_free_i);
+
+  // Advance the parser state
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      open_q         <= 1'b0;
+      first_lane_q   <= '0;
+      header_beat_q  <= '0;
+      header_done_q  <= 1'b0;
+      record_q       <= 1'b0;
+      discard_q      <= 1'b0;
+      tag_q          <= 1'b0;
+      skip_q         <= '0;
+      pending_q      <= 1'b0;
+      pending_byte_q <= '0;
+      remaining_q    <= '0;
+      overflow_q     <= 1'b0;
+    end else if (beat_valid_i) begin
+      open_q <= !beat_i.last;
+      first_lane_q <= first_lane;
+      if (header_beat != 2'd3) begin
+        header_beat_q <= header_beat + 2'd1;
+      end
+      if (beat_i.first) begin
+        header_done_q <= header_complete;
+        discard_q     <= header_complete && !record_free_i;
+        overflow_q    <= 1'b0;
+      end else begin
+        header_done_q <= header_done_q || header_complete;
+        discard_q     <= discard_q || (header_complete && !record_free_i);
+        overflow_q    <= overflow_now;
+      end
+      record_q <= record_now;
+      if (create) begin
+        tag_q <= record_slot_i;
+      end
+      remaining_q <= remaining_now - count_t'(found);
+
+      // Move the prefix cursor to the next beat
+      pending_q   <= 1'b0;
+      if (beat_i.first) begin
+        skip_q <= SkipWidth'(first_lane) + SkipWidth'(DGRAM_HEADER_BYTES - Lanes);
+      end else if (!chain_start) begin
+        skip_q <= skip_q - SkipWidth'(Lanes);
+      end else if (exit_far) begin
+        skip_q <= exit_skip;
+      end else if ((stop_position == 4'(Lanes)) && !count_reached && !beat_i.last) begin
+        pending_q      <= 1'b1;
+        pending_byte_q <= lane_byte[Lanes-1];
+      end else begin
+        skip_q <= '0;
+      end
+    end
+  end
+
+  // Hold header bytes
+  always_ff @(posedge clk_i) begin
+    if (beat_valid_i) begin
+      for (int h = 0; h < DGRAM_HEADER_BYTES; h++) begin
+        header_q[h] <= header_now[h];
+      end
+    end
+  end
+
+  // Checks
+  `GFH_ASSERT(first_starts_datagram, beat_valid_i && beat_i.first |-> !open_q)
+  `GFH_ASSERT(beat_inside_datagram, beat_valid_i && !beat_i.first |-> open_q)
+  `GFH_ASSERT(keep_contiguous, beat_valid_i |-> $onehot0(beat_i.keep & ~(beat_i.keep << 1)))
+  `GFH_ASSERT(middle_beats_full,
+              beat_valid_i && !beat_i.first && !beat_i.last |-> beat_i.keep == '1)
+  `GFH_ASSERT(first_beat_reaches_lane7,
+              beat_valid_i && beat_i.first && !beat_i.last |-> beat_i.keep[Lanes-1])
+  `GFH_ASSERT(pending_only_inside, pending_q |-> open_q)
+  `GFH_ASSERT(record_available, header_complete |-> record_free_i)
+
+endmodule
