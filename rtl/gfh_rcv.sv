@@ -131,6 +131,8 @@ module gfh_rcv
   logic                                   retry_pop;
 
   // Request table
+  logic                                   allocate;
+  count_t                                 pending_q           [ENTRIES];
   logic       [              ENTRIES-1:0] valid_q;
   phase_e                                 phase_q             [ENTRIES];
   entry_t                                 entry_q             [ENTRIES];
@@ -200,6 +202,15 @@ module gfh_rcv
     return found;
   endfunction
 
+  // The merge takes an init a cycle late, so its mode is read only once the init has settled
+  logic [1:0] settle_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) settle_q <= '0;
+    else if (init_step_q == 2'd2) settle_q <= 2'd3;
+    else if (settle_q != '0) settle_q <= settle_q - 2'd1;
+  end
+
   // Follow join, learn and leave
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -260,8 +271,8 @@ module gfh_rcv
         session_q <= learned_q.session;
         state_q <= RCV_CATCHUP;
         init_step_q <= '0;
-      end else if (state_q == RCV_CATCHUP && mode_i == MODE_CUT_THROUGH && valid_q == '0 &&
-                   !fresh_valid_q && !retry_valid_q) begin
+      end else if (state_q == RCV_CATCHUP && mode_i == MODE_CUT_THROUGH && settle_q == '0 &&
+                   valid_q == '0 && !fresh_valid_q && !retry_valid_q) begin
         state_q <= RCV_LIVE;
       end else if (state_q == RCV_LIVE && mode_i != MODE_CUT_THROUGH) begin
         state_q <= RCV_CATCHUP;
@@ -346,11 +357,25 @@ module gfh_rcv
     end
   end
 
+  // The offsets of an entry are stale in the cycle after it is written
+  logic [ENTRIES-1:0] settled_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      settled_q <= '0;
+    end else begin
+      for (int entry = 0; entry < ENTRIES; entry++) begin
+        settled_q[entry] <= !(allocate && issue_slot_q == EntryWidth'(entry));
+      end
+    end
+  end
+
   always_comb begin
     for (int entry = 0; entry < ENTRIES; entry++) begin
       covers_next[entry] = next_offset_q[entry] < 32'(entry_q[entry].count);
-      passed[entry] = !next_offset_q[entry][31] && !covers_next[entry];
-      fill_hit[entry] = fill_valid_qq && fill_offset_q[entry] < 32'(entry_q[entry].count);
+      passed[entry] = settled_q[entry] && !next_offset_q[entry][31] && !covers_next[entry];
+      fill_hit[entry] = settled_q[entry] && fill_valid_qq &&
+          fill_offset_q[entry] < 32'(entry_q[entry].count);
     end
   end
 
@@ -654,14 +679,14 @@ module gfh_rcv
   assign lost_o = lost_q;
 
   // Table entries: allocate, time out, back off, retire
-  logic                  allocate;
   logic                  query_frees;
   logic [EntryWidth-1:0] retire_slot;
   logic                  retire;
   logic [   ENTRIES-1:0] passed_mask;
 
   assign allocate = issue_q == ISSUE_SEND && req_ready_i;
-  assign query_frees = query_done && (query_retry_q || !query_found_q) && answer_for_epoch &&
+  assign query_frees = query_done && (query_retry_q || !(query_found_q || answer_part_i)) &&
+      answer_for_epoch &&
       valid_q[query_slot_q];
 
   always_comb begin
@@ -674,6 +699,21 @@ module gfh_rcv
       if (passed_mask[entry]) retire_slot = EntryWidth'(entry);
     end
     retire = passed_mask != '0;
+  end
+
+  // Hold cells reserved for the messages still owed by requests in flight
+  logic [31:0] reserved_d;
+  logic [31:0] released;
+
+  always_comb begin
+    released = '0;
+    for (int entry = 0; entry < ENTRIES; entry++) begin
+      if (valid_q[entry] && fill_hit[entry] && pending_q[entry] != '0) released += 32'd1;
+    end
+    if (query_frees) released += 32'(pending_q[query_slot_q]);
+    else if (retire) released += 32'(pending_q[retire_slot]);
+    reserved_d = reserved_q + (allocate ? 32'(count_q) : '0);
+    reserved_d = (reserved_d > released) ? reserved_d - released : '0;
   end
 
   // Double the backoff for each attempt already made
@@ -694,6 +734,7 @@ module gfh_rcv
       for (int entry = 0; entry < ENTRIES; entry++) begin
         phase_q[entry]     <= PHASE_WAIT;
         remaining_q[entry] <= '0;
+        pending_q[entry]   <= '0;
       end
     end else begin
       for (int entry = 0; entry < ENTRIES; entry++) begin
@@ -728,12 +769,12 @@ module gfh_rcv
       end
 
       // Free an entry whose range holds nothing listed
-      if (query_frees) begin
-        valid_q[query_slot_q] <= 1'b0;
-        reserved_q <= reserved_q - 32'(entry_q[query_slot_q].count);
-      end else if (retire) begin
-        valid_q[retire_slot] <= 1'b0;
-        reserved_q <= reserved_q - 32'(entry_q[retire_slot].count);
+      if (query_frees) valid_q[query_slot_q] <= 1'b0;
+      else if (retire) valid_q[retire_slot] <= 1'b0;
+      reserved_q <= reserved_d;
+
+      for (int entry = 0; entry < ENTRIES; entry++) begin
+        if (fill_hit[entry] && pending_q[entry] != '0) pending_q[entry] <= pending_q[entry] - 1'b1;
       end
 
       if (allocate) begin
@@ -741,10 +782,7 @@ module gfh_rcv
         phase_q[issue_slot_q] <= PHASE_WAIT;
         remaining_q[issue_slot_q] <= cfg_i.request_timeout;
         dirty_q[issue_slot_q] <= 1'b0;
-        reserved_q <= reserved_q + 32'(count_q) -
-            (query_frees ?
-             32'(entry_q[query_slot_q].count) :
-             (retire ? 32'(entry_q[retire_slot].count) : '0));
+        pending_q[issue_slot_q] <= count_q;
       end
 
       if (cancel) begin
@@ -797,11 +835,11 @@ module gfh_rcv
         requests_q <= '0;
         retries_q  <= '0;
       end
-      if (retry_push) begin
+      if (allocate && issue_retry_q) begin
         retries_q <= retries_q + 32'd1;
         events_o.retry <= 1'b1;
-        events_o.failover <= retry_push_part.server != query_entry.server;
       end
+      if (retry_push) events_o.failover <= retry_push_part.server != query_entry.server;
       for (int entry = 0; entry < ENTRIES; entry++) begin
         if (valid_q[entry] && phase_q[entry] == PHASE_WAIT && !fill_hit[entry] &&
             remaining_q[entry] == '0) begin

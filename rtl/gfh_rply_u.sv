@@ -61,7 +61,6 @@ module gfh_rply_u
   typedef struct packed {
     logic [47:0] dst_mac;
     logic [47:0] src_mac;
-    logic [15:0] ident;
     logic [31:0] src_ip;
     logic [31:0] dst_ip;
     logic [15:0] src_port;
@@ -71,21 +70,20 @@ module gfh_rply_u
     count_t      count;
   } request_fields_t;
 
-  request_fields_t                       fields_q;
-  logic                                  busy_q;
-  logic            [    BeatWidth-1:0]   beat_q;
-  logic            [              1:0]   stage_q;
-  logic            [             15:0]   ident_q;
-  logic            [             17:0]   ip_part_q   [2];
-  logic            [             17:0]   udp_part_q  [4];
-  logic            [             19:0]   ip_sum_q;
-  logic            [             20:0]   udp_sum_q;
-  logic            [             15:0]   ip_check_q;
-  logic            [             15:0]   udp_check_q;
-  logic                                  checks_ready;
-  logic            [              7:0]   frame_byte  [FrameBeats * LINE_KEEP_WIDTH];
-  logic            [             15:0]   udp_word    [16];
-  server_cfg_t                           server;
+  request_fields_t                 fields_q;
+  logic                            busy_q;
+  logic            [BeatWidth-1:0] beat_q;
+  logic            [          1:0] stage_q;
+  logic            [         17:0] ip_part_q    [                           2];
+  logic            [         17:0] udp_part_q   [                           4];
+  logic            [         19:0] ip_sum_q;
+  logic            [         20:0] udp_sum_q;
+  logic            [         15:0] ip_check_q;
+  logic            [         15:0] udp_check_q;
+  logic                            checks_ready;
+  logic            [          7:0] frame_byte   [FrameBeats * LINE_KEEP_WIDTH];
+  logic            [         15:0] udp_word     [                          16];
+  server_cfg_t                     server;
 
   // Select the server of the request
   assign server = cfg_i.server[req_i.server];
@@ -99,13 +97,11 @@ module gfh_rply_u
       busy_q  <= 1'b0;
       beat_q  <= '0;
       stage_q <= '0;
-      ident_q <= '0;
     end else begin
       if (req_valid_i && req_ready_o) begin
         busy_q  <= 1'b1;
         beat_q  <= '0;
         stage_q <= '0;
-        ident_q <= ident_q + 16'd1;
       end else if (busy_q) begin
         if (stage_q != 2'd3) stage_q <= stage_q + 2'd1;
         if (tx_tvalid_o && tx_tready_i) begin
@@ -120,7 +116,6 @@ module gfh_rply_u
     if (req_valid_i && req_ready_o) begin
       fields_q.dst_mac  <= server.mac;
       fields_q.src_mac  <= cfg_i.local_mac;
-      fields_q.ident    <= ident_q;
       fields_q.src_ip   <= cfg_i.local_ip;
       fields_q.dst_ip   <= server.ip;
       fields_q.src_port <= cfg_i.local_port;
@@ -154,7 +149,7 @@ module gfh_rply_u
   // Sum the checksums over three stages
   always_ff @(posedge clk_i) begin
     ip_part_q[0] <= 18'({8'h45, 8'h00}) + 18'(IpTotalLength) + 18'(16'h4000) +
-        18'({TimeToLive, ProtocolUdp}) + 18'(fields_q.ident);
+        18'({TimeToLive, ProtocolUdp});
     ip_part_q[1] <= 18'(fields_q.src_ip[31:16]) + 18'(fields_q.src_ip[15:0]) +
         18'(fields_q.dst_ip[31:16]) + 18'(fields_q.dst_ip[15:0]);
     for (int group = 0; group < 4; group++) begin
@@ -166,7 +161,7 @@ module gfh_rply_u
     udp_sum_q <= 21'(udp_part_q[0]) + 21'(udp_part_q[1]) + 21'(udp_part_q[2]) +
         21'(udp_part_q[3]) + 21'(ProtocolUdp) + 21'(2 * UdpLength);
 
-    ip_check_q  <= ~fold(21'(ip_sum_q));
+    ip_check_q <= ~fold(21'(ip_sum_q));
     udp_check_q <= udp_checksum(fold(udp_sum_q));
   end
 
@@ -194,8 +189,6 @@ module gfh_rply_u
     frame_byte[14] = 8'h45;
     frame_byte[16] = 8'(IpTotalLength >> 8);
     frame_byte[17] = 8'(IpTotalLength);
-    frame_byte[18] = fields_q.ident[15:8];
-    frame_byte[19] = fields_q.ident[7:0];
     frame_byte[20] = 8'h40;
     frame_byte[22] = TimeToLive;
     frame_byte[23] = ProtocolUdp;
@@ -387,7 +380,7 @@ module gfh_rply_u
     end else begin
       read_valid_q <= read_issue;
       if (read_issue) read_q <= read_q + 1'b1;
-      if (read_valid_q && read_data.first) seq_q <= current.seq + seq_t'(1);
+      if (read_valid_q && read_data.first) seq_q <= assembled.desc.seq + seq_t'(1);
     end
   end
 
