@@ -1,0 +1,481 @@
+// Hold store
+
+module gfh_hold
+  import gfh_pkg::*;
+(
+    input  logic                             clk_i,
+    // Assertions sample rst_ni in disable iff
+    /* verilator lint_off SYNCASYNCNET */
+    input  logic                             rst_ni,
+    /* verilator lint_on SYNCASYNCNET */
+    input  seq_t                             next_i,
+    input  logic                             step_i,
+    input  logic                             load_i,
+    // Live writes
+    input  logic                             live_valid_i,
+    output logic                             live_ready_o,
+    output logic                             live_refuse_o,
+    input  msg_beat_t                        live_i,
+    input  logic                             live_window_i,
+    // Replay writes
+    input  logic                             replay_valid_i,
+    output logic                             replay_ready_o,
+    output logic                             replay_refuse_o,
+    input  msg_beat_t                        replay_i,
+    input  logic                             replay_window_i,
+    // Drain at next
+    output logic                             drain_valid_o,
+    input  logic                             drain_ready_i,
+    output msg_beat_t                        drain_o,
+    // Resolution of the open speculative frame
+    input  logic                             commit_i,
+    input  logic                             retract_i,
+    // Status
+    output logic                             empty_o,
+    output logic                             live_idle_o,
+    output logic                             busy_o,
+    output logic                             has_next_o,
+    output logic      [HOLD_COUNT_WIDTH-1:0] free_cells_o
+);
+
+  `include "gfh_assert.svh"
+
+  localparam int unsigned BankWidth = $clog2(HOLD_BANKS);
+  localparam int unsigned MapDepth = HOLD_WINDOW / 2;
+
+  typedef logic [HOLD_INDEX_WIDTH-1:0] index_t;
+  typedef logic [HOLD_CELL_WIDTH-1:0] cell_t;
+  typedef logic [HOLD_COUNT_WIDTH-1:0] count_t;
+
+  // Slot state per sequence in the window
+  logic        [HOLD_WINDOW-1:0]                           valid_q;
+  logic        [HOLD_WINDOW-1:0]                           spec_q;
+  count_t                                                  entries_q;
+  count_t                                                  avail_q;
+
+  // Write ports: 0 live, 1 replay
+  logic        [            1:0]                           wr_valid;
+  logic        [            1:0]                           wr_ready;
+  msg_beat_t   [            1:0]                           wr_beat;
+  logic        [            1:0]                           wr_window;
+  logic        [            1:0]                           wr_first;
+  index_t      [            1:0]                           wr_new_idx;
+  logic        [            1:0][     MSG_CELLS_WIDTH-1:0] wr_need;
+  logic        [            1:0]                           wr_admit;
+  logic        [            1:0]                           wr_map_grant;
+  logic        [            1:0]                           wr_start_ok;
+  logic        [            1:0]                           wr_busy;
+  index_t      [            1:0]                           wr_idx;
+  logic        [            1:0][     MSG_BEATS_WIDTH-1:0] wr_words;
+  logic        [            1:0]                           cell_valid;
+  cell_t       [            1:0]                           cell_offer;
+  logic        [            1:0]                           cell_take;
+  logic        [            1:0][          HOLD_BANKS-1:0] slot_free;
+  logic        [            1:0][          HOLD_BANKS-1:0] slot_valid;
+  logic        [            1:0][          HOLD_BANKS-1:0] slot_written;
+  logic        [            1:0]                           slot_push;
+  logic        [            1:0][           BankWidth-1:0] slot_bank;
+  logic        [            1:0][HOLD_BANK_ADDR_WIDTH-1:0] slot_addr;
+  logic        [            1:0][     HOLD_WORD_WIDTH-1:0] slot_data;
+  logic        [            1:0]                           map_we;
+  index_t      [            1:0]                           map_widx;
+  hold_entry_t [            1:0]                           map_wentry;
+  logic        [            1:0]                           link_re;
+  cell_t       [            1:0]                           link_raddr;
+  cell_t       [            1:0]                           link_rdata;
+  logic                                                    retract_busy_q;
+  logic                                                    map_turn_q;
+
+  assign wr_valid  = {replay_valid_i, live_valid_i};
+  assign wr_beat   = {replay_i, live_i};
+  assign wr_window = {replay_window_i, live_window_i};
+
+  // Admit a message whole against the free cells, live keeping the replay reserve
+  for (genvar p = 0; p < 2; p++) begin : g_admit
+    assign wr_first[p] = wr_valid[p] && wr_beat[p].first;
+    assign wr_new_idx[p] = wr_beat[p].desc.seq[HOLD_INDEX_WIDTH-1:0];
+    assign wr_need[p] = msg_cells(wr_beat[p].desc.len);
+  end
+
+  assign wr_admit[0] = wr_window[0] && !valid_q[wr_new_idx[0]] &&
+      ({1'b0, avail_q} >= ({1'b0, count_t'(wr_need[0])} + (HOLD_COUNT_WIDTH + 1)'(HOLD_RESERVE)));
+  assign wr_admit[1] = wr_window[1] && !valid_q[wr_new_idx[1]] &&
+      !(wr_first[0] && (wr_new_idx[0] == wr_new_idx[1])) &&
+      ({1'b0, avail_q} >= ({1'b0, count_t'(wr_need[1])} +
+                           (map_we[0] ? {1'b0, count_t'(wr_need[0])} : '0)));
+
+  // One map write per bank and cycle, the two ports taking turns on a clash
+  always_comb begin
+    wr_map_grant = wr_first;
+    if (wr_first[0] && wr_first[1] && (wr_new_idx[0][0] == wr_new_idx[1][0])) begin
+      wr_map_grant = map_turn_q ? 2'b10 : 2'b01;
+    end
+  end
+
+  assign wr_start_ok = wr_admit & wr_map_grant & {2{!retract_busy_q}};
+  assign live_refuse_o = wr_first[0] && !wr_admit[0] && !retract_busy_q;
+  assign replay_refuse_o = wr_first[1] && !wr_admit[1] && !retract_busy_q;
+  assign live_ready_o = wr_ready[0];
+  assign replay_ready_o = wr_ready[1];
+
+  for (genvar p = 0; p < 2; p++) begin : g_write
+    gfh_hold_write #(
+        .REPLAY(p == 1)
+    ) u_write (
+        .clk_i       (clk_i),
+        .rst_ni      (rst_ni),
+        .in_valid_i  (wr_valid[p]),
+        .in_ready_o  (wr_ready[p]),
+        .in_i        (wr_beat[p]),
+        .start_ok_i  (wr_start_ok[p]),
+        .cell_valid_i(cell_valid[p]),
+        .cell_i      (cell_offer[p]),
+        .cell_take_o (cell_take[p]),
+        .slot_free_i (slot_free[p]),
+        .slot_push_o (slot_push[p]),
+        .slot_bank_o (slot_bank[p]),
+        .slot_addr_o (slot_addr[p]),
+        .slot_data_o (slot_data[p]),
+        .map_we_o    (map_we[p]),
+        .map_idx_o   (map_widx[p]),
+        .map_entry_o (map_wentry[p]),
+        .link_re_i   (link_re[p]),
+        .link_raddr_i(link_raddr[p]),
+        .link_rdata_o(link_rdata[p]),
+        .busy_o      (wr_busy[p]),
+        .idx_o       (wr_idx[p]),
+        .words_o     (wr_words[p])
+    );
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      map_turn_q <= 1'b0;
+    end else if (wr_first[0] && wr_first[1]) begin
+      map_turn_q <= !map_turn_q;
+    end
+  end
+
+  // Data banks
+  logic                            read;
+  logic [           BankWidth-1:0] read_bank;
+  logic [HOLD_BANK_ADDR_WIDTH-1:0] read_addr;
+  logic                            read_grant;
+  logic [     HOLD_WORD_WIDTH-1:0] read_data;
+  logic                            banks_idle;
+
+  gfh_hold_banks u_banks (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .push_i        (slot_push),
+      .push_bank_i   (slot_bank),
+      .push_addr_i   (slot_addr),
+      .push_data_i   (slot_data),
+      .slot_free_o   (slot_free),
+      .slot_valid_o  (slot_valid),
+      .slot_written_o(slot_written),
+      .read_i        (read),
+      .read_bank_i   (read_bank),
+      .read_addr_i   (read_addr),
+      .read_grant_o  (read_grant),
+      .read_data_o   (read_data),
+      .idle_o        (banks_idle)
+  );
+
+  // Free cells
+  logic   [1:0] free;
+  cell_t  [1:0] free_cell;
+  count_t       free_count;
+
+  gfh_hold_free u_free (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .offer_valid_o(cell_valid),
+      .offer_cell_o (cell_offer),
+      .take_i       (cell_take),
+      .free_i       (free),
+      .free_cell_i  (free_cell),
+      .free_count_o (free_count)
+  );
+
+  // Map, two banks by the low index bit, the discard engine reading first
+  logic        drain_map_re;
+  index_t      drain_fetch_idx;
+  logic        drain_map_grant;
+  hold_entry_t drain_map_data;
+  logic        discard_map_re;
+  index_t      discard_map_idx;
+  logic        discard_map_grant;
+  hold_entry_t discard_map_data;
+  hold_entry_t map_rdata         [2];
+  logic        drain_bank_q;
+  logic        discard_bank_q;
+
+  assign discard_map_grant = discard_map_re;
+  assign drain_map_grant = drain_map_re &&
+      !(discard_map_re && (discard_map_idx[0] == drain_fetch_idx[0]));
+
+  for (genvar b = 0; b < 2; b++) begin : g_map
+    logic                               we;
+    logic                               re;
+    logic        [HOLD_INDEX_WIDTH-2:0] waddr;
+    logic        [HOLD_INDEX_WIDTH-2:0] raddr;
+    hold_entry_t                        wentry;
+
+    assign we = (map_we[0] && (map_widx[0][0] == b[0])) || (map_we[1] && (map_widx[1][0] == b[0]));
+    assign waddr = (map_we[0] && (map_widx[0][0] == b[0])) ? map_widx[0][HOLD_INDEX_WIDTH-1:1] :
+        map_widx[1][HOLD_INDEX_WIDTH-1:1];
+    assign wentry = (map_we[0] && (map_widx[0][0] == b[0])) ? map_wentry[0] : map_wentry[1];
+    assign re = (discard_map_grant && (discard_map_idx[0] == b[0])) ||
+        (drain_map_grant && (drain_fetch_idx[0] == b[0]));
+    assign raddr = (discard_map_grant && (discard_map_idx[0] == b[0])) ?
+        discard_map_idx[HOLD_INDEX_WIDTH-1:1] : drain_fetch_idx[HOLD_INDEX_WIDTH-1:1];
+
+    gfh_ram_1r1w #(
+        .WIDTH(HOLD_ENTRY_WIDTH),
+        .DEPTH(MapDepth)
+    ) u_map (
+        .clk_i  (clk_i),
+        .we_i   (we),
+        .waddr_i(waddr),
+        .wdata_i(wentry),
+        .re_i   (re),
+        .raddr_i(raddr),
+        .rdata_o(map_rdata[b])
+    );
+
+    `GFH_ASSERT(one_map_write, !(map_we[0] && map_we[1] && (map_widx[0][0] == map_widx[1][0])))
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (drain_map_grant) begin
+      drain_bank_q <= drain_fetch_idx[0];
+    end
+    if (discard_map_grant) begin
+      discard_bank_q <= discard_map_idx[0];
+    end
+  end
+
+  assign drain_map_data   = map_rdata[drain_bank_q];
+  assign discard_map_data = map_rdata[discard_bank_q];
+
+  // Links, the drain reading first
+  logic  drain_link_re;
+  logic  drain_link_replay;
+  cell_t drain_link_addr;
+  logic  discard_link_re;
+  logic  discard_link_replay;
+  cell_t discard_link_addr;
+  logic  discard_link_grant;
+  logic  drain_link_q;
+  logic  discard_link_q;
+
+  assign discard_link_grant = discard_link_re &&
+      !(drain_link_re && (drain_link_replay == discard_link_replay));
+
+  for (genvar p = 0; p < 2; p++) begin : g_link
+    assign link_re[p] = (drain_link_re && (drain_link_replay == p[0])) ||
+        (discard_link_grant && (discard_link_replay == p[0]));
+    assign link_raddr[p] = (drain_link_re && (drain_link_replay == p[0])) ? drain_link_addr :
+        discard_link_addr;
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (drain_link_re) begin
+      drain_link_q <= drain_link_replay;
+    end
+    if (discard_link_grant) begin
+      discard_link_q <= discard_link_replay;
+    end
+  end
+
+  // Drain
+  index_t next_idx;
+  logic   drain_flush;
+  logic   drain_take_first;
+  index_t drain_take_idx;
+  logic   drain_idle;
+  logic   drain_own_step;
+
+  assign next_idx = next_i[HOLD_INDEX_WIDTH-1:0];
+  assign drain_own_step = drain_take_first;
+  assign drain_flush = (step_i && !drain_own_step) || load_i || retract_i;
+
+  gfh_hold_drain u_drain (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .next_idx_i   (next_idx),
+      .flush_i      (drain_flush),
+      .block_i      (retract_busy_q),
+      .commit_i     (commit_i),
+      .fetch_idx_o  (drain_fetch_idx),
+      .fetch_valid_i(valid_q[drain_fetch_idx]),
+      .fetch_spec_i (spec_q[drain_fetch_idx]),
+      .map_re_o     (drain_map_re),
+      .map_grant_i  (drain_map_grant),
+      .map_data_i   (drain_map_data),
+      .wr_busy_i    (wr_busy),
+      .wr_idx_i     (wr_idx),
+      .wr_words_i   (wr_words),
+      .link_re_o    (drain_link_re),
+      .link_replay_o(drain_link_replay),
+      .link_addr_o  (drain_link_addr),
+      .link_grant_i (drain_link_re),
+      .link_data_i  (link_rdata[drain_link_q]),
+      .read_o       (read),
+      .read_bank_o  (read_bank),
+      .read_addr_o  (read_addr),
+      .read_grant_i (read_grant),
+      .read_data_i  (read_data),
+      .out_valid_o  (drain_valid_o),
+      .out_ready_i  (drain_ready_i),
+      .out_o        (drain_o),
+      .take_first_o (drain_take_first),
+      .take_idx_o   (drain_take_idx),
+      .free_o       (free[0]),
+      .free_cell_o  (free_cell[0]),
+      .idle_o       (drain_idle)
+  );
+
+  // Discards: a copy passed over at next, or the entries of a retracted frame
+  logic   sweep;
+  logic   walk_q;
+  index_t walk_idx_q;
+  index_t walk_end_q;
+  logic   walk_hit;
+  logic   walk_step;
+  logic   discard_push;
+  index_t discard_push_idx;
+  logic   discard_ready;
+  logic   discard_clear;
+  index_t discard_clear_idx;
+  logic   discard_idle;
+  logic   spec_any_q;
+  index_t spec_low_q;
+  index_t spec_high_q;
+
+  assign sweep = step_i && !drain_own_step && valid_q[next_idx];
+  assign walk_hit = walk_q && valid_q[walk_idx_q] && spec_q[walk_idx_q];
+  assign walk_step = walk_q && (!walk_hit || (discard_ready && !sweep));
+  assign discard_push = sweep || (walk_hit && discard_ready);
+  assign discard_push_idx = sweep ? next_idx : walk_idx_q;
+
+  gfh_hold_discard u_discard (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .push_i        (discard_push),
+      .push_ready_o  (discard_ready),
+      .push_idx_i    (discard_push_idx),
+      .wr_busy_i     (wr_busy),
+      .wr_idx_i      (wr_idx),
+      .slot_valid_i  (slot_valid),
+      .slot_written_i(slot_written),
+      .map_re_o      (discard_map_re),
+      .map_idx_o     (discard_map_idx),
+      .map_grant_i   (discard_map_grant),
+      .map_data_i    (discard_map_data),
+      .link_re_o     (discard_link_re),
+      .link_replay_o (discard_link_replay),
+      .link_addr_o   (discard_link_addr),
+      .link_grant_i  (discard_link_grant),
+      .link_data_i   (link_rdata[discard_link_q]),
+      .free_o        (free[1]),
+      .free_cell_o   (free_cell[1]),
+      .clear_o       (discard_clear),
+      .clear_idx_o   (discard_clear_idx),
+      .idle_o        (discard_idle)
+  );
+
+  // Walk the retracted frame's range while writes and the drain wait
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      walk_q         <= 1'b0;
+      walk_idx_q     <= '0;
+      walk_end_q     <= '0;
+      retract_busy_q <= 1'b0;
+      spec_any_q     <= 1'b0;
+      spec_low_q     <= '0;
+      spec_high_q    <= '0;
+    end else begin
+      if (retract_i) begin
+        walk_q         <= spec_any_q;
+        walk_idx_q     <= spec_low_q;
+        walk_end_q     <= spec_high_q;
+        retract_busy_q <= 1'b1;
+      end else if (walk_step) begin
+        walk_q     <= walk_idx_q != walk_end_q;
+        walk_idx_q <= walk_idx_q + 1'b1;
+      end else if (retract_busy_q && !walk_q && discard_idle && !discard_push) begin
+        retract_busy_q <= 1'b0;
+      end
+
+      if (commit_i || retract_i) begin
+        spec_any_q <= 1'b0;
+      end else if (map_we[0] && live_i.desc.flags.speculative) begin
+        spec_any_q  <= 1'b1;
+        spec_high_q <= map_widx[0];
+        if (!spec_any_q) begin
+          spec_low_q <= map_widx[0];
+        end
+      end
+    end
+  end
+
+  // Slot bits and counts
+  logic [1:0] free_now;
+
+  assign free_now = free;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      valid_q   <= '0;
+      spec_q    <= '0;
+      entries_q <= '0;
+      avail_q   <= count_t'(HOLD_CELLS);
+    end else begin
+      if (drain_take_first) begin
+        valid_q[drain_take_idx] <= 1'b0;
+        spec_q[drain_take_idx]  <= 1'b0;
+      end
+      if (discard_clear) begin
+        valid_q[discard_clear_idx] <= 1'b0;
+        spec_q[discard_clear_idx]  <= 1'b0;
+      end
+      if (commit_i) begin
+        spec_q <= '0;
+      end
+      for (int p = 0; p < 2; p++) begin
+        if (map_we[p]) begin
+          valid_q[map_widx[p]] <= 1'b1;
+          spec_q[map_widx[p]]  <= (p == 0) && wr_beat[p].desc.flags.speculative && !commit_i;
+        end
+      end
+      entries_q <= entries_q + count_t'(map_we[0]) + count_t'(map_we[1]) -
+          count_t'(drain_take_first) - count_t'(discard_clear);
+      avail_q <= avail_q - (map_we[0] ? count_t'(wr_need[0]) : '0) -
+          (map_we[1] ? count_t'(wr_need[1]) : '0) + count_t'(free_now[0]) +
+          count_t'(free_now[1]);
+    end
+  end
+
+  assign empty_o = (entries_q == '0) && !wr_busy[0] && !wr_busy[1] && drain_idle &&
+      discard_idle && !retract_busy_q && banks_idle;
+  assign live_idle_o = !wr_busy[0];
+  assign busy_o = retract_busy_q;
+  assign has_next_o = valid_q[next_idx];
+  assign free_cells_o = avail_q;
+
+  // Checks
+  `GFH_ASSERT(avail_bound, avail_q <= free_count)
+  `GFH_ASSERT(entries_bound, 32'(entries_q) <= HOLD_WINDOW)
+  `GFH_ASSERT(no_double_clear,
+              !(drain_take_first && discard_clear && (drain_take_idx == discard_clear_idx)))
+  `GFH_ASSERT(set_free_slot, map_we[0] |-> !valid_q[map_widx[0]])
+  `GFH_ASSERT(set_free_slot_replay, map_we[1] |-> !valid_q[map_widx[1]])
+  `GFH_ASSERT(sweep_has_room, sweep |-> discard_ready)
+  `GFH_ASSERT(
+      drain_at_next,
+      drain_valid_o && drain_o.first && !retract_busy_q |-> (drain_o.desc.seq == next_i) || step_i || load_i)
+  `GFH_ASSERT(idle_writes_in_retract, retract_busy_q |-> !map_we[0] && !map_we[1])
+
+endmodule

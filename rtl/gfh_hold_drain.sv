@@ -1,0 +1,348 @@
+// Hold drain at next
+
+module gfh_hold_drain
+  import gfh_pkg::*;
+#(
+    localparam int unsigned BankWidth = $clog2(HOLD_BANKS)
+) (
+    input  logic                                                         clk_i,
+    // Assertions sample rst_ni in disable iff
+    /* verilator lint_off SYNCASYNCNET */
+    input  logic                                                         rst_ni,
+    /* verilator lint_on SYNCASYNCNET */
+    input  logic        [    HOLD_INDEX_WIDTH-1:0]                       next_idx_i,
+    input  logic                                                         flush_i,
+    input  logic                                                         block_i,
+    input  logic                                                         commit_i,
+    // Map lookup of the fetch index
+    output logic        [    HOLD_INDEX_WIDTH-1:0]                       fetch_idx_o,
+    input  logic                                                         fetch_valid_i,
+    input  logic                                                         fetch_spec_i,
+    output logic                                                         map_re_o,
+    input  logic                                                         map_grant_i,
+    input  hold_entry_t                                                  map_data_i,
+    // Progress of the two write ports
+    input  logic        [                     1:0]                       wr_busy_i,
+    input  logic        [                     1:0][HOLD_INDEX_WIDTH-1:0] wr_idx_i,
+    input  logic        [                     1:0][ MSG_BEATS_WIDTH-1:0] wr_words_i,
+    // Cell links
+    output logic                                                         link_re_o,
+    output logic                                                         link_replay_o,
+    output logic        [     HOLD_CELL_WIDTH-1:0]                       link_addr_o,
+    input  logic                                                         link_grant_i,
+    input  logic        [     HOLD_CELL_WIDTH-1:0]                       link_data_i,
+    // Bank read
+    output logic                                                         read_o,
+    output logic        [           BankWidth-1:0]                       read_bank_o,
+    output logic        [HOLD_BANK_ADDR_WIDTH-1:0]                       read_addr_o,
+    input  logic                                                         read_grant_i,
+    input  logic        [     HOLD_WORD_WIDTH-1:0]                       read_data_i,
+    // Messages at next
+    output logic                                                         out_valid_o,
+    input  logic                                                         out_ready_i,
+    output msg_beat_t                                                    out_o,
+    output logic                                                         take_first_o,
+    output logic        [    HOLD_INDEX_WIDTH-1:0]                       take_idx_o,
+    output logic                                                         free_o,
+    output logic        [     HOLD_CELL_WIDTH-1:0]                       free_cell_o,
+    output logic                                                         idle_o
+);
+
+  `include "gfh_assert.svh"
+
+  // An entry lives five cycles from fetch to its last beat, so eight keep one message a cycle
+  localparam int unsigned Entries = 8;
+  localparam int unsigned Beats = 6;
+
+  typedef logic [2:0] slot_t;
+  typedef logic [3:0] count_t;
+  typedef logic [2:0] beat_slot_t;
+  typedef logic [HOLD_CELL_WIDTH-1:0] cell_t;
+  typedef logic [MSG_BEATS_WIDTH-1:0] beats_t;
+
+  typedef struct packed {
+    logic [MSG_WIDTH-1:0] data;
+    logic                 first;
+    logic                 last;
+    logic                 free;
+    cell_t                owner;
+  } drain_beat_t;
+
+  // Fetched map entries, oldest at the head
+  logic        [HOLD_INDEX_WIDTH-1:0] fetch_idx_q;
+  logic                               restart_q;
+  logic        [HOLD_INDEX_WIDTH-1:0] entry_idx_q    [Entries];
+  hold_entry_t                        entry_q        [Entries];
+  logic        [         Entries-1:0] entry_spec_q;
+  logic        [         Entries-1:0] entry_loaded_q;
+  slot_t                              head_q;
+  count_t                             count_q;
+  logic                               map_pending_q;
+  slot_t                              map_slot_q;
+  logic                               fetch;
+
+  assign fetch_idx_o = fetch_idx_q;
+  assign map_re_o = !block_i && !flush_i && !restart_q && (count_q < count_t'(Entries)) &&
+      fetch_valid_i;
+  assign fetch = map_re_o && map_grant_i;
+
+  // Read state of the entry being read
+  count_t                            read_pos_q;
+  beats_t                            read_word_q;
+  cell_t                             read_cell_q;
+  cell_t                             link_cell_q;
+  logic                              link_ok_q;
+  logic                              link_pending_q;
+  logic                              read_pending_q;
+  beats_t                            read_beat_q;
+  logic                              read_pair_q;
+  logic                              read_last_q;
+  cell_t                             read_cell_pending_q;
+  slot_t                             read_slot;
+  hold_entry_t                       read_entry;
+  logic                              read_active;
+  beats_t                            beats;
+  beats_t                            words;
+  logic        [MSG_CELLS_WIDTH-1:0] cells;
+  logic                              limited;
+  beats_t                            allowed;
+  logic        [MSG_CELLS_WIDTH-1:0] cell_index;
+  logic                              more_cells;
+  logic                              cell_known;
+  cell_t                             word_cell;
+  logic                              read_room;
+  logic                              issue;
+  logic                              word_last;
+
+  assign read_slot = head_q + slot_t'(read_pos_q);
+  assign read_entry = entry_q[read_slot];
+  assign read_active = (read_pos_q < count_q) && entry_loaded_q[read_slot];
+  assign beats = msg_beats(read_entry.desc.len);
+  assign words = (beats >> 1) + beats_t'(beats[0]);
+  assign cells = msg_cells(read_entry.desc.len);
+
+  // Follow a message that a write port is still writing
+  assign limited = wr_busy_i[read_entry.replay] &&
+      (wr_idx_i[read_entry.replay] == entry_idx_q[read_slot]);
+  assign allowed = limited ? wr_words_i[read_entry.replay] : words;
+
+  // Cell of the next word. The successor link is fetched before a cell's last word is read,
+  // so a cell is never freed while its link is still needed
+  assign cell_index = MSG_CELLS_WIDTH'(read_word_q >> 1);
+  assign more_cells = (cell_index + 1'b1) < cells;
+  always_comb begin
+    if (read_word_q == '0) begin
+      word_cell  = read_entry.first_cell;
+      cell_known = 1'b1;
+    end else if (read_word_q[0]) begin
+      word_cell  = read_cell_q;
+      cell_known = !more_cells || link_ok_q;
+    end else begin
+      word_cell  = link_cell_q;
+      cell_known = link_ok_q;
+    end
+  end
+
+  assign link_re_o = read_active && (read_word_q != '0) && read_word_q[0] && more_cells &&
+      !link_ok_q && !link_pending_q && !flush_i &&
+      (!limited || (wr_words_i[read_entry.replay] > beats_t'({cell_index + 1'b1, 1'b0})));
+  assign link_replay_o = read_entry.replay;
+  assign link_addr_o = read_cell_q;
+
+  // Keep room for a whole word in the beat buffer, counting the beats of the read in flight
+  count_t buffer_count_q;
+  logic [1:0] push_count;
+
+  assign read_room = (buffer_count_q + count_t'(push_count)) <= count_t'(Beats - 2);
+  assign read_o = read_active && cell_known && (read_word_q < allowed) && read_room && !flush_i;
+  assign read_bank_o = BankWidth'(word_cell) ^ BankWidth'({read_word_q[0], 2'b00});
+  assign read_addr_o = HOLD_BANK_ADDR_WIDTH'((32'(word_cell) >> 3) * 2 + 32'(read_word_q[0]));
+  assign issue = read_o && read_grant_i;
+  assign word_last = read_word_q == words - 1'b1;
+
+  // Beat buffer
+  drain_beat_t buffer_q      [Beats];
+  beat_slot_t  buffer_head_q;
+  beat_slot_t  buffer_tail;
+  drain_beat_t low_beat;
+  drain_beat_t high_beat;
+  logic        pop;
+
+  always_comb begin
+    low_beat.data   = read_data_i[MSG_WIDTH-1:0];
+    low_beat.first  = read_beat_q == '0;
+    low_beat.last   = read_last_q && !read_pair_q;
+    low_beat.free   = low_beat.last;
+    low_beat.owner  = read_cell_pending_q;
+    high_beat.data  = read_data_i[HOLD_WORD_WIDTH-1:MSG_WIDTH];
+    high_beat.first = 1'b0;
+    high_beat.last  = read_last_q;
+    high_beat.free  = read_last_q || read_beat_q[1];
+    high_beat.owner = read_cell_pending_q;
+  end
+
+  assign push_count = read_pending_q ? (read_pair_q ? 2'd2 : 2'd1) : 2'd0;
+
+  // The beat buffer is not a power of two deep
+  function automatic beat_slot_t next_slot(beat_slot_t slot, logic [2:0] step);
+    logic [3:0] sum;
+    sum = {1'b0, slot} + {1'b0, step};
+    return (sum >= 4'(Beats)) ? beat_slot_t'(sum - 4'(Beats)) : beat_slot_t'(sum);
+  endfunction
+
+  assign buffer_tail = next_slot(buffer_head_q, 3'(buffer_count_q));
+  assign pop = out_valid_o && out_ready_i;
+
+  assign out_valid_o = buffer_count_q != '0;
+  always_comb begin
+    out_o                        = '0;
+    out_o.first                  = buffer_q[buffer_head_q].first;
+    out_o.last                   = buffer_q[buffer_head_q].last;
+    out_o.data                   = buffer_q[buffer_head_q].data;
+    out_o.desc                   = entry_q[head_q].desc;
+    out_o.desc.flags.speculative = entry_spec_q[head_q];
+    out_o.desc.flags.stored      = 1'b1;
+  end
+
+  assign take_first_o = pop && out_o.first;
+  assign take_idx_o   = entry_idx_q[head_q];
+  assign free_o       = pop && buffer_q[buffer_head_q].free;
+  assign free_cell_o  = buffer_q[buffer_head_q].owner;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      buffer_count_q <= '0;
+      buffer_head_q  <= '0;
+    end else if (flush_i) begin
+      buffer_count_q <= '0;
+    end else begin
+      buffer_count_q <= buffer_count_q + count_t'(push_count) - count_t'(pop);
+      if (pop) begin
+        buffer_head_q <= next_slot(buffer_head_q, 3'd1);
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (read_pending_q && !flush_i) begin
+      buffer_q[buffer_tail] <= low_beat;
+      if (read_pair_q) begin
+        buffer_q[next_slot(buffer_tail, 3'd1)] <= high_beat;
+      end
+    end
+  end
+
+  // Fetch, read and retire entries
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fetch_idx_q         <= '0;
+      restart_q           <= 1'b1;
+      head_q              <= '0;
+      count_q             <= '0;
+      map_pending_q       <= 1'b0;
+      map_slot_q          <= '0;
+      entry_spec_q        <= '0;
+      entry_loaded_q      <= '0;
+      read_pos_q          <= '0;
+      read_word_q         <= '0;
+      link_ok_q           <= 1'b0;
+      link_pending_q      <= 1'b0;
+      read_pending_q      <= 1'b0;
+      read_cell_q         <= '0;
+      link_cell_q         <= '0;
+      read_beat_q         <= '0;
+      read_pair_q         <= 1'b0;
+      read_last_q         <= 1'b0;
+      read_cell_pending_q <= '0;
+    end else if (flush_i) begin
+      restart_q      <= 1'b1;
+      count_q        <= '0;
+      map_pending_q  <= 1'b0;
+      entry_loaded_q <= '0;
+      read_pos_q     <= '0;
+      read_word_q    <= '0;
+      link_ok_q      <= 1'b0;
+      link_pending_q <= 1'b0;
+      read_pending_q <= 1'b0;
+    end else begin
+      restart_q <= 1'b0;
+      if (restart_q) begin
+        fetch_idx_q <= next_idx_i;
+      end else if (fetch) begin
+        fetch_idx_q <= fetch_idx_q + 1'b1;
+      end
+
+      map_pending_q <= fetch;
+      if (fetch) begin
+        map_slot_q <= head_q + slot_t'(count_q);
+        entry_spec_q[head_q+slot_t'(count_q)] <= fetch_spec_i && !commit_i;
+        entry_loaded_q[head_q+slot_t'(count_q)] <= 1'b0;
+      end
+      if (map_pending_q) begin
+        entry_loaded_q[map_slot_q] <= 1'b1;
+      end
+      if (commit_i) begin
+        entry_spec_q <= '0;
+      end
+
+      // Retire the head entry after its last beat
+      if (pop && out_o.last) begin
+        head_q <= head_q + 1'b1;
+        entry_loaded_q[head_q] <= 1'b0;
+      end
+      count_q <= count_q + count_t'(fetch) - count_t'(pop && out_o.last);
+
+      link_pending_q <= link_re_o && link_grant_i;
+      if (link_pending_q) begin
+        link_cell_q <= link_data_i;
+        link_ok_q   <= 1'b1;
+      end
+
+      read_pending_q <= issue;
+      if (issue) begin
+        read_beat_q         <= beats_t'({read_word_q, 1'b0});
+        read_pair_q         <= beats_t'({read_word_q, 1'b1}) < beats;
+        read_last_q         <= word_last;
+        read_cell_pending_q <= word_cell;
+        if (word_last) begin
+          read_word_q <= '0;
+          link_ok_q   <= 1'b0;
+        end else begin
+          read_word_q <= read_word_q + 1'b1;
+        end
+        if (!read_word_q[0] && (read_word_q != '0)) begin
+          link_ok_q <= 1'b0;
+        end
+        read_cell_q <= word_cell;
+      end
+      read_pos_q <= read_pos_q + count_t'(issue && word_last) - count_t'(pop && out_o.last);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (fetch) begin
+      entry_idx_q[head_q+slot_t'(count_q)] <= fetch_idx_q;
+    end
+    if (map_pending_q && !flush_i) begin
+      entry_q[map_slot_q] <= map_data_i;
+    end
+  end
+
+  assign idle_o = (count_q == '0) && (buffer_count_q == '0) && !map_pending_q &&
+      !read_pending_q && !link_pending_q;
+
+  // Checks
+  `GFH_ASSERT(fetch_bound, count_q <= count_t'(Entries))
+  `GFH_ASSERT(buffer_bound, buffer_count_q <= count_t'(Beats))
+  `GFH_ASSERT(no_flush_on_take, flush_i |-> !pop)
+  `GFH_ASSERT(
+      entry_at_next,
+      out_valid_o && out_o.first |-> (entry_q[head_q].desc.seq[HOLD_INDEX_WIDTH-1:0] == entry_idx_q[head_q]))
+  `GFH_ASSERT(link_before_free, read_o && read_word_q[0] && more_cells |-> link_ok_q)
+  `GFH_ASSERT(read_pos_bound, read_pos_q <= count_q)
+  // A waiting beat stays until taken or flushed, though a commit may clear its speculative mark
+  `GFH_ASSERT(out_stable,
+              out_valid_o && !out_ready_i && !flush_i |=> flush_i || (out_valid_o && $stable
+              ({out_o.first, out_o.last, out_o.data, out_o.desc.seq, out_o.desc.len})))
+
+endmodule

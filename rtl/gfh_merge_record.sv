@@ -1,0 +1,197 @@
+// Loss and session records
+
+module gfh_merge_record
+  import gfh_pkg::*;
+(
+    input  logic           clk_i,
+    // Assertions sample rst_ni in disable iff
+    /* verilator lint_off SYNCASYNCNET */
+    input  logic           rst_ni,
+    /* verilator lint_on SYNCASYNCNET */
+    input  logic           loss_valid_i,
+    output logic           loss_ready_o,
+    input  loss_range_t    loss_i,
+    input  logic           session_valid_i,
+    output logic           session_ready_o,
+    input  session_event_t session_i,
+    // next as kept by the merge
+    input  seq_t           next_i,
+    input  seq_half_t      next_hi_plus_i,
+    input  seq_half_t      next_hi_minus_i,
+    input  logic           next_step_i,
+    input  logic           next_load_i,
+    // What the merge sees at next
+    input  logic           candidate_i,
+    input  logic           missing_i,
+    input  logic           quiet_i,
+    // Requests to the merge
+    output logic           record_valid_o,
+    output out_item_t      record_o,
+    input  logic           record_take_i,
+    output logic           skip_o,
+    input  logic           skip_take_i,
+    output logic           jump_o,
+    output seq_t           jump_value_o,
+    output seq_half_t      jump_hi_plus_o,
+    output seq_half_t      jump_hi_minus_o,
+    output epoch_t         epoch_o
+);
+
+  `include "gfh_assert.svh"
+
+  localparam int unsigned PrepCycles = 3;
+
+  // Loss range and the run of lost sequences not yet reported
+  logic              loss_q;
+  loss_range_t       range_q;
+  logic        [1:0] prep_q;
+  logic              carry_q;
+  seq_t              after_q;
+  seq_half_t         after_plus_q;
+  seq_half_t         after_minus_q;
+  seq_pos_t          first_pos_q;
+  seq_pos_t          last_pos_q;
+  logic              pos_valid_q;
+  logic              run_q;
+  seq_t              run_first_q;
+  seq_t              run_last_q;
+  logic              in_range;
+  logic              past_range;
+  logic              ready;
+  logic              flush_run;
+  logic              jump;
+
+  // Place both ends of the range against next every cycle
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      first_pos_q <= '0;
+      last_pos_q  <= '0;
+      pos_valid_q <= 1'b0;
+    end else begin
+      first_pos_q <= seq_position(range_q.first, next_i, next_hi_plus_i, next_hi_minus_i);
+      last_pos_q  <= seq_position(range_q.last, next_i, next_hi_plus_i, next_hi_minus_i);
+      pos_valid_q <= loss_q && !next_step_i && !next_load_i && !(loss_valid_i && loss_ready_o);
+    end
+  end
+
+  assign ready = loss_q && pos_valid_q && (prep_q == 2'(PrepCycles));
+  assign in_range = ready && (first_pos_q.below || (!first_pos_q.above &&
+      (first_pos_q.offset[SEQ_OFFSET_WIDTH-1] || (first_pos_q.offset == '0)))) &&
+      !last_pos_q.below && (last_pos_q.above || !last_pos_q.offset[SEQ_OFFSET_WIDTH-1]);
+  assign past_range = ready && (last_pos_q.below || (!last_pos_q.above &&
+      last_pos_q.offset[SEQ_OFFSET_WIDTH-1]));
+
+  // Report a run before a stored message at next, and when the range is over
+  assign flush_run = run_q && (candidate_i || past_range);
+  assign jump = in_range && quiet_i && missing_i;
+  assign skip_o = in_range && missing_i && !quiet_i;
+
+  // Session records wait for next where they end a session
+  logic           session_q;
+  session_event_t event_q;
+  epoch_t         epoch_q;
+  logic           session_due;
+
+  assign session_due = session_q && (!event_q.end_of_session || (event_q.seq == next_i));
+
+  always_comb begin
+    record_o = '0;
+    record_o.last = 1'b1;
+    record_o.keep = '1;
+    record_o.desc.epoch = epoch_q;
+    if (flush_run || jump) begin
+      record_o.kind = REC_LOSS;
+      record_o.desc.seq = run_q ? run_first_q : next_i;
+      record_o.range_last = jump ? range_q.last : run_last_q;
+    end else begin
+      record_o.kind = event_q.end_of_session ? REC_END_OF_SESSION : REC_SESSION;
+      record_o.desc.seq = event_q.seq;
+      record_o.desc.epoch = event_q.end_of_session ? epoch_q : event_q.epoch;
+      record_o.desc.ingress_time = event_q.ingress_time;
+      record_o.desc.source = event_q.source;
+      record_o.data = MSG_WIDTH'(event_q.session);
+    end
+  end
+
+  assign record_valid_o = flush_run || jump || session_due;
+  assign jump_o = jump && !flush_run;
+  assign jump_value_o = after_q;
+  assign jump_hi_plus_o = after_plus_q;
+  assign jump_hi_minus_o = after_minus_q;
+  assign loss_ready_o = !loss_q;
+  assign session_ready_o = !session_q;
+  assign epoch_o = epoch_q;
+
+  // Take a range, then work out last + 1 and its neighbours over three cycles
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      loss_q        <= 1'b0;
+      range_q       <= '0;
+      prep_q        <= '0;
+      carry_q       <= 1'b0;
+      after_q       <= '0;
+      after_plus_q  <= '0;
+      after_minus_q <= '0;
+      run_q         <= 1'b0;
+      run_first_q   <= '0;
+      run_last_q    <= '0;
+    end else begin
+      if (loss_valid_i && loss_ready_o) begin
+        loss_q  <= 1'b1;
+        range_q <= loss_i;
+        prep_q  <= '0;
+      end else if (loss_q && (prep_q != 2'(PrepCycles))) begin
+        prep_q <= prep_q + 1'b1;
+        unique case (prep_q)
+          2'd0: begin
+            {carry_q, after_q[SEQ_HALF-1:0]} <= {1'b0, range_q.last[SEQ_HALF-1:0]} + 1'b1;
+          end
+          2'd1: begin
+            after_q[SEQ_WIDTH-1:SEQ_HALF] <= range_q.last[SEQ_WIDTH-1:SEQ_HALF] +
+                seq_half_t'(carry_q);
+          end
+          default: begin
+            after_plus_q  <= after_q[SEQ_WIDTH-1:SEQ_HALF] + 1'b1;
+            after_minus_q <= after_q[SEQ_WIDTH-1:SEQ_HALF] - 1'b1;
+          end
+        endcase
+      end else if (record_take_i && (flush_run || jump)) begin
+        run_q  <= 1'b0;
+        loss_q <= !(jump && !flush_run) && !past_range;
+      end else if (past_range && !run_q) begin
+        loss_q <= 1'b0;
+      end else if (skip_take_i) begin
+        run_q      <= 1'b1;
+        run_last_q <= next_i;
+        if (!run_q) begin
+          run_first_q <= next_i;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      session_q <= 1'b0;
+      event_q   <= '0;
+      epoch_q   <= '0;
+    end else begin
+      if (session_valid_i && session_ready_o) begin
+        session_q <= 1'b1;
+        event_q   <= session_i;
+      end else if (record_take_i && !flush_run && !jump && session_due) begin
+        session_q <= 1'b0;
+        if (!event_q.end_of_session) begin
+          epoch_q <= event_q.epoch;
+        end
+      end
+    end
+  end
+
+  // Checks
+  `GFH_ASSERT(skip_only_missing, skip_take_i |-> skip_o)
+  `GFH_ASSERT(take_only_offered, record_take_i |-> record_valid_o)
+  `GFH_ASSERT(range_ordered, loss_valid_i && loss_ready_o |-> !seq_greater(
+                             loss_i.first, loss_i.last))
+
+endmodule
