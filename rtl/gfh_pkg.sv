@@ -374,6 +374,47 @@ package gfh_pkg;
     logic split_refused;
   } seq_events_t;
 
+  // A 64-bit compare made in halves in one stage and combined in the next
+  typedef struct packed {
+    logic high_less;
+    logic high_equal;
+    logic low_less;
+    logic low_equal;
+  } seq_order_t;
+
+  // Change to the gap table made by a classified message
+  typedef enum logic [2:0] {
+    TABLE_NONE         = 3'd0,
+    TABLE_APPEND       = 3'd1,
+    TABLE_FILL_REMOVE  = 3'd2,
+    TABLE_FILL_FIRST   = 3'd3,
+    TABLE_FILL_LAST    = 3'd4,
+    TABLE_FILL_SPLIT   = 3'd5,
+    TABLE_FILL_REFUSED = 3'd6,
+    TABLE_CLEAR_TAGS   = 3'd7
+  } table_op_e;
+
+  localparam int unsigned GAP_INDEX_WIDTH = $clog2(GAP_ENTRIES);
+  localparam int unsigned FILL_RUNS = 4;
+
+  typedef logic [GAP_INDEX_WIDTH-1:0] gap_index_t;
+
+  typedef struct packed {
+    table_op_e  op;
+    gap_index_t index;
+    seq_t       first;
+    seq_t       last;
+    stamp_t     stamp;
+    logic       speculative;
+    logic       touch;
+  } table_change_t;
+
+  // Sequences a frame with open claims filled, listed again if the frame fails
+  typedef struct packed {
+    seq_t first;
+    seq_t last;
+  } fill_run_t;
+
   // Line buffer entries: a datagram header or a message
   typedef enum logic [1:0] {
     ENTRY_MESSAGE   = 2'd0,
@@ -510,12 +551,14 @@ package gfh_pkg;
     seq_t last;
   } loss_range_t;
 
-  // Session start or end from recovery
+  // Session start or end from recovery, with the time and line of its datagram
   typedef struct packed {
     logic     end_of_session;
     session_t session;
     seq_t     seq;
     epoch_t   epoch;
+    time_t    ingress_time;
+    source_e  source;
   } session_event_t;
 
   // Hold map entry, one per sequence in the window
@@ -545,30 +588,35 @@ package gfh_pkg;
   // Position of seq against base. The low halves are subtracted and the high half is only
   // compared with base_hi, base_hi + 1 and base_hi - 1 (kept in registers), so no carry runs
   // past SEQ_HALF bits in one stage.
+  localparam int unsigned SEQ_POS_WIDTH = (SEQ_HALF + 2 > SEQ_OFFSET_WIDTH + 1) ? SEQ_HALF + 2 :
+      SEQ_OFFSET_WIDTH + 1;
+
   function automatic seq_pos_t seq_position(seq_t seq, seq_t base, seq_half_t base_hi_plus,
                                             seq_half_t base_hi_minus);
-    seq_pos_t                pos;
-    logic     [SEQ_HALF:0]   low;
-    logic                    borrow;
-    logic                    zero_high;
-    logic                    minus_high;
-    seq_half_t               seq_hi;
-    seq_half_t               base_hi;
-    logic     [SEQ_HALF+1:0] wide;
+    seq_pos_t                          pos;
+    logic            [SEQ_HALF:0]      low;
+    logic                              borrow;
+    logic                              zero_high;
+    logic                              minus_high;
+    seq_half_t                         seq_hi;
+    seq_half_t                         base_hi;
+    logic signed     [SEQ_POS_WIDTH-1:0] wide;
+    localparam logic signed [SEQ_POS_WIDTH-1:0] Top = SEQ_POS_WIDTH'(2 ** (SEQ_OFFSET_WIDTH - 1) - 1);
+    localparam logic signed [SEQ_POS_WIDTH-1:0] Bottom = -SEQ_POS_WIDTH'(2 ** (SEQ_OFFSET_WIDTH - 1));
     seq_hi = seq[SEQ_WIDTH-1:SEQ_HALF];
     base_hi = base[SEQ_WIDTH-1:SEQ_HALF];
     low = {1'b0, seq[SEQ_HALF-1:0]} - {1'b0, base[SEQ_HALF-1:0]};
     borrow = low[SEQ_HALF];
     zero_high = ((seq_hi == base_hi) && !borrow) || ((seq_hi == base_hi_plus) && borrow);
     minus_high = ((seq_hi == base_hi) && borrow) || ((seq_hi == base_hi_minus) && !borrow);
-    wide = {minus_high, minus_high, low[SEQ_HALF-1:0]};
+    wide = $signed({{(SEQ_POS_WIDTH - SEQ_HALF) {minus_high}}, low[SEQ_HALF-1:0]});
     pos.offset = seq_offset_t'(wide);
     pos.below = 1'b0;
     pos.above = 1'b0;
     if (zero_high) begin
-      pos.above = $signed(wide) > $signed((SEQ_HALF + 2)'(2 ** (SEQ_OFFSET_WIDTH - 1) - 1));
+      pos.above = wide > Top;
     end else if (minus_high) begin
-      pos.below = $signed(wide) < -$signed((SEQ_HALF + 2)'(2 ** (SEQ_OFFSET_WIDTH - 1)));
+      pos.below = wide < Bottom;
     end else begin
       pos.above = seq_hi > base_hi;
       pos.below = !pos.above;

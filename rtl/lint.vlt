@@ -11,3 +11,4 @@ lint_off -rule UNUSEDSIGNAL -file "*" -match "*'cfg_i'*"
 
 // The assertion macros sample rst_ni in disable iff, which Verilator counts as a synchronous use
 lint_off -rule SYNCASYNCNET -file "*" -match "*rst_ni*"
+lint_off -rule SYNCASYNCNET -file "*" -match "*u_rst_sync.sync_q*"
