@@ -38,46 +38,62 @@ if [ -e dv/top/tb.f ]; then
 fi
 wait
 
-# Run one test and classify it
-passed=0
-failed=0
-known_failed=0
-failures=()
+# Run one test and record its verdict
 run() {
   local id=$1 sim=$2
   shift 2
   local log="$build/$id.log"
   if [ ! -x "$sim" ]; then
-    echo "FAIL  $id (did not build, see $build/$(basename "$(dirname "$sim")").build.log)"
+    echo "no-build" >"$build/$id.result"
   elif timeout "${TEST_TIMEOUT:-600}" "$sim" +verilator+rand+reset+2 "$@" >"$log" 2>&1 \
     && ! grep -qE '^%(Error|Fatal)|[1-9][0-9]* failed' "$log" \
     && grep -qE ' [0-9]+ passed, 0 failed' "$log"; then
+    echo "pass" >"$build/$id.result"
+  else
+    echo "fail" >"$build/$id.result"
+  fi
+}
+
+# Start every run, a few at a time
+ids=()
+for name in "${units[@]}"; do
+  ids+=("$name")
+  run "$name" "$build/$name/sim" +verilator+seed+1 &
+  while [ "$(jobs -rp | wc -l)" -ge "$jobs" ]; do wait -n; done
+done
+if [ -e dv/top/tests.txt ]; then
+  while read -r test seed _; do
+    case "$test" in "" | \#*) continue ;; esac
+    id="top_u.$test.${seed:-1}"
+    ids+=("$id")
+    run "$id" "$build/top_u/sim" "+test=$test" "+seed=${seed:-1}" "+verilator+seed+${seed:-1}" &
+    while [ "$(jobs -rp | wc -l)" -ge "$jobs" ]; do wait -n; done
+  done <dv/top/tests.txt
+fi
+wait
+
+# Report each run in order
+passed=0
+failed=0
+known_failed=0
+failures=()
+for id in "${ids[@]}"; do
+  verdict=$(cat "$build/$id.result" 2>/dev/null || echo "no-result")
+  if [ "$verdict" = pass ]; then
     echo "pass  $id"
     passed=$((passed + 1))
-    return
-  else
-    echo "FAIL  $id (log $log)"
-    grep -E 'FAIL|Error|Fatal|failed' "$log" | head -5 | sed 's/^/      /'
+    continue
   fi
-  if known "$id"; then
+  echo "FAIL  $id ($verdict, log $build/$id.log)"
+  grep -E 'FAIL|Error|Fatal|failed' "$build/$id.log" 2>/dev/null | head -3 | sed 's/^/      /'
+  if known "${id%.*}" || known "$id"; then
     echo "      listed in dv/known_failures.txt, not counted"
     known_failed=$((known_failed + 1))
   else
     failed=$((failed + 1))
     failures+=("$id")
   fi
-}
-
-for name in "${units[@]}"; do
-  run "$name" "$build/$name/sim" +verilator+seed+1
 done
-
-if [ -e dv/top/tests.txt ]; then
-  while read -r test seed _; do
-    case "$test" in "" | \#*) continue ;; esac
-    run "top_u.$test" "$build/top_u/sim" "+test=$test" "+seed=${seed:-1}" "+verilator+seed+${seed:-1}"
-  done <dv/top/tests.txt
-fi
 
 echo "known failures run: $known_failed"
 [ "$failed" -eq 0 ] || echo "failing: ${failures[*]}"

@@ -298,6 +298,8 @@ package gfh_pkg;
   typedef struct packed {
     session_t session;
     seq_t     seq;
+    time_t    ingress_time;
+    source_e  source;
   } learn_t;
 
   typedef struct packed {

@@ -99,6 +99,11 @@ module gfh_rcv
     epoch_t                  epoch;
   } part_t;
 
+  typedef struct packed {
+    session_t session;
+    seq_t     seq;
+  } learned_t;
+
   typedef enum logic [2:0] {
     ISSUE_IDLE   = 3'd0,
     ISSUE_OFFSET = 3'd1,
@@ -131,6 +136,7 @@ module gfh_rcv
   logic                                   retry_pop;
 
   // Request table
+  logic       [           EntryWidth-1:0] issue_slot_q;
   logic                                   allocate;
   count_t                                 pending_q           [ENTRIES];
   logic       [              ENTRIES-1:0] valid_q;
@@ -160,7 +166,7 @@ module gfh_rcv
   logic       [              SERVERS-1:0] servers_q;
   epoch_t                                 epoch_q;
   logic       [                      1:0] init_step_q;
-  learn_t                                 learned_q;
+  learned_t                               learned_q;
   seq_t                                   init_first_q;
   logic                                   head_high_greater_q;
   logic                                   head_high_equal_q;
@@ -250,7 +256,8 @@ module gfh_rcv
         init_step_q <= '0;
       end else if (learn_take || adopt_take) begin
         // A session adopted later is joined again from its first sequence
-        learned_q    <= learn_take ? learn_i : adopt_i;
+        learned_q.session <= learn_take ? learn_i.session : adopt_i.session;
+        learned_q.seq <= learn_take ? learn_i.seq : adopt_i.seq;
         init_first_q <= learn_take ? join_first_q : seq_t'(1);
         if (adopt_take) epoch_q <= epoch_q + 1'b1;
         init_step_q <= 2'd1;
@@ -380,25 +387,24 @@ module gfh_rcv
   end
 
   // Issue pipeline
-  issue_e                  issue_q;
-  logic                    issue_retry_q;
-  part_t                   issue_part_q;
-  seq_t                    issue_next_q;
-  logic   [          31:0] first_offset_q;
-  logic   [          31:0] last_offset_q;
-  seq_t                    issue_first_q;
-  logic   [          31:0] length_q;
-  logic   [          31:0] window_room_q;
-  logic                    covers_next_q;
-  count_t                  count_q;
-  logic   [          32:0] advanced_low_q;
-  logic                    consumed_q;
-  logic                    select_retry;
-  logic                    select_fresh;
-  logic                    slot_free;
-  count_t                  count_limit;
-  logic   [          31:0] admission;
-  logic   [EntryWidth-1:0] issue_slot_q;
+  issue_e        issue_q;
+  logic          issue_retry_q;
+  part_t         issue_part_q;
+  seq_t          issue_next_q;
+  logic   [31:0] first_offset_q;
+  logic   [31:0] last_offset_q;
+  seq_t          issue_first_q;
+  logic   [31:0] length_q;
+  logic   [31:0] window_room_q;
+  logic          covers_next_q;
+  count_t        count_q;
+  logic   [32:0] advanced_low_q;
+  logic          consumed_q;
+  logic          select_retry;
+  logic          select_fresh;
+  logic          slot_free;
+  count_t        count_limit;
+  logic   [31:0] admission;
 
   assign slot_free = in_flight < (EntryWidth + 1)'(cfg_i.pace_outstanding) &&
       !valid_q[free_index] && (state_q == RCV_CATCHUP || state_q == RCV_LIVE) &&
@@ -853,11 +859,13 @@ module gfh_rcv
   assign requests_o = requests_q;
   assign retries_o  = retries_q;
 
-  // Only the low half of a fill is compared, inside the request window
+  // Only the low half of a fill is compared, inside the request window, and the time and line
+  // of a learned datagram are for the SESSION record
   /* verilator lint_off UNUSEDSIGNAL */
   logic unused_fill_high;
   /* verilator lint_on UNUSEDSIGNAL */
-  assign unused_fill_high = ^replay_fill_seq_i[SEQ_WIDTH-1:32];
+  assign unused_fill_high = ^{replay_fill_seq_i[SEQ_WIDTH-1:32], learn_i.ingress_time,
+      learn_i.source, adopt_i.ingress_time, adopt_i.source};
 
   // Assertions
   `GFH_ASSERT(TokensWithinBurst, tokens_q <= TokenWidth'(cfg_i.pace_burst) || $changed

@@ -426,6 +426,12 @@ module gfh_rply_u
   assign replay_o = staged_beat;
   assign refusing_o = (staged_valid && !replay_ready_i) || (open_q && !keep_q);
 
+  // The running sequence replaces the datagram's own after its first message
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic unused_current_seq;
+  /* verilator lint_on UNUSEDSIGNAL */
+  assign unused_current_seq = ^current.seq;
+
   // Mark the fields this port does not use
   /* verilator lint_off UNUSEDSIGNAL */
   // The request epoch, header count, frame causes and server enable are used elsewhere

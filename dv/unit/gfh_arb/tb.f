@@ -1,0 +1,13 @@
+rtl/gfh_pkg.sv
+rtl/common/gfh_ram_1r1w.sv
+rtl/common/gfh_ram_1p.sv
+rtl/common/gfh_fifo.sv
+rtl/common/gfh_skid.sv
+rtl/gfh_arb_buffer.sv
+rtl/gfh_arb_line.sv
+rtl/gfh_arb_replay.sv
+rtl/gfh_arb.sv
+rtl/gfh_seq_table.sv
+rtl/gfh_seq.sv
+dv/unit/gfh_arb/tb_gfh_seq_stub.sv
+dv/unit/gfh_arb/tb_gfh_arb.sv

@@ -1,0 +1,4 @@
+rtl/gfh_pkg.sv
+rtl/gfh_seq_table.sv
+rtl/gfh_seq.sv
+dv/unit/gfh_seq/tb_gfh_seq.sv

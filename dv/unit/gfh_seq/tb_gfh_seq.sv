@@ -1,0 +1,667 @@
+// Sequence tracker testbench
+
+`timescale 1ns / 1ps
+
+module tb_gfh_seq;
+  import gfh_pkg::*;
+
+  `include "unit/gfh_seq/gfh_seq_model.svh"
+
+  typedef longint unsigned u64;
+
+  localparam int unsigned WatchdogCycles = 200000;
+  localparam int unsigned SettleCycles = 80;
+  // A flipped high sequence bit, bit 40 at full size
+  localparam longint unsigned Corrupt = longint'(1) << (SEQ_WIDTH > 40 ? 40 : SEQ_WIDTH - 2);
+
+  // ---------------------------------------------------------------------------------------------
+  // Clock, reset and the unit
+
+  logic clk = 1'b0;
+  logic rst_n;
+  always #0.833 clk = !clk;
+
+  logic        [            2:0] query_valid;
+  seq_query_t  [            2:0] query;
+  seq_result_t [            2:0] result;
+  logic                          init_valid;
+  seq_t                          init_next;
+  seq_t                          init_head;
+  seq_t                          next;
+  seq_t                          head;
+  logic                          gaps_empty;
+  seq_gap_t    [GAP_ENTRIES-1:0] gaps;
+  seq_events_t                   events;
+
+  gfh_seq dut (
+      .clk_i        (clk),
+      .rst_ni       (rst_n),
+      .query_valid_i(query_valid),
+      .query_i      (query),
+      .result_o     (result),
+      .init_valid_i (init_valid),
+      .init_next_i  (init_next),
+      .init_head_i  (init_head),
+      .next_i       (next),
+      .head_o       (head),
+      .gaps_empty_o (gaps_empty),
+      .gaps_o       (gaps),
+      .events_o     (events)
+  );
+
+  // ---------------------------------------------------------------------------------------------
+  // Results
+
+  int passed = 0;
+  int failed = 0;
+
+  function automatic void check(bit condition, string what);
+    if (condition) begin
+      passed++;
+    end else begin
+      failed++;
+      if (failed < 20) $display("FAIL %s", what);
+    end
+  endfunction
+
+  // ---------------------------------------------------------------------------------------------
+  // Operation streams, one per port, presented the way the arbiter presents them
+
+  typedef enum int {
+    OP_MESSAGE,
+    OP_HEARTBEAT,
+    OP_RESOLVE
+  } kind_e;
+
+  typedef struct {
+    u64 seq;
+    int count;
+    bit good;
+    bit heartbeat;
+    u64 shift;
+    int done_delay;
+  } frame_s;
+
+  typedef struct {
+    kind_e kind;
+    int    frame;
+    int    index;
+    u64    seq;
+    u64    last;
+    bit    speculative;
+    bit    ok;
+    int    stamp;
+  } op_s;
+
+  // Per-port state: frames, the entries that have arrived and are not yet answered for good,
+  // and the operations presented in this and the previous cycle
+  frame_s frames         [3][$];
+  longint done_cycle     [3][$];
+  bit     claimed        [3][$];
+  bit     resolve_sent   [3][$];
+  op_s    entries        [3][$];
+  int     in_flight      [3];
+  int     gen_frame      [3];
+  int     gen_index      [3];
+  longint gen_time       [3];
+  longint start_cycle    [3];
+  op_s    now_op         [3];
+  bit     now_valid      [3];
+  bit     now_entry      [3];
+  op_s    prev_op        [3];
+  bit     prev_valid     [3];
+  bit     prev_entry     [3];
+  bit     prev_void      [3];
+  u64     replay_seqs    [$];
+  int     replay_taken;
+  int     skips;
+  int     retries        [3];
+  int     finals         [3];
+  longint cycle = 0;
+  longint last_unsettled = 0;
+
+  gfh_seq_model model;
+
+  // Let entries arrive, one message per cycle on each line
+  function automatic void arrive(int port);
+    while (gen_frame[port] < frames[port].size() && cycle >= gen_time[port]) begin
+      int     f = gen_frame[port];
+      frame_s frame = frames[port][f];
+      op_s    op;
+      op.frame = f;
+      op.index = gen_index[port];
+      op.ok = 0;
+      op.speculative = 0;
+      op.stamp = int'(cycle);
+      if (frame.heartbeat) begin
+        op.kind = OP_HEARTBEAT;
+        op.seq = frame.seq ^ frame.shift;
+      end else begin
+        op.kind = OP_MESSAGE;
+        op.seq = (frame.seq + u64'(gen_index[port])) ^ frame.shift;
+      end
+      op.last = op.seq;
+      entries[port].push_back(op);
+      gen_index[port]++;
+      gen_time[port] = cycle + 1;
+      if (frame.heartbeat || gen_index[port] >= frame.count) begin
+        done_cycle[port][f] = cycle + longint'(frame.done_delay);
+        gen_frame[port]++;
+        gen_index[port] = 0;
+        gen_time[port] = cycle + 3;
+      end
+    end
+  endfunction
+
+  function automatic bit frame_resolved(int port, int f);
+    return done_cycle[port][f] >= 0 && cycle >= done_cycle[port][f];
+  endfunction
+
+  // A frame of the line with claims that has resolved and not yet been told to the unit
+  function automatic int resolve_due(int port);
+    foreach (frames[port][f]) begin
+      if (claimed[port][f] && !resolve_sent[port][f]) begin
+        return frame_resolved(port, f) ? f : -2;
+      end
+    end
+    return -1;
+  endfunction
+
+  // Apply the answers of one cycle to the model in the order the unit must use
+  task automatic take_answers(output bit rewind[3]);
+    // The ports are taken in order, line A first
+    int order[$] = '{0, 1, 2};
+    bit a_live = prev_valid[0] && !prev_void[0] && !result[0].retry;
+    bit b_live = prev_valid[1] && !prev_void[1] && !result[1].retry;
+    if (a_live && b_live) begin
+      check(result[0].first && !result[1].first, $sformatf("line A first at %0d", cycle));
+    end
+    rewind = '{default: 0};
+    foreach (order[i]) begin
+      int     port = order[i];
+      op_s    op = prev_op[port];
+      class_e expect_class;
+      bit     expect_committed;
+      if (!prev_valid[port] || prev_void[port]) continue;
+      if (result[port].retry) begin
+        retries[port]++;
+        rewind[port] = prev_entry[port];
+        continue;
+      end
+      expect_committed = 0;
+      expect_class = CLS_NONE;
+      unique case (op.kind)
+        OP_MESSAGE: begin
+          expect_class = model.message(port, op.seq, op.last, op.speculative, op.frame,
+                                       op.stamp, expect_committed);
+          check(result[port].cls == expect_class,
+                $sformatf("port %0d message %0d: class %s, expected %s at %0d", port, op.seq,
+                          result[port].cls.name(), expect_class.name(), cycle));
+          // A frame may be skipped only when the model agrees; the unit may be more careful
+          if (expect_class == CLS_DUPLICATE) begin
+            check(!result[port].committed || expect_committed,
+                  $sformatf("port %0d message %0d: committed without cause", port, op.seq));
+            if (expect_committed && result[port].committed) skips++;
+          end
+        end
+        OP_HEARTBEAT: begin
+          expect_class = model.heartbeat(port, op.seq, op.speculative, op.frame, op.stamp);
+          check(result[port].cls == expect_class,
+                $sformatf("port %0d heartbeat %0d: class %s, expected %s", port, op.seq,
+                          result[port].cls.name(), expect_class.name()));
+        end
+        default: begin
+          model.resolve(port, op.ok, op.stamp);
+          resolve_sent[port][op.frame] = 1;
+          last_unsettled = cycle;
+        end
+      endcase
+      if (op.kind != OP_RESOLVE) begin
+        if (expect_class == CLS_PENDING) begin
+          rewind[port] = 1;
+        end else begin
+          finals[port]++;
+          void'(entries[port].pop_front());
+          in_flight[port]--;
+          if (port < 2 && op.speculative && expect_class inside {CLS_NEW, CLS_AHEAD, CLS_FILL})
+            claimed[port][op.frame] = 1;
+          if (port == 2) replay_taken++;
+        end
+      end
+    end
+  endtask
+
+  // Present the next operation of each port
+  task automatic present(bit rewind[3]);
+    for (int port = 0; port < 3; port++) begin
+      op_s op;
+      int  due;
+      // A rewound entry is presented again next, and what was presented behind it is void
+      prev_op[port] = now_op[port];
+      prev_valid[port] = now_valid[port];
+      prev_entry[port] = now_entry[port];
+      prev_void[port] = rewind[port];
+      if (rewind[port]) in_flight[port] = 0;
+      now_valid[port] = 0;
+      if (port < 2) begin
+        arrive(port);
+        due = resolve_due(port);
+        // Drop entries of a failed frame that were never answered
+        while (in_flight[port] == 0 && entries[port].size() != 0 &&
+               !(prev_valid[port] && !prev_void[port]) &&
+               frame_resolved(port, entries[port][0].frame) &&
+               !frames[port][entries[port][0].frame].good) begin
+          void'(entries[port].pop_front());
+        end
+        if (due >= 0) begin
+          if (in_flight[port] == 0 && !(prev_valid[port] && !prev_void[port])) begin
+            now_op[port] = '{kind: OP_RESOLVE, frame: due, index: 0, seq: 0, last: 0,
+                             speculative: 0, ok: frames[port][due].good, stamp: int'(cycle)};
+            now_valid[port] = 1;
+            now_entry[port] = 0;
+          end
+        end else if (in_flight[port] < entries[port].size() && $urandom_range(99) < 92 &&
+                     !(prev_valid[port] && !prev_void[port] && !prev_entry[port])) begin
+          op = entries[port][in_flight[port]];
+          // A later frame waits while an earlier one has unresolved claims
+          // Nor is a new frame presented behind one still in flight
+          if ((due == -2 && op.frame != first_claimed(port)) ||
+              (in_flight[port] != 0 && entries[port][0].frame != op.frame)) begin
+          end else if (!(frame_resolved(port, op.frame) && !frames[port][op.frame].good)) begin
+            op.speculative = !frame_resolved(port, op.frame);
+            op.last = op.seq;
+            if (!op.speculative && op.kind == OP_MESSAGE) begin
+              op.last = (frames[port][op.frame].seq + u64'(frames[port][op.frame].count - 1)) ^
+                  frames[port][op.frame].shift;
+            end
+            op.stamp = entries[port][in_flight[port]].stamp;
+            now_op[port] = op;
+            now_valid[port] = 1;
+            now_entry[port] = 1;
+            in_flight[port]++;
+          end
+        end
+      end else begin
+        // Keep the replay entries filled in order
+        while (entries[2].size() < 3 && replay_taken + entries[2].size() < replay_seqs.size())
+            begin
+          op = '{kind: OP_MESSAGE, frame: 0, index: 0, seq: 0, last: 0, speculative: 0, ok: 0,
+                 stamp: 0};
+          op.seq = replay_seqs[replay_taken+entries[2].size()];
+          op.last = op.seq;
+          entries[2].push_back(op);
+        end
+        if (in_flight[2] < entries[2].size() && $urandom_range(99) < 70) begin
+          now_op[2] = entries[2][in_flight[2]];
+          now_valid[2] = 1;
+          now_entry[2] = 1;
+          in_flight[2]++;
+        end
+      end
+    end
+  endtask
+
+  function automatic int first_claimed(int port);
+    foreach (frames[port][f]) begin
+      if (claimed[port][f] && !resolve_sent[port][f]) return f;
+    end
+    return -1;
+  endfunction
+
+  always_comb begin
+    for (int port = 0; port < 3; port++) begin
+      query_valid[port] = now_valid[port];
+      query[port] = '0;
+      if (now_valid[port]) begin
+        query[port].op = now_op[port].kind == OP_MESSAGE ? SEQ_OP_MESSAGE :
+            (now_op[port].kind == OP_HEARTBEAT ? SEQ_OP_HEARTBEAT :
+            (now_op[port].ok ? SEQ_OP_COMMIT : SEQ_OP_FAIL));
+        query[port].seq = now_op[port].seq;
+        query[port].last = now_op[port].last;
+        query[port].speculative = now_op[port].speculative;
+        query[port].frame = frame_id_t'(now_op[port].frame);
+        query[port].stamp = stamp_t'(now_op[port].stamp);
+      end
+    end
+  end
+
+  // Compare the state with the model once it has settled
+  task automatic compare_state();
+    bit same = head == model.head;
+    int count = 0;
+    for (int i = 0; i < GAP_ENTRIES; i++) count += gaps[i].valid;
+    same &= count == model.gaps.size();
+    for (int i = 0; i < GAP_ENTRIES && same; i++) begin
+      if (i < model.gaps.size()) begin
+        same &= gaps[i].valid && gaps[i].gap.first == model.gaps[i].first &&
+            gaps[i].gap.last == model.gaps[i].last &&
+            gaps[i].speculative == model.gaps[i].speculative &&
+            gaps[i].gap.detected == stamp_t'(model.gaps[i].detected);
+      end else begin
+        same &= !gaps[i].valid;
+      end
+    end
+    same &= gaps_empty == (model.gaps.size() == 0);
+    if (!same && cycle - last_unsettled > SettleCycles) begin
+      string text = $sformatf("unit head %0d gaps", head);
+      for (int i = 0; i < GAP_ENTRIES; i++) begin
+        if (gaps[i].valid) text = {text, $sformatf(" [%0d,%0d %0d %0d]", gaps[i].gap.first,
+                                                   gaps[i].gap.last, gaps[i].speculative,
+                                                   gaps[i].gap.detected)};
+      end
+      foreach (model.gaps[i]) text = {text, $sformatf(" <%0d %0d>", model.gaps[i].speculative,
+                                                       model.gaps[i].detected)};
+      check(0, $sformatf("state at %0d: %s; model %s", cycle, text, model.show()));
+      last_unsettled = cycle;
+    end else if (same) begin
+      passed++;
+    end
+  endtask
+
+  always @(posedge clk) begin
+    if (rst_n && running) begin
+      bit rewind[3];
+      compare_state();
+      take_answers(rewind);
+      present(rewind);
+      if (init_valid) begin
+        model.init(init_next, init_head);
+        last_unsettled = cycle;
+      end
+      if (next != last_next) begin
+        model.advance(next);
+        last_next = next;
+        last_unsettled = cycle;
+      end
+    end
+    cycle <= cycle + 1;
+  end
+
+  bit running;
+  u64 last_next;
+  int random_frames = SEQ_WIDTH < 16 ? 24 : 120;
+  int random_seeds = 40;
+  int first_seed = 1;
+  initial begin
+    void'($value$plusargs("seeds=%d", random_seeds));
+    void'($value$plusargs("first_seed=%d", first_seed));
+  end
+
+  // Trace a window of cycles on request
+  longint trace_from = -1;
+  longint trace_to = -1;
+  initial begin
+    void'($value$plusargs("trace_from=%d", trace_from));
+    void'($value$plusargs("trace_to=%d", trace_to));
+  end
+  always @(posedge clk) begin
+    if (cycle >= trace_from && cycle <= trace_to) begin
+      $display("%0d: q %b/%0d/%0d/%0d %b/%0d/%0d/%0d %b/%0d | r %0d/%s %0d/%s %0d/%s | head %0d busy %0d bar %0d kill %b open %0d | %s",
+               cycle, query_valid[0], query[0].op, query[0].seq, query[0].speculative,
+               query_valid[1], query[1].op, query[1].seq, query[1].speculative, query_valid[2],
+               query[2].seq, result[0].retry, result[0].cls.name(), result[1].retry,
+               result[1].cls.name(), result[2].retry, result[2].cls.name(), head,
+               dut.table_busy, dut.barrier_q, dut.kill_q, dut.open_valid_q, model.show());
+    end
+  end
+
+  // ---------------------------------------------------------------------------------------------
+  // Scenarios
+
+  int watchdog;
+
+  always @(posedge clk) begin
+    watchdog++;
+    if (watchdog > WatchdogCycles) begin
+      $display("FAIL watchdog expired");
+      $display("gfh_seq: %0d passed, %0d failed", passed, failed + 1);
+      $fatal(1, "watchdog");
+    end
+  end
+
+  task automatic reset_all();
+    running = 0;
+    rst_n = 1'b0;
+    init_valid = 1'b0;
+    next = 64'd1;
+    last_next = 64'd1;
+    for (int port = 0; port < 3; port++) begin
+      frames[port].delete();
+      done_cycle[port].delete();
+      claimed[port].delete();
+      resolve_sent[port].delete();
+      entries[port].delete();
+      in_flight[port] = 0;
+      gen_frame[port] = 0;
+      gen_index[port] = 0;
+      now_valid[port] = 0;
+      prev_valid[port] = 0;
+      prev_void[port] = 0;
+      retries[port] = 0;
+      finals[port] = 0;
+    end
+    replay_seqs.delete();
+    replay_taken = 0;
+    model = new(GAP_ENTRIES);
+    watchdog = 0;
+    repeat (4) @(posedge clk);
+    rst_n = 1'b1;
+    @(posedge clk);
+    // Start the session at sequence 1
+    init_next <= 64'd1;
+    init_head <= 64'd1;
+    init_valid <= 1'b1;
+    @(posedge clk);
+    init_valid <= 1'b0;
+    model.init(1, 1);
+    repeat (8) @(posedge clk);
+    last_unsettled = cycle;
+    start_cycle = '{default: cycle};
+    running = 1;
+  endtask
+
+  // Add a frame to a line; it resolves done_delay cycles after its last entry arrives
+  function automatic void add_frame(int port, u64 seq, int count, bit good = 1, u64 shift = 0,
+                                    bit heartbeat = 0, int done_delay = 8);
+    frame_s frame = '{seq: seq, count: count, good: good, heartbeat: heartbeat, shift: shift,
+                      done_delay: done_delay};
+    if (frames[port].size() == 0) gen_time[port] = start_cycle[port];
+    frames[port].push_back(frame);
+    claimed[port].push_back(0);
+    resolve_sent[port].push_back(0);
+    done_cycle[port].push_back(-1);
+  endfunction
+
+  // Nothing left to present, answer or resolve
+  function automatic bit ports_busy();
+    for (int port = 0; port < 3; port++) begin
+      if (now_valid[port] || prev_valid[port] || entries[port].size() != 0) return 1;
+    end
+    for (int port = 0; port < 2; port++) begin
+      if (gen_frame[port] < frames[port].size()) return 1;
+      if (resolve_due(port) != -1) return 1;
+    end
+    return replay_taken < replay_seqs.size();
+  endfunction
+
+  task automatic wait_idle(int extra = 100);
+    while (ports_busy()) @(posedge clk);
+    repeat (extra) @(posedge clk);
+  endtask
+
+  // One line delivers consecutive frames at a message per cycle
+  task automatic test_new_stream();
+    $display("test new stream");
+    reset_all();
+    start_cycle[0] = cycle;
+    for (int f = 0; f < 10; f++) add_frame(0, 64'd1 + u64'(f * 8), 8);
+    wait_idle();
+    check(model.head == 81 && head == 81, "new stream: head follows");
+    check(retries[0] == 0, $sformatf("new stream: no retry on a steady stream (%0d)",
+                                     retries[0]));
+  endtask
+
+  // R2: both lines present the same sequences with 0, 1 or 2 cycles of skew, and the winning
+  // copy's frame fails
+  task automatic test_same_sequence(int skew);
+    $display("test same sequence, skew %0d", skew);
+    reset_all();
+    start_cycle[0] = cycle;
+    start_cycle[1] = cycle + longint'(skew);
+    for (int f = 0; f < 6; f++) begin
+      add_frame(0, 64'd1 + u64'(f * 6), 6, f != 2);
+      add_frame(1, 64'd1 + u64'(f * 6), 6);
+    end
+    wait_idle();
+    check(head == 37 && gaps_empty, $sformatf("skew %0d: the other line refilled", skew));
+  endtask
+
+  // Fills at a message per cycle from the late line
+  task automatic test_fill_stream();
+    $display("test fill stream");
+    reset_all();
+    start_cycle[0] = cycle;
+    start_cycle[1] = cycle + 60;
+    add_frame(0, 1, 10);
+    add_frame(0, 41, 10);
+    add_frame(1, 1, 10);
+    add_frame(1, 11, 10);
+    add_frame(1, 21, 10);
+    add_frame(1, 31, 10);
+    add_frame(1, 41, 10);
+    wait_idle();
+    check(head == 51 && gaps_empty, "fill stream: the gap is filled");
+    check(retries[1] <= 2, $sformatf("fill stream: fills need no retry (%0d)", retries[1]));
+  endtask
+
+  // Case 1: a flipped sequence bit lists a false gap that the failed frame takes back
+  task automatic test_corrupt_seq();
+    $display("test corrupt sequence");
+    reset_all();
+    start_cycle[0] = cycle;
+    start_cycle[1] = cycle + 4;
+    add_frame(0, 1, 5);
+    add_frame(0, 6, 5, 0, Corrupt, 0, 12);
+    add_frame(0, 11, 5);
+    add_frame(1, 1, 5);
+    add_frame(1, 6, 5);
+    add_frame(1, 11, 5);
+    wait_idle();
+    check(head == 16 && gaps_empty, "case 1: no false gap and head is back");
+  endtask
+
+  // R8: fills of a late line whose frame fails are listed again
+  task automatic test_fill_retract();
+    $display("test fill retract");
+    reset_all();
+    start_cycle[0] = cycle;
+    start_cycle[1] = cycle + 40;
+    add_frame(0, 1, 5);
+    add_frame(0, 11, 5);
+    add_frame(1, 1, 5);
+    add_frame(1, 6, 5, 0);
+    add_frame(1, 11, 5);
+    wait_idle();
+    check(head == 16 && model.gaps.size() == 1, "R8: the failed fills are listed again");
+    replay_seqs = '{6, 7, 8, 9, 10, 3};
+    wait_idle();
+    check(gaps_empty, "R8: replay refilled them");
+  endtask
+
+  // Gap table capacity: merge on full and a refused split
+  task automatic test_full_table();
+    $display("test full table");
+    reset_all();
+    start_cycle[0] = cycle;
+    for (int f = 0; f < 36; f++) add_frame(0, 64'd1 + u64'(f * 4), 2);
+    wait_idle();
+    check(model.merged != 0, "full table: an insert merged");
+    replay_seqs = '{138, 134};
+    wait_idle();
+    check(model.refused != 0, "full table: a split was refused");
+  endtask
+
+  // Heartbeats list the gap below them, and a failed heartbeat takes it back
+  task automatic test_heartbeat();
+    $display("test heartbeat");
+    reset_all();
+    start_cycle[0] = cycle;
+    add_frame(0, 1, 4);
+    add_frame(0, 9, 0, 1, 0, 1);
+    add_frame(0, 20, 0, 0, 0, 1);
+    wait_idle();
+    check(head == 9 && model.gaps.size() == 1, "heartbeat: gap listed, failed one taken back");
+  endtask
+
+  // Entries below next are trimmed
+  task automatic test_trim();
+    $display("test trim");
+    reset_all();
+    start_cycle[0] = cycle;
+    add_frame(0, 1, 2);
+    add_frame(0, 10, 2);
+    add_frame(0, 20, 2);
+    wait_idle();
+    next = 64'd5;
+    repeat (SettleCycles) @(posedge clk);
+    next = 64'd15;
+    wait_idle(SettleCycles + 10);
+    check(model.gaps.size() == 1 && gaps[0].gap.first == 15, "trim: entries below next go");
+  endtask
+
+  // Random traffic: two lines with skew, losses and failed frames, and replay fills
+  task automatic test_random(int seed);
+    u64 seq = 1;
+    int skew;
+    $display("test random %0d", seed);
+    void'($urandom(seed));
+    reset_all();
+    skew = $urandom_range(12);
+    start_cycle[0] = cycle;
+    start_cycle[1] = cycle + longint'(skew);
+    for (int f = 0; f < random_frames; f++) begin
+      int count = $urandom_range(8, 1);
+      for (int port = 0; port < 2; port++) begin
+        int draw = $urandom_range(99);
+        if (draw < 8) continue;
+        add_frame(port, seq, count, draw >= 16, draw < 11 ? Corrupt : 0, 0,
+                  $urandom_range(10, 2));
+      end
+      if ($urandom_range(99) < 5) begin
+        for (int port = 0; port < 2; port++) add_frame(port, seq + u64'(count), 0, 1, 0, 1);
+      end
+      seq += u64'(count);
+    end
+    for (int i = 0; i < 40; i++) replay_seqs.push_back(u64'($urandom_range(int'(seq), 1)));
+    wait_idle();
+    // Fill whatever is still listed
+    foreach (model.gaps[i]) begin
+      for (u64 s = model.gaps[i].first; s <= model.gaps[i].last; s++) replay_seqs.push_back(s);
+    end
+    wait_idle();
+    check(gaps_empty && head == model.head, $sformatf("random %0d: every gap refilled, head %0d, %s",
+                                               seed, head, model.show()));
+    $display("  random %0d: retries %0d %0d %0d over %0d %0d %0d answers", seed, retries[0],
+             retries[1], retries[2], finals[0], finals[1], finals[2]);
+  endtask
+
+  initial begin
+    running = 0;
+    start_cycle = '{default: 0};
+    test_new_stream();
+    test_same_sequence(0);
+    test_same_sequence(1);
+    test_same_sequence(2);
+    test_fill_stream();
+    test_corrupt_seq();
+    test_fill_retract();
+    test_full_table();
+    test_heartbeat();
+    test_trim();
+    for (int seed = first_seed; seed < first_seed + random_seeds; seed++) test_random(seed);
+    $display("gfh_seq: %0d passed, %0d failed", passed, failed);
+    if (failed != 0) $fatal(1, "gfh_seq failed");
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,542 @@
+// Line arbiter
+
+module gfh_arb
+  import gfh_pkg::*;
+(
+    input logic     clk_i,
+    // Assertions sample rst_ni in disable iff
+    /* verilator lint_off SYNCASYNCNET */
+    input logic     rst_ni,
+    /* verilator lint_on SYNCASYNCNET */
+    input gfh_cfg_t cfg_i,
+
+    // Line A from its datagram decoder
+    input logic          line_a_msg_valid_i,
+    input msg_beat_t     line_a_msg_i,
+    input logic          line_a_header_valid_i,
+    input dgram_header_t line_a_header_i,
+    input logic          line_a_done_valid_i,
+    input frame_done_t   line_a_done_i,
+
+    // Line B from its datagram decoder
+    input logic          line_b_msg_valid_i,
+    input msg_beat_t     line_b_msg_i,
+    input logic          line_b_header_valid_i,
+    input dgram_header_t line_b_header_i,
+    input logic          line_b_done_valid_i,
+    input frame_done_t   line_b_done_i,
+
+    // Replay datagrams that passed every check
+    input  logic          replay_valid_i,
+    output logic          replay_ready_o,
+    input  msg_beat_t     replay_i,
+    input  logic          replay_header_valid_i,
+    input  dgram_header_t replay_header_i,
+
+    // Session, with the recovery engine
+    input  rcv_state_e state_i,
+    input  logic       learning_i,
+    input  session_t   join_session_i,
+    input  logic       join_any_i,
+    input  session_t   session_i,
+    input  epoch_t     epoch_i,
+    input  logic       init_valid_i,
+    output logic       learn_valid_o,
+    output learn_t     learn_o,
+    output logic       adopt_valid_o,
+    output learn_t     adopt_o,
+
+    // Classification ports of the sequence tracker: line A, line B, replay
+    output logic        [2:0] query_valid_o,
+    output seq_query_t  [2:0] query_o,
+    input  seq_result_t [2:0] result_i,
+
+    // Towards the merge
+    output logic         live_valid_o,
+    input  logic         live_ready_i,
+    output msg_beat_t    live_o,
+    output logic         replay_out_valid_o,
+    input  logic         replay_out_ready_i,
+    output msg_beat_t    replay_out_o,
+    output logic         frame_valid_o,
+    input  logic         frame_ready_i,
+    output frame_event_t frame_o,
+
+    // Status
+    output logic        [1:0] line_up_o,
+    output logic              skew_valid_o,
+    output source_e           skew_line_o,
+    output stamp_t            skew_o,
+    output logic              end_valid_o,
+    output seq_t              end_seq_o,
+    output arb_events_t       events_o
+);
+
+  `include "gfh_assert.svh"
+
+  localparam int unsigned Lines = 2;
+  localparam int unsigned ProbeTimeout = 65535;
+
+  function automatic logic ticket_before(ticket_t early, ticket_t late);
+    ticket_t distance;
+    distance = late - early;
+    return distance != '0 && !distance[TICKET_WIDTH-1];
+  endfunction
+
+  // Per-line signals, index 0 for line A
+  logic          [Lines-1:0] msg_valid;
+  msg_beat_t     [Lines-1:0] msg;
+  logic          [Lines-1:0] header_valid;
+  dgram_header_t [Lines-1:0] header;
+  logic          [Lines-1:0] done_valid;
+  frame_done_t   [Lines-1:0] done;
+  logic          [Lines-1:0] report_valid;
+  learn_t        [Lines-1:0] report;
+  logic          [Lines-1:0] report_drop;
+  logic          [Lines-1:0] claim_top;
+  ticket_t       [Lines-1:0] ticket;
+  logic          [Lines-1:0] beat_valid;
+  msg_beat_t     [Lines-1:0] beat;
+  logic          [Lines-1:0] beat_start;
+  logic          [Lines-1:0] beat_top;
+  ticket_t       [Lines-1:0] beat_ticket;
+  logic          [Lines-1:0] beat_owner;
+  logic          [Lines-1:0] grant;
+  logic          [Lines-1:0] top_valid;
+  ticket_t       [Lines-1:0] top_ticket;
+  logic          [Lines-1:0] line_frame_valid;
+  frame_event_t  [Lines-1:0] line_frame;
+  logic          [Lines-1:0] line_frame_ready;
+  logic          [Lines-1:0] good_frame;
+  seq_t          [Lines-1:0] progress;
+  logic          [Lines-1:0] claim_sample;
+  logic          [Lines-1:0] copy_sample;
+  seq_t          [Lines-1:0] sample_seq;
+  stamp_t        [Lines-1:0] sample_stamp;
+  logic          [Lines-1:0] end_valid;
+  seq_t          [Lines-1:0] end_seq;
+  logic          [Lines-1:0] duplicate;
+  logic          [Lines-1:0] frame_skipped;
+  logic          [Lines-1:0] other_session;
+  logic          [Lines-1:0] overflow;
+  logic          [Lines-1:0] frame_failed;
+  logic          [Lines-1:0] up_q;
+  logic          [Lines-1:0] seen_q;
+  logic          [     31:0] idle_q           [Lines];
+
+  stamp_t                    stamp_q;
+  logic                      enable;
+  logic                      session_known;
+  logic                      hold_q;
+  logic                      replay_drop;
+
+  assign msg_valid     = {line_b_msg_valid_i, line_a_msg_valid_i};
+  assign msg           = {line_b_msg_i, line_a_msg_i};
+  assign header_valid  = {line_b_header_valid_i, line_a_header_valid_i};
+  assign header        = {line_b_header_i, line_a_header_i};
+  assign done_valid    = {line_b_done_valid_i, line_a_done_valid_i};
+  assign done          = {line_b_done_i, line_a_done_i};
+
+  assign enable        = state_i != RCV_IDLE;
+  assign session_known = state_i == RCV_CATCHUP || state_i == RCV_LIVE;
+
+  // Free-running cycle counter for arrival stamps
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      stamp_q <= '0;
+    end else begin
+      stamp_q <= stamp_q + 1'b1;
+    end
+  end
+
+  // ---------------------------------------------------------------------------------------------
+  // Sessions
+
+  logic                 previous_valid_q;
+  session_t             previous_q;
+  logic                 candidate_valid_q;
+  learn_t               candidate_q;
+  logic     [Lines-1:0] candidate_lines_q;
+  stamp_t               candidate_stamp_q;
+  logic                 adopt_pending_q;
+  epoch_t               adopt_epoch_q;
+  logic     [Lines-1:0] learn_match;
+  logic     [Lines-1:0] candidate_match;
+  logic                 adopt_now;
+
+  for (genvar line = 0; line < Lines; line++) begin : g_match
+    assign learn_match[line] = report_valid[line] &&
+        (join_any_i || report[line].session == join_session_i);
+    assign candidate_match[line] = report_valid[line] && candidate_valid_q &&
+        report[line].session == candidate_q.session;
+    assign report_drop[line] = learning_i && report_valid[line] && !learn_match[line];
+  end
+
+  // Learn the first session from the first datagram that passed its checks
+  assign learn_valid_o = learning_i && |learn_match;
+  assign learn_o = learn_match[0] ? report[0] : report[1];
+
+  // Adopt a new session once every line that is up shows it, or the skew window has passed
+  assign adopt_now = candidate_valid_q && !adopt_pending_q && (
+      ((candidate_lines_q | ~up_q) == '1) ||
+      (stamp_q - candidate_stamp_q) >= stamp_t'(cfg_i.skew_window));
+  assign adopt_valid_o = adopt_pending_q && epoch_i == adopt_epoch_q;
+  assign adopt_o = candidate_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      previous_valid_q  <= 1'b0;
+      previous_q        <= '0;
+      candidate_valid_q <= 1'b0;
+      candidate_q       <= '0;
+      candidate_lines_q <= '0;
+      candidate_stamp_q <= '0;
+      adopt_pending_q   <= 1'b0;
+      adopt_epoch_q     <= '0;
+      hold_q            <= 1'b0;
+    end else begin
+      if (!session_known || learning_i) begin
+        candidate_valid_q <= 1'b0;
+        candidate_lines_q <= '0;
+      end else if (!candidate_valid_q && |report_valid) begin
+        candidate_valid_q <= 1'b1;
+        candidate_q <= report_valid[0] ? report[0] : report[1];
+        candidate_lines_q <= report_valid[0] ? {report_valid[1] &&
+            report[1].session == report[0].session, 1'b1} : 2'b10;
+        candidate_stamp_q <= stamp_q;
+      end else begin
+        candidate_lines_q <= candidate_lines_q | candidate_match;
+      end
+
+      if (adopt_now) begin
+        adopt_pending_q <= 1'b1;
+        adopt_epoch_q   <= epoch_i;
+      end
+      if (learn_valid_o || adopt_now) begin
+        hold_q <= 1'b1;
+      end
+      if (init_valid_i) begin
+        hold_q            <= 1'b0;
+        adopt_pending_q   <= 1'b0;
+        candidate_valid_q <= 1'b0;
+        candidate_lines_q <= '0;
+      end
+      if (adopt_valid_o && epoch_i != adopt_epoch_q) begin
+        adopt_pending_q <= 1'b0;
+      end
+      if (adopt_now) begin
+        previous_valid_q <= 1'b1;
+        previous_q       <= session_i;
+      end
+      if (learning_i) begin
+        previous_valid_q <= 1'b0;
+      end
+      if (!enable) begin
+        hold_q          <= 1'b0;
+        adopt_pending_q <= 1'b0;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------------------------
+  // Lines
+
+  for (genvar line = 0; line < Lines; line++) begin : g_line
+    gfh_arb_line #(
+        .SOURCE(line == 0 ? SRC_LINE_A : SRC_LINE_B)
+    ) u_line (
+        .clk_i           (clk_i),
+        .rst_ni          (rst_ni),
+        .msg_valid_i     (msg_valid[line]),
+        .msg_i           (msg[line]),
+        .header_valid_i  (header_valid[line]),
+        .header_i        (header[line]),
+        .done_valid_i    (done_valid[line]),
+        .done_i          (done[line]),
+        .stamp_i         (stamp_q),
+        .enable_i        (enable),
+        .hold_i          (hold_q),
+        .epoch_i         (epoch_i),
+        .session_known_i (session_known),
+        .session_i       (session_i),
+        .previous_valid_i(previous_valid_q),
+        .previous_i      (previous_q),
+        .report_drop_i   (report_drop[line]),
+        .skew_window_i   (cfg_i.skew_window),
+        .other_up_i      (up_q[1-line]),
+        .other_progress_i(progress[1-line]),
+        .report_valid_o  (report_valid[line]),
+        .report_o        (report[line]),
+        .query_valid_o   (query_valid_o[line]),
+        .query_o         (query_o[line]),
+        .result_i        (result_i[line]),
+        .claim_top_o     (claim_top[line]),
+        .ticket_i        (ticket[line]),
+        .beat_valid_o    (beat_valid[line]),
+        .beat_o          (beat[line]),
+        .beat_start_o    (beat_start[line]),
+        .beat_top_o      (beat_top[line]),
+        .beat_ticket_o   (beat_ticket[line]),
+        .beat_owner_o    (beat_owner[line]),
+        .grant_i         (grant[line]),
+        .top_valid_o     (top_valid[line]),
+        .top_ticket_o    (top_ticket[line]),
+        .frame_valid_o   (line_frame_valid[line]),
+        .frame_o         (line_frame[line]),
+        .frame_ready_i   (line_frame_ready[line]),
+        .good_frame_o    (good_frame[line]),
+        .progress_o      (progress[line]),
+        .claim_valid_o   (claim_sample[line]),
+        .copy_valid_o    (copy_sample[line]),
+        .sample_seq_o    (sample_seq[line]),
+        .sample_stamp_o  (sample_stamp[line]),
+        .end_valid_o     (end_valid[line]),
+        .end_seq_o       (end_seq[line]),
+        .duplicate_o     (duplicate[line]),
+        .frame_skipped_o (frame_skipped[line]),
+        .other_session_o (other_session[line]),
+        .overflow_o      (overflow[line]),
+        .frame_failed_o  (frame_failed[line])
+    );
+
+    // A line with no valid datagram for the timeout is down
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        seen_q[line] <= 1'b0;
+        idle_q[line] <= '0;
+        up_q[line]   <= 1'b0;
+      end else begin
+        if (good_frame[line]) begin
+          seen_q[line] <= 1'b1;
+          idle_q[line] <= '0;
+        end else if (idle_q[line] != '1) begin
+          idle_q[line] <= idle_q[line] + 1'b1;
+        end
+        up_q[line] <= cfg_i.line_down_timeout == '0 ||
+            ((seen_q[line] || good_frame[line]) && idle_q[line] < cfg_i.line_down_timeout);
+      end
+    end
+  end
+
+  assign line_up_o = up_q;
+
+  // Claims that continue the head are numbered in the order they were made
+  ticket_t ticket_q;
+
+  always_comb begin
+    ticket[0] = ticket_q;
+    ticket[1] = ticket_q;
+    if (claim_top[0] && claim_top[1]) begin
+      ticket[0] = result_i[0].first ? ticket_q : ticket_q + 1'b1;
+      ticket[1] = result_i[0].first ? ticket_q + 1'b1 : ticket_q;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ticket_q <= '0;
+    end else begin
+      ticket_q <= ticket_q + TICKET_WIDTH'(claim_top[0]) + TICKET_WIDTH'(claim_top[1]);
+    end
+  end
+
+  // ---------------------------------------------------------------------------------------------
+  // Live output
+
+  msg_beat_t             out_q         [2];
+  logic      [      1:0] out_count_q;
+  logic                  out_head_q;
+  logic                  out_room;
+  logic                  out_pop;
+  logic                  owner_valid_q;
+  logic                  owner_line_q;
+  logic      [Lines-1:0] eligible;
+  logic      [Lines-1:0] owns;
+  logic      [Lines-1:0] in_order;
+  logic                  prefer_b_q;
+  msg_beat_t             granted_beat;
+
+  assign out_pop  = live_valid_o && live_ready_i;
+  assign out_room = out_count_q != 2'd2 || out_pop;
+
+  // A message may start when no other message is under way, the output belongs to no other
+  // frame, and no older claim above it waits on the other line. The frame that owns the output
+  // goes first whatever its order, because the other line waits for its resolution.
+  for (genvar line = 0; line < Lines; line++) begin : g_eligible
+    assign owns[line] = owner_valid_q && owner_line_q == 1'(line) && beat_owner[line];
+    assign in_order[line] = !beat_top[line] || !top_valid[1-line] || ticket_before(
+        beat_ticket[line], top_ticket[1-line]
+    );
+    assign eligible[line] = beat_valid[line] && out_room && (!beat_start[line] ||
+        (beat_start[1-line] && (owns[line] || (!owner_valid_q && in_order[line]))));
+  end
+
+  // Prefer a fill below the head, then take turns
+  always_comb begin
+    grant = '0;
+    if (eligible == 2'b11) begin
+      if (beat_top[0] != beat_top[1]) begin
+        grant = beat_top[0] ? 2'b10 : 2'b01;
+      end else begin
+        grant = prefer_b_q ? 2'b10 : 2'b01;
+      end
+    end else begin
+      grant = eligible;
+    end
+  end
+
+  assign granted_beat = grant[1] ? beat[1] : beat[0];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      out_count_q   <= '0;
+      out_head_q    <= 1'b0;
+      owner_valid_q <= 1'b0;
+      owner_line_q  <= 1'b0;
+      prefer_b_q    <= 1'b0;
+    end else begin
+      out_count_q <= out_count_q + 2'(|grant) - 2'(out_pop);
+      out_head_q  <= out_head_q ^ out_pop;
+      if (|grant && granted_beat.first) begin
+        prefer_b_q <= !grant[1];
+        if (granted_beat.desc.flags.speculative) begin
+          owner_valid_q <= 1'b1;
+          owner_line_q  <= grant[1];
+        end
+      end
+      if (frame_valid_o && frame_ready_i) begin
+        owner_valid_q <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (|grant) begin
+      out_q[out_head_q^out_count_q[0]] <= granted_beat;
+    end
+  end
+
+  assign live_valid_o = out_count_q != '0;
+  assign live_o = out_q[out_head_q];
+
+  // Resolve the owning frame once its last beat has left
+  assign frame_valid_o = owner_valid_q && line_frame_valid[owner_line_q] && out_count_q == '0;
+  assign frame_o = line_frame[owner_line_q];
+  for (genvar line = 0; line < Lines; line++) begin : g_frame_ready
+    assign line_frame_ready[line] = owner_valid_q && owner_line_q == 1'(line) &&
+        frame_ready_i && out_count_q == '0;
+  end
+
+  // ---------------------------------------------------------------------------------------------
+  // Replay
+
+  gfh_arb_replay u_replay (
+      .clk_i                (clk_i),
+      .rst_ni               (rst_ni),
+      .replay_valid_i       (replay_valid_i),
+      .replay_ready_o       (replay_ready_o),
+      .replay_i             (replay_i),
+      .replay_header_valid_i(replay_header_valid_i),
+      .replay_header_i      (replay_header_i),
+      .hold_i               (hold_q),
+      .session_known_i      (session_known),
+      .session_i            (session_i),
+      .query_valid_o        (query_valid_o[2]),
+      .query_o              (query_o[2]),
+      .result_i             (result_i[2]),
+      .out_valid_o          (replay_out_valid_o),
+      .out_ready_i          (replay_out_ready_i),
+      .out_o                (replay_out_o),
+      .drop_o               (replay_drop)
+  );
+
+  // ---------------------------------------------------------------------------------------------
+  // Skew between the lines, measured on a first copy and its copy on the other line
+
+  logic   probe_valid_q;
+  logic   probe_line_q;
+  seq_t   probe_seq_q;
+  stamp_t probe_stamp_q;
+  logic   probe_hit_q;
+  stamp_t probe_late_stamp_q;
+  logic   probe_late_line_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      probe_valid_q      <= 1'b0;
+      probe_line_q       <= 1'b0;
+      probe_seq_q        <= '0;
+      probe_stamp_q      <= '0;
+      probe_hit_q        <= 1'b0;
+      probe_late_stamp_q <= '0;
+      probe_late_line_q  <= 1'b0;
+    end else begin
+      probe_hit_q <= 1'b0;
+      if (!probe_valid_q) begin
+        if (|claim_sample) begin
+          probe_valid_q <= 1'b1;
+          probe_line_q  <= !claim_sample[0];
+          probe_seq_q   <= claim_sample[0] ? sample_seq[0] : sample_seq[1];
+          probe_stamp_q <= claim_sample[0] ? sample_stamp[0] : sample_stamp[1];
+        end
+      end else if (copy_sample[!probe_line_q] && sample_seq[!probe_line_q] == probe_seq_q) begin
+        probe_valid_q      <= 1'b0;
+        probe_hit_q        <= 1'b1;
+        probe_late_stamp_q <= sample_stamp[!probe_line_q];
+        probe_late_line_q  <= !probe_line_q;
+      end else if ((stamp_q - probe_stamp_q) > stamp_t'(ProbeTimeout)) begin
+        probe_valid_q <= 1'b0;
+      end
+    end
+  end
+
+  assign skew_valid_o = probe_hit_q;
+  assign skew_line_o = probe_late_line_q ? SRC_LINE_B : SRC_LINE_A;
+  assign skew_o = probe_late_stamp_q - probe_stamp_q;
+
+  // ---------------------------------------------------------------------------------------------
+  // Events
+
+  logic [Lines-1:0] was_up_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      was_up_q <= '0;
+    end else begin
+      was_up_q <= up_q;
+    end
+  end
+
+  assign end_valid_o             = |end_valid;
+  assign end_seq_o               = end_valid[0] ? end_seq[0] : end_seq[1];
+
+  assign events_o.duplicate      = duplicate;
+  assign events_o.frame_skipped  = frame_skipped;
+  assign events_o.other_session  = other_session;
+  assign events_o.overflow       = overflow;
+  assign events_o.went_down      = was_up_q & ~up_q;
+  assign events_o.frame_failed   = |frame_failed;
+  assign events_o.replay_drop    = replay_drop;
+  assign events_o.session_change = adopt_now;
+
+  // ---------------------------------------------------------------------------------------------
+  // Checks
+
+  `GFH_ASSERT_HANDSHAKE(live_handshake, live_valid_o, live_ready_i, live_o)
+  `GFH_ASSERT_HANDSHAKE(frame_handshake, frame_valid_o, frame_ready_i, frame_o)
+  `GFH_ASSERT(output_within_depth, out_count_q <= 2'd2)
+  `GFH_ASSERT(one_grant, $onehot0(grant))
+  `GFH_ASSERT(one_line_resolving, $onehot0(line_frame_valid))
+  `GFH_ASSERT(resolution_from_owner,
+              |line_frame_valid |-> owner_valid_q && line_frame_valid[owner_line_q])
+  // Rule 2: while a frame owns the output, only that frame's messages start on it
+  `GFH_ASSERT(
+      owner_keeps_output,
+      |grant && granted_beat.first && owner_valid_q |-> grant[owner_line_q] && beat_owner[owner_line_q])
+  `GFH_ASSERT(
+      live_classes,
+      live_valid_o && live_o.first |-> live_o.desc.cls inside {CLS_NEW, CLS_AHEAD, CLS_FILL})
+  `GFH_ASSERT(live_messages_whole, |grant && !granted_beat.first |-> !beat_start[grant[1]])
+  `GFH_ASSERT(no_ready_in_reset, !rst_ni |-> !replay_ready_o, clk_i, 1'b1)
+
+endmodule

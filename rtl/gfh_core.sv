@@ -1,0 +1,772 @@
+// Guadalupe-FH core, shared by both builds
+
+module gfh_core
+  import gfh_pkg::*;
+(
+    input logic  clk_i,
+    input logic  rst_ni,
+    input time_t time_i,
+
+    // Line A
+    input  logic [     LINE_WIDTH-1:0] line_a_tdata_i,
+    input  logic [LINE_KEEP_WIDTH-1:0] line_a_tkeep_i,
+    input  logic                       line_a_tvalid_i,
+    input  logic                       line_a_tlast_i,
+    input  logic                       line_a_tuser_i,
+    output logic                       line_a_tready_o,
+
+    // Line B
+    input  logic [     LINE_WIDTH-1:0] line_b_tdata_i,
+    input  logic [LINE_KEEP_WIDTH-1:0] line_b_tkeep_i,
+    input  logic                       line_b_tvalid_i,
+    input  logic                       line_b_tlast_i,
+    input  logic                       line_b_tuser_i,
+    output logic                       line_b_tready_o,
+
+    // Replay port of the build
+    output gfh_cfg_t       cfg_o,
+    output logic           req_valid_o,
+    input  logic           req_ready_i,
+    output request_t       req_o,
+    output session_t       session_o,
+    output epoch_t         epoch_o,
+    input  logic           replay_valid_i,
+    output logic           replay_ready_o,
+    input  msg_beat_t      replay_i,
+    input  logic           replay_refusing_i,
+    input  csr_rx_events_t replay_rx_events_i,
+
+    // Output records
+    output logic [     MSG_WIDTH-1:0] out_tdata_o,
+    output logic [MSG_KEEP_WIDTH-1:0] out_tkeep_o,
+    output logic                      out_tvalid_o,
+    output logic                      out_tlast_o,
+    output logic [OUT_USER_WIDTH-1:0] out_tuser_o,
+    input  logic                      out_tready_i,
+
+    // DRAM
+    output logic [  DRAM_ID_WIDTH-1:0] dram_awid_o,
+    output logic [DRAM_ADDR_WIDTH-1:0] dram_awaddr_o,
+    output logic [                7:0] dram_awlen_o,
+    output logic [                2:0] dram_awsize_o,
+    output logic [                1:0] dram_awburst_o,
+    output logic                       dram_awvalid_o,
+    input  logic                       dram_awready_i,
+    output logic [DRAM_DATA_WIDTH-1:0] dram_wdata_o,
+    output logic [DRAM_STRB_WIDTH-1:0] dram_wstrb_o,
+    output logic                       dram_wlast_o,
+    output logic                       dram_wvalid_o,
+    input  logic                       dram_wready_i,
+    input  logic [  DRAM_ID_WIDTH-1:0] dram_bid_i,
+    input  logic [                1:0] dram_bresp_i,
+    input  logic                       dram_bvalid_i,
+    output logic                       dram_bready_o,
+    output logic [  DRAM_ID_WIDTH-1:0] dram_arid_o,
+    output logic [DRAM_ADDR_WIDTH-1:0] dram_araddr_o,
+    output logic [                7:0] dram_arlen_o,
+    output logic [                2:0] dram_arsize_o,
+    output logic [                1:0] dram_arburst_o,
+    output logic                       dram_arvalid_o,
+    input  logic                       dram_arready_i,
+    input  logic [  DRAM_ID_WIDTH-1:0] dram_rid_i,
+    input  logic [DRAM_DATA_WIDTH-1:0] dram_rdata_i,
+    input  logic [                1:0] dram_rresp_i,
+    input  logic                       dram_rlast_i,
+    input  logic                       dram_rvalid_i,
+    output logic                       dram_rready_o,
+
+    // Registers
+    input  logic [  CSR_ADDR_WIDTH-1:0] csr_awaddr_i,
+    input  logic                        csr_awvalid_i,
+    output logic                        csr_awready_o,
+    input  logic [  CSR_DATA_WIDTH-1:0] csr_wdata_i,
+    input  logic [CSR_DATA_WIDTH/8-1:0] csr_wstrb_i,
+    input  logic                        csr_wvalid_i,
+    output logic                        csr_wready_o,
+    output logic [                 1:0] csr_bresp_o,
+    output logic                        csr_bvalid_o,
+    input  logic                        csr_bready_i,
+    input  logic [  CSR_ADDR_WIDTH-1:0] csr_araddr_i,
+    input  logic                        csr_arvalid_i,
+    output logic                        csr_arready_o,
+    output logic [  CSR_DATA_WIDTH-1:0] csr_rdata_o,
+    output logic [                 1:0] csr_rresp_o,
+    output logic                        csr_rvalid_o,
+    input  logic                        csr_rready_i,
+
+    output logic irq_o
+);
+
+  `include "gfh_assert.svh"
+
+  gfh_cfg_t cfg;
+  gfh_cmd_t cmd;
+
+  assign cfg_o = cfg;
+
+  // Line front ends
+  logic          [1:0] rx_beat_valid;
+  rx_beat_t      [1:0] rx_beat;
+  logic          [1:0] rx_done_valid;
+  rx_done_t      [1:0] rx_done;
+  logic          [1:0] rx_frame;
+  rx_drop_t      [1:0] rx_drop;
+  logic          [1:0] msg_valid;
+  msg_beat_t     [1:0] msg;
+  logic          [1:0] header_valid;
+  dgram_header_t [1:0] header;
+  logic          [1:0] done_valid;
+  frame_done_t   [1:0] done;
+  dgram_count_t  [1:0] dgram_count;
+
+  gfh_rx #(
+      .SOURCE(SRC_LINE_A)
+  ) u_rx_a (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .cfg_i       (cfg),
+      .time_i      (time_i),
+      .s_tdata_i   (line_a_tdata_i),
+      .s_tkeep_i   (line_a_tkeep_i),
+      .s_tvalid_i  (line_a_tvalid_i),
+      .s_tlast_i   (line_a_tlast_i),
+      .s_tuser_i   (line_a_tuser_i),
+      .s_tready_o  (line_a_tready_o),
+      .beat_valid_o(rx_beat_valid[0]),
+      .beat_o      (rx_beat[0]),
+      .done_valid_o(rx_done_valid[0]),
+      .done_o      (rx_done[0]),
+      .frame_o     (rx_frame[0]),
+      .drop_o      (rx_drop[0])
+  );
+
+  gfh_rx #(
+      .SOURCE(SRC_LINE_B)
+  ) u_rx_b (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .cfg_i       (cfg),
+      .time_i      (time_i),
+      .s_tdata_i   (line_b_tdata_i),
+      .s_tkeep_i   (line_b_tkeep_i),
+      .s_tvalid_i  (line_b_tvalid_i),
+      .s_tlast_i   (line_b_tlast_i),
+      .s_tuser_i   (line_b_tuser_i),
+      .s_tready_o  (line_b_tready_o),
+      .beat_valid_o(rx_beat_valid[1]),
+      .beat_o      (rx_beat[1]),
+      .done_valid_o(rx_done_valid[1]),
+      .done_o      (rx_done[1]),
+      .frame_o     (rx_frame[1]),
+      .drop_o      (rx_drop[1])
+  );
+
+  gfh_dgram #(
+      .SOURCE(SRC_LINE_A)
+  ) u_dgram_a (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .beat_valid_i  (rx_beat_valid[0]),
+      .beat_i        (rx_beat[0]),
+      .done_valid_i  (rx_done_valid[0]),
+      .done_i        (rx_done[0]),
+      .msg_valid_o   (msg_valid[0]),
+      .msg_o         (msg[0]),
+      .header_valid_o(header_valid[0]),
+      .header_o      (header[0]),
+      .done_valid_o  (done_valid[0]),
+      .done_o        (done[0]),
+      .events_o      (dgram_count[0])
+  );
+
+  gfh_dgram #(
+      .SOURCE(SRC_LINE_B)
+  ) u_dgram_b (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .beat_valid_i  (rx_beat_valid[1]),
+      .beat_i        (rx_beat[1]),
+      .done_valid_i  (rx_done_valid[1]),
+      .done_i        (rx_done[1]),
+      .msg_valid_o   (msg_valid[1]),
+      .msg_o         (msg[1]),
+      .header_valid_o(header_valid[1]),
+      .header_o      (header[1]),
+      .done_valid_o  (done_valid[1]),
+      .done_o        (done[1]),
+      .events_o      (dgram_count[1])
+  );
+
+  // Arbitration and sequence tracking
+  rcv_state_e                     rcv_state;
+  logic                           learning;
+  session_t                       join_session;
+  logic                           session_any;
+  session_t                       session;
+  epoch_t                         epoch;
+  logic                           init_valid;
+  seq_t                           init_next;
+  seq_t                           init_head;
+  logic                           learn_valid;
+  learn_t                         learn;
+  logic                           adopt_valid;
+  learn_t                         adopt;
+  logic                           live_valid;
+  logic                           live_ready;
+  msg_beat_t                      live;
+  logic                           replay_out_valid;
+  logic                           replay_out_ready;
+  msg_beat_t                      replay_out;
+  logic                           frame_valid;
+  logic                           frame_ready;
+  frame_event_t                   frame;
+  seq_t                           next;
+  seq_t                           head;
+  logic                           gaps_empty;
+  seq_gap_t     [GAP_ENTRIES-1:0] gaps;
+  logic         [            1:0] line_up;
+  logic                           skew_valid;
+  source_e                        skew_line;
+  stamp_t                         skew;
+  logic                           end_valid;
+  seq_t                           end_seq;
+  arb_events_t                    arb_events;
+  seq_events_t                    seq_events;
+
+  gfh_arb_seq u_arb_seq (
+      .clk_i                (clk_i),
+      .rst_ni               (rst_ni),
+      .cfg_i                (cfg),
+      .line_a_msg_valid_i   (msg_valid[0]),
+      .line_a_msg_i         (msg[0]),
+      .line_a_header_valid_i(header_valid[0]),
+      .line_a_header_i      (header[0]),
+      .line_a_done_valid_i  (done_valid[0]),
+      .line_a_done_i        (done[0]),
+      .line_b_msg_valid_i   (msg_valid[1]),
+      .line_b_msg_i         (msg[1]),
+      .line_b_header_valid_i(header_valid[1]),
+      .line_b_header_i      (header[1]),
+      .line_b_done_valid_i  (done_valid[1]),
+      .line_b_done_i        (done[1]),
+      .replay_valid_i       (replay_valid_i),
+      .replay_ready_o       (replay_ready_o),
+      .replay_i             (replay_i),
+      .replay_header_valid_i(1'b0),
+      .replay_header_i      ('0),
+      .state_i              (rcv_state),
+      .learning_i           (learning),
+      .join_session_i       (join_session),
+      .join_any_i           (session_any),
+      .session_i            (session),
+      .epoch_i              (epoch),
+      .init_valid_i         (init_valid),
+      .init_next_i          (init_next),
+      .init_head_i          (init_head),
+      .learn_valid_o        (learn_valid),
+      .learn_o              (learn),
+      .adopt_valid_o        (adopt_valid),
+      .adopt_o              (adopt),
+      .live_valid_o         (live_valid),
+      .live_ready_i         (live_ready),
+      .live_o               (live),
+      .replay_out_valid_o   (replay_out_valid),
+      .replay_out_ready_i   (replay_out_ready),
+      .replay_out_o         (replay_out),
+      .frame_valid_o        (frame_valid),
+      .frame_ready_i        (frame_ready),
+      .frame_o              (frame),
+      .next_i               (next),
+      .head_o               (head),
+      .gaps_empty_o         (gaps_empty),
+      .gaps_o               (gaps),
+      .line_up_o            (line_up),
+      .skew_valid_o         (skew_valid),
+      .skew_line_o          (skew_line),
+      .skew_o               (skew),
+      .end_valid_o          (end_valid),
+      .end_seq_o            (end_seq),
+      .arb_events_o         (arb_events),
+      .seq_events_o         (seq_events)
+  );
+
+  // Merge, hold and output
+  logic                                  hold_live_valid;
+  logic                                  hold_live_ready;
+  logic                                  hold_live_refuse;
+  msg_beat_t                             hold_live;
+  logic                                  hold_live_window;
+  logic                                  hold_replay_valid;
+  logic                                  hold_replay_ready;
+  logic                                  hold_replay_refuse;
+  msg_beat_t                             hold_replay;
+  logic                                  hold_replay_window;
+  logic                                  hold_drain_valid;
+  logic                                  hold_drain_ready;
+  msg_beat_t                             hold_drain;
+  logic                                  hold_step;
+  logic                                  hold_load;
+  logic                                  hold_commit;
+  logic                                  hold_retract;
+  logic                                  hold_empty;
+  logic                                  hold_live_idle;
+  logic                                  hold_busy;
+  logic                                  hold_has_next;
+  logic           [HOLD_COUNT_WIDTH-1:0] hold_free_cells;
+  logic                                  spill_wr_valid;
+  logic                                  spill_wr_ready;
+  msg_beat_t                             spill_wr;
+  logic                                  spill_frame_valid;
+  frame_event_t                          spill_frame;
+  logic                                  spill_publish;
+  logic                                  spill_rd_valid;
+  logic                                  spill_rd_ready;
+  msg_beat_t                             spill_rd;
+  logic           [                31:0] spill_count;
+  logic                                  spill_loss_valid;
+  seq_t                                  spill_loss_seq;
+  logic                                  dram_error_valid;
+  seq_t                                  dram_error_first;
+  seq_t                                  dram_error_last;
+  logic                                  refuse_valid;
+  seq_t                                  refuse_seq;
+  logic                                  loss_valid;
+  logic                                  loss_ready;
+  loss_range_t                           loss;
+  logic                                  session_valid;
+  logic                                  session_ready;
+  session_event_t                        session_event;
+  logic                                  out_valid;
+  out_item_t                             out_item;
+  logic                                  out_pop;
+  mode_e                                 mode;
+  logic                                  retract_event;
+  logic                                  loss_event;
+  logic                                  replay_drop_event;
+  logic                                  replay_refuse_event;
+
+  gfh_merge u_merge (
+      .clk_i                (clk_i),
+      .rst_ni               (rst_ni),
+      .live_valid_i         (live_valid),
+      .live_ready_o         (live_ready),
+      .live_i               (live),
+      .replay_valid_i       (replay_out_valid),
+      .replay_ready_o       (replay_out_ready),
+      .replay_i             (replay_out),
+      .frame_valid_i        (frame_valid),
+      .frame_ready_o        (frame_ready),
+      .frame_i              (frame),
+      .head_i               (head),
+      .gaps_empty_i         (gaps_empty),
+      .next_o               (next),
+      .refuse_valid_o       (refuse_valid),
+      .refuse_seq_o         (refuse_seq),
+      .join_i               (init_valid),
+      .join_first_i         (init_next),
+      .spill_low_water_i    (cfg.spill_low_water),
+      .loss_valid_i         (loss_valid),
+      .loss_ready_o         (loss_ready),
+      .loss_i               (loss),
+      .session_valid_i      (session_valid),
+      .session_ready_o      (session_ready),
+      .session_i            (session_event),
+      .hold_live_valid_o    (hold_live_valid),
+      .hold_live_ready_i    (hold_live_ready),
+      .hold_live_refuse_i   (hold_live_refuse),
+      .hold_live_o          (hold_live),
+      .hold_live_window_o   (hold_live_window),
+      .hold_replay_valid_o  (hold_replay_valid),
+      .hold_replay_ready_i  (hold_replay_ready),
+      .hold_replay_refuse_i (hold_replay_refuse),
+      .hold_replay_o        (hold_replay),
+      .hold_replay_window_o (hold_replay_window),
+      .hold_drain_valid_i   (hold_drain_valid),
+      .hold_drain_ready_o   (hold_drain_ready),
+      .hold_drain_i         (hold_drain),
+      .hold_step_o          (hold_step),
+      .hold_load_o          (hold_load),
+      .hold_commit_o        (hold_commit),
+      .hold_retract_o       (hold_retract),
+      .hold_empty_i         (hold_empty),
+      .hold_live_idle_i     (hold_live_idle),
+      .hold_busy_i          (hold_busy),
+      .hold_has_next_i      (hold_has_next),
+      .spill_wr_valid_o     (spill_wr_valid),
+      .spill_wr_ready_i     (spill_wr_ready),
+      .spill_wr_o           (spill_wr),
+      .spill_frame_valid_o  (spill_frame_valid),
+      .spill_frame_o        (spill_frame),
+      .spill_publish_o      (spill_publish),
+      .spill_rd_valid_i     (spill_rd_valid),
+      .spill_rd_ready_o     (spill_rd_ready),
+      .spill_rd_i           (spill_rd),
+      .spill_count_i        (spill_count),
+      .spill_loss_valid_i   (spill_loss_valid),
+      .spill_loss_seq_i     (spill_loss_seq),
+      .out_valid_o          (out_valid),
+      .out_o                (out_item),
+      .out_pop_i            (out_pop),
+      .mode_o               (mode),
+      .retract_event_o      (retract_event),
+      .loss_event_o         (loss_event),
+      .replay_drop_event_o  (replay_drop_event),
+      .replay_refuse_event_o(replay_refuse_event)
+  );
+
+  gfh_hold u_hold (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .next_i         (next),
+      .step_i         (hold_step),
+      .load_i         (hold_load),
+      .live_valid_i   (hold_live_valid),
+      .live_ready_o   (hold_live_ready),
+      .live_refuse_o  (hold_live_refuse),
+      .live_i         (hold_live),
+      .live_window_i  (hold_live_window),
+      .replay_valid_i (hold_replay_valid),
+      .replay_ready_o (hold_replay_ready),
+      .replay_refuse_o(hold_replay_refuse),
+      .replay_i       (hold_replay),
+      .replay_window_i(hold_replay_window),
+      .drain_valid_o  (hold_drain_valid),
+      .drain_ready_i  (hold_drain_ready),
+      .drain_o        (hold_drain),
+      .commit_i       (hold_commit),
+      .retract_i      (hold_retract),
+      .empty_o        (hold_empty),
+      .live_idle_o    (hold_live_idle),
+      .busy_o         (hold_busy),
+      .has_next_o     (hold_has_next),
+      .free_cells_o   (hold_free_cells)
+  );
+
+  gfh_out u_out (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .in_valid_i  (out_valid),
+      .in_i        (out_item),
+      .pop_o       (out_pop),
+      .out_tdata_o (out_tdata_o),
+      .out_tkeep_o (out_tkeep_o),
+      .out_tvalid_o(out_tvalid_o),
+      .out_tlast_o (out_tlast_o),
+      .out_tuser_o (out_tuser_o),
+      .out_tready_i(out_tready_i)
+  );
+
+  // Spill ring in DRAM
+  gfh_spill u_spill (
+      .clk_i              (clk_i),
+      .rst_ni             (rst_ni),
+      .cfg_i              (cfg),
+      .spill_wr_valid_i   (spill_wr_valid),
+      .spill_wr_ready_o   (spill_wr_ready),
+      .spill_wr_i         (spill_wr),
+      .spill_frame_valid_i(spill_frame_valid),
+      .spill_frame_i      (spill_frame),
+      .spill_publish_i    (spill_publish),
+      .spill_rd_valid_o   (spill_rd_valid),
+      .spill_rd_ready_i   (spill_rd_ready),
+      .spill_rd_o         (spill_rd),
+      .spill_count_o      (spill_count),
+      .spill_loss_valid_o (spill_loss_valid),
+      .spill_loss_seq_o   (spill_loss_seq),
+      .dram_error_valid_o (dram_error_valid),
+      .dram_error_first_o (dram_error_first),
+      .dram_error_last_o  (dram_error_last),
+      .dram_awid_o        (dram_awid_o),
+      .dram_awaddr_o      (dram_awaddr_o),
+      .dram_awlen_o       (dram_awlen_o),
+      .dram_awsize_o      (dram_awsize_o),
+      .dram_awburst_o     (dram_awburst_o),
+      .dram_awvalid_o     (dram_awvalid_o),
+      .dram_awready_i     (dram_awready_i),
+      .dram_wdata_o       (dram_wdata_o),
+      .dram_wstrb_o       (dram_wstrb_o),
+      .dram_wlast_o       (dram_wlast_o),
+      .dram_wvalid_o      (dram_wvalid_o),
+      .dram_wready_i      (dram_wready_i),
+      .dram_bid_i         (dram_bid_i),
+      .dram_bresp_i       (dram_bresp_i),
+      .dram_bvalid_i      (dram_bvalid_i),
+      .dram_bready_o      (dram_bready_o),
+      .dram_arid_o        (dram_arid_o),
+      .dram_araddr_o      (dram_araddr_o),
+      .dram_arlen_o       (dram_arlen_o),
+      .dram_arsize_o      (dram_arsize_o),
+      .dram_arburst_o     (dram_arburst_o),
+      .dram_arvalid_o     (dram_arvalid_o),
+      .dram_arready_i     (dram_arready_i),
+      .dram_rid_i         (dram_rid_i),
+      .dram_rdata_i       (dram_rdata_i),
+      .dram_rresp_i       (dram_rresp_i),
+      .dram_rlast_i       (dram_rlast_i),
+      .dram_rvalid_i      (dram_rvalid_i),
+      .dram_rready_o      (dram_rready_o)
+  );
+
+  // Recovery engine
+  logic               offer_valid;
+  logic               offer_ready;
+  seq_range_t         offer;
+  logic               query_valid;
+  logic               query_ready;
+  seq_range_t         query;
+  logic               answer_valid;
+  logic               answer_ready;
+  logic               answer_part;
+  seq_range_t         answer;
+  logic               answer_end;
+  logic               replay_fill_valid;
+  seq_t               replay_fill_seq;
+  logic               lost_valid;
+  logic               lost_ready;
+  seq_range_t         lost;
+  logic               leave;
+  logic        [31:0] requests;
+  logic        [31:0] retries;
+  rcv_events_t        rcv_events;
+
+  gfh_rcv u_rcv (
+      .clk_i              (clk_i),
+      .rst_ni             (rst_ni),
+      .cfg_i              (cfg),
+      .cmd_i              (cmd),
+      .learning_o         (learning),
+      .join_session_o     (join_session),
+      .join_any_o         (session_any),
+      .learn_valid_i      (learn_valid),
+      .learn_i            (learn),
+      .adopt_valid_i      (adopt_valid),
+      .adopt_i            (adopt),
+      .init_valid_o       (init_valid),
+      .init_next_o        (init_next),
+      .init_head_o        (init_head),
+      .leave_o            (leave),
+      .session_o          (session),
+      .epoch_o            (epoch),
+      .next_i             (next),
+      .mode_i             (mode),
+      .hold_free_cells_i  (hold_free_cells),
+      .refusing_i         (replay_refusing_i || refuse_valid),
+      .output_stalled_i   (out_tvalid_o && !out_tready_i),
+      .offer_valid_i      (offer_valid),
+      .offer_ready_o      (offer_ready),
+      .offer_i            (offer),
+      .query_valid_o      (query_valid),
+      .query_ready_i      (query_ready),
+      .query_o            (query),
+      .answer_valid_i     (answer_valid),
+      .answer_ready_o     (answer_ready),
+      .answer_part_i      (answer_part),
+      .answer_i           (answer),
+      .answer_end_i       (answer_end),
+      .replay_fill_valid_i(replay_fill_valid),
+      .replay_fill_seq_i  (replay_fill_seq),
+      .req_valid_o        (req_valid_o),
+      .req_ready_i        (req_ready_i),
+      .req_o              (req_o),
+      .lost_valid_o       (lost_valid),
+      .lost_ready_i       (lost_ready),
+      .lost_o             (lost),
+      .state_o            (rcv_state),
+      .requests_o         (requests),
+      .retries_o          (retries),
+      .events_o           (rcv_events)
+  );
+
+  assign session_o         = session;
+  assign epoch_o           = epoch;
+
+  // The gap table is not yet read for requests, so recovery issues none (listed in the README)
+  assign offer_valid       = 1'b0;
+  assign offer             = '0;
+  assign query_ready       = 1'b0;
+  assign answer_valid      = 1'b0;
+  assign answer_part       = 1'b0;
+  assign answer            = '0;
+  assign answer_end        = 1'b0;
+  assign replay_fill_valid = 1'b0;
+  assign replay_fill_seq   = '0;
+  assign lost_ready        = 1'b1;
+  assign loss_valid        = 1'b0;
+  assign loss              = '0;
+
+  // Mark what has no consumer yet: the skew measurement and two arbiter counters have no
+  // register, the request counts are kept in the register file, and the recovery outputs wait
+  // for the gap table to be read for requests
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic unused_signals;
+  /* verilator lint_on UNUSEDSIGNAL */
+  assign unused_signals = ^{skew_valid, skew_line, skew, arb_events.overflow,
+      arb_events.frame_skipped, dram_error_first, dram_error_last, refuse_seq, loss_ready,
+      offer_ready, query_valid, query, answer_ready, lost_valid, lost, requests, retries};
+
+  // Session records: SESSION at each adoption, END_OF_SESSION when the end is known
+  logic           session_pending_q;
+  session_event_t session_pending_q_event;
+  logic           end_pending_q;
+  seq_t           end_seq_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      session_pending_q <= 1'b0;
+      end_pending_q     <= 1'b0;
+    end else begin
+      if (session_valid && session_ready) begin
+        if (session_pending_q) session_pending_q <= 1'b0;
+        else end_pending_q <= 1'b0;
+      end
+      if (init_valid) session_pending_q <= 1'b1;
+      if (end_valid) end_pending_q <= 1'b1;
+      if (leave) begin
+        session_pending_q <= 1'b0;
+        end_pending_q     <= 1'b0;
+      end
+    end
+  end
+
+  // Remember the datagram each session was learned from
+  time_t   learned_time_q;
+  source_e learned_source_q;
+
+  always_ff @(posedge clk_i) begin
+    if (learn_valid) begin
+      learned_time_q   <= learn.ingress_time;
+      learned_source_q <= learn.source;
+    end
+    if (adopt_valid) begin
+      learned_time_q   <= adopt.ingress_time;
+      learned_source_q <= adopt.source;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (init_valid) begin
+      session_pending_q_event <= '{
+          end_of_session: 1'b0,
+          session: session,
+          seq: init_next,
+          epoch: epoch,
+          ingress_time: learned_time_q,
+          source: learned_source_q
+      };
+    end
+    if (end_valid) end_seq_q <= end_seq;
+  end
+
+  assign session_valid = session_pending_q || end_pending_q;
+  assign session_event = session_pending_q ? session_pending_q_event : '{
+          end_of_session: 1'b1,
+          session: session,
+          seq: end_seq_q,
+          epoch: epoch,
+          ingress_time: '0,
+          source: SRC_LINE_A
+      };
+
+  // Registers
+  csr_status_t       status;
+  csr_events_t       events;
+  rcv_state_e        rcv_state_q;
+  logic        [5:0] gap_count;
+
+  always_comb begin
+    gap_count = '0;
+    for (int entry = 0; entry < GAP_ENTRIES; entry++) gap_count += 6'(gaps[entry].valid);
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) rcv_state_q <= RCV_IDLE;
+    else rcv_state_q <= rcv_state;
+  end
+
+  always_comb begin
+    status           = '0;
+    status.state     = rcv_state;
+    status.mode      = mode;
+    status.line_a_up = line_up[0];
+    status.line_b_up = line_up[1];
+    status.epoch     = epoch;
+    status.next      = next;
+    status.head      = head;
+    status.spilled   = spill_count;
+    status.gaps      = gap_count;
+    status.session   = session;
+  end
+
+  always_comb begin
+    events = '0;
+    for (int line = 0; line < 2; line++) begin
+      events.rx[line].frame                = rx_frame[line];
+      events.rx[line].drop_runt            = rx_drop[line].runt;
+      events.rx[line].drop_protocol        = rx_drop[line].protocol;
+      events.rx[line].drop_vlan            = rx_drop[line].vlan;
+      events.rx[line].drop_header_checksum = rx_drop[line].header_checksum;
+      events.rx[line].drop_fragment        = rx_drop[line].fragment;
+      events.rx[line].drop_length          = rx_drop[line].length;
+      events.rx[line].drop_address         = rx_drop[line].address;
+      events.rx[line].fail_fcs             = dgram_count[line].fail_fcs;
+      events.rx[line].fail_checksum        = dgram_count[line].fail_checksum;
+      events.rx[line].fail_framing         = dgram_count[line].fail_framing;
+      events.rx[line].datagram             = dgram_count[line].datagram;
+      events.rx[line].heartbeat            = dgram_count[line].heartbeat;
+      events.rx[line].duplicate            = arb_events.duplicate[line];
+      events.rx[line].other_session        = arb_events.other_session[line];
+    end
+    events.rx[2]             = replay_rx_events_i;
+    events.gap_opened        = seq_events.opened;
+    events.gap_merge         = seq_events.merged;
+    events.gap_split_refused = seq_events.split_refused;
+    events.request           = rcv_events.request;
+    events.retry             = rcv_events.retry;
+    events.timeouts          = 4'(rcv_events.timeout);
+    events.failover          = rcv_events.failover;
+    events.loss              = rcv_events.loss || loss_event;
+    events.spill_drop        = spill_loss_valid;
+    events.spill_drop_seq    = spill_loss_seq;
+    events.retract           = retract_event;
+    events.frames_failed     = 2'(arb_events.frame_failed);
+    events.replay_drop       = replay_drop_event || arb_events.replay_drop;
+    events.replay_refusal    = replay_refuse_event;
+    events.dram_errors       = 2'(dram_error_valid);
+    events.session_change    = arb_events.session_change;
+    events.line_a_down       = arb_events.went_down[0];
+    events.line_b_down       = arb_events.went_down[1];
+    events.entered_live      = rcv_state == RCV_LIVE && rcv_state_q != RCV_LIVE;
+    events.session_adopted   = init_valid;
+    events.end_of_session    = end_valid;
+    events.returned_idle     = leave;
+  end
+
+  gfh_csr u_csr (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .time_i   (time_i),
+      .awaddr_i (csr_awaddr_i),
+      .awvalid_i(csr_awvalid_i),
+      .awready_o(csr_awready_o),
+      .wdata_i  (csr_wdata_i),
+      .wstrb_i  (csr_wstrb_i),
+      .wvalid_i (csr_wvalid_i),
+      .wready_o (csr_wready_o),
+      .bresp_o  (csr_bresp_o),
+      .bvalid_o (csr_bvalid_o),
+      .bready_i (csr_bready_i),
+      .araddr_i (csr_araddr_i),
+      .arvalid_i(csr_arvalid_i),
+      .arready_o(csr_arready_o),
+      .rdata_o  (csr_rdata_o),
+      .rresp_o  (csr_rresp_o),
+      .rvalid_o (csr_rvalid_o),
+      .rready_i (csr_rready_i),
+      .status_i (status),
+      .events_i (events),
+      .cfg_o    (cfg),
+      .cmd_o    (cmd),
+      .irq_o    (irq_o)
+  );
+
+endmodule

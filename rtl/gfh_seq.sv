@@ -1,0 +1,701 @@
+// Sequence tracker
+
+module gfh_seq
+  import gfh_pkg::*;
+(
+    input logic clk_i,
+    // Assertions sample rst_ni in disable iff
+    /* verilator lint_off SYNCASYNCNET */
+    input logic rst_ni,
+    /* verilator lint_on SYNCASYNCNET */
+
+    // Classification ports: line A, line B, replay
+    input  logic        [2:0] query_valid_i,
+    input  seq_query_t  [2:0] query_i,
+    output seq_result_t [2:0] result_o,
+
+    // Join or session change
+    input logic init_valid_i,
+    input seq_t init_next_i,
+    input seq_t init_head_i,
+
+    // Output position and live head
+    input  seq_t next_i,
+    output seq_t head_o,
+    output logic gaps_empty_o,
+
+    // Gap table, read by the recovery engine
+    output seq_gap_t    [GAP_ENTRIES-1:0] gaps_o,
+    output seq_events_t                   events_o
+);
+
+  `include "gfh_assert.svh"
+
+  localparam int unsigned Ports = 3;
+  localparam int unsigned Replay = 2;
+  localparam int unsigned Entries = GAP_ENTRIES;
+  localparam int unsigned Half = SEQ_WIDTH / 2;
+  localparam int unsigned RunCountWidth = $clog2(FILL_RUNS + 1);
+
+  typedef logic [RunCountWidth-1:0] run_count_t;
+
+  // What the single change of a cycle did, as later messages see it
+  typedef enum logic [2:0] {
+    CHANGE_NONE   = 3'd0,
+    CHANGE_NEW    = 3'd1,
+    CHANGE_AHEAD  = 3'd2,
+    CHANGE_BEAT   = 3'd3,
+    CHANGE_FILL   = 3'd4,
+    CHANGE_RESIZE = 3'd5
+  } change_e;
+
+  function automatic seq_order_t order_of(seq_t value, seq_t bound);
+    seq_order_t order;
+    order.high_less  = value[SEQ_WIDTH-1:Half] < bound[SEQ_WIDTH-1:Half];
+    order.high_equal = value[SEQ_WIDTH-1:Half] == bound[SEQ_WIDTH-1:Half];
+    order.low_less   = value[Half-1:0] < bound[Half-1:0];
+    order.low_equal  = value[Half-1:0] == bound[Half-1:0];
+    return order;
+  endfunction
+
+  // Each of the two readings uses only some of the four bits
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic logic less(seq_order_t order);
+    return order.high_less || (order.high_equal && order.low_less);
+  endfunction
+
+  function automatic logic same(seq_order_t order);
+    return order.high_equal && order.low_equal;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // ---------------------------------------------------------------------------------------------
+  // State
+
+  seq_t                                           head_q;
+  logic                                           open_valid_q;
+  logic                                           open_line_q;
+  frame_id_t                                      open_frame_q;
+  seq_t                                           open_low_q;
+  seq_t                                           open_head_q;
+  logic                                           open_top_q;
+  fill_run_t     [    FILL_RUNS-1:0]              runs_q;
+  run_count_t                                     run_count_q;
+  seq_t                                           run_next_q;
+
+  seq_gap_t      [      Entries-1:0]              table_gaps;
+  logic          [GAP_INDEX_WIDTH:0]              table_count;
+  logic                                           table_busy;
+  logic                                           table_grows;
+  logic                                           table_changed;
+  table_change_t                                  change;
+  logic                                           undo;
+  logic                                           head_moved;
+
+  // ---------------------------------------------------------------------------------------------
+  // Stage 1: halves of every compare, against the state and against the messages deciding now
+
+  logic          [        Ports-1:0]              held_q;
+  seq_query_t    [        Ports-1:0]              query_q;
+  seq_order_t    [        Ports-1:0]              head_order_q;
+  seq_order_t    [        Ports-1:0]              last_head_order_q;
+  seq_order_t    [        Ports-1:0]              next_order_q;
+  seq_order_t    [        Ports-1:0]              low_order_q;
+  seq_order_t    [        Ports-1:0]              last_low_order_q;
+  seq_order_t    [        Ports-1:0]              open_head_order_q;
+  logic          [        Ports-1:0]              run_next_equal_q;
+  seq_order_t    [        Ports-1:0][Entries-1:0] first_order_q;
+  seq_order_t    [        Ports-1:0][Entries-1:0] last_order_q;
+  seq_order_t    [        Ports-1:0][Entries-1:0] range_order_q;
+  logic          [      Entries-1:0]              listed_q;
+  seq_order_t    [        Ports-1:0][  Ports-1:0] older_order_q;
+  logic          [        Ports-1:0][  Ports-1:0] older_plus_q;
+  seq_order_t    [        Ports-1:0][  Ports-1:0] peer_order_q;
+  logic          [        Ports-1:0][   Half-1:0] plus_low_q;
+  logic          [        Ports-1:0]              plus_carry_q;
+  logic          [        Ports-1:0][   Half-1:0] plus_high_q;
+  logic          [        Ports-1:0][   Half-1:0] minus_low_q;
+  logic          [        Ports-1:0]              minus_borrow_q;
+  logic          [        Ports-1:0][   Half-1:0] minus_high_q;
+  seq_t                                           next_held_q;
+  seq_t                                           next_plus_q;
+  seq_t          [        Ports-1:0]              plus;
+  seq_t          [        Ports-1:0]              minus;
+
+  // Full values of seq + 1 and seq - 1 of the messages deciding now
+  for (genvar port = 0; port < Ports; port++) begin : g_plus
+    assign plus[port] = {
+      plus_carry_q[port] ? plus_high_q[port] : query_q[port].seq[SEQ_WIDTH-1:Half], plus_low_q[port]
+    };
+    assign minus[port] = {
+      minus_borrow_q[port] ? minus_high_q[port] : query_q[port].seq[SEQ_WIDTH-1:Half],
+      minus_low_q[port]
+    };
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int port = 0; port < Ports; port++) begin
+      query_q[port]           <= query_i[port];
+      head_order_q[port]      <= order_of(query_i[port].seq, head_q);
+      last_head_order_q[port] <= order_of(query_i[port].last, head_q);
+      next_order_q[port]      <= order_of(query_i[port].seq, next_i);
+      low_order_q[port]       <= order_of(query_i[port].seq, open_low_q);
+      last_low_order_q[port]  <= order_of(query_i[port].last, open_low_q);
+      open_head_order_q[port] <= order_of(query_i[port].seq, open_head_q);
+      run_next_equal_q[port]  <= query_i[port].seq == run_next_q;
+      for (int slot = 0; slot < Entries; slot++) begin
+        first_order_q[port][slot] <= order_of(query_i[port].seq, table_gaps[slot].gap.first);
+        last_order_q[port][slot]  <= order_of(query_i[port].seq, table_gaps[slot].gap.last);
+        range_order_q[port][slot] <= order_of(query_i[port].last, table_gaps[slot].gap.first);
+      end
+      for (int older = 0; older < Ports; older++) begin
+        older_order_q[port][older] <= order_of(query_i[port].seq, query_q[older].seq);
+        older_plus_q[port][older]  <= query_i[port].seq == plus[older];
+        peer_order_q[port][older]  <= order_of(query_i[port].seq, query_i[older].seq);
+      end
+      {plus_carry_q[port], plus_low_q[port]} <= {1'b0, query_i[port].seq[Half-1:0]} + 1'b1;
+      plus_high_q[port] <= query_i[port].seq[SEQ_WIDTH-1:Half] + 1'b1;
+      {minus_borrow_q[port], minus_low_q[port]} <= {1'b0, query_i[port].seq[Half-1:0]} - 1'b1;
+      minus_high_q[port] <= query_i[port].seq[SEQ_WIDTH-1:Half] - 1'b1;
+    end
+    for (int slot = 0; slot < Entries; slot++) begin
+      listed_q[slot] <= table_gaps[slot].valid;
+    end
+    next_held_q <= next_i;
+    next_plus_q <= next_i + 1'b1;
+  end
+
+  // ---------------------------------------------------------------------------------------------
+  // Stage 2: decide in port order; one change to the state a cycle, later ports that would change
+  // it too are told to try again
+
+  change_e                           last_kind_q;
+  logic        [GAP_INDEX_WIDTH-1:0] last_index_q;
+  logic                              last_port_valid_q;
+  logic        [                1:0] last_port_q;
+  logic                              last_opened_q;
+  logic                              last_raised_q;
+  logic                              last_run_q;
+  table_op_e                         last_table_q;
+  logic                              barrier_q;
+  logic        [          Ports-1:0] kill_q;
+  logic                              last_grew_q;
+  gap_index_t                        top;
+
+  seq_result_t [          Ports-1:0] result;
+  logic        [          Ports-1:0] stops;
+  change_e                           kind;
+  logic                              changed;
+  logic        [                1:0] change_port;
+  logic                              opened;
+  logic                              raised;
+  logic                              run_extend;
+  logic                              run_start;
+  logic                              commit;
+  logic                              fail;
+  seq_t                              head_d;
+  gap_index_t                        change_index;
+  logic                              next_stable;
+  logic                              next_step;
+
+  assign next_stable = next_i == next_held_q;
+
+  // Highest entry as the messages deciding now saw the table
+  always_comb begin
+    top = '0;
+    for (int slot = 0; slot < Entries; slot++) begin
+      if (listed_q[slot]) top = gap_index_t'(slot);
+    end
+  end
+  assign next_step = next_i == next_plus_q;
+
+  always_comb begin
+    result       = '0;
+    stops        = '0;
+    kind         = CHANGE_NONE;
+    changed      = 1'b0;
+    change_port  = '0;
+    opened       = 1'b0;
+    raised       = 1'b0;
+    run_extend   = 1'b0;
+    run_start    = 1'b0;
+    commit       = 1'b0;
+    fail         = 1'b0;
+    head_d       = head_q;
+    change       = '0;
+    change_index = '0;
+    head_moved   = 1'b0;
+
+    for (int port = 0; port < Ports; port++) begin
+      logic                     line;
+      logic                     after_older;
+      logic                     older_less;
+      logic                     older_same;
+      logic                     older_more;
+      logic                     head_less;
+      logic                     head_same;
+      logic                     head_more;
+      logic                     copy;
+      logic                     pending;
+      logic                     low_reached;
+      logic                     below_next;
+      logic       [Entries-1:0] hits;
+      logic                     hit;
+      logic                     in_new;
+      logic                     unsure;
+      gap_index_t               index;
+      gap_index_t               moved_index;
+      logic                     at_first;
+      logic                     at_last;
+      logic                     committed;
+      logic                     intersects;
+      logic                     wants_change;
+      class_e                   cls;
+      logic                     peer_less;
+      logic                     peer_same;
+      logic                     peer_listed;
+      logic                     extend_here;
+      logic                     start_here;
+
+      // Every local starts afresh for each port
+      line               = port != Replay;
+      after_older        = 1'b0;
+      older_less         = 1'b0;
+      older_same         = 1'b0;
+      older_more         = 1'b0;
+      head_less          = 1'b0;
+      head_same          = 1'b0;
+      head_more          = 1'b0;
+      copy               = 1'b0;
+      pending            = 1'b0;
+      low_reached        = 1'b0;
+      below_next         = 1'b0;
+      hits               = '0;
+      hit                = 1'b0;
+      in_new             = 1'b0;
+      unsure             = 1'b0;
+      index              = '0;
+      moved_index        = '0;
+      at_first           = 1'b0;
+      at_last            = 1'b0;
+      committed          = 1'b0;
+      intersects         = 1'b0;
+      wants_change       = 1'b0;
+      cls                = CLS_NONE;
+      peer_less          = 1'b0;
+      peer_same          = 1'b0;
+      peer_listed        = 1'b0;
+      extend_here        = 1'b0;
+      start_here         = 1'b0;
+      result[port].first = port == 0;
+      result[port].retry = 1'b1;
+      result[port].cls   = CLS_NONE;
+
+      if (held_q[port] && !kill_q[port]) begin
+        // The change of the previous cycle, seen from this message
+        after_older = last_port_valid_q;
+        older_less  = less(older_order_q[port][last_port_q]);
+        older_same  = same(older_order_q[port][last_port_q]);
+        older_more  = !older_less && !older_same;
+        head_less   = less(head_order_q[port]);
+        head_same   = same(head_order_q[port]);
+        head_more   = !head_less && !head_same;
+        if (after_older && (last_kind_q == CHANGE_NEW || last_kind_q == CHANGE_AHEAD)) begin
+          head_same = older_plus_q[port][last_port_q];
+          head_less = !older_more;
+          head_more = older_more && !older_plus_q[port][last_port_q];
+        end else if (after_older && last_kind_q == CHANGE_BEAT) begin
+          head_same = older_same;
+          head_less = older_less;
+          head_more = older_more;
+        end
+        // A fill that a full table refused leaves its sequence listed, so a copy fills again
+        copy = after_older && older_same && last_kind_q != CHANGE_BEAT &&
+            last_table_q != TABLE_FILL_REFUSED;
+
+        low_reached = last_opened_q ? !older_less : !less(low_order_q[port]);
+        pending = open_valid_q && (port == Replay || open_line_q != port[0]) &&
+            (low_reached || query_q[port].speculative);
+
+        below_next = less(next_order_q[port]) || (next_step && same(next_order_q[port]));
+
+        // Listed entries, moved by the change of the previous cycle
+        for (int slot = 0; slot < Entries; slot++) begin
+          hits[slot] = listed_q[slot] && !less(first_order_q[port][slot]) &&
+              (less(last_order_q[port][slot]) || same(last_order_q[port][slot]));
+        end
+        index = '0;
+        for (int slot = Entries - 1; slot >= 0; slot--) begin
+          if (hits[slot]) index = gap_index_t'(slot);
+        end
+        hit = hits != '0 && !copy;
+        at_first = same(first_order_q[port][index]);
+        at_last = same(last_order_q[port][index]);
+        in_new = after_older && (last_kind_q == CHANGE_AHEAD || last_kind_q == CHANGE_BEAT) &&
+            !less(head_order_q[port]) && older_less;
+        unsure = in_new;
+        moved_index = index;
+        if (after_older && last_kind_q == CHANGE_FILL) begin
+          unique case (last_table_q)
+            TABLE_FILL_REMOVE: begin
+              if (index > last_index_q) moved_index = index - 1'b1;
+            end
+            TABLE_FILL_FIRST: begin
+              if (index == last_index_q) at_first = older_plus_q[port][last_port_q];
+            end
+            TABLE_FILL_LAST: begin
+              if (index == last_index_q) unsure = hit;
+            end
+            TABLE_FILL_SPLIT: begin
+              if (index >= last_index_q) unsure = hit;
+            end
+            default: begin
+            end
+          endcase
+        end
+        if (after_older && (last_kind_q == CHANGE_AHEAD || last_kind_q == CHANGE_BEAT) &&
+            (index == gap_index_t'(Entries - 1) || !listed_q[index+1'b1])) begin
+          // The top entry may have grown
+          unsure = unsure || hit;
+        end
+        // A full table grew its top entry over everything up to the new range
+        if (after_older && last_grew_q && listed_q[top] && older_less && !(less(
+                last_order_q[port][top]
+            ) || same(
+                last_order_q[port][top]
+            ))) begin
+          unsure = 1'b1;
+          hit = 1'b1;
+        end
+
+        // Messages decided earlier in this cycle; a commit closed the open frame
+        if (commit) begin
+          pending = 1'b0;
+        end
+        peer_listed = 1'b0;
+        if (changed && change_port != port[1:0]) begin
+          peer_less = less(peer_order_q[port][change_port]);
+          peer_same = same(peer_order_q[port][change_port]);
+          if (opened && (port == Replay || change_port[0] != port[0]) &&
+              (!peer_less || query_q[port].speculative)) begin
+            pending = 1'b1;
+          end
+          if (peer_same && kind != CHANGE_BEAT && kind != CHANGE_RESIZE) begin
+            copy = change.op != TABLE_FILL_REFUSED;
+            peer_listed = change.op == TABLE_FILL_REFUSED;
+          end
+          // Inside the range listed earlier in this cycle, or the top entry it grew
+          if ((kind == CHANGE_AHEAD || kind == CHANGE_BEAT) && peer_less && (!head_less ||
+              (table_grows && listed_q[top] &&
+               !(less(
+                  last_order_q[port][top]
+              ) || same(
+                  last_order_q[port][top]
+              ))))) begin
+            unsure = 1'b1;
+            peer_listed = 1'b1;
+          end
+        end
+
+        // Range check for a frame whose rest may be skipped
+        intersects = 1'b0;
+        for (int slot = 0; slot < Entries; slot++) begin
+          intersects |= listed_q[slot] && !less(range_order_q[port][slot]) &&
+              (less(last_order_q[port][slot]) || same(last_order_q[port][slot]));
+        end
+        committed = less(last_head_order_q[port]) && !intersects &&
+            !(open_valid_q && !less(last_low_order_q[port])) && !after_older && !changed;
+
+        // Classify
+        cls = CLS_DUPLICATE;
+        if (query_q[port].op == SEQ_OP_MESSAGE || query_q[port].op == SEQ_OP_HEARTBEAT) begin
+          if (pending) begin
+            cls = CLS_PENDING;
+          end else if (query_q[port].op == SEQ_OP_HEARTBEAT) begin
+            cls = head_more ? CLS_AHEAD : CLS_DUPLICATE;
+          end else if (below_next || copy) begin
+            cls = CLS_DUPLICATE;
+          end else if (line && head_same) begin
+            cls = CLS_NEW;
+          end else if (line && head_more) begin
+            cls = CLS_AHEAD;
+          end else if (head_less && (hit || in_new)) begin
+            cls = CLS_FILL;
+          end
+        end
+
+        wants_change = cls == CLS_NEW || cls == CLS_AHEAD || cls == CLS_FILL ||
+            ((query_q[port].op == SEQ_OP_COMMIT || query_q[port].op == SEQ_OP_FAIL) && open_valid_q &&
+             open_line_q == port[0] && line);
+
+        // Fills of an open frame are kept as a few runs; one more waits for the frame
+        extend_here = 1'b0;
+        start_here = 1'b0;
+        if (cls == CLS_FILL && query_q[port].speculative && line) begin
+          if (run_count_q != '0 && (last_run_q ? older_plus_q[port][last_port_q] :
+                                   run_next_equal_q[port])) begin
+            extend_here = 1'b1;
+          end else begin
+            start_here = 1'b1;
+          end
+        end
+
+        if (barrier_q || table_busy || !(next_stable || next_step) || fail ||
+            (wants_change && changed) || (cls == CLS_FILL && unsure) || peer_listed ||
+            (start_here && run_count_q == run_count_t'(FILL_RUNS))) begin
+          result[port].retry = 1'b1;
+          stops[port] = 1'b1;
+        end else begin
+          result[port].retry = 1'b0;
+          result[port].cls = (query_q[port].op == SEQ_OP_MESSAGE || query_q[port].op == SEQ_OP_HEARTBEAT) ?
+              cls : CLS_NONE;
+          result[port].committed = cls == CLS_DUPLICATE && committed;
+          stops[port] = cls == CLS_PENDING;
+          if (wants_change) begin
+            changed      = 1'b1;
+            change_port  = port[1:0];
+            change_index = moved_index;
+            opened       = 1'b0;
+            raised       = 1'b0;
+            run_extend   = extend_here;
+            run_start    = start_here;
+            unique case (query_q[port].op)
+              SEQ_OP_COMMIT: begin
+                commit    = 1'b1;
+                kind      = CHANGE_RESIZE;
+                change.op = TABLE_CLEAR_TAGS;
+              end
+              SEQ_OP_FAIL: begin
+                fail = 1'b1;
+                kind = CHANGE_RESIZE;
+                if (open_top_q) begin
+                  head_d = open_head_q;
+                end
+              end
+              default: begin
+                if (query_q[port].speculative && line && !open_valid_q) opened = 1'b1;
+                if (!(query_q[port].speculative && line) && open_valid_q) begin
+                  raised = last_opened_q ? !less(head_order_q[port]) :
+                      (last_raised_q ? older_more : !less(open_head_order_q[port]));
+                end
+                change.first = head_q;
+                change.last = minus[port];
+                change.stamp = query_q[port].stamp;
+                change.speculative = query_q[port].speculative && line;
+                change.index = moved_index;
+                if (query_q[port].op == SEQ_OP_HEARTBEAT) begin
+                  kind = CHANGE_BEAT;
+                  change.op = TABLE_APPEND;
+                  change.touch = 1'b1;
+                  head_d = query_q[port].seq;
+                  head_moved = 1'b1;
+                end else if (cls == CLS_NEW) begin
+                  kind = CHANGE_NEW;
+                  head_d = plus[port];
+                  head_moved = 1'b1;
+                end else if (cls == CLS_AHEAD) begin
+                  kind = CHANGE_AHEAD;
+                  change.op = TABLE_APPEND;
+                  head_d = plus[port];
+                  head_moved = 1'b1;
+                end else begin
+                  kind = CHANGE_FILL;
+                  change.first = plus[port];
+                  change.last = minus[port];
+                  if (at_first && at_last) begin
+                    change.op = TABLE_FILL_REMOVE;
+                  end else if (at_first) begin
+                    change.op = TABLE_FILL_FIRST;
+                  end else if (at_last) begin
+                    change.op = TABLE_FILL_LAST;
+                  end else if (table_count == (GAP_INDEX_WIDTH + 1)'(Entries)) begin
+                    change.op = TABLE_FILL_REFUSED;
+                  end else begin
+                    change.op = TABLE_FILL_SPLIT;
+                  end
+                end
+              end
+            endcase
+          end
+        end
+      end
+    end
+  end
+
+  assign result_o = result;
+
+  // ---------------------------------------------------------------------------------------------
+  // State updates
+
+  logic [1:0] decide_port;
+  logic [$clog2(FILL_RUNS)-1:0] run_slot;
+
+  assign run_slot = opened ? '0 : run_count_q[$clog2(FILL_RUNS)-1:0];
+
+  assign decide_port = change_port;
+  assign undo = fail;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      held_q            <= '0;
+      kill_q            <= '0;
+      head_q            <= '0;
+      open_valid_q      <= 1'b0;
+      open_line_q       <= 1'b0;
+      open_frame_q      <= '0;
+      open_low_q        <= '0;
+      open_head_q       <= '0;
+      open_top_q        <= 1'b0;
+      run_count_q       <= '0;
+      run_next_q        <= '0;
+      last_kind_q       <= CHANGE_NONE;
+      last_index_q      <= '0;
+      last_port_valid_q <= 1'b0;
+      last_port_q       <= '0;
+      last_opened_q     <= 1'b0;
+      last_raised_q     <= 1'b0;
+      last_run_q        <= 1'b0;
+      last_table_q      <= TABLE_NONE;
+      last_grew_q       <= 1'b0;
+      barrier_q         <= 1'b0;
+    end else begin
+      held_q <= query_valid_i;
+      for (int port = 0; port < Ports; port++) begin
+        kill_q[port] <= held_q[port] && !kill_q[port] && stops[port];
+      end
+      head_q <= head_d;
+
+      // Remember the change for the messages deciding next cycle
+      last_port_valid_q <= changed && (kind == CHANGE_NEW || kind == CHANGE_AHEAD ||
+                                       kind == CHANGE_BEAT || kind == CHANGE_FILL);
+      last_kind_q <= changed ? kind : CHANGE_NONE;
+      last_port_q <= decide_port;
+      last_index_q <= change_index;
+      last_opened_q <= changed && opened;
+      last_raised_q <= changed && raised;
+      last_run_q <= changed && (run_extend || run_start);
+      last_table_q <= change.op;
+      last_grew_q <= changed && change.op == TABLE_APPEND && table_grows;
+      barrier_q <= table_changed || init_valid_i || fail;
+
+      // Open frame
+      if (changed && opened) begin
+        open_valid_q <= 1'b1;
+        open_line_q  <= decide_port[0];
+        open_frame_q <= query_q[decide_port].frame;
+        open_low_q   <= query_q[decide_port].seq;
+        open_head_q  <= head_q;
+        open_top_q   <= kind != CHANGE_FILL;
+        run_count_q  <= '0;
+      end else if (changed && open_valid_q && query_q[decide_port].speculative &&
+                   kind != CHANGE_FILL && kind != CHANGE_RESIZE) begin
+        open_top_q <= 1'b1;
+      end
+      if (changed && raised) begin
+        open_head_q <= plus[decide_port];
+      end
+      if (changed && (run_extend || run_start)) begin
+        run_next_q <= plus[decide_port];
+        if (run_start) begin
+          runs_q[run_slot].first <= query_q[decide_port].seq;
+          runs_q[run_slot].last  <= query_q[decide_port].seq;
+          run_count_q            <= run_count_t'(run_slot) + 1'b1;
+        end else begin
+          runs_q[run_count_q-1'b1].last <= query_q[decide_port].seq;
+        end
+      end
+      if (commit || fail) begin
+        open_valid_q <= 1'b0;
+        open_top_q   <= 1'b0;
+        run_count_q  <= '0;
+      end
+      if (init_valid_i) begin
+        head_q       <= init_head_i;
+        open_valid_q <= 1'b0;
+        open_top_q   <= 1'b0;
+        run_count_q  <= '0;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------------------------
+  // Gap table
+
+  gfh_seq_table u_table (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .change_i        (changed ? change : '0),
+      .undo_i          (undo),
+      .undo_runs_i     (runs_q),
+      .undo_run_count_i(run_count_q),
+      .undo_cut_i      (open_top_q),
+      .undo_bound_i    (open_head_q),
+      .undo_stamp_i    (query_q[decide_port].stamp),
+      .init_i          (init_valid_i),
+      .init_next_i     (init_next_i),
+      .init_head_i     (init_head_i),
+      .next_i          (next_i),
+      .head_i          (head_q),
+      .head_moved_i    (head_moved && changed),
+      .gaps_o          (table_gaps),
+      .count_o         (table_count),
+      .grows_o         (table_grows),
+      .busy_o          (table_busy),
+      .changed_o       (table_changed),
+      .events_o        (events_o)
+  );
+
+  // The frame that listed an entry is the open frame
+  for (genvar slot = 0; slot < Entries; slot++) begin : g_gaps
+    always_comb begin
+      gaps_o[slot] = table_gaps[slot];
+      if (table_gaps[slot].speculative) begin
+        gaps_o[slot].source = open_line_q ? SRC_LINE_B : SRC_LINE_A;
+        gaps_o[slot].frame  = open_frame_q;
+      end
+    end
+  end
+
+  assign head_o = head_q;
+  assign gaps_empty_o = table_count == '0;
+
+  // ---------------------------------------------------------------------------------------------
+  // Checks
+
+  // Head never below next once joined, but for the cycles a retract takes to bring next back
+  logic [7:0] since_fail_q;
+  logic       joined_q;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      since_fail_q <= '0;
+      joined_q     <= 1'b0;
+    end else begin
+      joined_q <= joined_q || init_valid_i;
+      if (fail || init_valid_i) begin
+        since_fail_q <= '0;
+      end else if (since_fail_q != '1) begin
+        since_fail_q <= since_fail_q + 1'b1;
+      end
+    end
+  end
+  `GFH_ASSERT(head_not_below_next, joined_q && since_fail_q == '1 |-> head_q >= next_i)
+  // Entries ordered, apart and below head
+  for (genvar slot = 0; slot + 1 < Entries; slot++) begin : g_order
+    `GFH_ASSERT(gaps_ordered,
+                table_gaps[slot+1].valid |-> table_gaps[slot].valid &&
+                              table_gaps[slot].gap.last < table_gaps[slot+1].gap.first)
+  end
+  for (genvar slot = 0; slot < Entries; slot++) begin : g_within
+    `GFH_ASSERT(gap_well_formed,
+                table_gaps[slot].valid |-> table_gaps[slot].gap.first <= table_gaps[slot].gap.last)
+    `GFH_ASSERT(gap_below_head,
+                table_gaps[slot].valid && !table_busy |-> table_gaps[slot].gap.last < head_q)
+  end
+  `GFH_ASSERT(one_change, $onehot0({commit, fail, changed && !commit && !fail}))
+  `GFH_ASSERT(
+      claims_above_low,
+      changed && open_valid_q && query_q[decide_port].speculative && kind != CHANGE_RESIZE |-> query_q[decide_port].seq >= open_low_q)
+  `GFH_ASSERT(runs_within_limit, run_count_q <= run_count_t'(FILL_RUNS))
+  `GFH_ASSERT_KNOWN(results_known, {held_q, kill_q})
+
+endmodule
