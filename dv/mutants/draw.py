@@ -24,6 +24,8 @@ TESTS = [
     ("rtl/gfh_out", "gfh_store"),
     ("rtl/gfh_spill", "gfh_spill"),
     ("rtl/gfh_axi", "gfh_spill"),
+    ("rtl/gfh_rcv", "gfh_rcv"),
+    ("rtl/gfh_rply", "gfh_rcv"),
     ("rtl/", "top_u"),
 ]
 
@@ -57,6 +59,11 @@ def test_for(path):
         if path.startswith(prefix):
             return test
     return "top_u"
+
+
+def unit_of(path):
+    name = Path(path).stem
+    return "common" if "/common/" in path else "_".join(name.split("_")[:2])
 
 
 def candidates():
@@ -110,26 +117,35 @@ def main():
     next_id = max([int(row[0][1:]) for row in rows], default=0) + 1
     rng = random.Random(args.seed + len(rows))
 
+    # Take lines unit by unit in turn, so every unit gets its share
+    by_unit = {}
+    for entry in shuffled(candidates(), args.seed + len(rows)):
+        if entry:
+            by_unit.setdefault(unit_of(entry.split("\t")[1]), []).append(entry)
+    order = sorted(by_unit)
+    rng.shuffle(order)
+
     wanted = {"control": args.count // 2, "data": args.count - args.count // 2}
     added = []
-    for entry in shuffled(candidates(), args.seed + len(rows)):
-        if not entry:
-            continue
-        kind, name, number = entry.split("\t")
-        if wanted[kind] == 0 or (name, number) in taken:
-            continue
-        text = (ROOT / name).read_text().splitlines()[int(number) - 1]
-        applicable = [(op, new) for op, new in OPERATORS if re.search(op, text)]
-        op, new = rng.choice(applicable)
-        matches = list(re.finditer(op, text))
-        match = rng.choice(matches)
-        mutated = text[: match.start()] + new + text[match.end():]
-        added.append([f"M{next_id:02d}", kind, name, number, text.strip(), mutated.strip(),
-                      test_for(name)])
-        next_id += 1
-        wanted[kind] -= 1
-        if not any(wanted.values()):
-            break
+    while any(wanted.values()) and any(by_unit.values()):
+        for unit in order:
+            for entry in list(by_unit[unit]):
+                kind, name, number = entry.split("\t")
+                by_unit[unit].remove(entry)
+                if wanted[kind] == 0 or (name, number) in taken:
+                    continue
+                text = (ROOT / name).read_text().splitlines()[int(number) - 1]
+                applicable = [(op, new) for op, new in OPERATORS if re.search(op, text)]
+                op, new = rng.choice(applicable)
+                match = rng.choice(list(re.finditer(op, text)))
+                mutated = text[: match.start()] + new + text[match.end():]
+                added.append([f"M{next_id:02d}", kind, name, number, text.strip(),
+                              mutated.strip(), test_for(name)])
+                next_id += 1
+                wanted[kind] -= 1
+                break
+            if not any(wanted.values()):
+                break
 
     # Append only, so a later draw never changes an existing row
     with TABLE.open("a" if rows else "w") as table:
