@@ -9,7 +9,7 @@ BUILDS := u
 TOP_u := gfh_top_u
 LIST_u := rtl/gfh_u.f
 
-.PHONY: all lint test elab model clean
+.PHONY: all lint test elab model mutants clean
 
 all: lint test elab
 
@@ -53,6 +53,10 @@ model:
 	  cc -O2 -mcx16 -o $(BUILD)/model/$$name $(BUILD)/model/$$name.c -lpthread; \
 	  $(BUILD)/model/$$name; \
 	done
+
+# Planted faults, each on a copy of the tree against the test named in its row
+mutants:
+	@BUILD=$(BUILD) dv/mutants/run.sh
 
 clean:
 	rm -rf $(BUILD)

@@ -1,0 +1,254 @@
+Guadalupe-FH test plan
+======================
+
+The top-level testbench of build U drives ``gfh_top_u`` through its ports only. Behavioural models stand in for everything around the block: a publisher, two line MACs, the unicast MAC with four replay servers behind it, the output consumer, the DRAM and the register master. A transaction-level reference model, written from the interface specification, takes what the testbench sent and checks every output record against it. The targets of the specification are measured in their own tests and fail when a figure is missed.
+
+Testbench
+---------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Part
+     - Job
+   * - Publisher (``gfh_publisher``)
+     - Keeps every session it has published, with the bytes of every message (1 to 1,450 bytes, the largest that fits a 1,500-byte IPv4 packet). Builds data datagrams, heartbeats and end-of-session datagrams, and starts new sessions.
+   * - Line models (``gfh_line_model``)
+     - Wrap a datagram in Ethernet II, an optional 802.1Q tag, IPv4 with 0 to 10 option words and UDP, with both checksums. Inject loss, duplicates, reordering, skew, the FCS error bit, bad UDP checksums, bad IPv4 header checksums, frames for another port, overrunning length prefixes, and a flipped sequence or session bit under a bad FCS.
+   * - Stream sources (``gfh_stream_source``)
+     - Drive ``line_a``, ``line_b`` and ``rply_rx`` in bursts at about two-thirds duty, record the cycle of every beat taken and the ``time_i`` of the first beat, and mark the first frame to end after a reset as discarded.
+   * - Replay servers (``gfh_replay_farm``)
+     - Decode every request on ``rply_tx`` with an independent parser, check both checksums and every address field, and answer with house datagrams after a round trip. A server can answer out of order, repeat or drop datagrams, send too much, send a framing error, go silent after some datagrams, or never answer. Every request frame goes into a pcap capture.
+   * - Output sink (``gfh_out_sink``)
+     - Takes records with random back-pressure, long stalls or ``tready`` held low, and checks the AXI4-Stream rules, tkeep, and a constant tuser within a record.
+   * - DRAM model (``gfh_dram_model``)
+     - AXI4 slave with a 120-cycle read latency, reordering across IDs, random ready, long stalls, and error responses on request. It checks burst rules, the outstanding limits, and reads of data whose write has not been acknowledged.
+   * - Register master (``gfh_csr_master``)
+     - AXI4-Lite accesses, one of each kind at a time, from the first cycle after reset.
+   * - Reference model (``gfh_refmodel``)
+     - Predicts the record stream and checks each record as it arrives (see below).
+
+The reference model predicts which sequences each epoch delivers and which it reports lost, in order, the bytes of every message, and every field of SESSION, END_OF_SESSION and LOSS. It predicts the source of each message where the winner follows from the arrival stamps alone, which a test asks for (the live and latency tests). Where the specification leaves timing free, it checks the record against the rules instead: a message comes from a copy that arrived before it left with the ``source`` and ``ingress_time`` of that copy, a message that is not speculative comes from a frame that ended and passed, a speculative run contains only its frame's messages and ends with exactly one COMMIT (alone or riding) or RETRACT covering exactly the run, and a LOSS covers only sequences that no server could give and that never arrived in a good frame.
+
+Each run ends with the line ``gfh_top_u: N passed, N failed``, where a check is one named comparison or one group of model findings, and calls ``$fatal`` when anything failed. A watchdog fails a run that passes its cycle limit.
+
+Running the tests
+-----------------
+
+``dv/run_tests.sh`` builds the testbench from ``dv/top/tb.f`` and runs every line of ``dv/top/tests.txt`` with ``+test=NAME +seed=N`` and random initial state. You can run one test by hand from the repository root::
+
+   verilator --binary --timing --assert --x-assign unique --x-initial unique \
+     -Wno-fatal -Wno-lint -Wno-style -Irtl -Idv -f dv/top/tb.f \
+     --top-module tb_gfh_top_u -Mdir build/test/top_u -o sim
+   build/test/top_u/sim +test=catchup +seed=1 +verilator+rand+reset+2 +verilator+seed+1
+
+Request captures and the testbench's own decoding of them are written to ``build/test`` (``+pcap_dir=`` changes it). ``dv/top/decode_requests.sh build/test`` decodes every capture with tshark as MoldUDP64 and compares session, first sequence, count, addresses and both checksum results with the testbench's log.
+
+Directed tests
+--------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 74
+
+   * - Test
+     - What it checks
+   * - ``refmodel_selftest``
+     - The reference model accepts a correct stream and finds a wrong time, a wrong byte, a repeated sequence and an unjustified LOSS.
+   * - ``codec_selftest``
+     - Frame checksums against vectors computed outside the testbench (``dv/tests/cases/codec_vectors.txt``), parsing with tags and options, and the datagram codec.
+   * - ``pcap_selftest``
+     - Requests laid out as the specification gives them pass the server decoder, and answers carry the published bytes.
+   * - ``reset_only``
+     - Every valid and ready output and ``irq_o`` are low in reset and for two edges after, the receivers are ready from then on, and nothing moves.
+   * - ``reset_first_cycle``
+     - A register read, a write and a line frame presented in the first cycle after reset complete correctly, the first frame is discarded, and the block then works.
+   * - ``reset_mid_traffic``
+     - Reset during catch-up with back-pressure cuts every transfer, and a new join afterwards delivers a complete session.
+   * - ``reg_reset_values``
+     - Every register of the map reads its reset value, and unlisted offsets answer SLVERR with zero.
+   * - ``reg_access``
+     - Byte strobes, reserved bits, read-only and write-only registers, aligned ring bases, refused commands and CMD_ERROR, W1C, ``irq_o`` against IRQ_ENABLE, RW idle writes refused while joined, WAIT_LIVE, and LEAVE back to IDLE.
+   * - ``reg_counters``
+     - Every counter reads zero after reset.
+   * - ``live_basic``
+     - Join at the head, cut-through on clean lines, exact winners by arrival stamp, and no request.
+   * - ``join_backlog``
+     - Late join from sequence 1 with the backlog from replay.
+   * - ``fixed_session``
+     - A join to a named session ignores datagrams of other sessions before and after it.
+   * - ``heartbeat_gap``
+     - A loss just before a quiet spell is found by the heartbeats and recovered.
+   * - ``end_of_session``
+     - END_OF_SESSION comes after the gap before it is filled, and the block returns to IDLE with both interrupts.
+   * - ``line_down``
+     - A silent line goes down after LINE_DOWN_TIMEOUT, raises LINE_B_DOWN, and a later gap is recovered.
+   * - ``leave_mid_catchup``
+     - LEAVE during catch-up ends the output at a record boundary with the run resolved, nothing follows IDLE, the DRAM is idle, and a new join works.
+   * - ``spill_full``
+     - Small rings overflow: SPILL_LOSS is raised and no LOSS starts below SPILL_LOSS_SEQ.
+   * - ``dram_errors``
+     - Write and read error responses raise DRAM_ERROR and the affected messages are recovered.
+
+Corner cases of the requirements
+--------------------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 26 40
+
+   * - Case
+     - Test
+     - Expected result
+   * - The first live datagram is a heartbeat
+     - ``first_heartbeat``
+     - The head is learned from it and the backlog below it is replayed.
+   * - A replay response overlaps the live head
+     - ``replay_overlaps_head``
+     - Servers answer 400 messages too many. No message comes from replay before the lines could have delivered it.
+   * - The session changes mid-recovery
+     - ``session_change_recovery``
+     - Old epoch ends with its stored messages and LOSS records, then one SESSION from sequence 1.
+   * - A retract for a range the other line already delivered
+     - ``retract_other_delivered``
+     - Only the sequences the failed frame sent itself are retracted, refilled from the other line, with no request.
+   * - A server dies mid-request
+     - ``server_dies``
+     - FAILOVER is raised, the next server gets requests for exactly the unfilled range, and nothing is lost.
+
+Design review rows
+------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 30 60
+
+   * - Row
+     - Test
+     - Check
+   * - R1
+     - ``r1_stall_full_frames``
+     - After an output stall and full-size frames, every message is within 10 cycles once the hold has drained.
+   * - R2
+     - ``r2_same_cycle_fcs``
+     - Zero, one and two cycles of skew with an FCS error on line A: no request, and the committed copies come from line B.
+   * - R3
+     - ``r3_low_rate_switchover``
+     - Late join at 1 message per microsecond reaches LIVE with no output stall over 2,000 cycles while a message waits.
+   * - R4
+     - ``r4_double_loss_catchup``
+     - A loss on both lines during catch-up is requested and recovered, with no LOSS.
+   * - R5
+     - ``r5_first_response_lost``
+     - 512-byte messages with the first response datagram lost: no LOSS and no failover.
+   * - R6
+     - ``r6_session_change_skew``
+     - Session change with line B 1 us behind: one new SESSION, and the old tail from line B is delivered.
+   * - R7
+     - ``r7_stall_during_gap``
+     - Output held off for eight request timeouts during a recovery: no LOSS and no failover.
+   * - R8
+     - ``r8_late_fill_fcs``, ``r8_replay_overrun``
+     - A late line's fill frame fails while holding, and replay datagrams overrun their length: no duplicate, no lost sequence.
+   * - R9
+     - ``r9_partial_then_dead``
+     - Out-of-order partial answers and then a dead server at PACE_OUTSTANDING 2. Requests surely in flight never exceed the limit.
+   * - R10
+     - ``r10_skew_loss_latency``
+     - 8-byte messages, line B 10 cycles behind, line A loses a frame: every message within 10 cycles.
+   * - R11
+     - ``latency_line_a``, ``latency_line_b``
+     - Latency over every payload offset, with and without 802.1Q and with 0 to 10 option words, and over message end positions.
+   * - R12
+     - ``r12_skew_small_messages``
+     - 8 and 17-byte messages at full line rate with line B 1,000 cycles behind and line A losing frames: no request and no loss.
+   * - R13
+     - build T testbench
+     - Gap request target in build T. It does not apply to build U.
+   * - R14
+     - ``r14_request_sizes``
+     - A 290-message gap with 100 tokens: the first request asks for 100, the next follows the next tick.
+
+The second review added six cases, each with its own test.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 30 62
+
+   * - Case
+     - Test
+     - Check
+   * - 1
+     - ``rv2_corrupt_seq``
+     - Sequence bit 40 flipped under a bad FCS: no request, no LOSS, the feed continues.
+   * - 2
+     - ``rv2_lost_replay_512``
+     - 512-byte messages, the response datagram with the first two messages lost: recovery completes.
+   * - 3
+     - ``rv2_spec_fill_hold``
+     - A late fill at N in a failing frame with stored messages behind it: nothing else leaves before its RETRACT, and the output does not hang.
+   * - 4
+     - ``rv2_corrupt_session``
+     - Session bit flipped under a bad FCS at the join and later, with line B down: one SESSION, no session change.
+   * - 5
+     - ``rv2_session_change_drain``
+     - A new session starting at sequence 41 while the old one drains from the spill: both are complete.
+   * - 6
+     - ``rv2_full_table_loss``
+     - 33 single losses with every server silent: LOSS covers exactly the 33 sequences and the messages held inside merged gaps are delivered.
+
+Random tests
+------------
+
+``random`` runs on seeds 1 to 4 and ``random_reset`` on seeds 5 and 6, each from random initial state. They join late with a random backlog and use every line fault above at a few per thousand, a random 802.1Q tag and random IPv4 options on each line, line B skew up to 800 cycles, random duty on each line, output back-pressure with stalls of up to 3,000 cycles, DRAM back-pressure and stalls, and servers that drop, repeat and shuffle datagrams and send some with a bad FCS or UDP checksum. ``random_reset`` also resets the block twice under traffic and joins again.
+
+Every test also checks the request stream: each request is a 62-byte frame in eight beats with correct checksums and addresses, asks for 1 to PACE_BURST messages, never overdraws a shadow of the token bucket by more than one tick, and never makes more requests surely in flight than PACE_OUTSTANDING. A request counts as surely in flight when it was sent less than REQUEST_TIMEOUT cycles before, after the last reset, join or leave, for the same session, and nothing of its range has arrived since.
+
+Performance targets
+-------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 30 48
+
+   * - Target
+     - Test
+     - Measurement
+   * - Live latency
+     - ``latency_line_a``, ``latency_line_b``
+     - From the line beat holding a message's last byte (of the delivered copy, or the predecessor's if later) to the output beat holding it becoming valid, at most 10 cycles, over 8 to 512-byte messages.
+   * - Gap request
+     - ``gap_request``, ``gap_request_lagging``
+     - From the line beat holding the first byte of the first message beyond the gap to the first request beat taken, at most GAP_WAIT + 16 cycles, once with both lines past the gap and once with line B 3,000 cycles behind.
+   * - Catch-up
+     - ``catchup``
+     - LIVE_SINCE less JOIN_TIME for a 10,000-message backlog, live 2/us, pace 6/us and a 20 us round trip, at most 1,662,000 cycles (2,770 us).
+   * - Drain
+     - ``drain``
+     - Share of cycles with a valid output beat while 64-byte live messages drain from the spill with more than 300 messages behind them, at least 90% with a 120-cycle DRAM and the output ready.
+
+Cover points
+------------
+
+The testbench samples four covergroups, which Verilator records with ``--coverage-user``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Covergroup
+     - Points
+   * - ``record_cover``
+     - Record kind, each flag, a riding commit, source, message length from 1 to 1,450 in six ranges, kind by source, and speculative by commit.
+   * - ``frame_cover``
+     - Source, 802.1Q tag, option words, payload offset lane (2 or 6, the only lanes a UDP payload can start in), every fault, datagram kind, offset by tag and options, and faults by source.
+   * - ``message_end_cover``
+     - Lane of the last byte of every message on its 64-bit input beat, by source.
+   * - ``request_cover``
+     - Server, and request count (1, up to 99, up to 511, 512).
+
+Assumptions
+-----------
+
+Where the specification leaves the testbench a choice, it does the following. The live latency figure counts rising edges from the one that takes the ingress beat of the delivered copy to the one at which the output beat is first seen valid. When the predecessor came in a frame of the other line, the figure starts no earlier than six cycles after that frame's tlast, since the message waits for that frame to resolve. The latency tests let both lines go idle between datagrams, so the lagging line never overtakes the leading one. A SESSION record is accepted from any good datagram of the session whose frame ended at most 8 cycles after the earliest one ending after the JOIN write. A LOSS is accepted for a sequence that arrived in a good frame only if that frame ended less than 64 cycles before the LOSS record, or after the first good datagram of a new session.

@@ -1,0 +1,10 @@
+// Transaction-level reference model
+
+package gfh_ref_pkg;
+
+  import gfh_pkg::*;
+  import gfh_tb_pkg::*;
+
+  `include "gfh_refmodel.svh"
+
+endpackage

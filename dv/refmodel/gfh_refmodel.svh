@@ -1,0 +1,639 @@
+// Output prediction and record checks
+
+// One received copy of a message
+class gfh_copy;
+  gfh_frame frame;
+  int       index;
+  u64_t     seq;
+
+  function u64_t stamp();
+    return frame.message_stamp_cycle(index);
+  endfunction
+
+  function u64_t last_cycle();
+    return frame.message_last_cycle(index);
+  endfunction
+endclass
+
+typedef enum {
+  PHASE_IDLE,
+  PHASE_WAIT_SESSION,
+  PHASE_ACTIVE,
+  PHASE_ENDED
+} phase_e;
+
+class gfh_refmodel;
+
+  gfh_publisher publisher;
+  gfh_replay_farm farm;
+
+  // Stimulus seen since the last reset
+  gfh_frame frames[$];
+  gfh_copy copies[session_t][u64_t][$];
+
+  // Join in force
+  phase_e phase;
+  bit any_session;
+  session_t join_session;
+  u64_t join_first;
+  logic [SERVERS-1:0] join_servers;
+  u64_t join_cycle;
+  bit leaving;
+
+  // Expected output state
+  int epoch;
+  session_t session;
+  session_t adopted[$];
+  u64_t next_seq;
+  u64_t end_seq;
+
+  // Open speculative run
+  gfh_frame run_frame;
+  u64_t run_first;
+  u64_t run_last;
+  bit resolved[int unsigned];
+
+  // Session change in progress
+  bit changing;
+  session_t change_session;
+  u64_t change_cycle;
+
+  // Options set by a test
+  bit quiet;
+  bit strict_source;
+  bit allow_spill_loss;
+  u64_t loss_margin;
+  u64_t join_margin;
+
+  // Results
+  int errors;
+  string error_text[$];
+  int messages;
+  int speculative_messages;
+  int stored_messages;
+  int replayed_messages;
+  int commits;
+  int retracts;
+  int losses;
+  u64_t lost_messages;
+  int sessions;
+  int ends;
+  u64_t last_record_cycle;
+
+  // Live latency figures, taken while measure_latency is set
+  bit measure_latency;
+  int latency_max;
+  int latency_count;
+  u64_t latency_sum;
+  int latency_over;
+  u64_t previous_in_cycle;
+  gfh_frame previous_frame;
+  localparam int unsigned RESOLVE_CYCLES = 6;
+
+  function new(gfh_publisher publisher, gfh_replay_farm farm);
+    this.publisher = publisher;
+    this.farm = farm;
+    strict_source = 1'b0;
+    allow_spill_loss = 1'b0;
+    loss_margin = 64;
+    join_margin = 8;
+    errors = 0;
+    reset();
+  endfunction
+
+  function void fail(string text);
+    errors++;
+    if (error_text.size() < 50) error_text.push_back(text);
+    if (!quiet && errors <= 50) $display("refmodel: ERROR %s", text);
+  endfunction
+
+  // Reset discards everything in flight and returns the epoch to 0
+  function void reset();
+    frames.delete();
+    copies.delete();
+    phase   = PHASE_IDLE;
+    leaving = 1'b0;
+    epoch   = 0;
+    session = '0;
+    adopted.delete();
+    next_seq  = 0;
+    end_seq   = 0;
+    run_frame = null;
+    resolved.delete();
+    changing = 1'b0;
+    previous_in_cycle = 0;
+    previous_frame = null;
+  endfunction
+
+  function void join_command(bit any, session_t id, u64_t first, logic [SERVERS-1:0] servers,
+                             u64_t cycle);
+    if (phase != PHASE_IDLE && phase != PHASE_ENDED) begin
+      fail("join while joined: the test must not do that");
+      return;
+    end
+    any_session = any;
+    join_session = id;
+    join_first = first == 0 ? 1 : first;
+    join_servers = servers;
+    join_cycle = cycle;
+    phase = PHASE_WAIT_SESSION;
+    leaving = 1'b0;
+    adopted.delete();
+    changing = 1'b0;
+  endfunction
+
+  function void leave();
+    leaving = 1'b1;
+  endfunction
+
+  function void left();
+    if (run_frame != null) fail("left with a speculative run unresolved");
+    phase   = PHASE_IDLE;
+    leaving = 1'b0;
+  endfunction
+
+  // Index a received frame's messages by session and wire sequence
+  function void frame_received(gfh_frame frame);
+    if (frame.cut_by_reset) return;
+    frames.push_back(frame);
+    if (!frame.releases_messages() || frame.dgram.kind != DG_DATA) return;
+    foreach (frame.dgram.messages[i]) begin
+      gfh_copy copy = new();
+      copy.frame = frame;
+      copy.index = i;
+      copy.seq   = frame.wire_seq + u64_t'(i);
+      copies[frame.dgram.session][copy.seq].push_back(copy);
+    end
+  endfunction
+
+  // A good datagram of a session not adopted since the join starts a change
+  function void find_change(u64_t now);
+    if (changing || phase != PHASE_ACTIVE || !any_session) return;
+    foreach (frames[i])
+    if (frames[i].good() && frames[i].ended() && frames[i].last_cycle < now
+          && frames[i].dgram != null && frames[i].source != SRC_REPLAY
+          && frames[i].dgram.kind != DG_END && frames[i].dgram.session != session
+          && !was_adopted(
+            frames[i].dgram.session
+        ) && (!changing || frames[i].last_cycle < change_cycle)) begin
+      changing = 1'b1;
+      change_session = frames[i].dgram.session;
+      change_cycle = frames[i].last_cycle;
+    end
+  endfunction
+
+  function bit was_adopted(session_t id);
+    foreach (adopted[i]) if (adopted[i] == id) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  function gfh_copy find_copy(session_t id, u64_t seq, source_e source, time_t ingress_time);
+    if (!copies.exists(id) || !copies[id].exists(seq)) return null;
+    foreach (copies[id][seq][i])
+    if (copies[id][seq][i].frame.source == source
+          && copies[id][seq][i].frame.ingress_time == ingress_time)
+      return copies[id][seq][i];
+    return null;
+  endfunction
+
+  // First good line copy by arrival stamp, line A first on equal stamps
+  function gfh_copy first_line_copy(session_t id, u64_t seq);
+    gfh_copy best = null;
+    if (!copies.exists(id) || !copies[id].exists(seq)) return null;
+    foreach (copies[id][seq][i]) begin
+      gfh_copy copy = copies[id][seq][i];
+      if (copy.frame.source == SRC_REPLAY || !copy.frame.good()) continue;
+      if (best == null || copy.stamp() < best.stamp()
+          || (copy.stamp() == best.stamp() && copy.frame.source < best.frame.source))
+        best = copy;
+    end
+    return best;
+  endfunction
+
+  // Whether a good copy of seq reached the block clearly before a cycle
+  function bit stored_before(session_t id, u64_t seq, u64_t cycle);
+    if (!copies.exists(id) || !copies[id].exists(seq)) return 1'b0;
+    foreach (copies[id][seq][i])
+    if (copies[id][seq][i].frame.good() && copies[id][seq][i].frame.ended()
+          && copies[id][seq][i].frame.last_cycle + loss_margin < cycle)
+      return 1'b1;
+    return 1'b0;
+  endfunction
+
+  function u64_t highest_good_before(session_t id, u64_t cycle);
+    u64_t highest = 0;
+    foreach (frames[i])
+    if (frames[i].good() && frames[i].ended() && frames[i].last_cycle < cycle
+          && frames[i].source != SRC_REPLAY && frames[i].dgram != null
+          && frames[i].dgram.kind == DG_DATA && frames[i].dgram.session == id
+          && frames[i].dgram.seq + u64_t'(frames[i].dgram.messages.size()) - 1 > highest)
+      highest = frames[i].dgram.seq + u64_t'(frames[i].dgram.messages.size()) - 1;
+    return highest;
+  endfunction
+
+  function string first_good_after(session_t id, u64_t after);
+    foreach (frames[i])
+    if (frames[i].good() && frames[i].ended() && frames[i].dgram != null
+          && frames[i].dgram.kind != DG_END && frames[i].dgram.session == id
+          && frames[i].source != SRC_REPLAY && frames[i].last_cycle + join_margin > after)
+      return $sformatf(
+          "%s with time %0d ended at %0d",
+          frames[i].describe(),
+          frames[i].ingress_time,
+          frames[i].last_cycle
+      );
+    return "none";
+  endfunction
+
+  // Frame that a SESSION record may come from
+  function bit session_source_ok(gfh_record record, session_t id, u64_t after);
+    u64_t earliest = '1;
+    foreach (frames[i])
+    if (frames[i].good() && frames[i].ended() && frames[i].dgram != null
+          && frames[i].dgram.kind != DG_END
+          && frames[i].dgram.session == id && frames[i].last_cycle + join_margin > after
+          && frames[i].last_cycle < earliest && frames[i].source != SRC_REPLAY)
+      earliest = frames[i].last_cycle;
+    foreach (frames[i])
+    if (frames[i].good() && frames[i].dgram != null && frames[i].dgram.kind != DG_END
+          && frames[i].dgram.session == id && frames[i].source == record.user.source
+          && frames[i].ingress_time == record.user.ingress_time
+          && frames[i].last_cycle + join_margin > after
+          && frames[i].last_cycle <= earliest + join_margin)
+      return 1'b1;
+    return 1'b0;
+  endfunction
+
+  function void check_single_beat(gfh_record record, logic [MSG_KEEP_WIDTH-1:0] keep);
+    if (record.beats() != 1 || record.keep[0] != keep)
+      fail($sformatf(
+           "%s: %0d beats, tkeep %h, expected one beat with tkeep %h",
+           record.describe(),
+           record.beats(),
+           record.keep[0],
+           keep
+           ));
+    if (record.user.flags != '0) fail($sformatf("%s: flags set", record.describe()));
+  endfunction
+
+  function u64_t valid_cycle(gfh_record record);
+    return record.valid_cycles[record.beats()-1];
+  endfunction
+
+  // Check one output record against the prediction
+  function void record(gfh_record record);
+    out_user_t user = record.user;
+    last_record_cycle = record.taken_cycle;
+
+    // Stop checking a stream that has gone far off, so a broken design cannot stall the run
+    if (errors > 200) return;
+    find_change(valid_cycle(record));
+    if (phase == PHASE_IDLE || phase == PHASE_ENDED) begin
+      fail($sformatf("%s: record while no session is joined", record.describe()));
+      return;
+    end
+    if (user.kind != REC_SESSION && phase == PHASE_WAIT_SESSION) begin
+      fail($sformatf("%s: record before the SESSION record", record.describe()));
+      return;
+    end
+    if (user.kind != REC_SESSION && user.epoch != 2'(epoch))
+      fail($sformatf("%s: epoch %0d, expected %0d", record.describe(), user.epoch, epoch));
+    if (run_frame != null && !(user.kind inside {REC_MESSAGE, REC_COMMIT, REC_RETRACT}))
+      fail($sformatf("%s: inside the speculative run of %s", record.describe(), run_frame.describe()
+           ));
+    case (user.kind)
+      REC_MESSAGE: check_message(record);
+      REC_COMMIT, REC_RETRACT: check_resolution(record);
+      REC_LOSS: check_loss(record);
+      REC_SESSION: check_session(record);
+      REC_END_OF_SESSION: check_end(record);
+      default: fail($sformatf("%s: unknown record kind", record.describe()));
+    endcase
+  endfunction
+
+  function void check_message(gfh_record record);
+    out_user_t user = record.user;
+    gfh_message truth;
+    gfh_copy copy;
+    bytes_t data = record.bytes();
+    int length;
+    u64_t out_cycle = valid_cycle(record);
+
+    messages++;
+    if (user.seq != next_seq) begin
+      fail($sformatf("%s: expected sequence %0d", record.describe(), next_seq));
+      next_seq = user.seq;
+    end
+    truth = publisher.lookup(session, user.seq);
+    if (truth == null) begin
+      fail($sformatf("%s: the publisher never sent this sequence", record.describe()));
+      next_seq++;
+      return;
+    end
+
+    // Bytes and tkeep
+    length = truth.data.size();
+    if (user.flags.aborted) begin
+      if (!user.flags.speculative)
+        fail($sformatf("%s: aborted but not speculative", record.describe()));
+      if (data.size() > length)
+        fail($sformatf("%s: aborted message longer than sent", record.describe()));
+    end else if (data.size() != length || record.beats() != (length + 15) / 16)
+      fail($sformatf(
+           "%s: %0d bytes in %0d beats, expected %0d bytes",
+           record.describe(),
+           data.size(),
+           record.beats(),
+           length
+           ));
+    foreach (data[i])
+    if (i < length && data[i] !== truth.data[i]) begin
+      fail($sformatf("%s: byte %0d is %h, expected %h", record.describe(), i, data[i], truth.data[i]
+           ));
+      break;
+    end
+
+    // The copy it came from
+    copy = find_copy(session, user.seq, user.source, user.ingress_time);
+    if (copy == null) begin
+      fail($sformatf(
+           "%s: no copy from source %0d with time %0d",
+           record.describe(),
+           user.source,
+           user.ingress_time
+           ));
+      next_seq++;
+      return;
+    end
+    if (user.flags.replayed != (user.source == SRC_REPLAY))
+      fail($sformatf("%s: replayed flag does not match the source", record.describe()));
+    if (out_cycle <= copy.last_cycle())
+      fail($sformatf("%s: left before its last byte arrived", record.describe()));
+    if (user.flags.stored) stored_messages++;
+    if (user.flags.replayed) replayed_messages++;
+
+    if (!user.flags.speculative) begin
+      if (user.commit)
+        fail($sformatf("%s: commit on a message that is not speculative", record.describe()));
+      if (run_frame != null)
+        fail($sformatf(
+             "%s: inside the speculative run of %s", record.describe(), run_frame.describe()));
+      if (!copy.frame.good())
+        fail($sformatf(
+             "%s: sent without speculation from failed %s", record.describe(), copy.frame.describe()
+             ));
+      if (out_cycle <= copy.frame.last_cycle)
+        fail($sformatf("%s: sent without speculation before its frame ended", record.describe()));
+      check_source(record, copy);
+      measure(record, copy);
+      next_seq++;
+      return;
+    end
+
+    // Speculative runs
+    speculative_messages++;
+    if (user.source == SRC_REPLAY)
+      fail($sformatf("%s: speculative replay message", record.describe()));
+    if (resolved.exists(copy.frame.id))
+      fail($sformatf("%s: speculative after its frame was resolved", record.describe()));
+    if (run_frame == null) begin
+      run_frame = copy.frame;
+      run_first = user.seq;
+    end else if (run_frame != copy.frame)
+      fail($sformatf("%s: run of %s still open", record.describe(), run_frame.describe()));
+    run_last = user.seq;
+    if (copy.frame.good()) begin
+      check_source(record, copy);
+      measure(record, copy);
+    end
+    next_seq++;
+    if (user.commit) resolve(record, 1'b1);
+  endfunction
+
+  function void resolve(gfh_record record, bit commit);
+    if (run_frame == null) begin
+      fail($sformatf("%s: no speculative run to resolve", record.describe()));
+      return;
+    end
+    if (valid_cycle(record) <= run_frame.last_cycle)
+      fail($sformatf("%s: resolved before the frame ended", record.describe()));
+    if (commit && !run_frame.good())
+      fail($sformatf("%s: commit of failed %s", record.describe(), run_frame.describe()));
+    if (!commit && run_frame.good())
+      fail($sformatf("%s: retract of good %s", record.describe(), run_frame.describe()));
+    resolved[run_frame.id] = 1'b1;
+    if (commit) commits++;
+    else begin
+      retracts++;
+      next_seq = run_first;
+    end
+    run_frame = null;
+  endfunction
+
+  function void check_resolution(gfh_record record);
+    out_user_t user = record.user;
+    check_single_beat(record, 16'h00ff);
+    if (run_frame == null) begin
+      fail($sformatf("%s: no speculative run before it", record.describe()));
+      return;
+    end
+    if (user.seq != run_first || record.word() != run_last)
+      fail($sformatf(
+           "%s: covers %0d to %0d, the run was %0d to %0d",
+           record.describe(),
+           user.seq,
+           record.word(),
+           run_first,
+           run_last
+           ));
+    if (user.source != run_frame.source || user.ingress_time != run_frame.ingress_time)
+      fail($sformatf("%s: source or time is not that of %s", record.describe(), run_frame.describe()
+           ));
+    if (user.commit != (user.kind == REC_COMMIT))
+      fail($sformatf("%s: commit bit %0d", record.describe(), user.commit));
+    resolve(record, user.kind == REC_COMMIT);
+  endfunction
+
+  // A LOSS covers only sequences that no server can give and that were stored nowhere
+  function void check_loss(gfh_record record);
+    out_user_t user = record.user;
+    u64_t last = record.word();
+    check_single_beat(record, 16'h00ff);
+    if (user.seq != next_seq || last < user.seq) begin
+      fail($sformatf("%s: expected a range from %0d", record.describe(), next_seq));
+      if (last >= next_seq) next_seq = last + 1;
+      return;
+    end
+    if (user.source != 0 || user.ingress_time != 0 || user.commit)
+      fail($sformatf("%s: source, time or commit not zero", record.describe()));
+    losses++;
+    lost_messages += last - user.seq + 1;
+    if (!allow_spill_loss && !changing && farm.can_supply(join_servers))
+      fail($sformatf("%s: a server could still supply the range", record.describe()));
+    for (u64_t seq = user.seq; seq <= last; seq++) begin
+      u64_t seen_by = changing ? change_cycle : valid_cycle(record);
+      if (stored_before(session, seq, seen_by)) begin
+        fail($sformatf("%s: sequence %0d had arrived and was lost", record.describe(), seq));
+        break;
+      end
+      if (seq - user.seq > 10_000) break;
+    end
+    next_seq = last + 1;
+  endfunction
+
+  function void check_session(gfh_record record);
+    out_user_t user = record.user;
+    session_t  id = record.session();
+    check_single_beat(record, 16'h03ff);
+    if (user.epoch != 2'(epoch + 1))
+      fail($sformatf("%s: epoch %0d, expected %0d", record.describe(), user.epoch, 2'(epoch + 1)));
+    if (phase == PHASE_WAIT_SESSION) begin
+      if (!any_session && id != join_session)
+        fail($sformatf("%s: session %h, joined %h", record.describe(), id, join_session));
+      if (user.seq != join_first)
+        fail($sformatf(
+             "%s: first sequence %0d, joined from %0d", record.describe(), user.seq, join_first));
+      if (!session_source_ok(record, id, join_cycle))
+        fail($sformatf(
+             "%s: time %0d is not that of the first good datagram after the join (%s)",
+             record.describe(),
+             record.user.ingress_time,
+             first_good_after(
+                 id, join_cycle
+             )
+             ));
+    end else if (phase == PHASE_ACTIVE) begin
+      if (!changing || id != change_session)
+        fail($sformatf("%s: session change that no line started", record.describe()));
+      if (user.seq != 1)
+        fail($sformatf("%s: a new session starts at sequence 1", record.describe()));
+      if (next_seq <= highest_good_before(session, change_cycle))
+        fail($sformatf(
+             "%s: old session stopped at %0d below its head %0d",
+             record.describe(),
+             next_seq,
+             highest_good_before(
+                 session, change_cycle
+             ) + 1
+             ));
+      if (!session_source_ok(record, id, change_cycle - 1))
+        fail($sformatf(
+             "%s: time %0d is not that of the datagram that started the change (%s)",
+             record.describe(),
+             record.user.ingress_time,
+             first_good_after(
+                 id, change_cycle - 1
+             )
+             ));
+    end
+    if (user.commit) fail($sformatf("%s: commit bit set", record.describe()));
+    sessions++;
+    epoch   = (epoch + 1) % 4;
+    session = id;
+    adopted.push_back(id);
+    next_seq = user.seq;
+    end_seq = '1;
+    changing = 1'b0;
+    phase = PHASE_ACTIVE;
+  endfunction
+
+  function void check_end(gfh_record record);
+    out_user_t user = record.user;
+    bit found = 1'b0;
+    check_single_beat(record, 16'h03ff);
+    if (user.seq != next_seq)
+      fail($sformatf("%s: expected sequence %0d", record.describe(), next_seq));
+    if (record.session() != session)
+      fail($sformatf("%s: session %h, current %h", record.describe(), record.session(), session));
+    foreach (frames[i])
+    if (frames[i].good() && frames[i].dgram != null && frames[i].dgram.kind == DG_END
+          && frames[i].dgram.session == session && frames[i].source == user.source
+          && frames[i].ingress_time == user.ingress_time && frames[i].dgram.seq <= user.seq)
+      found = 1'b1;
+    if (!found) fail($sformatf("%s: no good end-of-session datagram matches", record.describe()));
+    ends++;
+    phase = PHASE_ENDED;
+  endfunction
+
+  // Exact source prediction where the test asks for it. A frame that claims first holds every
+  // later copy of its range until it resolves, so with the same datagrams on both lines the line
+  // whose frame has the earlier first stamp wins the whole datagram, line A on equal stamps.
+  function void check_source(gfh_record record, gfh_copy copy);
+    gfh_copy best = null;
+    session_t id = session;
+    u64_t seq = record.user.seq;
+    if (!strict_source || copy.frame.source == SRC_REPLAY) return;
+    foreach (copies[id][seq][i]) begin
+      gfh_copy other = copies[id][seq][i];
+      if (other.frame.source == SRC_REPLAY || !other.frame.good()) continue;
+      if (best == null || frame_key(
+              other
+          ) < frame_key(
+              best
+          ) || (frame_key(
+              other
+          ) == frame_key(
+              best
+          ) && other.frame.source < best.frame.source))
+        best = other;
+    end
+    if (best != null && best != copy)
+      fail($sformatf(
+           "%s: copy from %s won, expected %s (first stamps %0d, %0d)",
+           record.describe(),
+           copy.frame.describe(),
+           best.frame.describe(),
+           frame_key(
+               copy
+           ),
+           frame_key(
+               best
+           )
+           ));
+  endfunction
+
+  function u64_t frame_key(gfh_copy copy);
+    return copy.frame.message_stamp_cycle(0);
+  endfunction
+
+  // Latency from the delivered copy's last byte, net of the wait behind the predecessor. When the
+  // predecessor came in a frame of the other line, that wait lasts until the frame resolves.
+  function void measure(gfh_record record, gfh_copy copy);
+    u64_t in_cycle, start;
+    int latency;
+    in_cycle = copy.last_cycle();
+    start = in_cycle > previous_in_cycle ? in_cycle : previous_in_cycle;
+    if (previous_frame != null && previous_frame.source != copy.frame.source
+        && previous_frame.last_cycle + RESOLVE_CYCLES > start)
+      start = previous_frame.last_cycle + RESOLVE_CYCLES;
+    previous_in_cycle = in_cycle;
+    previous_frame = copy.frame;
+    if (!measure_latency || copy.frame.source == SRC_REPLAY) return;
+    latency = int'(valid_cycle(record) - start);
+    latency_count++;
+    latency_sum += u64_t'(latency);
+    if (latency > latency_max) latency_max = latency;
+    if (latency > 10) begin
+      latency_over++;
+      if (latency_over <= 5)
+        $display(
+            "refmodel: latency %0d cycles for %s from %s",
+            latency,
+            record.describe(),
+            copy.frame.describe()
+        );
+    end
+  endfunction
+
+  // End of a test: the expected sequence was reached and nothing is left open
+  function void finish(u64_t expected_next, bit expect_end);
+    if (run_frame != null)
+      fail($sformatf("speculative run of %s never resolved", run_frame.describe()));
+    if (expect_end && phase != PHASE_ENDED) fail("END_OF_SESSION never came");
+    if (!expect_end && phase != PHASE_ACTIVE)
+      fail($sformatf("no session active at the end (phase %s)", phase.name()));
+    if (!expect_end && next_seq != expected_next)
+      fail($sformatf("output stopped at sequence %0d, expected %0d", next_seq, expected_next));
+  endfunction
+
+endclass

@@ -1,0 +1,211 @@
+// Build U testbench harness
+
+// Record one named check
+function automatic void check(bit condition, string name);
+  if (condition) begin
+    passed++;
+    $display("[%0d] check %s: pass", cycle, name);
+  end else begin
+    failed++;
+    $display("[%0d] check %s: FAIL", cycle, name);
+  end
+  $fflush();
+endfunction
+
+// Build the environment for a seed
+function automatic void build_environment();
+  gfh_path_t path_a, path_b;
+  publisher = new(u64_t'(seed));
+  path_a.dst_mac = group_mac(GROUP_A);
+  path_a.src_mac = 48'h02_00_00_00_a0_01;
+  path_a.vlan = -1;
+  path_a.src_ip = 32'h0a01_0001;
+  path_a.dst_ip = GROUP_A;
+  path_a.src_port = 16'd4000;
+  path_a.dst_port = PORT_A;
+  path_a.option_words = 0;
+  path_b = path_a;
+  path_b.dst_mac = group_mac(GROUP_B);
+  path_b.src_mac = 48'h02_00_00_00_b0_01;
+  path_b.src_ip = 32'h0a01_0002;
+  path_b.dst_ip = GROUP_B;
+  path_b.dst_port = PORT_B;
+  model_a = new(SRC_LINE_A, path_a, u64_t'(seed) * 3 + 1);
+  model_b = new(SRC_LINE_B, path_b, u64_t'(seed) * 3 + 2);
+  farm = new(publisher, u64_t'(seed) * 3 + 3);
+  farm.spacing = 40;
+  pcap = new();
+  if (!$value$plusargs("pcap_dir=%s", pcap_dir)) pcap_dir = "build/test";
+  if (!pcap.open($sformatf("%s/requests_%s_%0d.pcap", pcap_dir, test_name, seed)))
+    $display("harness: cannot open the request capture in %s", pcap_dir);
+  farm.pcap = pcap;
+  refmodel = new(publisher, farm);
+  rng = new(u64_t'(seed) * 7 + 5);
+endfunction
+
+// Pass stimulus and output to the reference model every cycle
+always @(posedge clk) begin
+  while (line_a.started.size() != 0) take_frame(line_a.started.pop_front());
+  while (line_b.started.size() != 0) take_frame(line_b.started.pop_front());
+  while (rply_rx.started.size() != 0) take_frame(rply_rx.started.pop_front());
+  while (rply_tx.received.size() != 0) serve_request();
+  while (out.records.size() != 0) begin
+    gfh_record record;
+    record = out.records.pop_front();
+    records.push_back(record);
+    sample_record(record);
+    refmodel.record(record);
+  end
+  if (rst_n) pace_tick();
+end
+
+function automatic void take_frame(gfh_frame frame);
+  sample_frame(frame);
+  refmodel.frame_received(frame);
+endfunction
+
+// Hand one request frame to the servers and queue their answers
+function automatic void serve_request();
+  gfh_frame answers[$];
+  gfh_request_t entry;
+  bytes_t frame;
+  u64_t first_cycle;
+  int beats;
+  frame = rply_tx.received[0].bytes;
+  first_cycle = rply_tx.received[0].first_cycle;
+  beats = rply_tx.received[0].beats;
+  void'(rply_tx.received.pop_front());
+  if (frame.size() != 62 || beats != 8) begin
+    pacing_errors++;
+    $display("harness: ERROR request frame of %0d bytes in %0d beats", frame.size(), beats);
+  end
+  if (!forward_requests) begin
+    if (pcap != null) pcap.write(frame, first_cycle);
+    return;
+  end
+  farm.request(frame, first_cycle, answers);
+  entry = farm.log[$];
+  if (entry.valid) begin
+    sample_request(entry);
+    check_pacing(entry);
+    check_in_flight(entry);
+  end
+  foreach (answers[i]) rply_rx.schedule(answers[i]);
+endfunction
+
+// Token bucket shadow, ticking from the cycle the block leaves reset
+function automatic void pace_tick();
+  if (shadow_tick != 0 && cycle > reset_release_cycle
+      && (cycle - reset_release_cycle) % shadow_tick == 0) begin
+    shadow_tokens += shadow_rate;
+    if (shadow_tokens > shadow_burst) shadow_tokens = shadow_burst;
+  end
+endfunction
+
+// A request never takes more tokens than the bucket held, give or take one tick
+function automatic void check_pacing(gfh_request_t entry);
+  shadow_tokens -= longint'(entry.count);
+  if (entry.count > shadow_burst) begin
+    pacing_errors++;
+    $display("harness: ERROR request for %0d messages above the burst %0d", entry.count,
+             shadow_burst);
+  end
+  if (shadow_tokens < -longint'(shadow_rate)) begin
+    pacing_errors++;
+    $display("harness: ERROR request for %0d messages overdraws the bucket (%0d)", entry.count,
+             shadow_tokens);
+    shadow_tokens = 0;
+  end
+endfunction
+
+// Requests that are surely in flight: sent within the timeout, nothing of their range seen since
+function automatic void check_in_flight(gfh_request_t entry);
+  int unsigned in_flight = 0;
+  foreach (farm.log[i]) begin
+    gfh_request_t older = farm.log[i];
+    bit seen = 1'b0;
+    if (!older.valid || older.cycle >= entry.cycle || i == farm.log.size() - 1) continue;
+    if (older.cycle + u64_t'(timeout_cycles) <= entry.cycle) continue;
+
+    // A reset, a join or a leave cancels what was in flight, and so does a new session
+    if (older.cycle <= reset_release_cycle || older.cycle <= cancel_cycle
+        || older.session != entry.session)
+      continue;
+    for (u64_t seq = older.first; seq < older.first + older.count && !seen; seq++)
+    if (refmodel.copies.exists(older.session) && refmodel.copies[older.session].exists(seq))
+      foreach (refmodel.copies[older.session][seq][k])
+      if (refmodel.copies[older.session][seq][k].frame.first_cycle < entry.cycle) seen = 1'b1;
+    if (!seen) in_flight++;
+  end
+  if (in_flight + 1 > shadow_outstanding) begin
+    pacing_errors++;
+    $display("harness: ERROR request at %0d makes %0d in flight, limit %0d", entry.cycle,
+             in_flight + 1, shadow_outstanding);
+  end
+endfunction
+
+
+// Reset checks: outputs low in reset and for two edges after, line ready from the third
+always @(posedge clk or negedge rst_n) begin
+  if (!rst_n) begin
+    reset_edges <= 0;
+    in_reset <= 1'b1;
+  end else if (reset_edges < 3) begin
+    reset_edges <= reset_edges + 1;
+    if (reset_edges == 1) begin
+      in_reset <= 1'b0;
+      reset_release_cycle = cycle + 1;
+
+      // Registers are back at their reset values
+      shadow_tokens = 0;
+      shadow_rate = 6;
+      shadow_burst = 512;
+      shadow_tick = 600;
+      shadow_outstanding = 8;
+      timeout_cycles = 60_000;
+    end
+  end
+end
+
+always @(posedge clk) begin
+  if (in_reset && cycle > 2) begin
+    if ({line_a_tready, line_b_tready, rply_rx_tready, rply_tx_tvalid, out_tvalid, dram_awvalid,
+         dram_wvalid, dram_bready, dram_arvalid, dram_rready, csr_awready, csr_wready, csr_bvalid,
+         csr_arready, csr_rvalid, irq} !== '0) begin
+      reset_errors++;
+      if (reset_errors <= 5)
+        $display("harness: ERROR a valid, ready or irq output is not low in reset");
+    end
+  end else if (rst_n && reset_edges >= 3) begin
+    if ({line_a_tready, line_b_tready, rply_rx_tready} !== 3'b111) begin
+      reset_errors++;
+      if (reset_errors <= 5) $display("harness: ERROR a receiver is not ready after reset");
+    end
+    if ($isunknown(
+            {
+              rply_tx_tvalid,
+              out_tvalid,
+              dram_awvalid,
+              dram_wvalid,
+              dram_arvalid,
+              dram_bready,
+              dram_rready,
+              csr_bvalid,
+              csr_rvalid,
+              irq
+            }
+        )) begin
+      reset_errors++;
+      if (reset_errors <= 5) $display("harness: ERROR a control output is unknown");
+    end
+  end
+end
+
+// Watchdog
+always @(posedge clk) begin
+  if (max_cycles != 0 && cycle > max_cycles) begin
+    $display("harness: ERROR watchdog expired at cycle %0d in test %s", cycle, test_name);
+    failed++;
+    env.end_test();
+  end
+end
