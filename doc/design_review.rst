@@ -1,7 +1,7 @@
 Design review
 =============
 
-The plan was reviewed before any design work by reviewers who had only the requirements and the plan. They worked concrete cases through it and reported only faults that they could show, each with its failing case. Rows R1 to R14 are their findings, and rows S1 to S6 are six further cases found by a later reading of the plan. Every fix below is in the architecture or the interface specification. No test exists yet, so every row is open.
+The plan was reviewed before any design work by reviewers who had only the requirements and the plan. They worked concrete cases through it and reported only faults that they could show, each with its failing case. Rows R1 to R14 are their findings, and rows S1 to S6 are six further cases found by a later reading of the plan. Every fix below is in the architecture or the interface specification. The status column gives the result of the covering test in ``make test`` as it stands.
 
 .. list-table::
    :header-rows: 1
@@ -18,118 +18,118 @@ The plan was reviewed before any design work by reviewers who had only the requi
      - high
      - Hold drains a message at ``next`` while its frame is still open, marked speculative, and the switch to cut-through may fall inside a frame.
      - Top test: output stall, then steady full-size frames. Latency must be back within 10 cycles one frame after hold empties.
-     - test not landed yet
+     - passes (``r1_stall_full_frames``, ``make test``)
    * - R2
      - Both lines present sequence 100 in the same cycle, or one or two cycles apart. A's copy is claimed and B's dropped as a duplicate, then A's frame fails its FCS and 100 has to be replayed although B carried it.
      - medium
      - A copy of a sequence claimed by an open frame is PENDING and waits. Only copies of committed sequences are dropped.
      - Top test: skew of 0, 1 and 2 cycles with an FCS error on the winning line. No request is sent and the other line refills the range.
-     - test not landed yet
+     - passes (``r2_same_cycle_fcs``, ``make test``)
    * - R3
      - The merge left spilling while a frame was open. The frame's first messages were written at commit into a block that never closed, so the output stopped for up to 1,024 messages' time.
      - medium
      - The mode changes only at a live frame boundary, and every block completed outside spilling is published at once.
      - Top test: late join at 1 message per microsecond through the switchover. No stall beyond one DRAM round trip.
-     - test not landed yet
+     - fails: needs requests from the gap table (``r3_low_rate_switchover``)
    * - R4
      - A loss on both lines during a deep catch-up lies beyond the request window and waits about 1.4 ms for its request.
      - medium
      - None, by design. A response beyond the window has no place in build U, and in a catch-up the bucket limits requests anyway. The specification states the request bound with its conditions (token, free slot, gap inside the window).
      - Top test: double loss during a catch-up, requested as it enters the window and recovered before the switchover.
-     - test not landed yet
+     - fails: needs requests from the gap table (``r4_double_loss_catchup``)
    * - R5
      - Requests were admitted by message count while hold is counted in 64-byte cells. Losing the first response datagram of a 512-message request of large messages overflows hold, and the refusals use up server attempts and end in a false loss.
      - medium
      - Requests are admitted only against free hold cells, one per requested message, and local refusals never count as attempts.
      - Top test: first response datagram lost with 512-byte messages. No loss and no failover.
-     - test not landed yet
+     - fails: needs requests from the gap table (``r5_first_response_lost``)
    * - R6
      - Session change with skewed lines. Line A shows the new session while line B still carries the old one, and the block flips between the two, replaying from 1 each time.
      - high
      - A new session is adopted once every line that is up has shown it or the skew window has passed, and only if it has not been adopted since the join. Older sessions are then dropped.
      - Top test: session change with 1 us of skew in mid-recovery. One SESSION record, and the old tail is delivered from the lagging line.
-     - test not landed yet
+     - fails: the old session is not drained at a session change (``r6_session_change_skew``)
    * - R7
      - The output is stalled, hold is full of live messages and the replay of ``next`` is refused. The request times out on every server and the range is declared lost though every server answered. In build T the block's own back-pressure starves the deadlines the same way.
      - high
      - Deadlines stop during local refusal or back-pressure, which never counts as an attempt, and live messages may not take the cells kept for replay.
      - Top test in both builds: long output stall during a gap recovery. No loss and no failover.
-     - test not landed yet
+     - fails: needs requests from the gap table (``r7_stall_during_gap``)
    * - R8
      - A retract of a frame whose claims were fills (a late line, or a replay datagram with an overrunning length prefix) moved ``head`` back below thousands of stored sequences. A replay fill could also reach the output between a speculative message and its retract and come out twice.
      - high
      - Claims record NEW, AHEAD or FILL. A retract moves ``head`` back over NEW and AHEAD claims only and lists FILL claims again. Replay is released only after its whole datagram passes every check, and it waits behind an open frame like a line.
      - Top tests: FCS error on a late line's fill frame while holding, and a replay datagram with an overrunning length prefix. No duplicate and no lost sequence at the output.
-     - test not landed yet
+     - fails: needs requests from the gap table (``r8_late_fill_fcs``, ``r8_replay_overrun``)
    * - R9
      - A retry sent one request per unfilled part, so three parts with ``outstanding`` at 2 put three requests in flight.
      - medium
      - Each part takes its own table entry and its own tokens.
      - Formal bound on requests in flight at 2 outstanding, and a top test with out-of-order partial responses and then a dead server.
-     - test not landed yet
+     - fails at the top level (``r9_partial_then_dead``); the outstanding bound passes in the recovery unit test
    * - R10
      - Eight-byte messages, line B 10 cycles behind A, and A loses a frame. B's first copy waited behind about 137 buffered duplicates dropped one per cycle, about 130 cycles against the 10-cycle limit.
      - high
      - Each duplicate is dropped in one cycle, and a buffered frame whose sequences are all committed is skipped whole.
      - Latency measurement with 8-byte messages, 10 cycles of skew and a frame lost on one line.
-     - test not landed yet
+     - passes (``r10_skew_loss_latency``, worst 9 cycles, ``make test``)
    * - R11
      - Payload realignment in gfh_rx waited for the next input beat at most offsets, which added up to 2 cycles and broke the 10-cycle budget.
      - high
      - gfh_rx passes raw beats and the payload offset, and gfh_dgram aligns every message without waiting for the beat after its last byte.
      - Latency measurement over every payload offset (with and without 802.1Q, with IPv4 options) and every message end position.
-     - test not landed yet
+     - passes (``latency_line_a`` and ``latency_line_b``, worst 9 cycles, ``make test``)
    * - R12
      - An 8 KiB line buffer of 128-bit message-aligned beats filled in 1.7 us with 8 to 17-byte messages, which is shorter than a 2 us skew window.
      - medium
      - Each line buffer holds 16 KiB, and the skew window ends early at a high-water mark.
      - Top test: skew window at its maximum with 8-byte and 17-byte messages at full line rate. No overflow and no loss.
-     - test not landed yet
+     - passes (``r12_skew_small_messages``, ``make test``)
    * - R13
      - Build T logged out while recovery was idle, so a gap during the day needed a connection and a login, about 12,000 cycles, before its request.
      - medium
      - Build T connects and logs in at the join and stays logged in for the session.
      - Gap request target measured in build T.
-     - test not landed yet
+     - not built: build T
    * - R14
      - Requests waited for a full count of tokens, so a 290-message gap with 100 tokens waited 32 us.
      - low
      - A request takes the smallest of the gap, ``burst`` and the tokens held.
      - Proof that the bucket is never exceeded, and a top test of request sizes against tokens.
-     - test not landed yet
+     - fails at the top level (``r14_request_sizes``); request sizes against tokens pass in the recovery unit test
    * - S1
      - Both lines are live with ``head`` at 1000. A frame on line A has a high bit of its sequence flipped, which only the FCS shows, so its first message is AHEAD and lists a gap of about 2\ :sup:`40` sequences. The frame fails, ``head`` returns only to its first claim and the gap stays. Real messages then count as fills, the false range is requested and declared lost, and the feed breaks again and again.
      - high
      - Every gap listing and ``head`` advance is tagged with the frame that caused it. When the frame fails, ``head`` returns to one past the highest sequence claimed by frames that did not fail, and what the frame listed is removed. A gap listed by an open frame is not requested before the frame commits, and heartbeats and ends of session act only after their frame has passed.
      - Top test: corrupt high sequence bit with an FCS error, with the other line live and with it down. No request, no LOSS, and the output differs only by a RETRACT.
-     - test not landed yet
+     - passes (``rv2_corrupt_seq``, ``make test``)
    * - S2
      - Build U catches up on 512-byte messages with ``burst`` at 512. A request for 1 to 512 is admitted against 512 free cells although each message needs eight. The datagram carrying 1 and 2 is lost, 3 to 130 fill every cell and the rest is refused. Hold can drain only once 1 arrives, the full hold keeps the deadline from running, and a retry would need free cells, so recovery hangs while the spill fills.
      - high
      - The deadline of the request covering ``next`` never stops because hold is full, and a request starting at ``next`` needs no free cells, since its messages go straight to the output.
      - Top test in build U: 512-byte messages, ``burst`` 512, first response datagram lost. Recovery completes with no loss.
-     - test not landed yet
+     - fails: needs requests from the gap table (``rv2_lost_replay_512``)
    * - S3
      - The merge is holding with ``next`` at 100 and 101 to 150 committed in hold. Line B, late, delivers 100 in a long frame as a speculative fill, and hold drains 101 to 150 behind it while B's frame is open. B's frame fails, the RETRACT voids 100, and after 100 is recovered 101 is neither stored nor listed, so the output hangs.
      - high
      - The merge enforces the output rule. After a speculative message goes out, hold, spill, replay and the other line wait until that frame's COMMIT or RETRACT has been sent.
      - Top test of this case, and an assertion in gfh_merge that only the open frame's messages follow a speculative message.
-     - test not landed yet
+     - fails: needs requests from the gap table (``rv2_spec_fill_hold``)
    * - S4
      - Line B is down and a long frame on line A carries a flipped bit in its session field. Every line that is up has shown the new session, so it is adopted before tlast, and then the FCS fails. The real session now counts as an earlier one and is dropped until software joins again. A join with any session learns from an unchecked datagram in the same way.
      - high
      - A session is adopted, at a join or later, only from a frame that has passed its FCS, UDP checksum and framing checks. Its messages wait in the line buffer until then.
      - Top tests: corrupt session field with an FCS error while the other line is down, at a join with any session and in mid-feed. No SESSION record and the feed goes on.
-     - test not landed yet
+     - fails (``rv2_corrupt_session``)
    * - S5
      - The spill drains with ``next`` at 20,000 and 50,000 old-session messages stored when a new session is adopted whose first datagram has sequence 41. The join lists 1 to 40, but ``next`` stays above 20,000 for the old drain, so the entry is trimmed and the new session hangs at 1. Delaying the new join until the drain ends (about 357 us) overflows a line buffer that fills in 5.2 us.
      - high
      - ``next`` and ``head`` are kept per session epoch. The new session is tracked and spilled while the old one drains, and the old ``next`` never trims or windows the new session's gaps.
      - Top test: session change during a long spill drain. The old tail, then SESSION, then the new session from 1, with no hang and no live loss.
-     - test not landed yet
+     - fails: not built (``rv2_session_change_drain``)
    * - S6
      - The gap table is full with its highest entry at 4990, and 4991 to 4999 are in hold. Sequence 5000 is lost on both lines, so it merges with that entry to give 4990 to 5000. Every server is dead, the range is declared lost, LOSS covers 4990 to 5000 and the nine stored messages are discarded although they were accepted and never sent.
      - high
      - When a range is declared lost, the output steps through it, delivers every sequence that hold or spill contains, and sends LOSS only for the runs stored nowhere.
      - Top test of this case. LOSS for 4990 and for 5000 alone, with 4991 to 4999 delivered, as the reference model predicts.
-     - test not landed yet
+     - fails: needs requests from the gap table (``rv2_full_table_loss``)

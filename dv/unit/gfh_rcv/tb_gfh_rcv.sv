@@ -2179,7 +2179,7 @@ module tb_gfh_rcv;
     repeat (delay) @(posedge clk);
     @(posedge clk);
     learn_valid <= 1'b1;
-    learn <= '{value, seq};
+    learn <= '{value, seq, '0, SRC_LINE_A};
     @(posedge clk);
     learn_valid <= 1'b0;
   endtask
@@ -2187,7 +2187,7 @@ module tb_gfh_rcv;
   task automatic send_adopt(session_t value, seq_t seq);
     @(posedge clk);
     adopt_valid <= 1'b1;
-    adopt <= '{value, seq};
+    adopt <= '{value, seq, '0, SRC_LINE_A};
     @(posedge clk);
     adopt_valid <= 1'b0;
   endtask

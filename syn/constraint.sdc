@@ -1,0 +1,25 @@
+# Guadalupe-FH timing constraints
+
+# Clock at 600 MHz
+set clk_period 1667
+create_clock -name clk -period $clk_period [get_ports clk_i]
+
+# Port budgets
+# Logic outside a port takes at most 30% of the period (500 ps). An input is
+# launched by a flop on the same clock tree, so it arrives no earlier than the
+# insertion delay plus clock-to-q, taken as 20% (333 ps). With a floor of zero
+# every input to a flop or RAM fails hold once the clock is propagated.
+# Outputs need no hold time beyond the clock edge (minimum 0).
+set io_max [expr {round(0.3 * $clk_period)}]
+set input_min [expr {round(0.2 * $clk_period)}]
+set output_min 0
+set data_inputs [all_inputs -no_clocks]
+set_input_delay -max $io_max -clock clk $data_inputs
+set_input_delay -min $input_min -clock clk $data_inputs
+set_output_delay -max $io_max -clock clk [all_outputs]
+set_output_delay -min $output_min -clock clk [all_outputs]
+
+# Reset
+# rst_ni asserts asynchronously and is released through gfh_rst_sync, so the
+# port itself is not timed.
+set_false_path -from [get_ports rst_ni]
