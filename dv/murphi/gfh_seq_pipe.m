@@ -1,0 +1,829 @@
+-- Guadalupe-FH gfh_seq pipeline
+
+const
+  SEQUENCE_LAST: 4;
+  SKEW: 2;
+  FAR: SEQUENCE_LAST + 2;
+  SEQUENCE_TOP: FAR + 1;
+  GAP_ENTRIES: 2;
+  PORTS: 3;
+  REPLAY: 2;
+  FAILED_FRAMES: 1;
+  LOSS_STEPS: 1;
+
+type
+  sequence_t: 0..SEQUENCE_TOP;
+  sent_t: 0..SEQUENCE_LAST;
+  port_t: 0..PORTS - 1;
+  line_t: 0..1;
+  gap_index_t: 0..GAP_ENTRIES - 1;
+
+  result_t: enum { RESULT_NEW, RESULT_AHEAD, RESULT_FILL, RESULT_PENDING, RESULT_DUPLICATE };
+  order_t: enum { ORDER_BELOW, ORDER_EQUAL, ORDER_ABOVE };
+  claim_t: enum { CLAIM_NONE, CLAIM_NEW, CLAIM_AHEAD, CLAIM_FILL };
+  phase_t: enum { PHASE_INPUT, PHASE_CYCLE };
+  event_t: enum { EVENT_NONE, EVENT_LOSS, EVENT_RESOLVE_A, EVENT_RESOLVE_B };
+
+  -- line input: 0 idle, 1 and 2 steps past the last sequence sent, 3 a corrupted field
+  step_t: 0..3;
+  -- frame start: 0 none, 1 a frame that passes, 2 a frame that fails
+  start_t: 0..2;
+
+  -- a message and the compares that stage 1 made against the registered state
+  stage_t: record
+    valid: boolean;
+    sequence: sequence_t;
+    speculative: boolean;
+    below_next: boolean;
+    equal_next: boolean;
+    head_order: order_t;
+    hit: boolean;
+    flushed: boolean;
+  end;
+
+  outcome_t: record
+    valid: boolean;
+    port: port_t;
+    sequence: sequence_t;
+    result: result_t;
+    speculative: boolean;
+  end;
+
+  gap_t: record
+    valid: boolean;
+    first: sequence_t;
+    last: sequence_t;
+  end;
+
+  open_t: record
+    valid: boolean;
+    line: line_t;
+    low: sequence_t;
+    head: sequence_t;
+  end;
+
+var
+  phase: phase_t;
+
+  -- lines
+  last_sent: array[line_t] of sent_t;
+  published: sent_t;
+  line_frame: array[line_t] of boolean;
+  line_good: array[line_t] of boolean;
+  failures: 0..FAILED_FRAMES;
+  losses: 0..LOSS_STEPS;
+
+  -- pipeline
+  stage1: array[port_t] of stage_t;
+  stage2: array[port_t] of stage_t;
+  previous: array[port_t] of outcome_t;
+  advanced: boolean;
+
+  -- sequence state
+  next: sequence_t;
+  head: sequence_t;
+  gap: array[gap_index_t] of gap_t;
+  open: open_t;
+  claim: array[sequence_t] of claim_t;
+  output_open: boolean;
+  output_first: sequence_t;
+
+  -- checker: claimed sequences, and those a full table listed while claimed
+  claimed: array[sequence_t] of boolean;
+  extra: array[sequence_t] of boolean;
+
+-- Gap table
+
+function listed(s: sequence_t): boolean;
+begin
+  for g: gap_index_t do
+    if gap[g].valid & gap[g].first <= s & s <= gap[g].last then
+      return true;
+    end;
+  end;
+  return false;
+end;
+
+function gap_free(): boolean;
+begin
+  for g: gap_index_t do
+    if !gap[g].valid then
+      return true;
+    end;
+  end;
+  return false;
+end;
+
+procedure gap_sort();
+var
+  swap: gap_t;
+begin
+  for pass: gap_index_t do
+    for g := 0 to GAP_ENTRIES - 2 do
+      if (!gap[g].valid & gap[g + 1].valid)
+       | (gap[g].valid & gap[g + 1].valid & gap[g].first > gap[g + 1].first) then
+        swap := gap[g];
+        gap[g] := gap[g + 1];
+        gap[g + 1] := swap;
+      end;
+    end;
+  end;
+end;
+
+procedure gap_clear(g: gap_index_t);
+begin
+  gap[g].valid := false;
+  undefine gap[g].first;
+  undefine gap[g].last;
+end;
+
+procedure gap_insert(first: sequence_t; last: sequence_t);
+var
+  low: sequence_t;
+  high: sequence_t;
+  merged: boolean;
+  best: gap_index_t;
+  distance: sequence_t;
+  best_distance: sequence_t;
+begin
+  low := first;
+  high := last;
+  merged := false;
+
+  -- merge with every entry it overlaps or touches
+  for g: gap_index_t do
+    if gap[g].valid & gap[g].first <= last + 1 & first <= gap[g].last + 1 then
+      if gap[g].first < low then low := gap[g].first; end;
+      if gap[g].last > high then high := gap[g].last; end;
+      gap_clear(g);
+      merged := true;
+    end;
+  end;
+
+  if merged | gap_free() then
+    -- place in the first free entry
+    best := 0;
+    for g: gap_index_t do
+      if !gap[GAP_ENTRIES - 1 - g].valid then
+        best := GAP_ENTRIES - 1 - g;
+      end;
+    end;
+    gap[best].valid := true;
+    gap[best].first := low;
+    gap[best].last := high;
+  else
+    -- merge a full table with the nearest entry, ties to the lower one
+    best_distance := SEQUENCE_TOP;
+    best := 0;
+    for g: gap_index_t do
+      if gap[g].last < first then
+        distance := first - gap[g].last;
+      else
+        distance := gap[g].first - last;
+      end;
+      if distance < best_distance then
+        best_distance := distance;
+        best := g;
+      end;
+    end;
+    cover "full table merges with its nearest entry" true;
+    for s: sequence_t do
+      if (s > gap[best].last & s < first) | (s > last & s < gap[best].first) then
+        extra[s] := true;
+      end;
+    end;
+    if first < gap[best].first then gap[best].first := first; end;
+    if last > gap[best].last then gap[best].last := last; end;
+  end;
+  gap_sort();
+end;
+
+procedure gap_fill(s: sequence_t);
+var
+  target: gap_index_t;
+  tail: sequence_t;
+begin
+  for g: gap_index_t do
+    if gap[g].valid & gap[g].first <= s & s <= gap[g].last then
+      target := g;
+    end;
+  end;
+
+  if gap[target].first = gap[target].last then
+    gap_clear(target);
+  elsif s = gap[target].first then
+    gap[target].first := s + 1;
+  elsif s = gap[target].last then
+    gap[target].last := s - 1;
+  elsif gap_free() then
+    cover "fill splits an entry" true;
+    tail := gap[target].last;
+    gap[target].last := s - 1;
+    gap_insert(s + 1, tail);
+  else
+    -- leave the entry of a full table whole
+    cover "fill leaves an entry of a full table whole" true;
+    extra[s] := true;
+  end;
+  gap_sort();
+end;
+
+procedure gap_trim_below(bound: sequence_t);
+begin
+  for s: sequence_t do
+    if s < bound then
+      claimed[s] := false;
+      extra[s] := false;
+    end;
+  end;
+  for g: gap_index_t do
+    if gap[g].valid then
+      if gap[g].last < bound then
+        gap_clear(g);
+      elsif gap[g].first < bound then
+        gap[g].first := bound;
+      end;
+    end;
+  end;
+  gap_sort();
+end;
+
+procedure gap_trim_above(bound: sequence_t);
+begin
+  for g: gap_index_t do
+    if gap[g].valid then
+      if gap[g].first >= bound then
+        gap_clear(g);
+      elsif gap[g].last >= bound then
+        gap[g].last := bound - 1;
+      end;
+    end;
+  end;
+  for s: sequence_t do
+    if s >= bound then
+      extra[s] := false;
+    end;
+  end;
+  gap_sort();
+end;
+
+-- Stage 1
+
+function order_of(s: sequence_t; bound: sequence_t): order_t;
+begin
+  if s < bound then
+    return ORDER_BELOW;
+  elsif s = bound then
+    return ORDER_EQUAL;
+  end;
+  return ORDER_ABOVE;
+end;
+
+procedure stage_clear(var entry: stage_t);
+begin
+  entry.valid := false;
+  undefine entry.sequence;
+  undefine entry.speculative;
+  undefine entry.below_next;
+  undefine entry.equal_next;
+  undefine entry.head_order;
+  undefine entry.hit;
+  undefine entry.flushed;
+end;
+
+procedure stage_load(p: port_t; s: sequence_t; speculative: boolean);
+begin
+  alias entry: stage1[p] do
+    entry.valid := true;
+    entry.sequence := s;
+    entry.speculative := speculative;
+    entry.below_next := s < next;
+    entry.equal_next := s = next;
+    entry.head_order := order_of(s, head);
+    entry.hit := listed(s);
+    entry.flushed := false;
+  end;
+end;
+
+-- A stream waits at its head at or above the open frame's lowest claim, and
+-- a message of an unresolved frame waits while another frame is open.
+function may_present(p: port_t; s: sequence_t; speculative: boolean): boolean;
+begin
+  if open.valid & open.line != p & (s >= open.low | speculative) then
+    return false;
+  end;
+  return true;
+end;
+
+-- Stage 2
+
+function claims(result: result_t): boolean;
+begin
+  return result = RESULT_NEW | result = RESULT_AHEAD | result = RESULT_FILL;
+end;
+
+-- Correct the stage-1 compares of a message for one older claim that wrote
+-- the state after stage 1 read it.
+procedure forward(p: port_t; s: sequence_t; speculative: boolean; older: outcome_t;
+                  var order: order_t; var hit: boolean; var copy: boolean; var pending: boolean);
+begin
+  if older.valid then
+    if claims(older.result) then
+      -- rule 1 for a message already past its stream head
+      if older.speculative & older.port != p & (s >= older.sequence | speculative) then
+        pending := true;
+      end;
+      if s = older.sequence then
+        copy := true;
+        hit := false;
+      end;
+      if older.result = RESULT_NEW | older.result = RESULT_AHEAD then
+        if s > older.sequence then
+          if s = older.sequence + 1 then
+            order := ORDER_EQUAL;
+          else
+            order := ORDER_ABOVE;
+          end;
+          hit := false;
+        elsif s < older.sequence & order != ORDER_BELOW then
+          -- inside the gap that the older AHEAD listed
+          order := ORDER_BELOW;
+          hit := older.result = RESULT_AHEAD;
+        end;
+      end;
+    end;
+  end;
+end;
+
+function classify_pipeline(p: port_t; current: array[port_t] of outcome_t): result_t;
+var
+  order: order_t;
+  hit: boolean;
+  copy: boolean;
+  pending: boolean;
+  below: boolean;
+begin
+  alias entry: stage2[p] do
+    order := entry.head_order;
+    hit := entry.hit;
+    below := entry.below_next;
+    copy := false;
+    pending := entry.flushed;
+
+    -- a message at the old next is below it once next has stepped on
+    if advanced & entry.equal_next then
+      below := true;
+    end;
+
+    -- forward the previous cycle, then the earlier ports of this one
+    for q: port_t do
+      forward(p, entry.sequence, entry.speculative, previous[q], order, hit, copy, pending);
+    end;
+    for q: port_t do
+      if q < p then
+        forward(p, entry.sequence, entry.speculative, current[q], order, hit, copy, pending);
+      end;
+    end;
+
+    if pending then
+      return RESULT_PENDING;
+    end;
+    if below | copy then
+      return RESULT_DUPLICATE;
+    end;
+    if order = ORDER_EQUAL & p != REPLAY then
+      return RESULT_NEW;
+    end;
+    if order = ORDER_ABOVE & p != REPLAY then
+      return RESULT_AHEAD;
+    end;
+    if order = ORDER_BELOW & hit then
+      return RESULT_FILL;
+    end;
+  end;
+  return RESULT_DUPLICATE;
+end;
+
+-- The same classification made on the state as it stands now.
+function classify_reference(p: port_t; s: sequence_t; speculative: boolean): result_t;
+begin
+  if open.valid & open.line != p & (s >= open.low | speculative) then
+    return RESULT_PENDING;
+  end;
+  if s < next then
+    return RESULT_DUPLICATE;
+  end;
+  if s = head & p != REPLAY then
+    return RESULT_NEW;
+  end;
+  if s > head & p != REPLAY then
+    return RESULT_AHEAD;
+  end;
+  if s < head & listed(s) then
+    return RESULT_FILL;
+  end;
+  return RESULT_DUPLICATE;
+end;
+
+procedure record_claim(p: port_t; s: sequence_t; speculative: boolean; kind: claim_t);
+begin
+  assert "a sequence is claimed once" !claimed[s] | extra[s];
+  claimed[s] := true;
+  if speculative then
+    assert "a speculative claim belongs to an unresolved frame" p != REPLAY & line_frame[p];
+    if !open.valid then
+      open.valid := true;
+      open.line := p;
+      open.low := s;
+      open.head := head;
+    elsif s < open.low then
+      open.low := s;
+    end;
+    assert "one frame open" open.line = p;
+    claim[s] := kind;
+  elsif open.valid then
+    -- a claim by another source keeps head above it if the frame fails
+    if s + 1 > open.head then
+      cover "another source fills the gap of the open frame" true;
+      open.head := s + 1;
+    end;
+  end;
+end;
+
+procedure classify(p: port_t; var current: array[port_t] of outcome_t);
+var
+  s: sequence_t;
+  speculative: boolean;
+  result: result_t;
+  reference: result_t;
+begin
+  s := stage2[p].sequence;
+  speculative := stage2[p].speculative;
+  result := classify_pipeline(p, current);
+  reference := classify_reference(p, s, speculative);
+
+  assert "the pipeline agrees with the state"
+    result = reference | result = RESULT_PENDING
+    | (result = RESULT_DUPLICATE & reference = RESULT_FILL);
+  if result = RESULT_DUPLICATE & reference = RESULT_FILL then
+    cover "a copy of a listed sequence is dropped" true;
+  end;
+
+  switch result
+  case RESULT_NEW:
+    record_claim(p, s, speculative, CLAIM_NEW);
+    head := s + 1;
+  case RESULT_AHEAD:
+    record_claim(p, s, speculative, CLAIM_AHEAD);
+    gap_insert(head, s - 1);
+    head := s + 1;
+  case RESULT_FILL:
+    record_claim(p, s, speculative, CLAIM_FILL);
+    gap_fill(s);
+  case RESULT_PENDING:
+    -- rewind the line buffer to this message; younger ones in flight come round again as copies
+    if p != REPLAY then
+      cover "line message PENDING" true;
+      if s != FAR & s <= last_sent[p] then
+        last_sent[p] := s - 1;
+      end;
+    else
+      cover "replay message PENDING" true;
+    end;
+  else
+  end;
+
+  -- keep claims for forwarding to the next cycle
+  if claims(result) then
+    current[p].valid := true;
+    current[p].port := p;
+    current[p].sequence := s;
+    current[p].result := result;
+    current[p].speculative := speculative;
+  end;
+end;
+
+-- Frame resolution
+
+procedure close_open();
+begin
+  for s: sequence_t do
+    claim[s] := CLAIM_NONE;
+  end;
+  open.valid := false;
+  undefine open.line;
+  undefine open.low;
+  undefine open.head;
+end;
+
+procedure retract();
+var
+  ahead: boolean;
+begin
+  ahead := false;
+  for s: sequence_t do
+    if claim[s] = CLAIM_FILL then
+      claimed[s] := false;
+      gap_insert(s, s);
+    end;
+    if claim[s] = CLAIM_NEW | claim[s] = CLAIM_AHEAD then
+      claimed[s] := false;
+      ahead := true;
+    end;
+  end;
+  if ahead then
+    head := open.head;
+    gap_trim_above(head);
+  end;
+  if output_open then
+    next := output_first;
+    output_open := false;
+    undefine output_first;
+  end;
+  close_open();
+end;
+
+procedure resolve(l: line_t);
+begin
+  if open.valid & open.line = l then
+    if line_good[l] then
+      close_open();
+      output_open := false;
+      undefine output_first;
+    else
+      cover "open frame fails" true;
+      retract();
+      -- send every other message in flight back to its stream
+      for p: port_t do
+        if p != l & stage1[p].valid then
+          stage1[p].flushed := true;
+        end;
+      end;
+    end;
+  end;
+
+  -- pass the result to the frame's messages still in stage 1
+  if stage1[l].valid & stage1[l].speculative then
+    if line_good[l] then
+      stage1[l].speculative := false;
+    else
+      stage_clear(stage1[l]);
+    end;
+  end;
+  line_frame[l] := false;
+  undefine line_good[l];
+end;
+
+-- Start state
+
+startstate "empty pipeline, nothing claimed"
+begin
+  phase := PHASE_INPUT;
+  for l: line_t do
+    last_sent[l] := 0;
+    line_frame[l] := false;
+    undefine line_good[l];
+  end;
+  published := 0;
+  failures := 0;
+  losses := 0;
+  for p: port_t do
+    stage_clear(stage1[p]);
+    stage_clear(stage2[p]);
+    previous[p].valid := false;
+    undefine previous[p].port;
+    undefine previous[p].sequence;
+    undefine previous[p].result;
+    undefine previous[p].speculative;
+  end;
+  advanced := false;
+  next := 1;
+  head := 1;
+  for g: gap_index_t do
+    gap_clear(g);
+  end;
+  open.valid := false;
+  undefine open.line;
+  undefine open.low;
+  undefine open.head;
+  for s: sequence_t do
+    claim[s] := CLAIM_NONE;
+    claimed[s] := false;
+    extra[s] := false;
+  end;
+  output_open := false;
+  undefine output_first;
+end;
+
+-- Inputs
+
+function line_sequence(l: line_t; step: step_t): sequence_t;
+begin
+  if step = 3 then
+    return FAR;
+  end;
+  return last_sent[l] + step;
+end;
+
+function line_ready(l: line_t; step: step_t; start: start_t): boolean;
+var
+  speculative: boolean;
+begin
+  if step = 0 then
+    return start = 0;
+  end;
+  if line_frame[l] & start != 0 then
+    return false;
+  end;
+  speculative := line_frame[l] | start != 0;
+  if step = 3 then
+    -- only a failing frame carries a corrupted field
+    if !((line_frame[l] & !line_good[l]) | start = 2) then
+      return false;
+    end;
+  elsif last_sent[l] + step > SEQUENCE_LAST | last_sent[l] + step > last_sent[1 - l] + SKEW then
+    return false;
+  end;
+  return may_present(l, line_sequence(l, step), speculative);
+end;
+
+procedure line_present(l: line_t; step: step_t; start: start_t);
+var
+  s: sequence_t;
+begin
+  if step != 0 then
+    if start != 0 then
+      line_frame[l] := true;
+      line_good[l] := start = 1;
+      if start = 2 then
+        failures := failures + 1;
+      end;
+    end;
+    s := line_sequence(l, step);
+    stage_load(l, s, line_frame[l]);
+    if step != 3 then
+      last_sent[l] := s;
+      if s > published then
+        published := s;
+      end;
+    end;
+  end;
+end;
+
+-- Replay answers requests, which cover published sequences listed before
+-- the open frame claimed anything. It is kept to one message in flight.
+function replay_ready(s: sequence_t): boolean;
+begin
+  if open.valid then
+    if s >= open.head then
+      return false;
+    end;
+  end;
+  return s <= published & listed(s) & may_present(REPLAY, s, false) & !stage2[REPLAY].valid;
+end;
+
+ruleset step_a: step_t; start_a: start_t; step_b: step_t; start_b: start_t; replay: sequence_t do
+  rule "cycle: present inputs"
+    phase = PHASE_INPUT
+    & line_ready(0, step_a, start_a) & line_ready(1, step_b, start_b)
+    & failures + (start_a = 2 ? 1 : 0) + (start_b = 2 ? 1 : 0) <= FAILED_FRAMES
+    & (replay = 0 | replay_ready(replay))
+  ==>
+  begin
+    line_present(0, step_a, start_a);
+    line_present(1, step_b, start_b);
+    if replay != 0 then
+      stage_load(REPLAY, replay, false);
+    end;
+    phase := PHASE_CYCLE;
+  end;
+end;
+
+-- Clock
+
+function event_ready(event: event_t): boolean;
+begin
+  switch event
+  case EVENT_NONE:
+    return true;
+  case EVENT_LOSS:
+    -- a gap that the open frame listed is never requested, so never lost
+    if open.valid then
+      if next >= open.head then
+        return false;
+      end;
+    end;
+    return next < head & listed(next) & !claimed[next] & !output_open & losses < LOSS_STEPS;
+  case EVENT_RESOLVE_A:
+    return line_frame[0];
+  case EVENT_RESOLVE_B:
+    return line_frame[1];
+  end;
+  return false;
+end;
+
+ruleset event: event_t do
+  rule "cycle: classify and clock"
+    phase = PHASE_CYCLE & event_ready(event)
+  ==>
+  var
+    current: array[port_t] of outcome_t;
+  begin
+    -- classify stage 2 in port order
+    for p: port_t do
+      current[p].valid := false;
+      if stage2[p].valid then
+        classify(p, current);
+      end;
+    end;
+
+    -- apply what the other units asked for this cycle, once this cycle's
+    -- claims are in, so a LOSS step never passes a sequence just claimed
+    advanced := false;
+    if !event_ready(event) then
+      cover "a step of next is refused after a claim in the same cycle" true;
+    end;
+    switch (event_ready(event) ? event : EVENT_NONE)
+    case EVENT_LOSS:
+      cover "loss steps next over a listed sequence" true;
+      losses := losses + 1;
+      next := next + 1;
+      advanced := true;
+      gap_trim_below(next);
+    case EVENT_RESOLVE_A:
+      resolve(0);
+    case EVENT_RESOLVE_B:
+      resolve(1);
+    else
+    end;
+
+    -- send next as soon as it is claimed, one step of next per cycle, and
+    -- nothing but the open frame after a speculative message
+    if !advanced & next < head & !listed(next) & (claim[next] != CLAIM_NONE | !output_open) then
+      if claim[next] != CLAIM_NONE & !output_open then
+        output_open := true;
+        output_first := next;
+      end;
+      next := next + 1;
+      advanced := true;
+      gap_trim_below(next);
+    end;
+
+    -- advance the pipeline
+    for p: port_t do
+      if current[p].valid then
+        previous[p] := current[p];
+      else
+        previous[p].valid := false;
+        undefine previous[p].port;
+        undefine previous[p].sequence;
+        undefine previous[p].result;
+        undefine previous[p].speculative;
+      end;
+      stage2[p] := stage1[p];
+      stage_clear(stage1[p]);
+    end;
+    phase := PHASE_INPUT;
+  end;
+end;
+
+-- Properties
+
+invariant "every sequence from next to head is claimed or listed"
+  forall s: sequence_t do
+    (next <= s & s < head) -> (claimed[s] | listed(s))
+  end;
+
+invariant "a claimed sequence is listed only after a full table merged"
+  forall s: sequence_t do
+    (next <= s & s < head & claimed[s] & listed(s)) -> extra[s]
+  end;
+
+invariant "nothing claimed or listed at or above head"
+  forall s: sequence_t do
+    s >= head -> (!claimed[s] & !listed(s))
+  end;
+
+invariant "nothing listed below next"
+  forall s: sequence_t do
+    s < next -> !listed(s)
+  end;
+
+invariant "gap entries are ordered, apart and within next to head"
+  forall g: gap_index_t do
+    gap[g].valid ->
+      (gap[g].first <= gap[g].last & gap[g].first >= next & gap[g].last < head
+       & (g + 1 < GAP_ENTRIES -> (gap[g + 1].valid -> gap[g].last + 1 < gap[g + 1].first)))
+  end;
+
+invariant "claims of the open frame lie at or above its lowest claim"
+  forall s: sequence_t do
+    claim[s] != CLAIM_NONE -> (open.valid & s >= open.low & (claimed[s] | s < next))
+  end;
+
+invariant "head stays within the feed unless a failing frame is open"
+  (open.valid -> line_good[open.line]) -> head <= published + 1;
+
+liveness "both lines reach the end of the feed with nothing open"
+  last_sent[0] = SEQUENCE_LAST & last_sent[1] = SEQUENCE_LAST & !open.valid
+  & forall p: port_t do !stage1[p].valid & !stage2[p].valid end;

@@ -82,7 +82,7 @@ make lint test elab
 | `make elab` | Yosys reads the whole of build U and fails on a latch, a combinational loop, or an undriven or multiply driven net |
 | `make model` | the Murphi models in `dv/murphi/` with rumur (outside CI) |
 
-The tools are Verilator 5.052, slang, Yosys with `read_slang`, and Verible for formatting. `make test` also uses tshark (Debian package `tshark`) to decode the request datagrams that build U sends, and `make model` uses rumur (Debian package `rumur`). `.ci/run` installs the Debian packages and runs the test command.
+The tools are Verilator 5.052, slang, Yosys with `read_slang`, and Verible for formatting. `dv/top/decode_requests.sh` uses tshark (Debian package `tshark`) to decode the request datagrams that build U sends, and `make model` uses rumur (Debian package `rumur`). `.ci/run` installs tshark and runs the test command.
 
 ## Repository
 
