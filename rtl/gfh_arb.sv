@@ -67,6 +67,8 @@ module gfh_arb
     output logic              skew_valid_o,
     output source_e           skew_line_o,
     output stamp_t            skew_o,
+    output logic              replay_fill_valid_o,
+    output seq_t              replay_fill_seq_o,
     output logic              end_valid_o,
     output seq_t              end_seq_o,
     output arb_events_t       events_o
@@ -84,51 +86,53 @@ module gfh_arb
   endfunction
 
   // Per-line signals, index 0 for line A
-  logic          [Lines-1:0] msg_valid;
-  msg_beat_t     [Lines-1:0] msg;
-  logic          [Lines-1:0] header_valid;
-  dgram_header_t [Lines-1:0] header;
-  logic          [Lines-1:0] done_valid;
-  frame_done_t   [Lines-1:0] done;
-  logic          [Lines-1:0] report_valid;
-  learn_t        [Lines-1:0] report;
-  logic          [Lines-1:0] report_drop;
-  logic          [Lines-1:0] claim_top;
-  ticket_t       [Lines-1:0] ticket;
-  logic          [Lines-1:0] beat_valid;
-  msg_beat_t     [Lines-1:0] beat;
-  logic          [Lines-1:0] beat_start;
-  logic          [Lines-1:0] beat_top;
-  ticket_t       [Lines-1:0] beat_ticket;
-  logic          [Lines-1:0] beat_owner;
-  logic          [Lines-1:0] grant;
-  logic          [Lines-1:0] top_valid;
-  ticket_t       [Lines-1:0] top_ticket;
-  logic          [Lines-1:0] line_frame_valid;
-  frame_event_t  [Lines-1:0] line_frame;
-  logic          [Lines-1:0] line_frame_ready;
-  logic          [Lines-1:0] good_frame;
-  seq_t          [Lines-1:0] progress;
-  logic          [Lines-1:0] claim_sample;
-  logic          [Lines-1:0] copy_sample;
-  seq_t          [Lines-1:0] sample_seq;
-  stamp_t        [Lines-1:0] sample_stamp;
-  logic          [Lines-1:0] end_valid;
-  seq_t          [Lines-1:0] end_seq;
-  logic          [Lines-1:0] duplicate;
-  logic          [Lines-1:0] frame_skipped;
-  logic          [Lines-1:0] other_session;
-  logic          [Lines-1:0] overflow;
-  logic          [Lines-1:0] frame_failed;
-  logic          [Lines-1:0] up_q;
-  logic          [Lines-1:0] seen_q;
-  logic          [     31:0] idle_q           [Lines];
+  logic          [Lines-1:0]       msg_valid;
+  msg_beat_t     [Lines-1:0]       msg;
+  logic          [Lines-1:0]       header_valid;
+  dgram_header_t [Lines-1:0]       header;
+  logic          [Lines-1:0]       done_valid;
+  frame_done_t   [Lines-1:0]       done;
+  logic          [Lines-1:0]       report_valid;
+  learn_t        [Lines-1:0]       report;
+  logic          [Lines-1:0]       report_drop;
+  logic          [Lines-1:0]       claim_top;
+  ticket_t       [Lines-1:0]       ticket;
+  logic          [Lines-1:0]       beat_valid;
+  msg_beat_t     [Lines-1:0]       beat;
+  logic          [Lines-1:0]       beat_start;
+  logic          [Lines-1:0]       beat_top;
+  ticket_t       [Lines-1:0]       beat_ticket;
+  logic          [Lines-1:0]       beat_owner;
+  logic          [Lines-1:0]       grant;
+  logic          [Lines-1:0]       top_valid;
+  ticket_t       [Lines-1:0]       top_ticket;
+  logic          [Lines-1:0]       line_frame_valid;
+  frame_event_t  [Lines-1:0]       line_frame;
+  logic          [Lines-1:0]       line_frame_ready;
+  logic          [Lines-1:0]       good_frame;
+  logic          [Lines-1:0]       line_wait;
+  logic          [Lines-1:0][11:0] wait_stamp;
+  seq_t          [Lines-1:0]       progress;
+  logic          [Lines-1:0]       claim_sample;
+  logic          [Lines-1:0]       copy_sample;
+  seq_t          [Lines-1:0]       sample_seq;
+  stamp_t        [Lines-1:0]       sample_stamp;
+  logic          [Lines-1:0]       end_valid;
+  seq_t          [Lines-1:0]       end_seq;
+  logic          [Lines-1:0]       duplicate;
+  logic          [Lines-1:0]       frame_skipped;
+  logic          [Lines-1:0]       other_session;
+  logic          [Lines-1:0]       overflow;
+  logic          [Lines-1:0]       frame_failed;
+  logic          [Lines-1:0]       up_q;
+  logic          [Lines-1:0]       seen_q;
+  logic          [     31:0]       idle_q           [Lines];
 
-  stamp_t                    stamp_q;
-  logic                      enable;
-  logic                      session_known;
-  logic                      hold_q;
-  logic                      replay_drop;
+  stamp_t                          stamp_q;
+  logic                            enable;
+  logic                            session_known;
+  logic                            hold_q;
+  logic                            replay_drop;
 
   assign msg_valid     = {line_b_msg_valid_i, line_a_msg_valid_i};
   assign msg           = {line_b_msg_i, line_a_msg_i};
@@ -265,6 +269,10 @@ module gfh_arb
         .skew_window_i   (cfg_i.skew_window),
         .other_up_i      (up_q[1-line]),
         .other_progress_i(progress[1-line]),
+        .other_wait_i    (line_wait[1-line]),
+        .other_stamp_i   (wait_stamp[1-line]),
+        .wait_o          (line_wait[line]),
+        .wait_stamp_o    (wait_stamp[line]),
         .report_valid_o  (report_valid[line]),
         .report_o        (report[line]),
         .query_valid_o   (query_valid_o[line]),
@@ -447,7 +455,9 @@ module gfh_arb
       .out_valid_o          (replay_out_valid_o),
       .out_ready_i          (replay_out_ready_i),
       .out_o                (replay_out_o),
-      .drop_o               (replay_drop)
+      .drop_o               (replay_drop),
+      .fill_valid_o         (replay_fill_valid_o),
+      .fill_seq_o           (replay_fill_seq_o)
   );
 
   // ---------------------------------------------------------------------------------------------

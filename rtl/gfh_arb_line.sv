@@ -3,9 +3,10 @@
 module gfh_arb_line
   import gfh_pkg::*;
 #(
-    parameter source_e     SOURCE       = SRC_LINE_A,
-    parameter int unsigned HIGH_WATER   = 896,
-    parameter int unsigned MESSAGE_ROOM = 128
+    parameter int unsigned WaitStampWidth = 12,
+    parameter source_e     SOURCE         = SRC_LINE_A,
+    parameter int unsigned HIGH_WATER     = 896,
+    parameter int unsigned MESSAGE_ROOM   = 128
 ) (
     input logic clk_i,
     // Assertions sample rst_ni in disable iff
@@ -39,6 +40,12 @@ module gfh_arb_line
     // Other line
     input logic other_up_i,
     input seq_t other_progress_i,
+
+    // Next entries held back by their own frame's resolution, low stamp bits
+    input  logic                      other_wait_i,
+    input  logic [WaitStampWidth-1:0] other_stamp_i,
+    output logic                      wait_o,
+    output logic [WaitStampWidth-1:0] wait_stamp_o,
 
     // Session report
     output logic   report_valid_o,
@@ -235,39 +242,42 @@ module gfh_arb_line
   // ---------------------------------------------------------------------------------------------
   // Classification
 
-  port_e             port_q;
-  logic              port_ranged_q;
-  logic              shadow_ranged_q;
-  logic              port_ranged_d;
-  queued_t           port_entry_q;
-  seq_query_t        port_query_q;
-  port_e             shadow_q;
-  logic              shadow_void_q;
+  port_e                            port_q;
+  logic                             port_ranged_q;
+  logic                             shadow_ranged_q;
+  logic                             port_ranged_d;
+  queued_t                          port_entry_q;
+  seq_query_t                       port_query_q;
+  port_e                            shadow_q;
+  logic                             shadow_void_q;
   // An answered entry is popped whatever its dead mark says
   /* verilator lint_off UNUSEDSIGNAL */
-  queued_t           shadow_entry_q;
+  queued_t                          shadow_entry_q;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic              shadow_speculative_q;
-  port_e             port_d;
-  queued_t           port_entry_d;
-  seq_query_t        port_query_d;
-  logic              rewind;
-  logic              answer_entry;
-  logic              answer_claim;
-  logic              answer_drop;
-  logic              answer_resolve;
-  logic              open_valid_q;
-  frame_slot_t       open_slot_q;
-  logic              resolve_due;
-  queued_t           present_entry;
-  logic              present_from_push;
-  logic              present_valid;
-  logic              present_droppable;
-  logic              present_ready;
-  logic              head_droppable;
-  ring_t             queue_next_after;
-  logic        [1:0] in_flight;
-  logic        [2:0] claims_pending;
+  logic                             shadow_speculative_q;
+  port_e                            port_d;
+  queued_t                          port_entry_d;
+  seq_query_t                       port_query_d;
+  logic                             rewind;
+  logic                             answer_entry;
+  logic                             answer_claim;
+  logic                             answer_drop;
+  logic                             answer_resolve;
+  logic                             open_valid_q;
+  frame_slot_t                      open_slot_q;
+  logic                             resolve_due;
+  queued_t                          present_entry;
+  logic                             present_from_push;
+  logic                             present_valid;
+  logic                             present_droppable;
+  logic                             present_ready;
+  logic                             held_back;
+  logic                             yield_turn;
+  logic        [WaitStampWidth-1:0] stamp_gap;
+  logic                             head_droppable;
+  ring_t                            queue_next_after;
+  logic        [               1:0] in_flight;
+  logic        [               2:0] claims_pending;
 
   assign query_valid_o = port_q != PORT_IDLE;
   assign query_o = port_query_q;
@@ -315,7 +325,18 @@ module gfh_arb_line
   endfunction
 
   assign present_droppable = entry_dead(present_entry);
+  // A copy never overtakes an earlier one of the other line that waits only for its own frame
+  // to resolve; equal stamps go to line A
+  assign held_back = present_valid && !present_droppable &&
+      (resolve_due || (open_valid_q && open_slot_q != present_entry.entry.slot));
+  assign wait_o = held_back;
+  assign wait_stamp_o = present_entry.entry.stamp[WaitStampWidth-1:0];
+  assign stamp_gap = present_entry.entry.stamp[WaitStampWidth-1:0] - other_stamp_i;
+  assign yield_turn = other_wait_i && (stamp_gap == '0 ? SOURCE == SRC_LINE_B :
+      !stamp_gap[WaitStampWidth-1]);
+
   assign present_ready = present_valid && !present_droppable && !hold_i && !resolve_due &&
+      !yield_turn &&
       !(open_valid_q && open_slot_q != present_entry.entry.slot) &&
       !(port_q == PORT_ENTRY && !rewind && port_entry_q.entry.slot != present_entry.entry.slot) &&
       !(answer_entry && shadow_entry_q.entry.slot != present_entry.entry.slot) &&

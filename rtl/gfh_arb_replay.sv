@@ -37,7 +37,9 @@ module gfh_arb_replay
     input  logic      out_ready_i,
     output msg_beat_t out_o,
 
-    output logic drop_o
+    output logic drop_o,
+    output logic fill_valid_o,
+    output seq_t fill_seq_o
 );
 
   `include "gfh_assert.svh"
@@ -90,7 +92,9 @@ module gfh_arb_replay
   logic                  pop;
 
   assign count = tail_q - head_q;
-  assign replay_ready_o = running_q && count != ring_t'(Depth);
+  // Ready follows reset at once, since a flop with an asynchronous reset is only seen cleared
+  // at the first clock edge in simulation
+  assign replay_ready_o = rst_ni && running_q && count != ring_t'(Depth);
   assign take = replay_valid_i && replay_ready_o;
 
   // Note the session of each replay datagram
@@ -190,6 +194,10 @@ module gfh_arb_replay
   assign out_push = pop && head_fate == FATE_FORWARD;
   assign out_pop = out_valid_o && out_ready_i;
   assign drop_o = pop && head_beat.first && head_fate == FATE_DROP;
+
+  // Tell the recovery engine about every replayed fill
+  assign fill_valid_o = answer && !rewind && result_i.cls == CLS_FILL;
+  assign fill_seq_o = beat_q[2'(shadow_slot_q)].desc.seq;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

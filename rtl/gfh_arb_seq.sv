@@ -125,25 +125,30 @@ module gfh_arb_seq
       .skew_valid_o         (skew_valid_o),
       .skew_line_o          (skew_line_o),
       .skew_o               (skew_o),
+      .replay_fill_valid_o  (),
+      .replay_fill_seq_o    (),
       .end_valid_o          (end_valid_o),
       .end_seq_o            (end_seq_o),
       .events_o             (arb_events_o)
   );
 
   gfh_seq u_seq (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
-      .query_valid_i(query_valid),
-      .query_i      (query),
-      .result_o     (result),
-      .init_valid_i (init_valid_i),
-      .init_next_i  (init_next_i),
-      .init_head_i  (init_head_i),
-      .next_i       (next_i),
-      .head_o       (head_o),
-      .gaps_empty_o (gaps_empty_o),
-      .gaps_o       (gaps_o),
-      .events_o     (seq_events_o)
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .query_valid_i (query_valid),
+      .query_i       (query),
+      .result_o      (result),
+      .init_valid_i  (init_valid_i),
+      .init_next_i   (init_next_i),
+      .init_head_i   (init_head_i),
+      .next_i        (next_i),
+      .head_o        (head_o),
+      .gaps_empty_o  (gaps_empty_o),
+      .relist_valid_i(1'b0),
+      .relist_ready_o(),
+      .relist_i      ('0),
+      .gaps_o        (gaps_o),
+      .events_o      (seq_events_o)
   );
 
 endmodule

@@ -24,6 +24,11 @@ module gfh_seq
     output seq_t head_o,
     output logic gaps_empty_o,
 
+    // Ranges to list again: refused by the stores, or lost to a DRAM error
+    input  logic       relist_valid_i,
+    output logic       relist_ready_o,
+    input  seq_range_t relist_i,
+
     // Gap table, read by the recovery engine
     output seq_gap_t    [GAP_ENTRIES-1:0] gaps_o,
     output seq_events_t                   events_o
@@ -528,12 +533,29 @@ module gfh_seq
   // State updates
 
   logic [1:0] decide_port;
+  logic relist;
+  fill_run_t relist_run;
+  stamp_t stamp_q;
   logic [$clog2(FILL_RUNS)-1:0] run_slot;
 
   assign run_slot = opened ? '0 : run_count_q[$clog2(FILL_RUNS)-1:0];
 
   assign decide_port = change_port;
-  assign undo = fail;
+  // A relist runs on the sequencer like a failed frame with one run and no cut
+  assign relist_ready_o = rst_ni && !table_busy && !fail && !init_valid_i;
+  assign relist = relist_valid_i && relist_ready_o;
+  assign undo = fail || relist;
+  assign relist_run.first = relist_i.first;
+  assign relist_run.last = relist_i.last;
+
+  // Free-running cycle count, in step with the arbiter's arrival stamps
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      stamp_q <= '0;
+    end else begin
+      stamp_q <= stamp_q + 1'b1;
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -626,11 +648,12 @@ module gfh_seq
       .rst_ni          (rst_ni),
       .change_i        (changed ? change : '0),
       .undo_i          (undo),
-      .undo_runs_i     (runs_q),
-      .undo_run_count_i(run_count_q),
-      .undo_cut_i      (open_top_q),
+      .undo_clear_i    (fail),
+      .undo_runs_i     (fail ? runs_q : {FILL_RUNS{relist_run}}),
+      .undo_run_count_i(fail ? run_count_q : run_count_t'(1)),
+      .undo_cut_i      (fail && open_top_q),
       .undo_bound_i    (open_head_q),
-      .undo_stamp_i    (query_q[decide_port].stamp),
+      .undo_stamp_i    (fail ? query_q[decide_port].stamp : stamp_q),
       .init_i          (init_valid_i),
       .init_next_i     (init_next_i),
       .init_head_i     (init_head_i),
@@ -696,6 +719,8 @@ module gfh_seq
       claims_above_low,
       changed && open_valid_q && query_q[decide_port].speculative && kind != CHANGE_RESIZE |-> query_q[decide_port].seq >= open_low_q)
   `GFH_ASSERT(runs_within_limit, run_count_q <= run_count_t'(FILL_RUNS))
+  `GFH_ASSERT(relist_ordered, relist_valid_i |-> relist_i.first <= relist_i.last)
+  `GFH_ASSERT_HANDSHAKE(relist_handshake, relist_valid_i, relist_ready_o, relist_i)
   `GFH_ASSERT_KNOWN(results_known, {held_q, kill_q})
 
 endmodule

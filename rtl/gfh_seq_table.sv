@@ -14,6 +14,7 @@ module gfh_seq_table
 
     // A failed frame: list its fill runs again, then cut everything at or above its restored head
     input logic                                undo_i,
+    input logic                                undo_clear_i,
     input fill_run_t [          FILL_RUNS-1:0] undo_runs_i,
     input logic      [$clog2(FILL_RUNS+1)-1:0] undo_run_count_i,
     input logic                                undo_cut_i,
@@ -410,7 +411,7 @@ module gfh_seq_table
     endcase
 
     // A resolved frame leaves no entry marked as its own
-    if (undo_i) begin
+    if (undo_i && undo_clear_i) begin
       clear_tags = 1'b1;
     end
 

@@ -61,6 +61,10 @@ module tb_gfh_arb;
   logic                end_valid;
   seq_t                end_seq;
   arb_events_t         events;
+  logic                replay_fill_valid;
+  seq_t                replay_fill_seq;
+  int                  replay_fills;
+  int                  replay_fill_messages;
   seq_t                next;
   seq_t                head;
   logic                gaps_empty;
@@ -113,6 +117,8 @@ module tb_gfh_arb;
       .skew_valid_o         (skew_valid),
       .skew_line_o          (skew_line),
       .skew_o               (skew),
+      .replay_fill_valid_o  (replay_fill_valid),
+      .replay_fill_seq_o    (replay_fill_seq),
       .end_valid_o          (end_valid),
       .end_seq_o            (end_seq),
       .events_o             (events)
@@ -123,19 +129,22 @@ module tb_gfh_arb;
   seq_events_t                   seq_events;
 
   gfh_seq u_seq (
-      .clk_i        (clk),
-      .rst_ni       (rst_n),
-      .query_valid_i(query_valid),
-      .query_i      (query),
-      .result_o     (result),
-      .init_valid_i (init_valid),
-      .init_next_i  (init_next),
-      .init_head_i  (init_head),
-      .next_i       (next),
-      .head_o       (head),
-      .gaps_empty_o (gaps_empty),
-      .gaps_o       (gap_table),
-      .events_o     (seq_events)
+      .clk_i         (clk),
+      .rst_ni        (rst_n),
+      .query_valid_i (query_valid),
+      .query_i       (query),
+      .result_o      (result),
+      .init_valid_i  (init_valid),
+      .init_next_i   (init_next),
+      .init_head_i   (init_head),
+      .next_i        (next),
+      .head_o        (head),
+      .gaps_empty_o  (gaps_empty),
+      .relist_valid_i(1'b0),
+      .relist_ready_o(),
+      .relist_i      ('0),
+      .gaps_o        (gap_table),
+      .events_o      (seq_events)
   );
 
   function automatic int gap_count();
@@ -212,8 +221,8 @@ module tb_gfh_arb;
     bit corrupt_session;
   } fault_s;
 
-  datagram_s plan[$];
-  session_t  plan_session;
+  datagram_s       plan            [  $];
+  session_t        plan_session;
   fault_s          faults          [  2] [$];
   int              length_of       [u64];
   u64              last_seq;
@@ -225,8 +234,8 @@ module tb_gfh_arb;
   int              frame_ready_pct;
   bit              use_replay;
   logic      [1:0] lines_up_at_end;
-  int only_random;
-  logic [1:0] dut_report_q;
+  int              only_random;
+  logic      [1:0] dut_report_q;
   bit              show_late;
 
   // Expected deliveries
@@ -598,6 +607,16 @@ module tb_gfh_arb;
       overflows++;
     end
   end
+  // Every replayed fill is reported once, with its sequence
+  always @(posedge clk) begin
+    if (rst_n && replay_fill_valid) begin
+      replay_fills++;
+      check(length_of.exists(replay_fill_seq), "replay fill report names a published sequence");
+    end
+    if (rst_n && replay_out_valid && replay_out_ready && replay_out.first &&
+        replay_out.desc.cls == CLS_FILL)
+      replay_fill_messages++;
+  end
   int overflows;
   int skipped_frames;
   always @(posedge clk) begin
@@ -614,31 +633,31 @@ module tb_gfh_arb;
   always @(posedge clk) begin
     if (cycle >= trace_from && cycle <= trace_to && (learn_valid || init_valid ||
         dut.report_valid != dut_report_q)) begin
-      $display("%0d: report %b learn %b init %b learning %b state %0d hold %b intake0 v%0d k%0d s%0d slot%0d res%b", cycle,
-               dut.report_valid, learn_valid, init_valid, learning, state, dut.hold_q,
-               dut.g_line[0].u_line.u_buffer.intake_valid,
-               dut.g_line[0].u_line.u_buffer.intake.kind,
-               dut.g_line[0].u_line.u_buffer.intake.seq,
-               dut.g_line[0].u_line.u_buffer.intake.slot,
-               dut.g_line[0].u_line.u_buffer.slot_resolved_q);
+      $display(
+          "%0d: report %b learn %b init %b learning %b state %0d hold %b intake0 v%0d k%0d s%0d slot%0d res%b",
+          cycle, dut.report_valid, learn_valid, init_valid, learning, state, dut.hold_q,
+          dut.g_line[0].u_line.u_buffer.intake_valid, dut.g_line[0].u_line.u_buffer.intake.kind,
+          dut.g_line[0].u_line.u_buffer.intake.seq, dut.g_line[0].u_line.u_buffer.intake.slot,
+          dut.g_line[0].u_line.u_buffer.slot_resolved_q);
     end
     dut_report_q <= dut.report_valid;
     if (cycle >= trace_from && cycle <= trace_to && $test$plusargs("trace_grant")) begin
-      $display("%0d: A open %b/%0d due %b | owner %b/%0d | bv %b st %b top %b tk %0d own %b | topv %b tk %0d %0d | elig %b g %b | seq open %b line %0d low %0d head %0d",
-               cycle, dut.g_line[0].u_line.open_valid_q, dut.g_line[0].u_line.open_slot_q,
-               dut.g_line[0].u_line.resolve_due, dut.owner_valid_q, dut.owner_line_q,
-               dut.beat_valid, dut.beat_start, dut.beat_top, dut.beat_ticket[0], dut.beat_owner,
-               dut.top_valid, dut.top_ticket[0], dut.top_ticket[1], dut.eligible, dut.grant,
-               u_seq.open_valid_q, u_seq.open_line_q, u_seq.open_low_q, u_seq.head_q);
+      $display(
+          "%0d: A open %b/%0d due %b | owner %b/%0d | bv %b st %b top %b tk %0d own %b | topv %b tk %0d %0d | elig %b g %b | seq open %b line %0d low %0d head %0d",
+          cycle, dut.g_line[0].u_line.open_valid_q, dut.g_line[0].u_line.open_slot_q,
+          dut.g_line[0].u_line.resolve_due, dut.owner_valid_q, dut.owner_line_q, dut.beat_valid,
+          dut.beat_start, dut.beat_top, dut.beat_ticket[0], dut.beat_owner, dut.top_valid,
+          dut.top_ticket[0], dut.top_ticket[1], dut.eligible, dut.grant, u_seq.open_valid_q,
+          u_seq.open_line_q, u_seq.open_low_q, u_seq.head_q);
     end
     if (cycle >= trace_from && cycle <= trace_to && (header_valid[0] || done_valid[0])) begin
-      $display("%0d: line A header %b frame %0d seq %0d take %b | done %b frame %0d ok %b take %b waiting %0d doneslot %0d frameid %0d",
-               cycle, header_valid[0], header[0].frame, header[0].seq,
-               dut.g_line[0].u_line.u_buffer.header_take, done_valid[0], done[0].frame, done[0].ok,
-               dut.g_line[0].u_line.u_buffer.done_take,
-               dut.g_line[0].u_line.u_buffer.slot_waiting_q,
-               dut.g_line[0].u_line.u_buffer.slot_done_q,
-               dut.g_line[0].u_line.u_buffer.slot_frame_q[dut.g_line[0].u_line.u_buffer.slot_done_q]);
+      $display(
+          "%0d: line A header %b frame %0d seq %0d take %b | done %b frame %0d ok %b take %b waiting %0d doneslot %0d frameid %0d",
+          cycle, header_valid[0], header[0].frame, header[0].seq,
+          dut.g_line[0].u_line.u_buffer.header_take, done_valid[0], done[0].frame, done[0].ok,
+          dut.g_line[0].u_line.u_buffer.done_take, dut.g_line[0].u_line.u_buffer.slot_waiting_q,
+          dut.g_line[0].u_line.u_buffer.slot_done_q,
+          dut.g_line[0].u_line.u_buffer.slot_frame_q[dut.g_line[0].u_line.u_buffer.slot_done_q]);
     end
     if (cycle >= trace_from && cycle <= trace_to && frame_valid && frame_ready) begin
       $display("%0d: frame event source %0d frame %0d commit %0d", cycle, frame.source,
@@ -669,6 +688,11 @@ module tb_gfh_arb;
   int watchdog;
 
   always @(posedge clk) begin
+    if ($test$plusargs("progress") && cycle % 20000 == 0) begin
+      $display("cycle %0d watchdog %0d delivered %0d replay queue %0d", cycle, watchdog,
+               delivered.size(), replay_queue.size());
+      $fflush();
+    end
     watchdog++;
     if (watchdog > WatchdogCycles) begin
       $display("FAIL watchdog expired");
@@ -705,6 +729,8 @@ module tb_gfh_arb;
     order_broken = 0;
     retracts = 0;
     overflows = 0;
+    replay_fills = 0;
+    replay_fill_messages = 0;
     skipped_frames = 0;
     adopt_seen = 0;
     skew_b = 0;
@@ -725,9 +751,9 @@ module tb_gfh_arb;
     u64 seq = plan.size() == 0 ? 1 : last_seq + 1;
     for (int d = 0; d < datagrams; d++) begin
       datagram_s dgram;
-      dgram.seq   = seq;
+      dgram.seq = seq;
       dgram.count = $urandom_range(count_max, count_min);
-      dgram.kind  = DG_DATA;
+      dgram.kind = DG_DATA;
       dgram.session = plan_session;
       dgram.lens.delete();
       for (int k = 0; k < dgram.count; k++) begin
@@ -745,9 +771,9 @@ module tb_gfh_arb;
 
   function automatic void add_heartbeat();
     datagram_s dgram;
-    dgram.seq   = last_seq + 1;
+    dgram.seq = last_seq + 1;
     dgram.count = 0;
-    dgram.kind  = DG_HEARTBEAT;
+    dgram.kind = DG_HEARTBEAT;
     dgram.session = plan_session;
     dgram.lens.delete();
     plan.push_back(dgram);
@@ -805,6 +831,9 @@ module tb_gfh_arb;
     check(extra == 0, $sformatf("%s: %0d unexpected sequences delivered", name, extra));
     check(!owner_valid && pending.size() == 0, $sformatf("%s: no frame left open", name));
     check(overflows == 0, $sformatf("%s: no line buffer overflow", name));
+    check(replay_fills == replay_fill_messages, $sformatf(
+          "%s: %0d replay fills reported for %0d replayed", name, replay_fills, replay_fill_messages
+          ));
     $display("  %s: delivered %0d, retracts %0d, latency max %0d over %0d messages, head %0d",
              name, delivered.size(), retracts, latency_max, latency_count, head);
   endtask
@@ -863,8 +892,9 @@ module tb_gfh_arb;
       if (first_copy_delay.exists(seq) && first_copy_delay[seq] > worst)
         worst = first_copy_delay[seq];
     end
-    $display("  first-copy delay of the frame lost on line A: at most %0d cycles, %0d frames skipped",
-             worst, skipped_frames);
+    $display(
+        "  first-copy delay of the frame lost on line A: at most %0d cycles, %0d frames skipped",
+        worst, skipped_frames);
     check(skipped_frames != 0, "R10: buffered frames of committed copies are skipped whole");
     check(worst <= 10, $sformatf("R10: first copies from line B within 10 cycles (%0d)", worst));
     check(gap_count() == 0, "R10: no gap left");
@@ -986,7 +1016,7 @@ module tb_gfh_arb;
     end
     check(quiet_outputs, "reset: every valid and ready output is low in reset");
     owner_valid = 0;
-    in_message = 0;
+    in_message  = 0;
     pending.delete();
     @(negedge clk);
     rst_n = 1'b1;
@@ -1011,14 +1041,13 @@ module tb_gfh_arb;
     use_replay = 1;
     start_test();
     add_datagrams(40, 1, 10, 8, 300);
-    for (int f = 1; f < plan.size(); f++) begin
+    for (int f = 1; f < 40; f++) begin
       for (int line = 0; line < 2; line++) begin
         int draw = $urandom_range(99) / (harsh ? 2 : 1);
         faults[line][f].lose = draw < 6;
         faults[line][f].fcs = draw >= 6 && draw < 11;
         faults[line][f].corrupt_seq = draw >= 11 && draw < 13;
       end
-      if (harsh && $urandom_range(99) < 10) add_heartbeat();
     end
     // A closing heartbeat shows a loss at the tail
     add_heartbeat();

@@ -29,7 +29,7 @@ class gfh_seq_model;
   int unsigned capacity;
   seq_u        head;
   seq_u        next;
-  gap_s        gaps       [$];
+  gap_s        gaps     [$];
   open_s       open;
   int unsigned opened;
   int unsigned merged;
@@ -88,15 +88,14 @@ class gfh_seq_model;
     return 1;
   endfunction
 
-  function void claim(int port, seq_u seq, bit speculative, bit top, int frame,
-                      seq_u head_before);
+  function void claim(int port, seq_u seq, bit speculative, bit top, int frame, seq_u head_before);
     if (speculative) begin
       if (!open.valid) begin
         open.valid = 1;
-        open.line = port;
+        open.line  = port;
         open.frame = frame;
-        open.low = seq;
-        open.head = head_before;
+        open.low   = seq;
+        open.head  = head_before;
       end else if (seq < open.low) begin
         open.low = seq;
       end
@@ -118,8 +117,13 @@ class gfh_seq_model;
     seq_u best_distance;
     bit   touched = 0;
     opened++;
-    entry = '{first: first, last: last, detected: stamp, speculative: speculative,
-              immediate: 0};
+    entry = '{
+        first: first,
+        last: last,
+        detected: stamp,
+        speculative: speculative,
+        immediate: 0
+    };
     for (int i = gaps.size() - 1; i >= 0; i--) begin
       if (gaps[i].first <= last + 1 && first <= gaps[i].last + 1) begin
         if (gaps[i].first < entry.first) begin
@@ -227,8 +231,7 @@ class gfh_seq_model;
   endfunction
 
   // A heartbeat or end of session above head lists the gap below it and moves head to it
-  function class_e heartbeat(int port, seq_u seq, bit speculative, int frame,
-                             int unsigned stamp);
+  function class_e heartbeat(int port, seq_u seq, bit speculative, int frame, int unsigned stamp);
     seq_u head_before = head;
     if (pending(port, seq, speculative)) return CLS_PENDING;
     if (seq <= head) return CLS_DUPLICATE;

@@ -32,6 +32,10 @@ module tb_gfh_seq;
   logic                          gaps_empty;
   seq_gap_t    [GAP_ENTRIES-1:0] gaps;
   seq_events_t                   events;
+  logic relist_valid;
+  logic relist_ready;
+  seq_range_t relist;
+  longint reset_cycle;
 
   gfh_seq dut (
       .clk_i        (clk),
@@ -45,7 +49,10 @@ module tb_gfh_seq;
       .next_i       (next),
       .head_o       (head),
       .gaps_empty_o (gaps_empty),
-      .gaps_o       (gaps),
+      .relist_valid_i(relist_valid),
+      .relist_ready_o(relist_ready),
+      .relist_i (relist),
+      .gaps_o (gaps),
       .events_o     (events)
   );
 
@@ -95,30 +102,30 @@ module tb_gfh_seq;
 
   // Per-port state: frames, the entries that have arrived and are not yet answered for good,
   // and the operations presented in this and the previous cycle
-  frame_s frames         [3][$];
-  longint done_cycle     [3][$];
-  bit     claimed        [3][$];
-  bit     resolve_sent   [3][$];
-  op_s    entries        [3][$];
-  int     in_flight      [3];
-  int     gen_frame      [3];
-  int     gen_index      [3];
-  longint gen_time       [3];
-  longint start_cycle    [3];
-  op_s    now_op         [3];
-  bit     now_valid      [3];
-  bit     now_entry      [3];
-  op_s    prev_op        [3];
-  bit     prev_valid     [3];
-  bit     prev_entry     [3];
-  bit     prev_void      [3];
-  u64     replay_seqs    [$];
-  int     replay_taken;
-  int     skips;
-  int     retries        [3];
-  int     finals         [3];
-  longint cycle = 0;
-  longint last_unsettled = 0;
+  frame_s       frames             [3] [$];
+  longint       done_cycle         [3] [$];
+  bit           claimed            [3] [$];
+  bit           resolve_sent       [3] [$];
+  op_s          entries            [3] [$];
+  int           in_flight          [3];
+  int           gen_frame          [3];
+  int           gen_index          [3];
+  longint       gen_time           [3];
+  longint       start_cycle        [3];
+  op_s          now_op             [3];
+  bit           now_valid          [3];
+  bit           now_entry          [3];
+  op_s          prev_op            [3];
+  bit           prev_valid         [3];
+  bit           prev_entry         [3];
+  bit           prev_void          [3];
+  u64           replay_seqs        [$];
+  int           replay_taken;
+  int           skips;
+  int           retries            [3];
+  int           finals             [3];
+  longint       cycle = 0;
+  longint       last_unsettled = 0;
 
   gfh_seq_model model;
 
@@ -135,10 +142,10 @@ module tb_gfh_seq;
       op.stamp = int'(cycle);
       if (frame.heartbeat) begin
         op.kind = OP_HEARTBEAT;
-        op.seq = frame.seq ^ frame.shift;
+        op.seq  = frame.seq ^ frame.shift;
       end else begin
         op.kind = OP_MESSAGE;
-        op.seq = (frame.seq + u64'(gen_index[port])) ^ frame.shift;
+        op.seq  = (frame.seq + u64'(gen_index[port])) ^ frame.shift;
       end
       op.last = op.seq;
       entries[port].push_back(op);
@@ -148,7 +155,7 @@ module tb_gfh_seq;
         done_cycle[port][f] = cycle + longint'(frame.done_delay);
         gen_frame[port]++;
         gen_index[port] = 0;
-        gen_time[port] = cycle + 3;
+        gen_time[port]  = cycle + 3;
       end
     end
   endfunction
@@ -192,23 +199,32 @@ module tb_gfh_seq;
       expect_class = CLS_NONE;
       unique case (op.kind)
         OP_MESSAGE: begin
-          expect_class = model.message(port, op.seq, op.last, op.speculative, op.frame,
-                                       op.stamp, expect_committed);
-          check(result[port].cls == expect_class,
-                $sformatf("port %0d message %0d: class %s, expected %s at %0d", port, op.seq,
-                          result[port].cls.name(), expect_class.name(), cycle));
+          expect_class = model.message(port, op.seq, op.last, op.speculative, op.frame, op.stamp,
+                                       expect_committed);
+          check(result[port].cls == expect_class, $sformatf(
+                "port %0d message %0d: class %s, expected %s at %0d",
+                port,
+                op.seq,
+                result[port].cls.name(),
+                expect_class.name(),
+                cycle
+                ));
           // A frame may be skipped only when the model agrees; the unit may be more careful
           if (expect_class == CLS_DUPLICATE) begin
-            check(!result[port].committed || expect_committed,
-                  $sformatf("port %0d message %0d: committed without cause", port, op.seq));
+            check(!result[port].committed || expect_committed, $sformatf(
+                  "port %0d message %0d: committed without cause", port, op.seq));
             if (expect_committed && result[port].committed) skips++;
           end
         end
         OP_HEARTBEAT: begin
           expect_class = model.heartbeat(port, op.seq, op.speculative, op.frame, op.stamp);
-          check(result[port].cls == expect_class,
-                $sformatf("port %0d heartbeat %0d: class %s, expected %s", port, op.seq,
-                          result[port].cls.name(), expect_class.name()));
+          check(result[port].cls == expect_class, $sformatf(
+                "port %0d heartbeat %0d: class %s, expected %s",
+                port,
+                op.seq,
+                result[port].cls.name(),
+                expect_class.name()
+                ));
         end
         default: begin
           model.resolve(port, op.ok, op.stamp);
@@ -249,24 +265,35 @@ module tb_gfh_seq;
         // Drop entries of a failed frame that were never answered
         while (in_flight[port] == 0 && entries[port].size() != 0 &&
                !(prev_valid[port] && !prev_void[port]) &&
-               frame_resolved(port, entries[port][0].frame) &&
-               !frames[port][entries[port][0].frame].good) begin
+               frame_resolved(
+            port, entries[port][0].frame
+        ) && !frames[port][entries[port][0].frame].good) begin
           void'(entries[port].pop_front());
         end
         if (due >= 0) begin
           if (in_flight[port] == 0 && !(prev_valid[port] && !prev_void[port])) begin
-            now_op[port] = '{kind: OP_RESOLVE, frame: due, index: 0, seq: 0, last: 0,
-                             speculative: 0, ok: frames[port][due].good, stamp: int'(cycle)};
+            now_op[port] = '{
+                kind: OP_RESOLVE,
+                frame: due,
+                index: 0,
+                seq: 0,
+                last: 0,
+                speculative: 0,
+                ok: frames[port][due].good,
+                stamp: int'(cycle)
+            };
             now_valid[port] = 1;
             now_entry[port] = 0;
           end
-        end else if (in_flight[port] < entries[port].size() && $urandom_range(99) < 92 &&
-                     !(prev_valid[port] && !prev_void[port] && !prev_entry[port])) begin
+        end else if (in_flight[port] < entries[port].size() && $urandom_range(
+                99
+            ) < 92 && !(prev_valid[port] && !prev_void[port] && !prev_entry[port])) begin
           op = entries[port][in_flight[port]];
           // A later frame waits while an earlier one has unresolved claims
           // Nor is a new frame presented behind one still in flight
-          if ((due == -2 && op.frame != first_claimed(port)) ||
-              (in_flight[port] != 0 && entries[port][0].frame != op.frame)) begin
+          if ((due == -2 && op.frame != first_claimed(
+                  port
+              )) || (in_flight[port] != 0 && entries[port][0].frame != op.frame)) begin
           end else if (!(frame_resolved(port, op.frame) && !frames[port][op.frame].good)) begin
             op.speculative = !frame_resolved(port, op.frame);
             op.last = op.seq;
@@ -283,10 +310,17 @@ module tb_gfh_seq;
         end
       end else begin
         // Keep the replay entries filled in order
-        while (entries[2].size() < 3 && replay_taken + entries[2].size() < replay_seqs.size())
-            begin
-          op = '{kind: OP_MESSAGE, frame: 0, index: 0, seq: 0, last: 0, speculative: 0, ok: 0,
-                 stamp: 0};
+        while (entries[2].size() < 3 && replay_taken + entries[2].size() < replay_seqs.size()) begin
+          op = '{
+              kind: OP_MESSAGE,
+              frame: 0,
+              index: 0,
+              seq: 0,
+              last: 0,
+              speculative: 0,
+              ok: 0,
+              stamp: 0
+          };
           op.seq = replay_seqs[replay_taken+entries[2].size()];
           op.last = op.seq;
           entries[2].push_back(op);
@@ -345,12 +379,20 @@ module tb_gfh_seq;
     if (!same && cycle - last_unsettled > SettleCycles) begin
       string text = $sformatf("unit head %0d gaps", head);
       for (int i = 0; i < GAP_ENTRIES; i++) begin
-        if (gaps[i].valid) text = {text, $sformatf(" [%0d,%0d %0d %0d]", gaps[i].gap.first,
-                                                   gaps[i].gap.last, gaps[i].speculative,
-                                                   gaps[i].gap.detected)};
+        if (gaps[i].valid)
+          text = {
+            text,
+            $sformatf(
+                " [%0d,%0d %0d %0d]",
+                gaps[i].gap.first,
+                gaps[i].gap.last,
+                gaps[i].speculative,
+                gaps[i].gap.detected
+            )
+          };
       end
-      foreach (model.gaps[i]) text = {text, $sformatf(" <%0d %0d>", model.gaps[i].speculative,
-                                                       model.gaps[i].detected)};
+      foreach (model.gaps[i])
+      text = {text, $sformatf(" <%0d %0d>", model.gaps[i].speculative, model.gaps[i].detected)};
       check(0, $sformatf("state at %0d: %s; model %s", cycle, text, model.show()));
       last_unsettled = cycle;
     end else if (same) begin
@@ -363,6 +405,17 @@ module tb_gfh_seq;
       bit rewind[3];
       compare_state();
       take_answers(rewind);
+      // A relist taken at this edge follows the answers of this cycle
+      if (relist_valid && relist_ready) begin
+        model.insert(relist.first, relist.last, int'(since_reset), 0);
+        void'(relists.pop_front());
+        last_unsettled = cycle;
+      end
+      // Offer a range and hold it until it is taken
+      if (!(relist_valid && !relist_ready)) begin
+        relist_valid <= relists.size() != 0 && $urandom_range(99) < 50;
+        if (relists.size() != 0) relist <= relists[0];
+      end
       present(rewind);
       if (init_valid) begin
         model.init(init_next, init_head);
@@ -379,6 +432,14 @@ module tb_gfh_seq;
 
   bit running;
   u64 last_next;
+  seq_range_t relists[$];
+  longint since_reset;
+
+  // Cycles since reset, as the unit counts them for the stamp of a relisted range
+  always @(posedge clk) begin
+    if (!rst_n) since_reset <= 0;
+    else since_reset <= since_reset + 1;
+  end
   int random_frames = SEQ_WIDTH < 16 ? 24 : 120;
   int random_seeds = 40;
   int first_seed = 1;
@@ -396,12 +457,13 @@ module tb_gfh_seq;
   end
   always @(posedge clk) begin
     if (cycle >= trace_from && cycle <= trace_to) begin
-      $display("%0d: q %b/%0d/%0d/%0d %b/%0d/%0d/%0d %b/%0d | r %0d/%s %0d/%s %0d/%s | head %0d busy %0d bar %0d kill %b open %0d | %s",
-               cycle, query_valid[0], query[0].op, query[0].seq, query[0].speculative,
-               query_valid[1], query[1].op, query[1].seq, query[1].speculative, query_valid[2],
-               query[2].seq, result[0].retry, result[0].cls.name(), result[1].retry,
-               result[1].cls.name(), result[2].retry, result[2].cls.name(), head,
-               dut.table_busy, dut.barrier_q, dut.kill_q, dut.open_valid_q, model.show());
+      $display(
+          "%0d: q %b/%0d/%0d/%0d %b/%0d/%0d/%0d %b/%0d | r %0d/%s %0d/%s %0d/%s | head %0d busy %0d bar %0d kill %b open %0d | %s",
+          cycle, query_valid[0], query[0].op, query[0].seq, query[0].speculative, query_valid[1],
+          query[1].op, query[1].seq, query[1].speculative, query_valid[2], query[2].seq,
+          result[0].retry, result[0].cls.name(), result[1].retry, result[1].cls.name(),
+          result[2].retry, result[2].cls.name(), head, dut.table_busy, dut.barrier_q, dut.kill_q,
+          dut.open_valid_q, model.show());
     end
   end
 
@@ -442,14 +504,16 @@ module tb_gfh_seq;
     end
     replay_seqs.delete();
     replay_taken = 0;
+    relists.delete();
+    relist_valid = 1'b0;
     model = new(GAP_ENTRIES);
     watchdog = 0;
     repeat (4) @(posedge clk);
     rst_n = 1'b1;
     @(posedge clk);
     // Start the session at sequence 1
-    init_next <= 64'd1;
-    init_head <= 64'd1;
+    init_next  <= 64'd1;
+    init_head  <= 64'd1;
     init_valid <= 1'b1;
     @(posedge clk);
     init_valid <= 1'b0;
@@ -463,8 +527,14 @@ module tb_gfh_seq;
   // Add a frame to a line; it resolves done_delay cycles after its last entry arrives
   function automatic void add_frame(int port, u64 seq, int count, bit good = 1, u64 shift = 0,
                                     bit heartbeat = 0, int done_delay = 8);
-    frame_s frame = '{seq: seq, count: count, good: good, heartbeat: heartbeat, shift: shift,
-                      done_delay: done_delay};
+    frame_s frame = '{
+        seq: seq,
+        count: count,
+        good: good,
+        heartbeat: heartbeat,
+        shift: shift,
+        done_delay: done_delay
+    };
     if (frames[port].size() == 0) gen_time[port] = start_cycle[port];
     frames[port].push_back(frame);
     claimed[port].push_back(0);
@@ -497,8 +567,7 @@ module tb_gfh_seq;
     for (int f = 0; f < 10; f++) add_frame(0, 64'd1 + u64'(f * 8), 8);
     wait_idle();
     check(model.head == 81 && head == 81, "new stream: head follows");
-    check(retries[0] == 0, $sformatf("new stream: no retry on a steady stream (%0d)",
-                                     retries[0]));
+    check(retries[0] == 0, $sformatf("new stream: no retry on a steady stream (%0d)", retries[0]));
   endtask
 
   // R2: both lines present the same sequences with 0, 1 or 2 cycles of skew, and the winning
@@ -593,6 +662,27 @@ module tb_gfh_seq;
     check(head == 9 && model.gaps.size() == 1, "heartbeat: gap listed, failed one taken back");
   endtask
 
+  // Ranges listed again from outside merge with their neighbours; a full table joins the nearest
+  task automatic test_relist();
+    $display("test relist");
+    reset_all();
+    start_cycle[0] = cycle;
+    for (int f = 0; f < 12; f++) add_frame(0, 64'd1 + u64'(f * 10), 4);
+    wait_idle();
+    relists.push_back('{first: 5, last: 7});
+    relists.push_back('{first: 60, last: 62});
+    relists.push_back('{first: 65, last: 66});
+    relists.push_back('{first: 100, last: 103});
+    wait_idle(SettleCycles + 20);
+    while (relists.size() != 0) @(posedge clk);
+    repeat (SettleCycles + 20) @(posedge clk);
+    // Single committed sequences between the gaps
+    for (int f = 0; f < 12; f++) relists.push_back('{first: 3 + u64'(f * 10), last: 3 + u64'(f * 10)});
+    while (relists.size() != 0) @(posedge clk);
+    repeat (SettleCycles + 20) @(posedge clk);
+    check(GAP_ENTRIES > 24 || model.merged != 0, "relist: a full table merged a relisted range");
+  endtask
+
   // Entries below next are trimmed
   task automatic test_trim();
     $display("test trim");
@@ -624,8 +714,7 @@ module tb_gfh_seq;
       for (int port = 0; port < 2; port++) begin
         int draw = $urandom_range(99);
         if (draw < 8) continue;
-        add_frame(port, seq, count, draw >= 16, draw < 11 ? Corrupt : 0, 0,
-                  $urandom_range(10, 2));
+        add_frame(port, seq, count, draw >= 16, draw < 11 ? Corrupt : 0, 0, $urandom_range(10, 2));
       end
       if ($urandom_range(99) < 5) begin
         for (int port = 0; port < 2; port++) add_frame(port, seq + u64'(count), 0, 1, 0, 1);
@@ -639,8 +728,8 @@ module tb_gfh_seq;
       for (u64 s = model.gaps[i].first; s <= model.gaps[i].last; s++) replay_seqs.push_back(s);
     end
     wait_idle();
-    check(gaps_empty && head == model.head, $sformatf("random %0d: every gap refilled, head %0d, %s",
-                                               seed, head, model.show()));
+    check(gaps_empty && head == model.head, $sformatf(
+          "random %0d: every gap refilled, head %0d, %s", seed, head, model.show()));
     $display("  random %0d: retries %0d %0d %0d over %0d %0d %0d answers", seed, retries[0],
              retries[1], retries[2], finals[0], finals[1], finals[2]);
   endtask
@@ -658,6 +747,7 @@ module tb_gfh_seq;
     test_full_table();
     test_heartbeat();
     test_trim();
+    test_relist();
     for (int seed = first_seed; seed < first_seed + random_seeds; seed++) test_random(seed);
     $display("gfh_seq: %0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "gfh_seq failed");
