@@ -52,12 +52,12 @@ Each figure comes from `make test`, which fails when a target is missed.
 Every failing test below runs in `make test` and is listed in `dv/known_failures.txt`, so it does not fail the run.
 
 - The gap table of `gfh_seq` is not yet read by `gfh_rcv`: `gfh_core` holds the offer, query, fill and loss ports of `gfh_rcv` idle. No request is sent, so every recovery, late-join, catch-up, drain, spill-full, DRAM-error and gap-request test fails (`top_u.join_backlog`, `top_u.catchup`, `top_u.drain`, `top_u.gap_request` and the others in the list).
-- `gfh_seq` has no input to list a sequence again when `gfh_merge` refuses a replay or live message (`refuse_valid_o`), nor for the range of a DRAM error (`dram_error_*` of `gfh_spill`). Both outputs are unconnected.
+- `gfh_seq` has a port to list a sequence again, and `gfh_arb` reports replay fills, but both are tied off inside `gfh_arb_seq`. So a replay or live message that `gfh_merge` refuses (`refuse_valid_o`) and the range of a DRAM error (`dram_error_*` of `gfh_spill`) are not listed again.
+- The line buffers use `gfh_ram_1r1w` (1,024 beats and a 1,024-entry descriptor RAM per line, more than the planned 16 KiB) rather than the planned one-port macros.
 - A session change does not drain the old session, and per-epoch `next` and `head` are not built (`top_u.session_change_recovery`, `top_u.r6_session_change_skew`, `top_u.rv2_session_change_drain`).
 - After an end of session the block does not return to IDLE (`top_u.end_of_session`). LEAVE is not built in the merge.
-- On equal arrival stamps line B wins, where line A must go first (`top_u.live_basic`).
-- The `gfh_arb` assertion `no_ready_in_reset` fires at the first clock edge from some random initial states (`top_u.reset_mid_traffic`, `top_u.random` seeds 2 and 3).
-- The `gfh_arb` unit testbench does not finish within the runner's time limit.
+- On equal arrival stamps at the line ports, line A's message can reach `gfh_arb` one cycle after line B's, so line B wins where line A must go first (`top_u.live_basic`).
+- From some random initial states `out_tvalid_o` is high before the first clock edge, because the run starts with `rst_ni` already low and no flop sees a reset edge until then (`top_u.reset_mid_traffic`).
 - The random test of `gfh_rcv` stops requesting after its first timeouts with lossy and dying servers. Its directed cases pass.
 - The status registers for requests in flight, tokens and the current server read zero, and the skew measurement has no register.
 - Build T (`gfh_rply_t`, `gfh_top_t`) is not built.
@@ -65,7 +65,7 @@ Every failing test below runs in `make test` and is listed in `dv/known_failures
 - The 30 mutants are drawn in `dv/mutants/mutants.tsv` and have not been run. `make mutants` runs them; the tests named in `dv/mutants/pending.txt` do not pass yet, so their rows are held back.
 - The protocol and pipeline models in `dv/murphi/` are not finished, and their report is not written.
 - The tshark decode of the request captures (`dv/top/decode_requests.sh`) is not part of `make test` yet.
-- `make test` takes about 20 minutes on 8 cores, over the ten-minute aim, mostly because the failing recovery tests run until their watchdog.
+- `.ci/run` takes about 11 minutes on 8 cores, over the ten-minute aim, mostly because the failing recovery tests run until their watchdog.
 
 ## Running the checks
 
