@@ -43,15 +43,16 @@ elab:
 	done
 	@echo "elab: clean"
 
-# Murphi models, outside CI
+# Murphi models, outside CI; the pipeline model idles legally at the end of its feed, so it
+# runs without deadlock detection and relies on its liveness properties
 model:
 	@mkdir -p $(BUILD)/model
-	@for m in dv/murphi/*.m; do \
-	  name=$$(basename $$m .m); \
-	  echo "model: $$name"; \
-	  rumur $$m --output $(BUILD)/model/$$name.c; \
-	  cc -O2 -mcx16 -o $(BUILD)/model/$$name $(BUILD)/model/$$name.c -lpthread; \
-	  $(BUILD)/model/$$name; \
+	@for m in gfh_protocol gfh_seq_pipe; do \
+	  flags=$$([ $$m = gfh_seq_pipe ] && echo "--deadlock-detection off"); \
+	  echo "model: $$m"; \
+	  rumur --set-capacity 1000000000 $$flags dv/murphi/$$m.m --output $(BUILD)/model/$$m.c; \
+	  cc -O2 -mcx16 -o $(BUILD)/model/$$m $(BUILD)/model/$$m.c -lpthread; \
+	  $(BUILD)/model/$$m; \
 	done
 
 # Planted faults, each on a copy of the tree against the test named in its row

@@ -38,7 +38,7 @@ type
   mode_t: enum { MODE_JOIN, MODE_CUT_THROUGH, MODE_HOLDING, MODE_SPILLING };
   route_t: enum { ROUTE_OUTPUT, ROUTE_HOLD, ROUTE_SPILL, ROUTE_REFUSED };
 
-  -- line buffer entry; payload is the true sequence, frame names the datagram
+  -- line buffer entry, whose payload is the true sequence and frame the first sequence of its datagram
   entry_t: record
     heartbeat: boolean;
     sequence: sequence_t;
@@ -47,7 +47,7 @@ type
     good: boolean;
   end;
 
-  -- passing: the frame at the head has passed its checks
+  -- passing is set once the frame at the head has passed its checks
   line_buffer_t: record
     count: depth_t;
     entry: array[slot_t] of entry_t;
@@ -276,7 +276,7 @@ begin
   return HOLD_CELLS - used_cells() >= reserved() + count;
 end;
 
--- A gap that the open frame listed is not requested until the frame commits.
+-- A gap that the open frame listed is not requested until the frame resolves.
 function candidate(s: sequence_t): boolean;
 begin
   if open.valid then
@@ -353,7 +353,7 @@ begin
     gap[best].first := low;
     gap[best].last := high;
   else
-    -- full table: merge with the nearest entry, ties to the lower one
+    -- merge a full table with the nearest entry, ties to the lower one
     best_distance := SEQUENCE_TOP;
     best := 0;
     for g: gap_index_t do
@@ -403,7 +403,7 @@ begin
     gap[target].last := s - 1;
     gap_insert(s + 1, tail);
   else
-    -- split refused on a full table: the entry stays whole and s stays listed
+    -- leave the entry of a full table whole, so s stays listed
     cover "fill leaves an entry of a full table whole" true;
     extra[s] := true;
   end;
@@ -539,7 +539,7 @@ begin
   gap_trim_below(next);
 end;
 
-procedure emit_common(s: sequence_t; payload: payload_t);
+procedure emit_committed(s: sequence_t; payload: payload_t);
 begin
   emit(s, payload, false, 0, 1);
 end;
@@ -732,6 +732,7 @@ begin
     if mode = MODE_JOIN & speculative then
       return false;
     end;
+    -- follow a waiting AHEAD message of the other line, whose arrival stamp is earlier
     other := 1 - l;
     if line[other].claimed & line[other].entry[0].sequence < e.sequence then
       return false;
@@ -770,6 +771,10 @@ begin
     gap_insert(head, s - 1);
     head := s + 1;
     line[l].claimed := true;
+  elsif listed(s) & lost[s] then
+    -- drop a copy that arrives after its range was declared lost
+    cover "late copy of a sequence declared lost" true;
+    line_pop(l);
   elsif listed(s) then
     -- FILL, unless its store refuses it and the gap stays listed
     target := route(s, true, speculative);
@@ -789,8 +794,8 @@ procedure replay_message(s: sequence_t);
 var
   target: route_t;
 begin
-  -- drop copies below next, at or above head, and of stored sequences
-  if s >= next & s < head & listed(s) then
+  -- drop copies below next, at or above head, of stored sequences and of those declared lost
+  if s >= next & s < head & listed(s) & !lost[s] then
     target := route(s, false, false);
     if target != ROUTE_REFUSED then
       record_other(s);
@@ -1212,7 +1217,7 @@ begin
   if hold[next].speculative then
     emit(next, hold[next].payload, true, open.line, open.frame);
   else
-    emit_common(next, hold[next].payload);
+    emit_committed(next, hold[next].payload);
   end;
   settle();
 end;
@@ -1221,7 +1226,7 @@ rule "merge: drain spill"
   spill_count > 0 & spill[0].sequence = next & !spill[0].speculative & !output_open
 ==>
 begin
-  emit_common(next, spill[0].payload);
+  emit_committed(next, spill[0].payload);
   spill_pop();
   settle();
 end;
@@ -1315,7 +1320,7 @@ ruleset r: request_index_t do
       request[r].attempts := request[r].attempts + 1;
       request_sort();
     else
-      -- declare the listed part lost; it stays listed until the output reaches it
+      -- declare the listed part lost, which stays listed until the output reaches it
       cover "range declared lost" true;
       for s: sequence_t do
         if s >= request[r].first & s <= request[r].last & listed(s) then
@@ -1330,7 +1335,7 @@ end;
 
 -- Properties
 
--- Check every sequence once: its places, and what lies outside next to head.
+-- Check the places of every sequence in one pass.
 function sequences_in_place(): boolean;
 var
   count: 0..4;

@@ -21,13 +21,11 @@ type
   result_t: enum { RESULT_NEW, RESULT_AHEAD, RESULT_FILL, RESULT_PENDING, RESULT_DUPLICATE };
   order_t: enum { ORDER_BELOW, ORDER_EQUAL, ORDER_ABOVE };
   claim_t: enum { CLAIM_NONE, CLAIM_NEW, CLAIM_AHEAD, CLAIM_FILL };
-  phase_t: enum { PHASE_INPUT, PHASE_CYCLE };
-  event_t: enum { EVENT_NONE, EVENT_LOSS, EVENT_RESOLVE_A, EVENT_RESOLVE_B };
+  event_t: enum { EVENT_NONE, EVENT_LOSS, EVENT_PASS_A, EVENT_FAIL_A, EVENT_PASS_B, EVENT_FAIL_B };
 
-  -- line input: 0 idle, 1 and 2 steps past the last sequence sent, 3 a corrupted field
-  step_t: 0..3;
-  -- frame start: 0 none, 1 a frame that passes, 2 a frame that fails
-  start_t: 0..2;
+  -- line input: idle, one or two past the last sequence sent, in the
+  -- current frame or starting one, or a corrupted field
+  choice_t: enum { SEND_IDLE, SEND_NEXT, SEND_SKIP, SEND_NEXT_FRAME, SEND_SKIP_FRAME, SEND_CORRUPT };
 
   -- a message and the compares that stage 1 made against the registered state
   stage_t: record
@@ -63,13 +61,11 @@ type
   end;
 
 var
-  phase: phase_t;
-
   -- lines
   last_sent: array[line_t] of sent_t;
   published: sent_t;
   line_frame: array[line_t] of boolean;
-  line_good: array[line_t] of boolean;
+  line_corrupt: array[line_t] of boolean;
   failures: 0..FAILED_FRAMES;
   losses: 0..LOSS_STEPS;
 
@@ -464,9 +460,9 @@ begin
 
   assert "the pipeline agrees with the state"
     result = reference | result = RESULT_PENDING
-    | (result = RESULT_DUPLICATE & reference = RESULT_FILL);
+    | (result = RESULT_DUPLICATE & reference = RESULT_FILL & extra[s]);
   if result = RESULT_DUPLICATE & reference = RESULT_FILL then
-    cover "a copy of a listed sequence is dropped" true;
+    cover "a copy of a sequence bridged by a full-table merge is dropped" true;
   end;
 
   switch result
@@ -543,10 +539,13 @@ begin
   close_open();
 end;
 
-procedure resolve(l: line_t);
+procedure resolve(l: line_t; good: boolean);
 begin
+  if !good then
+    failures := failures + 1;
+  end;
   if open.valid & open.line = l then
-    if line_good[l] then
+    if good then
       close_open();
       output_open := false;
       undefine output_first;
@@ -564,25 +563,24 @@ begin
 
   -- pass the result to the frame's messages still in stage 1
   if stage1[l].valid & stage1[l].speculative then
-    if line_good[l] then
+    if good then
       stage1[l].speculative := false;
     else
       stage_clear(stage1[l]);
     end;
   end;
   line_frame[l] := false;
-  undefine line_good[l];
+  line_corrupt[l] := false;
 end;
 
 -- Start state
 
 startstate "empty pipeline, nothing claimed"
 begin
-  phase := PHASE_INPUT;
   for l: line_t do
     last_sent[l] := 0;
     line_frame[l] := false;
-    undefine line_good[l];
+    line_corrupt[l] := false;
   end;
   published := 0;
   failures := 0;
@@ -617,51 +615,53 @@ end;
 
 -- Inputs
 
-function line_sequence(l: line_t; step: step_t): sequence_t;
+function line_sequence(l: line_t; choice: choice_t): sequence_t;
 begin
-  if step = 3 then
-    return FAR;
+  switch choice
+  case SEND_NEXT, SEND_NEXT_FRAME:
+    return last_sent[l] + 1;
+  case SEND_SKIP, SEND_SKIP_FRAME:
+    return last_sent[l] + 2;
   end;
-  return last_sent[l] + step;
+  return FAR;
 end;
 
-function line_ready(l: line_t; step: step_t; start: start_t): boolean;
+function line_ready(l: line_t; choice: choice_t): boolean;
 var
   speculative: boolean;
 begin
-  if step = 0 then
-    return start = 0;
+  if choice = SEND_IDLE then
+    return true;
   end;
-  if line_frame[l] & start != 0 then
+  if line_frame[l] & (choice = SEND_NEXT_FRAME | choice = SEND_SKIP_FRAME) then
     return false;
   end;
-  speculative := line_frame[l] | start != 0;
-  if step = 3 then
-    -- only a failing frame carries a corrupted field
-    if !((line_frame[l] & !line_good[l]) | start = 2) then
+  speculative := line_frame[l] | choice = SEND_NEXT_FRAME | choice = SEND_SKIP_FRAME | choice = SEND_CORRUPT;
+  if choice = SEND_CORRUPT then
+    -- a corrupted field fails its frame, so it needs the failure budget
+    if failures = FAILED_FRAMES | line_corrupt[0] | line_corrupt[1] then
       return false;
     end;
-  elsif last_sent[l] + step > SEQUENCE_LAST | last_sent[l] + step > last_sent[1 - l] + SKEW then
+  elsif line_sequence(l, choice) > SEQUENCE_LAST
+      | line_sequence(l, choice) > last_sent[1 - l] + SKEW then
     return false;
   end;
-  return may_present(l, line_sequence(l, step), speculative);
+  return may_present(l, line_sequence(l, choice), speculative);
 end;
 
-procedure line_present(l: line_t; step: step_t; start: start_t);
+procedure line_present(l: line_t; choice: choice_t);
 var
   s: sequence_t;
 begin
-  if step != 0 then
-    if start != 0 then
+  if choice != SEND_IDLE then
+    if choice = SEND_NEXT_FRAME | choice = SEND_SKIP_FRAME | choice = SEND_CORRUPT then
       line_frame[l] := true;
-      line_good[l] := start = 1;
-      if start = 2 then
-        failures := failures + 1;
-      end;
     end;
-    s := line_sequence(l, step);
+    s := line_sequence(l, choice);
     stage_load(l, s, line_frame[l]);
-    if step != 3 then
+    if choice = SEND_CORRUPT then
+      line_corrupt[l] := true;
+    else
       last_sent[l] := s;
       if s > published then
         published := s;
@@ -671,32 +671,24 @@ begin
 end;
 
 -- Replay answers requests, which cover published sequences listed before
--- the open frame claimed anything. It is kept to one message in flight.
-function replay_ready(s: sequence_t): boolean;
+-- the open frame claimed anything, lowest first. It is kept to one message
+-- in flight.
+function replay_sequence(): sequence_t;
 begin
-  if open.valid then
-    if s >= open.head then
-      return false;
+  for s: sequence_t do
+    if s >= next & listed(s) then
+      if open.valid then
+        if s >= open.head then
+          return 0;
+        end;
+      end;
+      if s <= published & may_present(REPLAY, s, false) & !stage2[REPLAY].valid then
+        return s;
+      end;
+      return 0;
     end;
   end;
-  return s <= published & listed(s) & may_present(REPLAY, s, false) & !stage2[REPLAY].valid;
-end;
-
-ruleset step_a: step_t; start_a: start_t; step_b: step_t; start_b: start_t; replay: sequence_t do
-  rule "cycle: present inputs"
-    phase = PHASE_INPUT
-    & line_ready(0, step_a, start_a) & line_ready(1, step_b, start_b)
-    & failures + (start_a = 2 ? 1 : 0) + (start_b = 2 ? 1 : 0) <= FAILED_FRAMES
-    & (replay = 0 | replay_ready(replay))
-  ==>
-  begin
-    line_present(0, step_a, start_a);
-    line_present(1, step_b, start_b);
-    if replay != 0 then
-      stage_load(REPLAY, replay, false);
-    end;
-    phase := PHASE_CYCLE;
-  end;
+  return 0;
 end;
 
 -- Clock
@@ -714,21 +706,36 @@ begin
       end;
     end;
     return next < head & listed(next) & !claimed[next] & !output_open & losses < LOSS_STEPS;
-  case EVENT_RESOLVE_A:
-    return line_frame[0];
-  case EVENT_RESOLVE_B:
-    return line_frame[1];
+  case EVENT_PASS_A:
+    return line_frame[0] & !line_corrupt[0];
+  case EVENT_PASS_B:
+    return line_frame[1] & !line_corrupt[1];
+  case EVENT_FAIL_A:
+    return line_frame[0] & failures < FAILED_FRAMES & (line_corrupt[0] | !line_corrupt[1]);
+  case EVENT_FAIL_B:
+    return line_frame[1] & failures < FAILED_FRAMES & (line_corrupt[1] | !line_corrupt[0]);
   end;
   return false;
 end;
 
-ruleset event: event_t do
-  rule "cycle: classify and clock"
-    phase = PHASE_CYCLE & event_ready(event)
+ruleset choice_a: choice_t; choice_b: choice_t; replay: boolean; event: event_t do
+  rule "cycle"
+    event_ready(event)
+    & line_ready(0, choice_a) & line_ready(1, choice_b)
+    & !(choice_a = SEND_CORRUPT & choice_b = SEND_CORRUPT)
+    & (!replay | replay_sequence() != 0)
   ==>
   var
     current: array[port_t] of outcome_t;
+    busy: boolean;
   begin
+    -- present this cycle's inputs to stage 1, which compares them against the registered state
+    line_present(0, choice_a);
+    line_present(1, choice_b);
+    if replay then
+      stage_load(REPLAY, replay_sequence(), false);
+    end;
+
     -- classify stage 2 in port order
     for p: port_t do
       current[p].valid := false;
@@ -750,10 +757,14 @@ ruleset event: event_t do
       next := next + 1;
       advanced := true;
       gap_trim_below(next);
-    case EVENT_RESOLVE_A:
-      resolve(0);
-    case EVENT_RESOLVE_B:
-      resolve(1);
+    case EVENT_PASS_A:
+      resolve(0, true);
+    case EVENT_FAIL_A:
+      resolve(0, false);
+    case EVENT_PASS_B:
+      resolve(1, true);
+    case EVENT_FAIL_B:
+      resolve(1, false);
     else
     end;
 
@@ -769,9 +780,10 @@ ruleset event: event_t do
       gap_trim_below(next);
     end;
 
-    -- advance the pipeline
+    -- advance the pipeline, keeping this cycle's claims only while stage 2 has a message to forward to
+    busy := exists q: port_t do stage1[q].valid end;
     for p: port_t do
-      if current[p].valid then
+      if current[p].valid & busy then
         previous[p] := current[p];
       else
         previous[p].valid := false;
@@ -783,7 +795,9 @@ ruleset event: event_t do
       stage2[p] := stage1[p];
       stage_clear(stage1[p]);
     end;
-    phase := PHASE_INPUT;
+    if !exists p: port_t do stage2[p].valid end then
+      advanced := false;
+    end;
   end;
 end;
 
@@ -794,7 +808,7 @@ invariant "every sequence from next to head is claimed or listed"
     (next <= s & s < head) -> (claimed[s] | listed(s))
   end;
 
-invariant "a claimed sequence is listed only after a full table merged"
+invariant "a claimed sequence is listed only where a full table left it"
   forall s: sequence_t do
     (next <= s & s < head & claimed[s] & listed(s)) -> extra[s]
   end;
@@ -822,7 +836,7 @@ invariant "claims of the open frame lie at or above its lowest claim"
   end;
 
 invariant "head stays within the feed unless a failing frame is open"
-  (open.valid -> line_good[open.line]) -> head <= published + 1;
+  (open.valid -> !line_corrupt[open.line]) -> head <= published + 1;
 
 liveness "both lines reach the end of the feed with nothing open"
   last_sent[0] = SEQUENCE_LAST & last_sent[1] = SEQUENCE_LAST & !open.valid

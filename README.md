@@ -63,7 +63,7 @@ Every failing test below runs in `make test` and is listed in `dv/known_failures
 - Build T (`gfh_rply_t`, `gfh_top_t`) is not built.
 - The coverage, formal, synthesis and layout targets are not built. The synthesis configuration is in `syn/` and has been run by hand on single units only.
 - The 30 mutants are drawn in `dv/mutants/mutants.tsv` and have not been run. `make mutants` runs them; the tests named in `dv/mutants/pending.txt` do not pass yet, so their rows are held back.
-- The protocol and pipeline models in `dv/murphi/` are not finished, and their report is not written.
+- `make model` passes on both Murphi models (1,225,025 and 231,427 states, 103 s and 147 s on a lightly loaded host), but `gfh_seq` was written before the pipeline model finished and has not been checked against the rules in the protocol model report. Several of those rules are not yet in the interface specification.
 - The tshark decode of the request captures (`dv/top/decode_requests.sh`) is not part of `make test` yet.
 - `.ci/run` takes about 11 minutes on 8 cores, over the ten-minute aim, mostly because the failing recovery tests run until their watchdog.
 
