@@ -66,6 +66,7 @@ proc base_name { pin } {
   regsub -all {\[[0-9]+\]} $name {} name
   return $name
 }
+
 proc group_paths { path_ends } {
   set groups [dict create]
   foreach path_end $path_ends {

@@ -1,7 +1,5 @@
 // Gate-level reset check, build U
 
-`timescale 1ns / 1ps
-
 module tb_gate_x;
   import gfh_pkg::*;
 
@@ -9,57 +7,60 @@ module tb_gate_x;
   localparam int unsigned RunCycles = 200;
   localparam int unsigned Controls = 19;
 
-  logic                        clk = 1'b0;
-  logic                        rst_n;
-  logic [      TIME_WIDTH-1:0] time_count = '0;
+  logic                       clk;
+  logic                       rst_n;
+  logic [     TIME_WIDTH-1:0] time_count;
 
   // Idle stimulus
-  logic [      LINE_WIDTH-1:0] zero_data = '0;
-  logic [ LINE_KEEP_WIDTH-1:0] zero_keep = '0;
+  logic [     LINE_WIDTH-1:0] zero_data = '0;
+  logic [LINE_KEEP_WIDTH-1:0] zero_keep = '0;
 
   // Control outputs
-  logic                        line_a_tready;
-  logic                        line_b_tready;
-  logic                        rply_rx_tready;
-  logic                        rply_tx_tvalid;
-  logic                        out_tvalid;
-  logic                        dram_awvalid;
-  logic                        dram_wvalid;
-  logic                        dram_bready;
-  logic                        dram_arvalid;
-  logic                        dram_rready;
-  logic                        csr_awready;
-  logic                        csr_wready;
-  logic                        csr_bvalid;
-  logic                        csr_arready;
-  logic                        csr_rvalid;
-  logic                        irq;
-  logic                        rply_tx_tlast;
-  logic                        out_tlast;
-  logic                        dram_wlast;
-  logic [        Controls-1:0] controls;
+  logic                       line_a_tready;
+  logic                       line_b_tready;
+  logic                       rply_rx_tready;
+  logic                       rply_tx_tvalid;
+  logic                       out_tvalid;
+  logic                       dram_awvalid;
+  logic                       dram_wvalid;
+  logic                       dram_bready;
+  logic                       dram_arvalid;
+  logic                       dram_rready;
+  logic                       csr_awready;
+  logic                       csr_wready;
+  logic                       csr_bvalid;
+  logic                       csr_arready;
+  logic                       csr_rvalid;
+  logic                       irq;
+  logic                       rply_tx_tlast;
+  logic                       out_tlast;
+  logic                       dram_wlast;
+  logic [       Controls-1:0] controls;
 
   // Open data outputs
-  logic [      LINE_WIDTH-1:0] rply_tx_tdata;
-  logic [ LINE_KEEP_WIDTH-1:0] rply_tx_tkeep;
-  logic [       MSG_WIDTH-1:0] out_tdata;
-  logic [  MSG_KEEP_WIDTH-1:0] out_tkeep;
-  logic [  OUT_USER_WIDTH-1:0] out_tuser;
-  logic [   DRAM_ID_WIDTH-1:0] dram_awid;
-  logic [ DRAM_ADDR_WIDTH-1:0] dram_awaddr;
-  logic [                 7:0] dram_awlen;
-  logic [                 2:0] dram_awsize;
-  logic [                 1:0] dram_awburst;
-  logic [ DRAM_DATA_WIDTH-1:0] dram_wdata;
-  logic [ DRAM_STRB_WIDTH-1:0] dram_wstrb;
-  logic [   DRAM_ID_WIDTH-1:0] dram_arid;
-  logic [ DRAM_ADDR_WIDTH-1:0] dram_araddr;
-  logic [                 7:0] dram_arlen;
-  logic [                 2:0] dram_arsize;
-  logic [                 1:0] dram_arburst;
-  logic [                 1:0] csr_bresp;
-  logic [  CSR_DATA_WIDTH-1:0] csr_rdata;
-  logic [                 1:0] csr_rresp;
+  // Only the control outputs must be known after reset, so the data is left unread.
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [     LINE_WIDTH-1:0] rply_tx_tdata;
+  logic [LINE_KEEP_WIDTH-1:0] rply_tx_tkeep;
+  logic [      MSG_WIDTH-1:0] out_tdata;
+  logic [ MSG_KEEP_WIDTH-1:0] out_tkeep;
+  logic [ OUT_USER_WIDTH-1:0] out_tuser;
+  logic [  DRAM_ID_WIDTH-1:0] dram_awid;
+  logic [DRAM_ADDR_WIDTH-1:0] dram_awaddr;
+  logic [                7:0] dram_awlen;
+  logic [                2:0] dram_awsize;
+  logic [                1:0] dram_awburst;
+  logic [DRAM_DATA_WIDTH-1:0] dram_wdata;
+  logic [DRAM_STRB_WIDTH-1:0] dram_wstrb;
+  logic [  DRAM_ID_WIDTH-1:0] dram_arid;
+  logic [DRAM_ADDR_WIDTH-1:0] dram_araddr;
+  logic [                7:0] dram_arlen;
+  logic [                2:0] dram_arsize;
+  logic [                1:0] dram_arburst;
+  logic [                1:0] csr_bresp;
+  logic [ CSR_DATA_WIDTH-1:0] csr_rdata;
+  logic [                1:0] csr_rresp;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   gfh_top_u u_dut (
       .clk_i           (clk),
@@ -165,8 +166,14 @@ module tb_gate_x;
     dram_wvalid ? dram_wlast : 1'b0
   };
 
-  // Run the clock at 600 MHz
-  always #0.8335 clk = !clk;
+  // Run the clock and the time input
+  // The netlist carries no delays, so one time unit per half period is enough.
+  initial begin
+    clk = 1'b0;
+    forever #1 clk = !clk;
+  end
+
+  initial time_count = '0;
 
   always @(posedge clk) time_count <= time_count + 1'b1;
 

@@ -61,7 +61,7 @@ Every failing test below runs in `make test` and is listed in `dv/known_failures
 - The random test of `gfh_rcv` stops requesting after its first timeouts with lossy and dying servers. Its directed cases pass.
 - The status registers for requests in flight, tokens and the current server read zero, and the skew measurement has no register.
 - Build T (`gfh_rply_t`, `gfh_top_t`) is not built.
-- The coverage, formal, synthesis and layout targets are not built. The synthesis configuration is in `syn/` and has been run by hand on single units only.
+- The coverage, formal, synthesis and layout targets are not built. The synthesis configuration is in `syn/` and has been run by hand on single units only, at the slow corner after synthesis. gfh_arb (-2,290 ps), gfh_seq (-839 ps), gfh_dgram (-606 ps) and gfh_hold (-475 ps) miss 600 MHz. gfh_rcv and gfh_merge fail only on input paths, and gfh_spill passes by just +25 ps. Whole-top synthesis did not finish within an hour, so the gate-level X check (`dv/gate/tb_gate_x.sv`) has never run on a top netlist.
 - The 30 mutants are drawn in `dv/mutants/mutants.tsv` and have not been run. `make mutants` runs them; the tests named in `dv/mutants/pending.txt` do not pass yet, so their rows are held back.
 - `make model` passes on both Murphi models (1,225,025 and 231,427 states, 103 s and 147 s on a lightly loaded host), but `gfh_seq` was written before the pipeline model finished and has not been checked against the rules in the protocol model report. Several of those rules are not yet in the interface specification.
 - The tshark decode of the request captures (`dv/top/decode_requests.sh`) is not part of `make test` yet.
