@@ -122,6 +122,7 @@ module gfh_arb
   stamp_t        [Lines-1:0]                       sample_stamp;
   logic          [Lines-1:0]                       end_valid;
   seq_t          [Lines-1:0]                       end_seq;
+  time_t         [Lines-1:0]                       end_time;
   logic          [Lines-1:0]                       duplicate;
   logic          [Lines-1:0]                       frame_skipped;
   logic          [Lines-1:0][SKIP_COUNT_WIDTH-1:0] skipped;
@@ -321,6 +322,7 @@ module gfh_arb
         .sample_stamp_o      (sample_stamp[line]),
         .end_valid_o         (end_valid[line]),
         .end_seq_o           (end_seq[line]),
+        .end_time_o          (end_time[line]),
         .duplicate_o         (duplicate[line]),
         .frame_skipped_o     (frame_skipped[line]),
         .skipped_o           (skipped[line]),
@@ -586,19 +588,9 @@ module gfh_arb
     end
   end
 
-  // Keep the time of the last end-of-session header decoded on each line for its record. An end
-  // can be taken in the cycle its header arrives, so the header is also used directly. A repeat
-  // decoded while the first end still waits in the line buffer would lend it the repeat's time.
-  time_t [Lines-1:0] end_time_q;
-  time_t [Lines-1:0] end_time;
-
-  for (genvar line = 0; line < Lines; line++) begin : g_end_time
-    assign end_time[line] = (header_valid[line] && header[line].kind == DG_END) ?
-        header[line].ingress_time : end_time_q[line];
-  end
-
+  // Take the time of the end from its own buffered datagram, since a repeat may be decoded while
+  // the first still waits
   always_ff @(posedge clk_i) begin
-    end_time_q   <= end_time;
     end_seq_o    <= end_valid[0] ? end_seq[0] : end_seq[1];
     end_time_o   <= end_valid[0] ? end_time[0] : end_time[1];
     end_source_o <= end_valid[0] ? SRC_LINE_A : SRC_LINE_B;

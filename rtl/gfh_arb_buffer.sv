@@ -83,11 +83,12 @@ module gfh_arb_buffer
     input beat_addr_t queue_start_i,
 
     // Events
-    output logic good_frame_o,
-    output logic other_session_o,
-    output logic end_valid_o,
-    output seq_t end_seq_o,
-    output logic overflow_o
+    output logic  good_frame_o,
+    output logic  other_session_o,
+    output logic  end_valid_o,
+    output seq_t  end_seq_o,
+    output time_t end_time_o,
+    output logic  overflow_o
 );
 
   `include "gfh_assert.svh"
@@ -573,6 +574,7 @@ module gfh_arb_buffer
       verdict == VERDICT_DROP && verdict_other;
   assign end_valid_o = queue_push && intake.kind == ENTRY_END;
   assign end_seq_o = marker.seq;
+  assign end_time_o = marker.ingress_time;
 
   // Read the entry buffer one entry ahead of the intake
   assign entry_ram_write = stage_valid && !(intake_bypass && intake_take) &&

@@ -93,6 +93,7 @@ module gfh_arb_line
     output stamp_t sample_stamp_o,
     output logic end_valid_o,
     output seq_t end_seq_o,
+    output time_t end_time_o,
     output logic duplicate_o,
     output logic frame_skipped_o,
     output logic [SKIP_COUNT_WIDTH-1:0] skipped_o,
@@ -259,6 +260,7 @@ module gfh_arb_line
       .other_session_o  (other_session_o),
       .end_valid_o      (end_valid_o),
       .end_seq_o        (end_seq_o),
+      .end_time_o       (end_time_o),
       .overflow_o       (overflow_o)
   );
 

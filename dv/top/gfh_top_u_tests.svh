@@ -1602,9 +1602,12 @@ task run();
     "reg_irq": test_reg_irq();
     "reg_irq_end_of_session": test_reg_irq_end_of_session();
     "reg_session_change": test_reg_session_change();
+    "end_repeat_same_line": test_end_repeat(1'b0);
+    "end_repeat_other_line": test_end_repeat(1'b1);
     default: check(1'b0, $sformatf("test %s exists", test_name));
   endcase
   end_test();
 endtask
 
 `include "gfh_top_u_reg_tests.svh"
+`include "gfh_top_u_core_tests.svh"
