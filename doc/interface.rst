@@ -1038,7 +1038,7 @@ An end-of-session datagram that passed every check fixes the end E of the sessio
 Leaving
 ~~~~~~~
 
-A LEAVE sets STATUS.LEAVING. The block stops taking line datagrams and replay, cancels every request (build T logs out and closes), and discards hold, the spill ring and the gap table. The spill ring is emptied by reading back what it holds without delivering it, so LEAVING can stay set for the time the DRAM takes to return the backlog, and no LOSS, SPILL_LOSS or DRAM_ERROR comes from what is discarded. The output ends at a record boundary. A record partly sent is completed, and a speculative run already on the output gets its resolution, but nothing else follows. The output up to the leave is thus a prefix of what it would have been without it. When the output is empty and the DRAM has answered every transaction, STATE becomes IDLE, LEAVING clears and IDLE is raised.
+A LEAVE sets STATUS.LEAVING. The block stops taking line datagrams and replay, cancels every request (build T logs out and closes), and discards hold, the spill ring and the gap table. The spill ring is emptied by reading back what it holds without delivering it, so LEAVING can stay set for the time the DRAM takes to return the backlog, and no LOSS, SPILL_LOSS or DRAM_ERROR comes from what is discarded. The output ends at a record boundary. A record partly sent is completed, and a speculative run already on the output gets its resolution, but nothing else follows. The output up to the leave is thus a prefix of what it would have been without it. STATE keeps the value it had at the LEAVE, and LEAVING reads 1 from the first access after the LEAVE write is answered. When the output is empty and the DRAM has answered every transaction, STATE becomes IDLE, LEAVING clears and IDLE is raised.
 
 Spill ring full
 ~~~~~~~~~~~~~~~
@@ -1264,7 +1264,7 @@ Status
      - STATE
      - RO
      - 0
-     - 0 IDLE, 1 WAIT_LIVE (joined, no session learned yet), 2 CATCHUP (session learned, not cutting through), 3 LIVE (cutting through).
+     - 0 IDLE, 1 WAIT_LIVE (joined, no session learned yet), 2 CATCHUP (session learned, not cutting through), 3 LIVE (cutting through). An accepted JOIN reads WAIT_LIVE from the first access after its write is answered.
    * -
      -
      - 3:2

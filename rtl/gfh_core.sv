@@ -754,10 +754,90 @@ module gfh_core
 
   assign session_end = ending_q && merge_idle;
 
+  // Bursts open on the DRAM port, which a leave waits for
+  localparam int unsigned BurstCountWidth = 8;
+
+  logic       [BurstCountWidth-1:0] reads_open_q;
+  logic       [BurstCountWidth-1:0] writes_open_q;
+  logic                             read_start;
+  logic                             read_end;
+  logic                             write_start;
+  logic                             write_end;
+  logic                             leave_busy_q;
+  logic                             leave_seen_q;
+  logic                             leave_done;
+  rcv_state_e                       leave_state_q;
+  rcv_state_e                       shown_state;
+
+  assign read_start  = dram_arvalid_o && dram_arready_i;
+  assign read_end    = dram_rvalid_i && dram_rready_o && dram_rlast_i;
+  assign write_start = dram_awvalid_o && dram_awready_i;
+  assign write_end   = dram_bvalid_i && dram_bready_o;
+
+  always_ff @(posedge clk_i or negedge unit_rst_n[RST_CORE]) begin
+    if (!unit_rst_n[RST_CORE]) begin
+      reads_open_q  <= '0;
+      writes_open_q <= '0;
+    end else begin
+      reads_open_q  <= reads_open_q + BurstCountWidth'(read_start) - BurstCountWidth'(read_end);
+      writes_open_q <= writes_open_q + BurstCountWidth'(write_start) - BurstCountWidth'(write_end);
+    end
+  end
+
+  // Keep STATE and LEAVING until the output is empty and the DRAM has answered. The leave must
+  // first have reached the units, since the spill ring starts its discard a cycle after it.
+  assign leave_done = leave_busy_q && leave_seen_q && !cmd.leave_session && !leave &&
+      rcv_state == RCV_IDLE && !spill_discarding && merge_idle && !out_tvalid_o &&
+      reads_open_q == '0 && writes_open_q == '0;
+
+  always_ff @(posedge clk_i or negedge unit_rst_n[RST_CORE]) begin
+    if (!unit_rst_n[RST_CORE]) begin
+      leave_busy_q  <= 1'b0;
+      leave_seen_q  <= 1'b0;
+      leave_state_q <= RCV_IDLE;
+    end else begin
+      if (cmd.leave_session && !leave_busy_q) begin
+        leave_state_q <= shown_state;
+      end
+      if (cmd.leave_session) begin
+        leave_busy_q <= 1'b1;
+        leave_seen_q <= 1'b0;
+      end else if (leave) begin
+        leave_seen_q <= 1'b1;
+      end else if (leave_done) begin
+        leave_busy_q <= 1'b0;
+        leave_seen_q <= 1'b0;
+      end
+    end
+  end
+
+  // Show WAIT_LIVE from the cycle a join is issued, before the recovery engine has taken it
+  logic join_busy_q;
+
+  always_ff @(posedge clk_i or negedge unit_rst_n[RST_CORE]) begin
+    if (!unit_rst_n[RST_CORE]) begin
+      join_busy_q <= 1'b0;
+    end else if (cmd.join_session) begin
+      join_busy_q <= 1'b1;
+    end else if (rcv_state != RCV_IDLE || cmd.leave_session) begin
+      join_busy_q <= 1'b0;
+    end
+  end
+
+  always_comb begin
+    if (leave_busy_q) begin
+      shown_state = leave_state_q;
+    end else if (cmd.join_session || join_busy_q) begin
+      shown_state = RCV_WAIT_LIVE;
+    end else begin
+      shown_state = rcv_state;
+    end
+  end
+
   // Registers
   csr_status_t       status;
   csr_events_t       events;
-  rcv_state_e        rcv_state_q;
+  rcv_state_e        shown_state_q;
   logic        [5:0] gap_count;
 
   always_comb begin
@@ -766,18 +846,18 @@ module gfh_core
   end
 
   always_ff @(posedge clk_i or negedge unit_rst_n[RST_CORE]) begin
-    if (!unit_rst_n[RST_CORE]) rcv_state_q <= RCV_IDLE;
-    else rcv_state_q <= rcv_state;
+    if (!unit_rst_n[RST_CORE]) shown_state_q <= RCV_IDLE;
+    else shown_state_q <= shown_state;
   end
 
   always_comb begin
     status           = '0;
-    status.state     = rcv_state;
+    status.state     = shown_state;
     status.mode      = mode;
     status.line_a_up = line_up[0];
     status.line_b_up = line_up[1];
     status.epoch     = epoch;
-    status.leaving   = ending_q || spill_discarding;
+    status.leaving   = ending_q || spill_discarding || leave_busy_q || cmd.leave_session;
     status.draining  = draining;
     status.next      = next;
     status.head      = head;
@@ -835,10 +915,10 @@ module gfh_core
     events.session_change = arb_events.session_change;
     events.line_a_down = arb_events.went_down[0];
     events.line_b_down = arb_events.went_down[1];
-    events.entered_live = rcv_state == RCV_LIVE && rcv_state_q != RCV_LIVE;
+    events.entered_live = shown_state == RCV_LIVE && shown_state_q != RCV_LIVE;
     events.session_adopted = init_valid;
     events.end_of_session = record_sent && out_user.kind == REC_END_OF_SESSION;
-    events.returned_idle = rcv_state == RCV_IDLE && rcv_state_q != RCV_IDLE;
+    events.returned_idle = shown_state == RCV_IDLE && shown_state_q != RCV_IDLE;
     events.replay_down = rply_replay_down_i;
     events.skew_valid = skew_valid;
     events.skew_late_b = skew_line == SRC_LINE_B;
@@ -874,5 +954,11 @@ module gfh_core
       .cmd_o    (cmd),
       .irq_o    (irq_o)
   );
+
+  // Checks
+  `GFH_ASSERT(reads_counted, !(read_end && !read_start && reads_open_q == '0), clk_i,
+              unit_rst_n[RST_CORE])
+  `GFH_ASSERT(writes_counted, !(write_end && !write_start && writes_open_q == '0), clk_i,
+              unit_rst_n[RST_CORE])
 
 endmodule

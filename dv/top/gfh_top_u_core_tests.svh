@@ -71,3 +71,104 @@ task test_end_repeat(bit other_line);
           records[index].user.ingress_time
           ));
 endtask
+
+// Register accesses in the first cycles of each state of a leave and of the join after it
+task test_leave_register_states();
+  logic [31:0] status, irq_status;
+  int unsigned leave_ticket, status_ticket, join_ticket, filter_ticket, irq_ticket;
+  int unsigned polls, wrong;
+  bit idle_seen;
+  u64_t leave_cycle, idle_cycle;
+  int output_records;
+  start();
+  prepublish(3_000);
+  join_session(1'b1, '0, 1, 4'b0011);
+
+  // Right after the join: WAIT_LIVE, and a second JOIN is refused
+  read(REG_STATUS, status);
+  check(status[1:0] == STATE_WAIT_LIVE && !status[8], $sformatf(
+        "STATE reads WAIT_LIVE after the join (%h)", status));
+  write(REG_IRQ_ENABLE, 32'h0);
+  write(REG_IRQ_STATUS, IRQ_ALL);
+  write(REG_CMD, 32'h1);
+  read(REG_IRQ_STATUS, irq_status);
+  check(irq_status[IRQ_CMD_ERROR], "JOIN refused in WAIT_LIVE");
+
+  // Build a spill backlog and slow the DRAM, so the leave has a ring to read back
+  feed(60, 8, 100);
+  read(REG_STATUS, status);
+  check(status[1:0] == STATE_CATCHUP, $sformatf("STATE reads CATCHUP before the leave (%h)", status
+        ));
+  dram.set_backpressure(60, 60, 2, 150);
+  write(REG_IRQ_STATUS, IRQ_ALL);
+  write(REG_IRQ_ENABLE, 32'h1 << IRQ_IDLE);
+
+  // LEAVE with a status read, a JOIN and a filter write queued right behind it
+  leave_ticket = csr.push(1'b1, REG_CMD, 32'h2, 4'hf);
+  status_ticket = csr.push(1'b0, REG_STATUS, '0, '0);
+  join_ticket = csr.push(1'b1, REG_CMD, 32'h1, 4'hf);
+  filter_ticket = csr.push(1'b1, REG_LINE_A_GROUP, GROUP_A, 4'hf);
+  irq_ticket = csr.push(1'b0, REG_IRQ_STATUS, '0, '0);
+  while (csr.completed_count <= leave_ticket) wait_cycles(1);
+  leave_cycle = cycle;
+  cancel_cycle = cycle;
+  refmodel.leave();
+  while (csr.completed_count <= irq_ticket) wait_cycles(1);
+  $display("[%0d] LEAVE answered at %0d, status read issued at %0d", cycle,
+           csr.done[leave_ticket].completed, csr.done[status_ticket].issued);
+  status = csr.done[status_ticket].data;
+  check(status[8] && status[1:0] == STATE_CATCHUP, $sformatf(
+        "first read after LEAVE: LEAVING set and STATE still CATCHUP (%h)", status));
+  check(csr.done[join_ticket].response == 2'b00 && csr.done[irq_ticket].data[IRQ_CMD_ERROR],
+        "JOIN while LEAVING refused with CMD_ERROR");
+  check(csr.done[filter_ticket].response == 2'b10, $sformatf(
+        "filter write while LEAVING answered SLVERR (%0d)", csr.done[filter_ticket].response));
+  check(!csr.done[irq_ticket].data[IRQ_IDLE], "IDLE not raised at the LEAVE");
+
+  // Poll STATUS back to back until it reads IDLE
+  idle_seen = 1'b0;
+  polls = 0;
+  wrong = 0;
+  while (!idle_seen && cycle - leave_cycle < 400_000) begin
+    read(REG_STATUS, status);
+    polls++;
+    if (status[8]) begin
+      if (status[1:0] != STATE_CATCHUP || irq) begin
+        if (wrong == 0)
+          $display("[%0d] while LEAVING: STATUS %h, irq %0d", cycle, status, irq);
+        wrong++;
+      end
+    end else begin
+      idle_seen  = 1'b1;
+      idle_cycle = cycle;
+    end
+  end
+  check(wrong == 0, $sformatf(
+        "while LEAVING, STATE reads CATCHUP and IDLE is not raised (%0d of %0d reads wrong)",
+        wrong, polls));
+  check(idle_seen, "LEAVING clears");
+  $display("[%0d] LEAVING cleared after %0d cycles and %0d reads", cycle, idle_cycle - leave_cycle,
+           polls);
+  check(polls > 2, "LEAVING lasted while the ring was read back");
+  check(status[1:0] == STATE_IDLE, $sformatf("STATE reads IDLE once LEAVING clears (%h)", status));
+  check(dram.read_q.size() == 0 && dram.writes_outstanding == 0 && !out_tvalid,
+        "DRAM answered and output empty when STATE reads IDLE");
+  wait_cycles(2);
+  check(irq, "IDLE raised with STATE");
+  refmodel.left();
+  output_records = records.size();
+
+  // First accesses in IDLE: a filter write and a JOIN are taken
+  dram.set_backpressure(100, 100, 0, 0);
+  write(REG_LINE_A_GROUP, GROUP_A);
+  write(REG_IRQ_ENABLE, 32'h0);
+  write(REG_IRQ_STATUS, IRQ_ALL);
+  join_session(1'b1, '0, 1, 4'b0011);
+  read(REG_STATUS, status);
+  read(REG_IRQ_STATUS, irq_status);
+  check(status[1:0] == STATE_WAIT_LIVE && !irq_status[IRQ_CMD_ERROR], $sformatf(
+        "JOIN taken right after IDLE (%h)", status));
+  check(records.size() == output_records, "no record between IDLE and the new join");
+  feed(60, 4, 300);
+  expect_complete(1_000_000);
+endtask

@@ -1604,6 +1604,7 @@ task run();
     "reg_session_change": test_reg_session_change();
     "end_repeat_same_line": test_end_repeat(1'b0);
     "end_repeat_other_line": test_end_repeat(1'b1);
+    "leave_register_states": test_leave_register_states();
     default: check(1'b0, $sformatf("test %s exists", test_name));
   endcase
   end_test();
