@@ -1028,7 +1028,7 @@ The two sessions keep their own N and head while the old one drains, and STATUS.
 
 Hold belongs to the old session until its drain has ended. Meanwhile every live message of the new session is spilled, and no gap of the new session is requested. A copy of the new session that would need hold (a replay response, or a line message at or below the last one spilled) is dropped, and its sequence stays listed. The backlog of the new session is requested once its SESSION record has been sent.
 
-A further new session that appears while an old session is still draining is not adopted until the drain has ended. Its datagrams are dropped and counted meanwhile, and it is adopted from the first of its datagrams that passes every check after the drain. With SESSION_ANY clear there is no session change, and datagrams of other sessions are always dropped and counted.
+A further new session that appears while an old session is still draining is not adopted until the drain has ended. Its datagrams are dropped and counted (OTHER_SESSION) meanwhile, and it is adopted from the first of its datagrams that passes every check after the drain. With SESSION_ANY clear there is no session change, and datagrams of other sessions are always dropped and counted.
 
 End of session
 ~~~~~~~~~~~~~~

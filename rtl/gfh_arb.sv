@@ -41,6 +41,7 @@ module gfh_arb
     input  session_t   session_i,
     input  epoch_t     epoch_i,
     input  logic       init_valid_i,
+    input  logic       draining_i,
     output logic       learn_valid_o,
     output learn_t     learn_o,
     output logic       adopt_valid_o,
@@ -186,9 +187,10 @@ module gfh_arb
         (join_any_i || report[line].session == join_session_i);
     assign candidate_match[line] = report_valid[line] && candidate_valid_q &&
         report[line].session == candidate_q.session;
-    // Without SESSION_ANY a joined session never changes, so other sessions are dropped
+    // Without SESSION_ANY a joined session never changes, so other sessions are dropped. So are
+    // further sessions while the old one drains, since the drain may outlast a line buffer.
     assign report_drop[line] = report_valid[line] &&
-        (learning_i ? !learn_match[line] : session_known && !join_any_i);
+        (learning_i ? !learn_match[line] : session_known && (!join_any_i || draining_i));
   end
 
   // Learn the first session from the first datagram that passed its checks
@@ -219,7 +221,7 @@ module gfh_arb
       if (!session_known || learning_i) begin
         candidate_valid_q <= 1'b0;
         candidate_lines_q <= '0;
-      end else if (!candidate_valid_q && |report_valid && join_any_i) begin
+      end else if (!candidate_valid_q && |report_valid && join_any_i && !draining_i) begin
         candidate_valid_q <= 1'b1;
         candidate_q <= report_valid[0] ? report[0] : report[1];
         candidate_lines_q <= report_valid[0] ? {report_valid[1] &&

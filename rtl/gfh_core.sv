@@ -278,6 +278,7 @@ module gfh_core
   source_e                               end_source;
   arb_events_t                           arb_events;
   seq_events_t                           seq_events;
+  logic                                  draining;
 
   // Between the gap table, the recovery engine and the stores
   logic                                  offer_valid;
@@ -349,6 +350,7 @@ module gfh_core
       .session_i            (session),
       .epoch_i              (epoch),
       .init_valid_i         (init_valid),
+      .draining_i           (draining),
       .init_next_i          (init_next),
       .init_head_i          (init_head),
       .learn_valid_o        (learn_valid),
@@ -410,7 +412,6 @@ module gfh_core
   logic                                  merge_idle;
   logic                                  end_sent;
   logic                                  session_end;
-  logic                                  draining;
   logic                                  session_known_q;
   logic           [HOLD_COUNT_WIDTH-1:0] hold_free_cells;
   logic                                  spill_wr_valid;

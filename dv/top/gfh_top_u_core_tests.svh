@@ -172,3 +172,125 @@ task test_leave_register_states();
   feed(60, 4, 300);
   expect_complete(1_000_000);
 endtask
+
+// A further session appears while the old one drains. Its datagrams are dropped and counted until
+// the drain ends, and it is adopted from its first datagram after that.
+task test_session_change_mid_drain();
+  rx_counts_t rx_before[3], rx_after[3];
+  recovery_counts_t recovery;
+  logic [31:0] status;
+  session_t second, third;
+  u64_t third_start, drain_start, drain_end, first_after, bytes_in_drain, delta;
+  int index, third_index, adopted_from;
+  int dropped_low[2], dropped_high[2];
+  bit reached;
+  start();
+  write(REG_PACE_RATE, 10);
+  prepublish(3_000);
+  join_session(1'b1, '0, 1, 4'b0011);
+  feed(400, 8, 100);
+
+  // Second session, with the output slowed to make the drain of the first long
+  second = gfh_publisher::session_name(seed * 100 + 91);
+  third  = gfh_publisher::session_name(seed * 100 + 92);
+  publisher.start_session(second);
+  prepublish(40);
+  out.ready_percent = 20;
+  fork
+    feed(100_000, 4, 200);
+  join_none
+  reached = 1'b0;
+  while (!reached && cycle < 3_000_000) begin
+    read(REG_STATUS, status);
+    reached = status[9];
+  end
+  check(reached, "DRAINING set by the second session");
+  drain_start = cycle;
+  wait_cycles(1_000);
+  stop_feeds();
+  wait_lines_idle();
+  read_counters(rx_before, recovery);
+
+  // Third session at a rate that overfills a line buffer within the drain
+  publisher.start_session(third);
+  prepublish(30);
+  third_start = cycle;
+  $display("[%0d] third session starts, drain running since %0d", cycle, drain_start);
+  fork
+    feed(100_000, 8, 90);
+  join_none
+  reached = 1'b1;
+  while (reached && cycle < 6_000_000) begin
+    read(REG_STATUS, status);
+    reached = status[9];
+  end
+  drain_end = cycle;
+  check(!reached, "DRAINING clears");
+  bytes_in_drain = 0;
+  foreach (refmodel.frames[i])
+  if (refmodel.frames[i].dgram != null && refmodel.frames[i].dgram.session == third
+        && refmodel.frames[i].source == SRC_LINE_A && refmodel.frames[i].last_cycle < drain_end)
+    bytes_in_drain += u64_t'(refmodel.frames[i].bytes.size());
+  $display("[%0d] drain ended %0d cycles after the third session started, with %0d bytes of it on line A",
+           cycle, drain_end - third_start, bytes_in_drain);
+  check(bytes_in_drain > 2 * 16_384, "the third session sent more than a line buffer holds during the drain");
+
+  // The model takes the first datagram of a session as its start, so widen its window to the drain
+  // and check the adoption here
+  refmodel.join_margin = drain_end - third_start + 1_000;
+  out.ready_percent = 100;
+  wait_cycles(4_000);
+  stop_feeds();
+  feed(40, 4, 200);
+  expect_complete(3_000_000);
+  check(refmodel.sessions == 3, $sformatf("three SESSION records (%0d)", refmodel.sessions));
+
+  // The third session is adopted from its first good datagram after the drain
+  first_after = '1;
+  foreach (refmodel.frames[i])
+  if (refmodel.frames[i].good() && refmodel.frames[i].dgram != null
+        && refmodel.frames[i].dgram.session == third && refmodel.frames[i].source != SRC_REPLAY
+        && refmodel.frames[i].last_cycle > drain_end && refmodel.frames[i].last_cycle < first_after)
+    first_after = refmodel.frames[i].last_cycle;
+  third_index = -1;
+  index = find_record(REC_SESSION);
+  while (index >= 0) begin
+    if (records[index].session() == third) third_index = index;
+    index = find_record(REC_SESSION, index + 1);
+  end
+  check(third_index >= 0, "SESSION record of the third session");
+  adopted_from = -1;
+  foreach (refmodel.frames[i])
+  if (refmodel.frames[i].dgram != null && refmodel.frames[i].dgram.session == third
+        && refmodel.frames[i].source == records[third_index].user.source
+        && refmodel.frames[i].ingress_time == records[third_index].user.ingress_time)
+    adopted_from = i;
+  check(adopted_from >= 0, "SESSION record of the third session names one of its datagrams");
+  $display("[%0d] third session adopted from a frame that ended at %0d, first after the drain at %0d",
+           cycle, refmodel.frames[adopted_from].last_cycle, first_after);
+  check(refmodel.frames[adopted_from].last_cycle + 200 > drain_end
+        && refmodel.frames[adopted_from].last_cycle <= first_after + 200,
+        "third session adopted from its first datagram after the drain");
+
+  // Every good datagram of the third session that ended during the drain counts as OTHER_SESSION
+  read_counters(rx_after, recovery);
+  for (int line = 0; line < 2; line++) begin
+    dropped_low[line]  = 0;
+    dropped_high[line] = 0;
+    foreach (refmodel.frames[i])
+    if (refmodel.frames[i].good() && refmodel.frames[i].dgram != null
+          && refmodel.frames[i].dgram.session == third
+          && refmodel.frames[i].source == source_e'(line)) begin
+      if (refmodel.frames[i].last_cycle + 200 < drain_end) dropped_low[line]++;
+      if (refmodel.frames[i].last_cycle < drain_end + 200) dropped_high[line]++;
+    end
+    delta = rx_after[line][RX_OTHER_SESSION] - rx_before[line][RX_OTHER_SESSION];
+    check(delta >= u64_t'(dropped_low[line]) && delta <= u64_t'(dropped_high[line]), $sformatf(
+          "line %0d counts %0d datagrams of the third session as OTHER_SESSION, expected %0d to %0d",
+          line,
+          delta,
+          dropped_low[line],
+          dropped_high[line]
+          ));
+  end
+endtask

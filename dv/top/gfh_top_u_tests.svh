@@ -1605,6 +1605,7 @@ task run();
     "end_repeat_same_line": test_end_repeat(1'b0);
     "end_repeat_other_line": test_end_repeat(1'b1);
     "leave_register_states": test_leave_register_states();
+    "session_change_mid_drain": test_session_change_mid_drain();
     default: check(1'b0, $sformatf("test %s exists", test_name));
   endcase
   end_test();

@@ -97,6 +97,7 @@ module tb_gfh_arb;
       .session_i            (session),
       .epoch_i              (epoch),
       .init_valid_i         (init_valid),
+      .draining_i           (1'b0),
       .learn_valid_o        (learn_valid),
       .learn_o              (learn),
       .adopt_valid_o        (adopt_valid),
