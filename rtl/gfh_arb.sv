@@ -26,6 +26,11 @@ module gfh_arb
     input logic          line_b_done_valid_i,
     input frame_done_t   line_b_done_i,
 
+    // First beats that left their decoder a cycle late, by line, and such a beat of line A due
+    // next cycle
+    input logic [1:0] msg_late_i,
+    input logic       line_a_late_next_i,
+
     // Replay datagrams that passed every check
     input  logic          replay_valid_i,
     output logic          replay_ready_o,
@@ -141,6 +146,7 @@ module gfh_arb
   logic          [     31:0]                       idle_q           [Lines];
 
   stamp_t                                          stamp_q;
+  stamp_t                                          stamp_previous_q;
   logic                                            enable;
   logic                                            session_known;
   logic                                            hold_q;
@@ -157,12 +163,14 @@ module gfh_arb
   assign enable        = state_i != RCV_IDLE;
   assign session_known = state_i == RCV_CATCHUP || state_i == RCV_LIVE;
 
-  // Free-running cycle counter for arrival stamps
+  // Free-running cycle counter for arrival stamps, with its previous value for late first beats
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      stamp_q <= '0;
+      stamp_q          <= '0;
+      stamp_previous_q <= '1;
     end else begin
-      stamp_q <= stamp_q + 1'b1;
+      stamp_q          <= stamp_q + 1'b1;
+      stamp_previous_q <= stamp_q;
     end
   end
 
@@ -272,11 +280,13 @@ module gfh_arb
         .rst_ni              (rst_ni),
         .msg_valid_i         (msg_valid[line]),
         .msg_i               (msg[line]),
+        .msg_late_i          (msg_late_i[line]),
         .header_valid_i      (header_valid[line]),
         .header_i            (header[line]),
         .done_valid_i        (done_valid[line]),
         .done_i              (done[line]),
         .stamp_i             (stamp_q),
+        .stamp_previous_i    (stamp_previous_q),
         .enable_i            (enable),
         .hold_i              (hold_q),
         .epoch_i             (epoch_i),
@@ -291,7 +301,7 @@ module gfh_arb
         .other_wait_i        (line_wait[1-line]),
         .other_stamp_i       (wait_stamp[1-line]),
         .other_may_wait_i    (may_wait[1-line]),
-        .other_slow_arrival_i(line == 1 && direct[0] && !fast[0]),
+        .other_slow_arrival_i(line == 1 && ((direct[0] && !fast[0]) || line_a_late_next_i)),
         .may_wait_o          (may_wait[line]),
         .direct_o            (direct[line]),
         .fast_o              (fast[line]),

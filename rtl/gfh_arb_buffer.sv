@@ -16,6 +16,7 @@ module gfh_arb_buffer
     // Datagram decoder
     input logic          msg_valid_i,
     input msg_beat_t     msg_i,
+    input logic          msg_late_i,
     input logic          header_valid_i,
     input dgram_header_t header_i,
     input logic          done_valid_i,
@@ -26,6 +27,7 @@ module gfh_arb_buffer
 
     // Block state
     input stamp_t   stamp_i,
+    input stamp_t   stamp_previous_i,
     input logic     enable_i,
     input logic     session_known_i,
     input session_t session_i,
@@ -215,7 +217,7 @@ module gfh_arb_buffer
     message_entry.len          = msg_i.desc.len;
     message_entry.frame        = msg_i.desc.frame;
     message_entry.ingress_time = msg_i.desc.ingress_time;
-    message_entry.stamp        = stamp_i;
+    message_entry.stamp        = msg_late_i ? stamp_previous_i : stamp_i;
     message_entry.start        = write_ptr_q[LINE_ADDR_WIDTH-1:0];
 
     header_entry               = '0;

@@ -17,6 +17,7 @@ module gfh_arb_line
     // Datagram decoder
     input logic          msg_valid_i,
     input msg_beat_t     msg_i,
+    input logic          msg_late_i,
     input logic          header_valid_i,
     input dgram_header_t header_i,
     input logic          done_valid_i,
@@ -27,6 +28,7 @@ module gfh_arb_line
 
     // Block state
     input stamp_t          stamp_i,
+    input stamp_t          stamp_previous_i,
     input logic            enable_i,
     input logic            hold_i,
     input epoch_t          epoch_i,
@@ -206,11 +208,13 @@ module gfh_arb_line
       .rst_ni           (rst_ni),
       .msg_valid_i      (msg_valid_i),
       .msg_i            (msg_i),
+      .msg_late_i       (msg_late_i),
       .header_valid_i   (header_valid_i),
       .header_i         (header_i),
       .done_valid_i     (done_valid_i),
       .done_i           (done_i),
       .stamp_i          (stamp_i),
+      .stamp_previous_i (stamp_previous_i),
       .enable_i         (enable_i),
       .session_known_i  (session_known_i),
       .session_i        (session_i),

@@ -23,6 +23,10 @@ module gfh_arb_seq
     input logic          line_b_done_valid_i,
     input frame_done_t   line_b_done_i,
 
+    // Late first beats of each line
+    input logic [1:0] msg_late_i,
+    input logic       line_a_late_next_i,
+
     // Replay datagrams that passed every check
     input  logic          replay_valid_i,
     output logic          replay_ready_o,
@@ -140,6 +144,8 @@ module gfh_arb_seq
       .line_b_header_i      (line_b_header_i),
       .line_b_done_valid_i  (line_b_done_valid_i),
       .line_b_done_i        (line_b_done_i),
+      .msg_late_i           (msg_late_i),
+      .line_a_late_next_i   (line_a_late_next_i),
       .replay_valid_i       (replay_valid_i),
       .replay_ready_o       (replay_ready_o),
       .replay_i             (replay_i),

@@ -155,6 +155,8 @@ module gfh_core
   rx_drop_t      [1:0] rx_drop;
   logic          [1:0] msg_valid;
   msg_beat_t     [1:0] msg;
+  logic          [1:0] msg_late;
+  logic          [1:0] late_next;
   logic          [1:0] header_valid;
   dgram_header_t [1:0] header;
   logic          [1:0] done_valid;
@@ -214,6 +216,8 @@ module gfh_core
       .done_i        (rx_done[0]),
       .msg_valid_o   (msg_valid[0]),
       .msg_o         (msg[0]),
+      .msg_late_o    (msg_late[0]),
+      .late_next_o   (late_next[0]),
       .header_valid_o(header_valid[0]),
       .header_o      (header[0]),
       .done_valid_o  (done_valid[0]),
@@ -232,6 +236,8 @@ module gfh_core
       .done_i        (rx_done[1]),
       .msg_valid_o   (msg_valid[1]),
       .msg_o         (msg[1]),
+      .msg_late_o    (msg_late[1]),
+      .late_next_o   (late_next[1]),
       .header_valid_o(header_valid[1]),
       .header_o      (header[1]),
       .done_valid_o  (done_valid[1]),
@@ -338,6 +344,8 @@ module gfh_core
       .line_b_header_i      (header[1]),
       .line_b_done_valid_i  (done_valid[1]),
       .line_b_done_i        (done[1]),
+      .msg_late_i           (msg_late),
+      .line_a_late_next_i   (late_next[0]),
       .replay_valid_i       (replay_valid_i),
       .replay_ready_o       (replay_ready_o),
       .replay_i             (replay_i),
@@ -635,11 +643,13 @@ module gfh_core
   assign epoch_o              = epoch;
 
   // Mark what has no consumer yet: two arbiter counters have no register, the request counts
-  // are kept in the register file, and the record counts are taken at the output port
+  // are kept in the register file, the record counts are taken at the output port, and only line
+  // B waits for a late first beat of the other line
   /* verilator lint_off UNUSEDSIGNAL */
   logic unused_signals;
   /* verilator lint_on UNUSEDSIGNAL */
   assign unused_signals = ^{arb_events.overflow, arb_events.frame_skipped, requests, retries,
+      late_next[1],
       retract_event, loss_event, rcv_events.loss};
 
   // Session records: SESSION at each adoption, END_OF_SESSION when the end is known

@@ -21,6 +21,11 @@ module gfh_dgram
     output logic      msg_valid_o,
     output msg_beat_t msg_o,
 
+    // First beat a cycle after the line beat that completed its first 16 bytes, and such a beat
+    // leaving in the next cycle
+    output logic msg_late_o,
+    output logic late_next_o,
+
     // Datagram header and result
     output logic          header_valid_o,
     output dgram_header_t header_o,
@@ -133,6 +138,8 @@ module gfh_dgram
   logic                             seq_low_full_q;
   logic                             frame_failed;
   dgram_header_t                    current_header;
+  logic                             late;
+  logic                             late_next;
 
   // Compare buffer addresses that may have wrapped
   function automatic logic later(input dgram_addr_t a, input dgram_addr_t b);
@@ -230,6 +237,13 @@ module gfh_dgram
   assign aborted = head_aborted || (ended && later(head.limit, end_address));
   assign emit = try_beat && ready;
   assign pop = emit && beat_last;
+
+  // A message found in the beat that completes its first 16 bytes enters the queue a cycle too
+  // late to leave with that beat. Mark its first beat so the arbiter stamps it with the line beat.
+  assign late = first_q && !later(head.first_limit, avail_q);
+  assign late_next = beat_valid_i && (push_count != '0) && !later(
+      push[0].first_limit, avail
+  ) && ((queue_count_q == '0) || ((queue_count_q == CountWidth'(1)) && pop));
 
   assign data_end = closing ? end_address : limit;
   assign byte_span = data_end - start;
@@ -394,15 +408,19 @@ module gfh_dgram
     if (!rst_ni) begin
       msg_valid_o    <= 1'b0;
       msg_o          <= '0;
+      msg_late_o     <= 1'b0;
+      late_next_o    <= 1'b0;
       header_valid_o <= 1'b0;
       header_o       <= '0;
       done_valid_o   <= 1'b0;
       done_o         <= '0;
     end else begin
       msg_valid_o    <= emit;
+      late_next_o    <= late_next;
       header_valid_o <= send_header || send_open;
       done_valid_o   <= send_done;
       if (emit) begin
+        msg_late_o <= late;
         msg_o.first <= first_q;
         msg_o.last <= beat_last;
         msg_o.data <= masked;

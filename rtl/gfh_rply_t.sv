@@ -496,6 +496,8 @@ module gfh_rply_t
       .done_i        (rx_done),
       .msg_valid_o   (msg_valid),
       .msg_o         (msg),
+      .msg_late_o    (),
+      .late_next_o   (),
       .header_valid_o(header_valid),
       .header_o      (header),
       .done_valid_o  (done_valid),

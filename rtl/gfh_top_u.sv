@@ -173,6 +173,8 @@ module gfh_top_u
       .done_i        (replay_rx_done),
       .msg_valid_o   (replay_msg_valid),
       .msg_o         (replay_msg),
+      .msg_late_o    (),
+      .late_next_o   (),
       .header_valid_o(replay_header_valid),
       .header_o      (replay_header),
       .done_valid_o  (replay_done_valid),

@@ -14,7 +14,7 @@ endfunction
 task test_end_repeat(bit other_line);
   gfh_datagram lost, ahead, ending;
   gfh_frame first_end, repeat_end;
-  int lengths[$];
+  int lengths [$];
   bit reached;
   int index;
   start();
@@ -29,7 +29,7 @@ task test_end_repeat(bit other_line);
   // Line A skips a datagram and holds the next, with the end behind it
   lost = publisher.datagram(4);
   for (int m = 0; m < 16; m++) lengths.push_back(12);
-  ahead = publisher.datagram_of(lengths);
+  ahead  = publisher.datagram_of(lengths);
   ending = publisher.end_of_session();
   send_line(SRC_LINE_A, model_a.frame(ahead, cycle));
   first_end = model_a.frame(ending, cycle);
@@ -38,9 +38,10 @@ task test_end_repeat(bit other_line);
   repeat_end = other_line ? model_b.frame(ending, cycle) : model_a.frame(ending, cycle);
   send_line(other_line ? SRC_LINE_B : SRC_LINE_A, repeat_end);
   wait_lines_idle();
-  $display("[%0d] line A skips %0d and holds %0d, first end at time %0d, repeat on line %s at time %0d",
-           cycle, lost.seq, ahead.seq, first_end.ingress_time, other_line ? "B" : "A",
-           repeat_end.ingress_time);
+  $display(
+      "[%0d] line A skips %0d and holds %0d, first end at time %0d, repeat on line %s at time %0d",
+      cycle, lost.seq, ahead.seq, first_end.ingress_time, other_line ? "B" : "A",
+      repeat_end.ingress_time);
 
   // Line B fills the gap once the skew window is over
   wait_cycles(4_000);
@@ -55,21 +56,25 @@ task test_end_repeat(bit other_line);
   index = find_record(REC_END_OF_SESSION);
   check(index >= 0, "END_OF_SESSION found");
   if (other_line)
-    check((records[index].user.source == SRC_LINE_A
+    check(
+        (records[index].user.source == SRC_LINE_A
            && records[index].user.ingress_time == first_end.ingress_time)
           || (records[index].user.source == SRC_LINE_B
-           && records[index].user.ingress_time == repeat_end.ingress_time), $sformatf(
-          "END_OF_SESSION has the line and time of one end datagram (line %0d time %0d)",
-          records[index].user.source,
-          records[index].user.ingress_time
-          ));
+           && records[index].user.ingress_time == repeat_end.ingress_time),
+        $sformatf(
+        "END_OF_SESSION has the line and time of one end datagram (line %0d time %0d)",
+        records[index].user.source,
+        records[index].user.ingress_time
+        ));
   else
-    check(records[index].user.source == SRC_LINE_A
-          && records[index].user.ingress_time == first_end.ingress_time, $sformatf(
-          "END_OF_SESSION has the time of the first end, not of its repeat (line %0d time %0d)",
-          records[index].user.source,
-          records[index].user.ingress_time
-          ));
+    check(
+        records[index].user.source == SRC_LINE_A
+          && records[index].user.ingress_time == first_end.ingress_time,
+        $sformatf(
+        "END_OF_SESSION has the time of the first end, not of its repeat (line %0d time %0d)",
+        records[index].user.source,
+        records[index].user.ingress_time
+        ));
 endtask
 
 // Register accesses in the first cycles of each state of a leave and of the join after it
@@ -110,7 +115,7 @@ task test_leave_register_states();
   filter_ticket = csr.push(1'b1, REG_LINE_A_GROUP, GROUP_A, 4'hf);
   irq_ticket = csr.push(1'b0, REG_IRQ_STATUS, '0, '0);
   while (csr.completed_count <= leave_ticket) wait_cycles(1);
-  leave_cycle = cycle;
+  leave_cycle  = cycle;
   cancel_cycle = cycle;
   refmodel.leave();
   while (csr.completed_count <= irq_ticket) wait_cycles(1);
@@ -134,8 +139,7 @@ task test_leave_register_states();
     polls++;
     if (status[8]) begin
       if (status[1:0] != STATE_CATCHUP || irq) begin
-        if (wrong == 0)
-          $display("[%0d] while LEAVING: STATUS %h, irq %0d", cycle, status, irq);
+        if (wrong == 0) $display("[%0d] while LEAVING: STATUS %h, irq %0d", cycle, status, irq);
         wrong++;
       end
     end else begin
@@ -145,7 +149,9 @@ task test_leave_register_states();
   end
   check(wrong == 0, $sformatf(
         "while LEAVING, STATE reads CATCHUP and IDLE is not raised (%0d of %0d reads wrong)",
-        wrong, polls));
+        wrong,
+        polls
+        ));
   check(idle_seen, "LEAVING clears");
   $display("[%0d] LEAVING cleared after %0d cycles and %0d reads", cycle, idle_cycle - leave_cycle,
            polls);
@@ -228,12 +234,14 @@ task test_session_change_mid_drain();
   check(!reached, "DRAINING clears");
   bytes_in_drain = 0;
   foreach (refmodel.frames[i])
-  if (refmodel.frames[i].dgram != null && refmodel.frames[i].dgram.session == third
+    if (refmodel.frames[i].dgram != null && refmodel.frames[i].dgram.session == third
         && refmodel.frames[i].source == SRC_LINE_A && refmodel.frames[i].last_cycle < drain_end)
-    bytes_in_drain += u64_t'(refmodel.frames[i].bytes.size());
-  $display("[%0d] drain ended %0d cycles after the third session started, with %0d bytes of it on line A",
-           cycle, drain_end - third_start, bytes_in_drain);
-  check(bytes_in_drain > 2 * 16_384, "the third session sent more than a line buffer holds during the drain");
+      bytes_in_drain += u64_t'(refmodel.frames[i].bytes.size());
+  $display(
+      "[%0d] drain ended %0d cycles after the third session started, with %0d bytes of it on line A",
+      cycle, drain_end - third_start, bytes_in_drain);
+  check(bytes_in_drain > 2 * 16_384,
+        "the third session sent more than a line buffer holds during the drain");
 
   // The model takes the first datagram of a session as its start, so widen its window to the drain
   // and check the adoption here
@@ -248,10 +256,10 @@ task test_session_change_mid_drain();
   // The third session is adopted from its first good datagram after the drain
   first_after = '1;
   foreach (refmodel.frames[i])
-  if (refmodel.frames[i].good() && refmodel.frames[i].dgram != null
+    if (refmodel.frames[i].good() && refmodel.frames[i].dgram != null
         && refmodel.frames[i].dgram.session == third && refmodel.frames[i].source != SRC_REPLAY
         && refmodel.frames[i].last_cycle > drain_end && refmodel.frames[i].last_cycle < first_after)
-    first_after = refmodel.frames[i].last_cycle;
+      first_after = refmodel.frames[i].last_cycle;
   third_index = -1;
   index = find_record(REC_SESSION);
   while (index >= 0) begin
@@ -261,16 +269,18 @@ task test_session_change_mid_drain();
   check(third_index >= 0, "SESSION record of the third session");
   adopted_from = -1;
   foreach (refmodel.frames[i])
-  if (refmodel.frames[i].dgram != null && refmodel.frames[i].dgram.session == third
+    if (refmodel.frames[i].dgram != null && refmodel.frames[i].dgram.session == third
         && refmodel.frames[i].source == records[third_index].user.source
         && refmodel.frames[i].ingress_time == records[third_index].user.ingress_time)
-    adopted_from = i;
+      adopted_from = i;
   check(adopted_from >= 0, "SESSION record of the third session names one of its datagrams");
-  $display("[%0d] third session adopted from a frame that ended at %0d, first after the drain at %0d",
-           cycle, refmodel.frames[adopted_from].last_cycle, first_after);
-  check(refmodel.frames[adopted_from].last_cycle + 200 > drain_end
+  $display(
+      "[%0d] third session adopted from a frame that ended at %0d, first after the drain at %0d",
+      cycle, refmodel.frames[adopted_from].last_cycle, first_after);
+  check(
+      refmodel.frames[adopted_from].last_cycle + 200 > drain_end
         && refmodel.frames[adopted_from].last_cycle <= first_after + 200,
-        "third session adopted from its first datagram after the drain");
+      "third session adopted from its first datagram after the drain");
 
   // Every good datagram of the third session that ended during the drain counts as OTHER_SESSION
   read_counters(rx_after, recovery);
@@ -293,4 +303,67 @@ task test_session_change_mid_drain();
           dropped_high[line]
           ));
   end
+endtask
+
+// Equal arrival stamps on two lines with different framing. Each pair sends one datagram on both
+// lines, timed so that the beats completing the first 16 bytes of its first message meet in one
+// cycle. The model checks with exact sources that line A wins every such pair.
+task test_equal_stamp_framings();
+  int tags[4] = '{-1, 100, -1, 100};
+  int options[4] = '{0, 0, 1, 3};
+  int pairs = 0, equal = 0, b_won = 0;
+  bit equal_seq[u64_t];
+  start();
+  refmodel.strict_source = 1'b1;
+  line_a.duty_percent = 100;
+  line_b.duty_percent = 100;
+  go_live();
+  for (int framing_a = 0; framing_a < 4; framing_a++)
+    for (int framing_b = 0; framing_b < 4; framing_b++) begin
+      if (framing_a == framing_b) continue;
+      model_a.path.vlan = tags[framing_a];
+      model_a.path.option_words = options[framing_a];
+      model_b.path.vlan = tags[framing_b];
+      model_b.path.option_words = options[framing_b];
+      for (int length = 1; length <= 24; length++) begin
+        gfh_datagram dgram;
+        gfh_frame frame_a, frame_b;
+        int beat_a, beat_b;
+        u64_t at;
+        wait_lines_idle();
+        wait_cycles(40);
+        dgram = publisher.datagram_of('{length, 20});
+        at = cycle + 8;
+        frame_a = model_a.frame(dgram, at);
+        frame_b = model_b.frame(dgram, at);
+        beat_a = (frame_a.payload_offset + dgram.message_offset[0] + (length < 16 ? length : 16) - 1)
+            / 8;
+        beat_b = (frame_b.payload_offset + dgram.message_offset[0] + (length < 16 ? length : 16) - 1)
+            / 8;
+        if (beat_a > beat_b) frame_b.not_before += u64_t'(beat_a - beat_b);
+        else frame_a.not_before += u64_t'(beat_b - beat_a);
+        line_a.schedule(frame_a);
+        line_b.schedule(frame_b);
+        wait_lines_idle();
+        pairs++;
+        if (frame_a.message_stamp_cycle(0) == frame_b.message_stamp_cycle(0)) begin
+          equal++;
+          equal_seq[dgram.seq] = 1'b1;
+        end
+      end
+    end
+  wait_cycles(200);
+  $display("[%0d] %0d pairs sent, %0d with equal stamps", cycle, pairs, equal);
+  check(equal * 10 >= pairs * 9, $sformatf("most pairs have equal stamps (%0d of %0d)", equal, pairs
+        ));
+  feed_heartbeat();
+  expect_complete(100_000);
+  foreach (records[i])
+    if (records[i].user.kind == REC_MESSAGE && equal_seq.exists(
+            records[i].user.seq
+        ) && records[i].user.source != SRC_LINE_A) begin
+      if (b_won < 5) $display("[%0d] line B won the equal pair at %0d", cycle, records[i].user.seq);
+      b_won++;
+    end
+  check(b_won == 0, $sformatf("line A won every pair with equal stamps (line B won %0d)", b_won));
 endtask

@@ -1606,6 +1606,7 @@ task run();
     "end_repeat_other_line": test_end_repeat(1'b1);
     "leave_register_states": test_leave_register_states();
     "session_change_mid_drain": test_session_change_mid_drain();
+    "equal_stamp_framings": test_equal_stamp_framings();
     default: check(1'b0, $sformatf("test %s exists", test_name));
   endcase
   end_test();

@@ -56,6 +56,9 @@ module tb_gfh_frontend;
   rx_drop_t drop[Chains];
   logic msg_valid[Chains];
   msg_beat_t msg[Chains];
+  logic msg_late[Chains];
+  logic late_next[Chains];
+  logic late_next_seen[Chains];
   logic header_valid[Chains];
   dgram_header_t header[Chains];
   logic done_valid[Chains];
@@ -97,6 +100,8 @@ module tb_gfh_frontend;
         .done_i        (rx_done[c]),
         .msg_valid_o   (msg_valid[c]),
         .msg_o         (msg[c]),
+        .msg_late_o    (msg_late[c]),
+        .late_next_o   (late_next[c]),
         .header_valid_o(header_valid[c]),
         .header_o      (header[c]),
         .done_valid_o  (done_valid[c]),
@@ -746,10 +751,15 @@ module tb_gfh_frontend;
       m = chains[c].expect_msgs.pop_front();
       m.beat_index = 0;
       m.first_out = cycle;
-      if ((m.index == 0) && (m.len > 0)) begin
-        m.frame.first_delay = int'(cycle - m.frame.accept[(m.first_byte + ((m.len < 16) ? m.len : 16) - 1) / 8]);
-      end
       m.queued = chains[c].last_event == cycle - 1;
+      if ((m.index == 0) && (m.len > 0)) begin
+        // A first beat marked late is stamped a cycle earlier by the arbiter
+        m.frame.first_delay = int'(cycle - m.frame.accept[(m.first_byte + ((m.len < 16) ? m.len : 16) - 1) / 8]) - int'(msg_late[c]);
+        if (msg_late[c] && !late_next_seen[c] && !m.queued) begin
+          check(1'b0, $sformatf(
+                "chain %0d %s: late first beat without warning a cycle before", c, m.frame.name));
+        end
+      end
       chains[c].current = m;
       check(m.frame.header_seen && !m.frame.done_seen, $sformatf(
             "chain %0d %s: message %0d outside its header and done", c, m.frame.name, m.index));
@@ -964,6 +974,7 @@ module tb_gfh_frontend;
         if (done_valid[c]) check_done(c, done[c]);
         if (events[c] != '0) check_events(c, events[c]);
       end
+      late_next_seen[c] = late_next[c];
     end
 
     initial begin
@@ -1374,7 +1385,7 @@ module tb_gfh_frontend;
   // Send each frame on both line chains, one with its beats back to back and one with gaps. The
   // arbiter orders copies by arrival stamp, so the first message of a frame must leave a fixed
   // delay after the line beat that completes its first 16 bytes, whatever the beats before it.
-  task automatic phase_equal_stamps(int frames);
+  task automatic phase_equal_stamps(int frames, bit same_framing);
     TbFrame pairs    [$];
     int     compared;
     for (int n = 0; n < frames; n++) begin
@@ -1383,9 +1394,11 @@ module tb_gfh_frontend;
       int steady;
       k[0] = good_knobs(0);
       k[1] = good_knobs(1);
-      k[1].vlan = k[0].vlan;
-      k[1].vid = k[0].vid;
-      k[1].header_length = k[0].header_length;
+      if (same_framing) begin
+        k[1].vlan = k[0].vlan;
+        k[1].vid = k[0].vid;
+        k[1].header_length = k[0].header_length;
+      end
       k[1].udp_checksum = k[0].udp_checksum;
       k[1].extra_tail = k[0].extra_tail;
       steady = $urandom_range(1);
@@ -1468,7 +1481,8 @@ module tb_gfh_frontend;
     phase_full_rate();
     phase_reset();
     phase_random(150, "random");
-    phase_equal_stamps(200);
+    phase_equal_stamps(200, 1'b1);
+    phase_equal_stamps(200, 1'b0);
 
     // Coverage of offsets, end positions and results
     for (int v = 0; v < 2; v++) begin
