@@ -1979,7 +1979,7 @@ Each receiver has a block of counters, line A at 0x400, line B at 0x440 and the 
      - Heartbeat datagrams that passed every check.
    * - +0x34
      - DUPLICATES
-     - Messages dropped because another copy of their sequence was accepted first, whether that copy has left or still waits in a store. Every message of a frame that is skipped whole is counted, and so is a replay copy of a delivered sequence that the merge drops. A copy that waits for an open frame is counted only if that frame commits.
+     - Messages dropped because another copy of their sequence was accepted first, whether that copy has left or still waits in a store. Every message of a frame that is skipped whole is counted, and so is a replay copy of a delivered sequence that the merge drops. A copy that waits for an open frame is counted only if that frame commits. A copy of a sequence for which no copy has been accepted is never counted here. A replay copy at or above the live head is therefore counted only under REPLAY_DROPS, and a late copy of a sequence that was declared lost and stored nowhere is not a duplicate either.
    * - +0x38
      - OTHER_SESSION
      - Datagrams dropped because they carried a session other than the current one.
@@ -2031,7 +2031,7 @@ The recovery counters sit at 0x500.
      - Line frames that failed at frame end after releasing at least one message.
    * - 0x530
      - REPLAY_DROPS
-     - Replay messages dropped (at or above the live head, outside the hold window, already delivered, or of an old session).
+     - Replay messages dropped (at or above the live head, outside the hold window, already delivered, declared lost, or of an old session).
    * - 0x534
      - REPLAY_REFUSALS
      - Replay messages refused because hold had no cell for them.

@@ -146,16 +146,19 @@ class gfh_counter_model;
       end
       counts[RX_FRAMES]++;
       verdict = classify(frame);
-      if (verdict != RX_PASSED) begin
-        counts[verdict]++;
-        continue;
+      if (verdict != RX_PASSED) counts[verdict]++;
+      else begin
+        counts[RX_DATAGRAMS]++;
+        if (frame.dgram.kind == DG_HEARTBEAT) counts[RX_HEARTBEATS]++;
+        if (other_session(frame)) counts[RX_OTHER_SESSION]++;
       end
-      counts[RX_DATAGRAMS]++;
-      if (frame.dgram.kind == DG_HEARTBEAT) counts[RX_HEARTBEATS]++;
-      if (other_session(frame)) counts[RX_OTHER_SESSION]++;
-      if (frame.dgram.kind != DG_DATA) continue;
 
-      // A good copy that was not delivered, of a sequence another good copy claimed first
+      // A copy that was not delivered, of a sequence another good copy claimed first. A line
+      // frame that fails at its end has had its messages classified as it arrived.
+      if (frame.dgram == null || frame.dgram.kind != DG_DATA || !(verdict == RX_PASSED
+          || (frame.source != SRC_REPLAY
+          && verdict inside {RX_FAIL_FCS, RX_FAIL_CHECKSUM, RX_FAIL_FRAMING})))
+        continue;
       foreach (frame.dgram.messages[m]) begin
         u64_t seq = frame.wire_seq + u64_t'(m);
         session_t id = frame.dgram.session;
@@ -163,9 +166,11 @@ class gfh_counter_model;
                 id
             ) && model.delivered[id].exists(
                 seq
-            ) && model.delivered[id][seq].frame != frame && claimed_before(
+            ) && model.delivered[id][seq].frame != frame && (claimed_before(
                 frame, m
-            ))
+            ) || overtaken(
+                frame, model.delivered[id][seq]
+            )))
           counts[RX_DUPLICATES]++;
       end
     end
@@ -191,6 +196,27 @@ class gfh_counter_model;
               other.frame
           ) == claim && other.frame.source < frame.source))
         return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  // A line copy that follows a higher sequence on its own line waits behind the message held
+  // ahead of its gap, so the other line's copy that fills the gap is classified first
+  function bit overtaken(gfh_frame frame, gfh_copy winner);
+    if (frame.source == SRC_REPLAY || winner.frame.source == SRC_REPLAY
+        || winner.frame.source == frame.source)
+      return 1'b0;
+    return behind_higher(frame, winner.seq);
+  endfunction
+
+  function bit behind_higher(gfh_frame frame, u64_t seq);
+    foreach (model.frames[i]) begin
+      gfh_frame earlier = model.frames[i];
+      if (earlier.source != frame.source || earlier == frame || !earlier.releases_messages()
+          || earlier.dgram.kind != DG_DATA || earlier.dgram.session != frame.dgram.session
+          || earlier.first_cycle >= frame.first_cycle)
+        continue;
+      if (model.frame_top(earlier) > seq + 1) return 1'b1;
     end
     return 1'b0;
   endfunction
