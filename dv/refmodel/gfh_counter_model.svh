@@ -66,7 +66,7 @@ class gfh_counter_model;
   endfunction
 
   // Receiver verdict of one frame, in the order of the counter table
-  function rx_counter_e classify(gfh_frame frame);
+  virtual function rx_counter_e classify(gfh_frame frame);
     bytes_t bytes = frame.bytes;
     int l3, header_bytes, total_length, udp_offset, udp_length, sum;
     logic [15:0] ether_type;
@@ -133,7 +133,7 @@ class gfh_counter_model;
   endfunction
 
   // Receiver counters of one source. The first frame after reset is discarded uncounted.
-  function void predict_receiver(source_e source, output rx_counts_t counts);
+  virtual function void predict_receiver(source_e source, output rx_counts_t counts);
     bit first = 1'b1;
     foreach (counts[i]) counts[i] = 0;
     foreach (model.frames[i]) begin
@@ -250,7 +250,7 @@ class gfh_counter_model;
   endfunction
 
   // Recovery counters from the requests, the output and the stimulus
-  function void predict_recovery(int unsigned dram_errors, output recovery_counts_t counts);
+  virtual function void predict_recovery(int unsigned dram_errors, output recovery_counts_t counts);
     foreach (counts[i]) counts[i] = 0;
     counts[RC_GAPS_OPENED] = gaps_opened();
 

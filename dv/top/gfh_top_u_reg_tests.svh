@@ -97,7 +97,8 @@ task check_status(string when, int unsigned state, int unsigned server);
   check(status[9:8] == 2'b00, $sformatf("%s: neither LEAVING nor DRAINING", when));
   check(status[13:12] == 2'(server), $sformatf(
         "%s: SERVER reads %0d, expected %0d", when, status[13:12], server));
-  check(status[17:16] == 2'b00, $sformatf("%s: TCP_STATE reads 0 in build U", when));
+  check(status[17:16] == expected_tcp_state(), $sformatf(
+        "%s: TCP_STATE reads %0d, expected %0d", when, status[17:16], expected_tcp_state()));
   if (state == STATE_LIVE)
     check(status[3:2] == MODE_CUT_THROUGH, $sformatf(
           "%s: MODE is CUT_THROUGH (%0d)", when, status[3:2]));
@@ -226,7 +227,7 @@ task check_counters(logic [RECOVERY_COUNTERS-1:0] skip = '0, bit after_reset = 1
   recovery_counts_t recovery, expected;
   string receivers[3] = '{"line A", "line B", "replay"};
   wait_lines_idle();
-  while (!rply_rx.idle()) wait_cycles(8);
+  while (!replay_idle()) wait_cycles(8);
   wait_cycles(200);
   read_counters(rx, recovery);
 

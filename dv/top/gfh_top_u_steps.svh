@@ -132,6 +132,15 @@ task prime_receivers();
   while (!(line_a.idle() && line_b.idle() && rply_rx.idle())) @(posedge clk);
 endtask
 
+// Report the replay side to the shared register steps
+function bit replay_idle();
+  return rply_rx.idle();
+endfunction
+
+function logic [1:0] expected_tcp_state();
+  return 2'd0;
+endfunction
+
 // Put one datagram on the lines, each through its own model
 task send_both(gfh_datagram dgram, u64_t at);
   gfh_frame frames[$];
