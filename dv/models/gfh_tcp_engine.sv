@@ -90,6 +90,7 @@ module gfh_tcp_engine
   u64_t login_accepted_cycle = 0;
   u64_t open_cycles[$];
   u64_t end_cycles[$];
+  u64_t failure_cycles[$];
   gfh_frame delivered[$];
 
   // Connection state
@@ -483,6 +484,7 @@ module gfh_tcp_engine
       end else if (state == TCP_ESTABLISHED && !(rx_tvalid_o && !rx_tready_i) && drop_due()) begin
         drops++;
         end_cycles.push_back(cycle_i);
+        failure_cycles.push_back(cycle_i);
         drop_after_data[server] = -1;
         $display("[%0d] tcp engine: connection to server %0d dropped inside a Data message",
                  cycle_i, server);

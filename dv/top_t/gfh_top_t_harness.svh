@@ -323,6 +323,7 @@ typedef struct {
   u64_t         first;
   int unsigned  count;
   int           pending;
+  byte unsigned pending_type;
 } port_event_t;
 
 localparam byte unsigned MSG_LOGIN = 8'h4c;
@@ -363,6 +364,7 @@ function automatic void port_event(port_event_e kind, byte unsigned message_type
   entry.first = 0;
   entry.count = 0;
   entry.pending = client_bytes.size();
+  entry.pending_type = client_bytes.size() >= 3 ? client_bytes[2] : 8'h00;
   if (kind == PORT_CLIENT && message_type inside {MSG_LOGIN, MSG_REQUEST} && message.size() >= 13)
     entry.session = {get_bytes(message, 3, 8), 16'(get_bytes(message, 11, 2))};
   if (kind == PORT_CLIENT && message_type == MSG_REQUEST && message.size() >= 23) begin

@@ -117,6 +117,15 @@ task prime_receivers();
   while (!(line_a.idle() && line_b.idle())) @(posedge clk);
 endtask
 
+// Report the replay side to the shared register steps
+function bit replay_idle();
+  return tcp.items.size() == 0;
+endfunction
+
+function logic [1:0] expected_tcp_state();
+  return tcp_state;
+endfunction
+
 // Put one datagram on the lines, each through its own model
 task send_both(gfh_datagram dgram, u64_t at);
   gfh_frame frames[$];

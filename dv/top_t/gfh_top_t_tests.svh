@@ -868,6 +868,12 @@ task run();
     "random": test_random(0);
     "random_reset": test_random(2);
     "random_all": test_random(0, 1'b1);
+    "reg_restart_status": test_reg_restart_status();
+    "reg_counters_replay": test_reg_counters_replay();
+    "reg_counters_connection": test_reg_counters_connection();
+    "reg_counters_failover": test_reg_counters_failover();
+    "latency_line_a": test_latency_line_a();
+    "drain": test_drain();
     default: check(1'b0, $sformatf("test %s exists", test_name));
   endcase
   end_test();

@@ -137,11 +137,14 @@ module tb_gfh_top_t;
   int unsigned requests_checked = 0;
 
   `include "gfh_top_t_harness.svh"
+  `include "gfh_top_t_counters.svh"
 
   // Tests live in a class so that the simulator keeps each one a separate routine
   class gfh_top_t_tests;
     `include "gfh_top_t_steps.svh"
     `include "gfh_top_t_tests.svh"
+    `include "gfh_top_u_reg_tests.svh"
+    `include "gfh_top_t_reg_tests.svh"
   endclass
 
   gfh_top_t_tests env;
