@@ -7,7 +7,7 @@ class gfh_counter_model_t extends gfh_counter_model;
   localparam u64_t RETIRE_MARGIN = 64;
 
   // Requests timed out by each connection failure, as the model could bound them
-  int unsigned failure_low[$];
+  int unsigned failure_low [$];
   int unsigned failure_high[$];
 
   function new(gfh_refmodel model);
@@ -45,8 +45,13 @@ class gfh_counter_model_t extends gfh_counter_model;
       foreach (frame.dgram.messages[m]) begin
         u64_t seq = frame.wire_seq + u64_t'(m);
         session_t id = frame.dgram.session;
-        if (model.delivered.exists(id) && model.delivered[id].exists(seq)
-            && model.delivered[id][seq].frame != frame && claimed_before(frame, m))
+        if (model.delivered.exists(
+                id
+            ) && model.delivered[id].exists(
+                seq
+            ) && model.delivered[id][seq].frame != frame && claimed_before(
+                frame, m
+            ))
           counts[RX_DUPLICATES]++;
       end
     end
@@ -70,14 +75,16 @@ class gfh_counter_model_t extends gfh_counter_model;
   // Whether a later request asked again for part of a request before a cycle
   function bit asked_again_before(int index, u64_t at);
     for (int j = index + 1; j < model.farm.log.size(); j++)
-    if (model.farm.log[j].valid && model.farm.log[j].cycle < at
-          && overlap(model.farm.log[index], model.farm.log[j]))
+    if (model.farm.log[j].valid && model.farm.log[j].cycle < at && overlap(
+            model.farm.log[index], model.farm.log[j]
+        ))
       return 1'b1;
     return 1'b0;
   endfunction
 
   function bit opened_between(u64_t from, u64_t to);
-    foreach (tcp.open_cycles[i]) if (tcp.open_cycles[i] > from && tcp.open_cycles[i] < to) return 1'b1;
+    foreach (tcp.open_cycles[i])
+    if (tcp.open_cycles[i] > from && tcp.open_cycles[i] < to) return 1'b1;
     return 1'b0;
   endfunction
 
@@ -113,8 +120,9 @@ class gfh_counter_model_t extends gfh_counter_model;
             sure = 1'b1;
             failure_low[f]++;
           end
-          if (!filled_before(entry, failures[f] > RETIRE_MARGIN ? failures[f] - RETIRE_MARGIN : 0))
-          begin
+          if (!filled_before(
+                  entry, failures[f] > RETIRE_MARGIN ? failures[f] - RETIRE_MARGIN : 0
+              )) begin
             maybe = 1'b1;
             failure_high[f]++;
           end
@@ -129,7 +137,7 @@ class gfh_counter_model_t extends gfh_counter_model;
   // FAILOVERS counts each open of the connection to another server than the open before it
   function u64_t connection_moves(u64_t from);
     u64_t moves = 0;
-    int previous = -1;
+    int   previous = -1;
     foreach (port_log[i]) begin
       if (port_log[i].kind != PORT_OPEN || port_log[i].cycle < from) continue;
       if (previous >= 0 && port_log[i].server != previous) moves++;
@@ -154,7 +162,7 @@ class gfh_counter_model_t extends gfh_counter_model;
     u64_t low, high;
     super.predict_recovery(dram_errors, counts);
     timeout_bounds(tcp.failure_cycles, u64_t'(timeout_cycles), low, high);
-    counts[RC_TIMEOUTS] = low;
+    counts[RC_TIMEOUTS]  = low;
     counts[RC_FAILOVERS] = connection_moves(reset_release_cycle);
   endfunction
 

@@ -23,12 +23,19 @@ task check_request_counters();
   counters_t.timeout_bounds(tcp.failure_cycles, u64_t'(timeout_cycles), low, high);
   cut = counters_t.cut_requests(reset_release_cycle);
   foreach (tcp.failure_cycles[f])
-    $display("connection failure at %0d: %0d to %0d requests in flight on it", tcp.failure_cycles[f],
-             counters_t.failure_low[f], counters_t.failure_high[f]);
+    $display(
+        "connection failure at %0d: %0d to %0d requests in flight on it",
+        tcp.failure_cycles[f],
+        counters_t.failure_low[f],
+        counters_t.failure_high[f]
+    );
   $display("REQUESTS %0d, RETRIES %0d, TIMEOUTS %0d; model %0d, %0d, %0d to %0d, %0d requests cut",
-           requests, retries, timeouts, expected[RC_REQUESTS], expected[RC_RETRIES], low, high, cut);
-  check(u64_t'(requests) >= expected[RC_REQUESTS] && u64_t'(requests) <= expected[RC_REQUESTS] + cut,
-        $sformatf("REQUESTS reads %0d, model %0d with %0d cut", requests, expected[RC_REQUESTS], cut));
+           requests, retries, timeouts, expected[RC_REQUESTS], expected[RC_RETRIES], low, high,
+           cut);
+  check(
+      u64_t'(requests) >= expected[RC_REQUESTS] && u64_t'(requests) <= expected[RC_REQUESTS] + cut,
+      $sformatf("REQUESTS reads %0d, model %0d with %0d cut", requests, expected[RC_REQUESTS], cut
+      ));
   check(u64_t'(retries) >= expected[RC_RETRIES] && u64_t'(retries) <= expected[RC_RETRIES] + cut,
         $sformatf("RETRIES reads %0d, model %0d with %0d cut", retries, expected[RC_RETRIES], cut));
   check(u64_t'(timeouts) >= low && u64_t'(timeouts) <= high + cut, $sformatf(
@@ -62,8 +69,8 @@ task test_reg_counters_replay();
   wait_cycles(200);
   check_replay_counters();
   read(REG_RX_BASE + 12'(128 + 4 * RX_FAIL_FRAMING), value);
-  check(value == 1, $sformatf("replay FAIL_FRAMING counts the overrunning Data message (%0d)",
-                              value));
+  check(value == 1, $sformatf("replay FAIL_FRAMING counts the overrunning Data message (%0d)", value
+        ));
   read(REG_RX_BASE + 12'(128 + 4 * RX_DUPLICATES), value);
   check(value != 0, $sformatf("replay DUPLICATES counts the second copies (%0d)", value));
   check_request_counters();
@@ -111,8 +118,10 @@ task test_reg_counters_connection();
   check(open_servers() == "0,0,0", $sformatf("connections to server 0 only (%s)", open_servers()));
   wait_cycles(200);
   check_request_counters();
-  check(counters_t.failure_low.size() == 2 && counters_t.failure_low[0] > 1
-        && counters_t.failure_low[1] > 1, "several requests were in flight at each failure");
+  check(
+      counters_t.failure_low.size() == 2 && counters_t.failure_low[0] > 1
+        && counters_t.failure_low[1] > 1,
+      "several requests were in flight at each failure");
   read(REG_IRQ_STATUS, status);
   check(!status[IRQ_FAILOVER] && !status[IRQ_REPLAY_DOWN], $sformatf(
         "neither FAILOVER nor REPLAY_DOWN (%h)", status));
@@ -152,7 +161,8 @@ task test_reg_counters_failover();
   check(status[13:12] == 2'd1, $sformatf("STATUS.SERVER reads 1 (%0d)", status[13:12]));
 
   // The gap of the join backlog is checked by reg_counters_connection
-  check_counters((RECOVERY_COUNTERS'(1) << RC_GAPS_OPENED) | (RECOVERY_COUNTERS'(7) << RC_REQUESTS));
+  check_counters(
+      (RECOVERY_COUNTERS'(1) << RC_GAPS_OPENED) | (RECOVERY_COUNTERS'(7) << RC_REQUESTS));
 endtask
 
 // Live latency on line A over every payload offset, 8 to 512-byte messages
