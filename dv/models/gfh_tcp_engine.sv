@@ -50,6 +50,7 @@ module gfh_tcp_engine
     byte unsigned kind;
     int           taken;
     bit           on_wire;
+    int           fails_at;
     u64_t         byte_cycles[$];
   endclass
 
@@ -71,6 +72,11 @@ module gfh_tcp_engine
   int drop_after_data[SERVERS];
   int end_after_data[SERVERS];
   int unknown_after_data[SERVERS];
+  int misfit_after_data[SERVERS];
+  int misfit_logins[SERVERS];
+  int early_data[SERVERS];
+  byte unsigned misfit_type = MSG_HEARTBEAT;
+  int misfit_length = 2;
   bit drop_to_closed = 1'b0;
 
   // What was seen, for the tests
@@ -91,6 +97,9 @@ module gfh_tcp_engine
   u64_t open_cycles[$];
   u64_t end_cycles[$];
   u64_t failure_cycles[$];
+  u64_t accept_cycles[$];
+  int unsigned misfits_sent = 0;
+  int unsigned early_data_sent = 0;
   gfh_frame delivered[$];
 
   // Connection state
@@ -133,6 +142,9 @@ module gfh_tcp_engine
       drop_after_data[i] = -1;
       end_after_data[i] = -1;
       unknown_after_data[i] = -1;
+      misfit_after_data[i] = -1;
+      misfit_logins[i] = 0;
+      early_data[i] = 0;
       opens_to[i] = 0;
       logins_to[i] = 0;
     end
@@ -196,8 +208,8 @@ module gfh_tcp_engine
   endfunction
 
   // Queue a server message in time order behind messages due no later
-  function automatic void queue_message(byte unsigned kind, const ref bytes_t payload,
-                                        input u64_t at, input gfh_frame frame);
+  function automatic gfh_tcp_item queue_message(byte unsigned kind, const ref bytes_t payload,
+                                                input u64_t at, input gfh_frame frame);
     gfh_tcp_item item = new();
     int index = items.size();
     put_bytes(item.bytes, u64_t'(payload.size() + 1), 2);
@@ -208,8 +220,10 @@ module gfh_tcp_engine
     item.not_before = at;
     item.taken = 0;
     item.on_wire = 1'b0;
+    item.fails_at = 0;
     while (index > 0 && items[index-1].not_before > at && !items[index-1].on_wire) index--;
     items.insert(index, item);
+    return item;
   endfunction
 
   // Wrap a build U response as a Data message, carrying its house datagram only
@@ -226,7 +240,54 @@ module gfh_tcp_engine
     frame.wire_seq = response.wire_seq;
     frame.framing_error = response.framing_error;
     frame.note = "tcp";
-    queue_message(MSG_DATA, payload, response.not_before, frame);
+    void'(queue_message(MSG_DATA, payload, response.not_before, frame));
+  endfunction
+
+  // A message of misfit_type whose length field is misfit_length. A Data message carries the
+  // start of a house datagram of the login's session, or one that runs past the longest Data.
+  function automatic void queue_misfit(u64_t at);
+    gfh_tcp_item item;
+    gfh_datagram dgram = new();
+    gfh_message  message = new();
+    bytes_t encoded, payload;
+    dgram.session = login_session;
+    dgram.seq = 1;
+    dgram.kind = DG_DATA;
+    message.seq = 1;
+    for (int i = 0; i < misfit_length - 1 - DGRAM_HEADER_BYTES - 2; i++)
+    message.data.push_back(8'(rng.range(0, 255)));
+    if (message.data.size() == 0) message.data.push_back(8'h00);
+    dgram.messages.push_back(message);
+    encoded = dgram.encode();
+    for (int i = 0; i < misfit_length - 1; i++)
+    payload.push_back(misfit_type == MSG_DATA && i < encoded.size() ? encoded[i] : 8'h00);
+    item = queue_message(misfit_type, payload, at, null);
+    item.fails_at = 3;
+    misfits_sent++;
+    $display("[%0d] tcp engine: type %h of length %0d queued by server %0d", cycle_i, misfit_type,
+             misfit_length, server);
+  endfunction
+
+  // Data of the login's session from its first sequence, sent ahead of Login accepted. The
+  // block drops it, so the reference model holds no copy of its messages.
+  function automatic void queue_early_data(int count);
+    gfh_datagram replies[$];
+    farm.publisher.replay(login_session, 1, count, replies);
+    foreach (replies[i]) begin
+      gfh_frame frame = new();
+      bytes_t   payload = replies[i].encode();
+      frame.source = SRC_REPLAY;
+      frame.dgram = replies[i];
+      frame.bytes = payload;
+      frame.payload_offset = 0;
+      frame.wire_seq = replies[i].seq;
+      frame.dropped = 1'b1;
+      frame.note = "tcp before login";
+      void'(queue_message(MSG_DATA, payload, cycle_i, frame));
+      early_data_sent++;
+    end
+    $display("[%0d] tcp engine: %0d Data messages from sequence 1 queued ahead of Login accepted",
+             cycle_i, replies.size());
   endfunction
 
   // Serve one whole client message
@@ -236,6 +297,7 @@ module gfh_tcp_engine
     byte unsigned kind = message[2];
     gfh_replay_server peer = farm.servers[server];
     u64_t at = cycle_i + u64_t'(peer.round_trip);
+    gfh_tcp_item item;
 
     if (logged_out) session_error("bytes after Logout");
     case (kind)
@@ -250,16 +312,30 @@ module gfh_tcp_engine
         if (reject_logins[server] > 0) begin
           reject_logins[server]--;
           reply.push_back(8'h01);
-          queue_message(MSG_REJECTED, reply, at, null);
+          item = queue_message(MSG_REJECTED, reply, at, null);
+          item.fails_at = 3;
           return;
+        end
+        if (misfit_logins[server] > 0) begin
+          misfit_logins[server]--;
+          queue_misfit(at);
+          return;
+        end
+        if (early_data[server] > 0) begin
+          queue_early_data(early_data[server]);
+          early_data[server] = 0;
         end
         put_bytes(reply, login_session[79:16], 8);
         put_bytes(reply, u64_t'(login_session[15:0]), 2);
         if (wrong_session_logins[server] > 0) begin
           wrong_session_logins[server]--;
           reply[9] = reply[9] ^ 8'h5a;
-        end else accepted = 1'b1;
-        queue_message(MSG_ACCEPTED, reply, at, null);
+          item = queue_message(MSG_ACCEPTED, reply, at, null);
+          item.fails_at = item.bytes.size();
+        end else begin
+          accepted = 1'b1;
+          void'(queue_message(MSG_ACCEPTED, reply, at, null));
+        end
       end
       MSG_REQUEST: begin
         bytes_t frame;
@@ -316,10 +392,14 @@ module gfh_tcp_engine
       item.byte_cycles.push_back(cycle_i);
       item.taken = beat_offsets[i] + 1;
       rx_bytes++;
+
+      // The block can tell a failure once it has the byte that shows it
+      if (item.taken == item.fails_at) failure_cycles.push_back(cycle_i);
       if (item.taken == item.bytes.size()) begin
         if (item.kind == MSG_ACCEPTED && accepted) begin
           accept_delivered = 1'b1;
           login_accepted_cycle = cycle_i;
+          accept_cycles.push_back(cycle_i);
         end
         if (item.frame != null) finish_data(item);
         if (items.size() != 0 && items[0] == item) void'(items.pop_front());
@@ -333,6 +413,7 @@ module gfh_tcp_engine
   function automatic void finish_data(gfh_tcp_item item);
     gfh_frame frame = item.frame;
     int size = frame.bytes.size();
+    gfh_tcp_item failing;
     frame.beat_cycles.delete();
     for (int k = 0; k * LINE_KEEP_WIDTH < size; k++) begin
       int last = k * LINE_KEEP_WIDTH + LINE_KEEP_WIDTH - 1;
@@ -349,7 +430,8 @@ module gfh_tcp_engine
     if (server >= 0 && end_after_data[server] == data_since_open) begin
       bytes_t none;
       end_after_data[server] = -1;
-      queue_message(MSG_END, none, cycle_i, null);
+      failing = queue_message(MSG_END, none, cycle_i, null);
+      failing.fails_at = 3;
       while (items.size() != 0 && items[$].kind != MSG_END) void'(items.pop_back());
       server_ended = 1'b1;
       $display("[%0d] tcp engine: End of session from server %0d", cycle_i, server);
@@ -357,8 +439,13 @@ module gfh_tcp_engine
     if (server >= 0 && unknown_after_data[server] == data_since_open) begin
       bytes_t none;
       unknown_after_data[server] = -1;
-      queue_message(8'h7e, none, cycle_i, null);
+      failing = queue_message(8'h7e, none, cycle_i, null);
+      failing.fails_at = 3;
       $display("[%0d] tcp engine: message of unknown type from server %0d", cycle_i, server);
+    end
+    if (server >= 0 && misfit_after_data[server] == data_since_open) begin
+      misfit_after_data[server] = -1;
+      queue_misfit(cycle_i);
     end
   endfunction
 
@@ -502,7 +589,7 @@ module gfh_tcp_engine
               heartbeat_per_mille
           )) begin
         bytes_t none;
-        queue_message(MSG_HEARTBEAT, none, cycle_i, null);
+        void'(queue_message(MSG_HEARTBEAT, none, cycle_i, null));
       end
 
       // Stalls hold both directions

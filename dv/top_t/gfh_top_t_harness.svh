@@ -330,6 +330,7 @@ localparam byte unsigned MSG_LOGIN = 8'h4c;
 localparam byte unsigned MSG_REQUEST = 8'h52;
 localparam byte unsigned MSG_LOGOUT = 8'h4f;
 localparam byte unsigned MSG_DATA = 8'h53;
+localparam byte unsigned MSG_HEARTBEAT = 8'h48;
 localparam int unsigned DATA_HEADER_SPLITS = 24;
 
 port_event_t port_log[$];

@@ -18,6 +18,11 @@ task apply_reset(int cycles = 8);
   @(posedge clk);
 endtask
 
+// Register values that the failure checks follow
+int unsigned backoff_cycles = 6_000;
+int attempts = 3;
+logic [SERVERS-1:0] usable_servers = '0;
+
 // Register accesses
 task csr_write(logic [11:0] address, logic [31:0] data, output logic [1:0] response,
                input logic [3:0] strobe = 4'hf);
@@ -30,6 +35,8 @@ task csr_write(logic [11:0] address, logic [31:0] data, output logic [1:0] respo
     REG_TICK_CYCLES: shadow_tick = data[15:0];
     REG_PACE_OUTSTANDING: shadow_outstanding = data[3:0] > 8 ? 8 : data[3:0];
     REG_REQUEST_TIMEOUT: timeout_cycles = data;
+    REG_BACKOFF: backoff_cycles = data;
+    REG_ATTEMPTS: attempts = data[3:0] == 0 ? 1 : int'(data[3:0]);
     default: ;
   endcase
 endtask
@@ -98,6 +105,7 @@ task join_session(bit any, session_t id, u64_t first, logic [SERVERS-1:0] server
   write(REG_JOIN_FIRST_LO, first[31:0]);
   write(REG_JOIN_FIRST_HI, first[63:32]);
   refmodel.join_command(any, id, first, servers, cycle);
+  foreach (usable_servers[n]) usable_servers[n] = servers[n] && farm.servers[n].enabled;
   write(REG_CMD, 32'h1);
   cancel_cycle = cycle;
   $display("[%0d] joined session %s from %0d", cycle, any ? "any" : $sformatf("%h", id), first);

@@ -371,6 +371,7 @@ task test_connection_drop(bit to_closed);
   check_retry_exact(0);
   read(REG_IRQ_STATUS, status);
   check(!status[IRQ_FAILOVER], "no FAILOVER");
+  check_failure_rules(to_closed ? "connection closed" : "connection failed", 1);
 endtask
 
 // The server ends the session or sends a type not in the table: the block connects again
@@ -390,6 +391,7 @@ task test_server_message_failure(bit end_of_session);
   check(refmodel.losses == 0, "no LOSS");
   read(REG_IRQ_STATUS, status);
   check(!status[IRQ_FAILOVER], "no FAILOVER");
+  check_failure_rules(end_of_session ? "server end of session" : "unknown type", 1);
 endtask
 
 // The first server refuses every login, the second takes the session
@@ -408,6 +410,7 @@ task test_login_refused();
   check(refmodel.losses == 0, "no LOSS");
   read(REG_IRQ_STATUS, status);
   check(status[IRQ_FAILOVER], "FAILOVER raised");
+  check_failure_rules("login refused", 2);
 endtask
 
 // Server 0 never answers a Login. Each Login is given up after REQUEST_TIMEOUT, the same
@@ -450,6 +453,7 @@ task test_login_timeout();
   check(refmodel.losses == 0, "no LOSS");
   read(REG_IRQ_STATUS, status);
   check(status[IRQ_FAILOVER], "FAILOVER raised");
+  check_failure_rules("login unanswered", 2);
 endtask
 
 // Login accepted with another session counts as a failure, then the same server is retried
@@ -464,6 +468,7 @@ task test_login_wrong_session();
   check(tcp.logins_to[0] == 2, $sformatf("second login to server 0 (%0d)", tcp.logins_to[0]));
   check(requests_to(1) == 0, "no failover");
   check(refmodel.losses == 0, "no LOSS");
+  check_failure_rules("login for another session", 1);
 endtask
 
 // Random traffic with the faults of build U, over a session split at random bytes
@@ -706,6 +711,7 @@ task test_login_refused_then_drop();
   check_retry_exact(1);
   read(REG_IRQ_STATUS, status);
   check(status[IRQ_FAILOVER], "FAILOVER raised for the move to server 1");
+  check_failure_rules("login refused, then a drop", 3);
 endtask
 
 // Server messages start at every lane of a stream beat, and beats end at every byte of a Data
@@ -841,6 +847,229 @@ task test_end_of_session();
   check(port_find(PORT_OPEN, end_cycle) < 0, "no connection opened after the end of session");
 endtask
 
+// Connection failures. "At once" is read as within CLOSE_BOUND cycles of the byte or state that
+// shows the failure, and the open after a backoff is allowed OPEN_BOUND cycles for the engine's
+// open handshake.
+localparam u64_t CLOSE_BOUND = 16;
+localparam u64_t OPEN_BOUND = 32;
+
+// Requests of the port log sent on the connection opened at one index, before a cycle
+function void requests_on(int open_index, u64_t limit, ref port_event_t sent[$]);
+  for (int i = open_index + 1; i < port_log.size() && port_log[i].kind != PORT_OPEN; i++)
+  if (port_log[i].kind == PORT_CLIENT && port_log[i].message_type == MSG_REQUEST
+        && port_log[i].cycle < limit)
+    sent.push_back(port_log[i]);
+endfunction
+
+function bit first_in(const ref u64_t cycles[$], input u64_t from, input u64_t to,
+                      output u64_t found);
+  foreach (cycles[i])
+  if (cycles[i] > from && cycles[i] < to) begin
+    found = cycles[i];
+    return 1'b1;
+  end
+  return 1'b0;
+endfunction
+
+function bit logout_between(int first, int last);
+  for (int i = first + 1; i < last; i++)
+  if (port_log[i].kind == PORT_CLIENT && port_log[i].message_type == MSG_LOGOUT) return 1'b1;
+  return 1'b0;
+endfunction
+
+// Next usable server after one, in index order with wrap-around
+function int next_usable(int server);
+  for (int step = 1; step <= SERVERS; step++)
+  if (usable_servers[(server+step)%SERVERS]) return (server + step) % SERVERS;
+  return server;
+endfunction
+
+function int lowest_usable();
+  for (int n = 0; n < SERVERS; n++) if (usable_servers[n]) return n;
+  return -1;
+endfunction
+
+// Walk the connections since reset and check every failure on them: the close at once, no
+// client message between the failure and the close, the backoff and the server of the next
+// open, and the order of the parts sent again on it. A failed login may be followed by a Logout,
+// since the specification does not say whether one is sent.
+function void check_failure_rules(string when, int expected_failures);
+  int opens[$];
+  int failures_on[SERVERS];
+  int failures = 0;
+  u64_t worst_close = 0, worst_open = 0;
+  foreach (failures_on[n]) failures_on[n] = 0;
+  foreach (port_log[i])
+  if (port_log[i].kind == PORT_OPEN && port_log[i].cycle >= reset_release_cycle) opens.push_back(i);
+  foreach (opens[k]) begin
+    port_event_t connection = port_log[opens[k]];
+    u64_t ending = k + 1 < opens.size() ? port_log[opens[k+1]].cycle : '1;
+    u64_t failure, accepted, close_cycle, delay, backoff;
+    bit found, timed_out = 1'b0, login_stage;
+    int close_index = -1, login_index = -1, server = connection.server, expected;
+    port_event_t sent_before[$], sent_after[$];
+    string name, stage;
+
+    // The failure on this connection: a byte or state from the engine, or a login left
+    // unanswered until the close
+    found = first_in(tcp.failure_cycles, connection.cycle, ending, failure);
+    for (int i = opens[k] + 1; i < port_log.size() && port_log[i].cycle < ending; i++) begin
+      if (port_log[i].kind == PORT_CLOSE && close_index < 0) close_index = i;
+      if (port_log[i].kind == PORT_CLIENT && port_log[i].message_type == MSG_LOGIN) login_index = i;
+    end
+    login_stage =
+        !first_in(tcp.accept_cycles, connection.cycle, found ? failure : ending, accepted);
+    if (!login_stage) foreach (failures_on[n]) failures_on[n] = 0;
+    if (!found && login_stage && login_index >= 0 && close_index >= 0
+        && port_log[close_index].cycle + 16 >= port_log[login_index].cycle + timeout_cycles) begin
+      found = 1'b1;
+      timed_out = 1'b1;
+      failure = port_log[close_index].cycle;
+    end
+    if (!found) continue;
+    failures++;
+    failures_on[server]++;
+    stage = "";
+    if (timed_out) stage = " (login unanswered)";
+    else if (login_stage) stage = " (at the login)";
+    name = $sformatf("failure %0d at %0d on server %0d%s", failures, failure, server, stage);
+
+    // Closed at once, with nothing but a Logout of a failed login in between
+    close_index = -1;
+    for (int i = opens[k] + 1; i < port_log.size() && port_log[i].cycle < ending; i++)
+    if (port_log[i].kind == PORT_CLOSE && port_log[i].cycle >= failure) begin
+      close_index = i;
+      break;
+    end
+    check(close_index >= 0, $sformatf("%s: tcp_close_o pulsed", name));
+    if (close_index < 0) continue;
+    close_cycle = port_log[close_index].cycle;
+    if (timed_out)
+      check(close_cycle <= port_log[login_index].cycle + timeout_cycles + CLOSE_BOUND, $sformatf(
+            "%s: given up %0d cycles after the Login, REQUEST_TIMEOUT %0d",
+            name,
+            close_cycle - port_log[login_index].cycle,
+            timeout_cycles
+            ));
+    if (close_cycle - failure > worst_close) worst_close = close_cycle - failure;
+    check(close_cycle - failure <= CLOSE_BOUND, $sformatf(
+          "%s: closed %0d cycles after it, at most %0d", name, close_cycle - failure, CLOSE_BOUND));
+    for (int i = opens[k] + 1; i < close_index; i++)
+    if (port_log[i].kind == PORT_CLIENT && port_log[i].cycle > failure)
+      check(login_stage && port_log[i].message_type == MSG_LOGOUT, $sformatf(
+            "%s: no client message of type %h after it", name, port_log[i].message_type));
+    if (login_stage && logout_between(opens[k], close_index))
+      $display("%s: Logout before the close", name);
+    else if (login_stage) $display("%s: no Logout before the close", name);
+    if (k + 1 >= opens.size()) continue;
+
+    // The next open: same server until ATTEMPTS failures there, then the next usable one, and
+    // after every usable server has failed the lowest one again
+    expected = server;
+    backoff  = u64_t'(backoff_cycles) << (failures_on[server] - 1);
+    if (failures_on[server] >= attempts) begin
+      expected = next_usable(server);
+      if (failures_on[expected] >= attempts) begin
+        expected = lowest_usable();
+        foreach (failures_on[n]) failures_on[n] = 0;
+      end
+    end
+    check(port_log[opens[k+1]].server == expected, $sformatf(
+          "%s: next open to server %0d (%0d)", name, expected, port_log[opens[k+1]].server));
+    delay = port_log[opens[k+1]].cycle - failure;
+    if (delay > backoff && delay - backoff > worst_open) worst_open = delay - backoff;
+    check(delay + (timed_out ? CLOSE_BOUND : 0) >= backoff && delay <= backoff + OPEN_BOUND,
+          $sformatf("%s: opened again %0d cycles after it, backoff %0d", name, delay, backoff));
+
+    // Parts of the requests in flight sent again in sequence order
+    requests_on(opens[k], failure, sent_before);
+    requests_on(opens[k+1], '1, sent_after);
+    begin
+      u64_t previous = 0;
+      int again = 0, disorder = 0;
+      string order = "";
+      foreach (sent_after[a]) begin
+        port_event_t part = sent_after[a];
+        bit overlaps = 1'b0;
+        foreach (sent_before[b])
+        if (part.session == sent_before[b].session
+              && part.first < sent_before[b].first + sent_before[b].count
+              && sent_before[b].first < part.first + part.count)
+          overlaps = 1'b1;
+        if (!overlaps) continue;
+        again++;
+        if (part.first < previous) disorder++;
+        previous = part.first;
+        order = {order, $sformatf(" %0d+%0d", part.first, part.count)};
+      end
+      if (again != 0) $display("%s: parts sent again:%s", name, order);
+      check(disorder == 0, $sformatf(
+            "%s: %0d parts sent again in sequence order (%0d not)", name, again, disorder));
+    end
+  end
+  $display(
+      "%s: %0d connection failures, closed at most %0d cycles after one, open at most %0d late",
+      when, failures, worst_close, worst_open);
+  check(failures == expected_failures, $sformatf(
+        "%s: %0d connection failures seen, %0d expected", when, failures, expected_failures));
+endfunction
+
+// A server message whose length does not fit its type fails the connection: a Heartbeat of
+// length 2 and a Data message of length 20, each in place of Login accepted, and later a Data
+// message of length 1,474 in the middle of the replay. Server 0 fails twice, so the connection
+// moves to server 1, which fails once and is connected again.
+task test_server_length_misfit();
+  logic [31:0] status;
+  start(4'b0011, 3_000);
+  write(REG_ATTEMPTS, 2);
+  tcp.misfit_type = MSG_HEARTBEAT;
+  tcp.misfit_length = 2;
+  tcp.misfit_logins[0] = 2;
+  tcp.misfit_after_data[1] = 5;
+  prepublish(2_000);
+  join_session(1'b1, '0, 1, 4'b0011);
+  fork
+    feed(100, 4, 300);
+    begin
+      while (tcp.misfits_sent < 1) wait_cycles(1);
+      tcp.misfit_type   = MSG_DATA;
+      tcp.misfit_length = 20;
+      while (tcp.misfits_sent < 2) wait_cycles(1);
+      tcp.misfit_length = 1_474;
+    end
+  join_none
+  while (tcp.misfits_sent < 3 && cycle < 400_000) wait_cycles(16);
+  check(tcp.misfits_sent == 3, "three messages of a misfit length sent");
+  wait_feeds();
+  expect_complete(800_000);
+  check(open_servers() == "0,0,1,1", $sformatf(
+        "connections to servers 0, 0, 1 and 1 (%s)", open_servers()));
+  check(requests_to(0) == 0 && refmodel.losses == 0, "nothing requested from server 0, no LOSS");
+  read(REG_IRQ_STATUS, status);
+  check(status[IRQ_FAILOVER] && !status[IRQ_REPLAY_DOWN], $sformatf(
+        "FAILOVER raised and REPLAY_DOWN not (%h)", status));
+  check_failure_rules("misfit lengths", 3);
+endtask
+
+// Data messages that arrive between Login and Login accepted are dropped. Their messages are
+// requested once the login is accepted and delivered from the answers.
+task test_data_before_login();
+  start(4'b0011);
+  tcp.early_data[0] = 200;
+  prepublish(600);
+  join_session(1'b1, '0, 1, 4'b0011);
+  feed(100, 4, 300);
+  expect_complete(400_000);
+  check(tcp.early_data_sent != 0, $sformatf(
+        "%0d Data messages sent ahead of Login accepted", tcp.early_data_sent));
+  check(tcp.opens == 1 && tcp.closes == 0 && tcp.failure_cycles.size() == 0,
+        "the connection stayed up");
+  check(farm.log.size() != 0 && farm.log[0].first == 1, $sformatf(
+        "the first request asks for sequence 1 (%0d)", farm.log.size() != 0 ? farm.log[0].first : 0
+        ));
+  check(refmodel.losses == 0, "no LOSS");
+endtask
+
 task run();
   case (test_name)
     "reset_only": test_reset_only();
@@ -864,6 +1093,8 @@ task run();
     "reply_split_offsets": test_reply_split_offsets();
     "leave_mid_catchup": test_leave_mid_catchup();
     "logout_at_failover": test_logout_at_failover();
+    "server_length_misfit": test_server_length_misfit();
+    "data_before_login": test_data_before_login();
     "end_of_session": test_end_of_session();
     "random": test_random(0);
     "random_reset": test_random(2);
