@@ -90,7 +90,7 @@ The plan was reviewed before any design work by reviewers who had only the requi
      - medium
      - Build T connects and logs in at the join and stays logged in for the session. After a connection failure it connects and logs in again after the backoff, and after a failover at once, to the server that gfh_rcv names for new requests.
      - Gap request target measured in build T. Top tests of a failed, closed or refused connection and of a dead server.
-     - passes (``top_t.gap_request``, 35 cycles against 1,216, ``top_t.server_dies``, ``top_t.login_refused``, ``make test``). ``top_t.connection_drop`` and ``top_t.connection_closed`` reconnect but fail a testbench check that miscounts requests sent before cycle 2,000
+     - passes (``top_t.gap_request``, 35 cycles against 1,216, ``top_t.server_dies``, ``top_t.login_refused``, ``top_t.login_timeout``, ``top_t.connection_drop``, ``top_t.connection_closed``, ``make test``)
    * - R14
      - Requests waited for a full count of tokens, so a 290-message gap with 100 tokens waited 32 us.
      - low
