@@ -11,7 +11,7 @@ LIST_u := rtl/gfh_u.f
 TOP_t := gfh_top_t
 LIST_t := rtl/gfh_t.f
 
-.PHONY: all lint test elab model mutants synth gate clean
+.PHONY: all lint test elab model mutants formal synth gate clean
 
 all: lint test elab
 
@@ -60,6 +60,10 @@ model:
 # Planted faults, each on a copy of the tree against the test named in its row
 mutants:
 	@BUILD=$(BUILD) dv/mutants/run.sh
+
+# SymbiYosys proofs of the properties at the formal sizes, one line per property
+formal:
+	@BUILD=$(BUILD) dv/formal/run.sh
 
 # Synthesis and timing with the OpenROAD flow, outside CI
 # DESIGN_NAME and UNIT_FILES select a single unit, as syn/config.mk describes.

@@ -9,3 +9,4 @@ dv/models/gfh_stream_sink.sv
 dv/models/gfh_out_sink.sv
 dv/models/gfh_csr_master.sv
 dv/top/tb_gfh_top_u.sv
+dv/sva/gfh_sva.sv

@@ -10,3 +10,4 @@ dv/models/gfh_out_sink.sv
 dv/models/gfh_csr_master.sv
 dv/models/gfh_tcp_engine.sv
 dv/top_t/tb_gfh_top_t.sv
+dv/sva/gfh_sva.sv
