@@ -66,7 +66,7 @@ The plan was reviewed before any design work by reviewers who had only the requi
      - medium
      - Each part takes its own table entry and its own tokens.
      - Formal bound on requests in flight at 2 outstanding, and a top test with out-of-order partial responses and then a dead server.
-     - passes (``r9_partial_then_dead``, ``make test``); the outstanding bound also passes in the recovery unit test, and the formal bound is not built
+     - passes (``r9_partial_then_dead``, ``make test``). The formal bound passes in ``make formal``: on ``gfh_rcv`` with two request entries, requests in flight never exceed PACE_OUTSTANDING and each request is sent with fewer in flight (abc pdr, unbounded). The outstanding bound also passes in the recovery unit test
    * - R10
      - Eight-byte messages, line B 10 cycles behind A, and A loses a frame. B's first copy waited behind about 137 buffered duplicates dropped one per cycle, about 130 cycles against the 10-cycle limit.
      - high
@@ -96,7 +96,7 @@ The plan was reviewed before any design work by reviewers who had only the requi
      - low
      - A request takes the smallest of the gap, ``burst`` and the tokens held.
      - Proof that the bucket is never exceeded, and a top test of request sizes against tokens.
-     - passes (``r14_request_sizes``, ``make test``); the proof of the bucket bound is not built
+     - passes (``r14_request_sizes``, ``make test``). The bucket proof passes in ``make formal``: on ``gfh_rcv``, every request count is at least 1, at most PACE_BURST and at most the tokens of the bucket as the specification counts it, with ticks exactly TICK_CYCLES apart (k-induction at depth 6, unbounded)
    * - S1
      - Both lines are live with ``head`` at 1000. A frame on line A has a high bit of its sequence flipped, which only the FCS shows, so its first message is AHEAD and lists a gap of about 2\ :sup:`40` sequences. The frame fails, ``head`` returns only to its first claim and the gap stays. Real messages then count as fills, the false range is requested and declared lost, and the feed breaks again and again.
      - high

@@ -333,6 +333,77 @@ Performance targets
      - ``drain``
      - Share of cycles with a valid output beat while 64-byte live messages drain from the spill with more than 300 messages behind them, at least 90% with a 120-cycle DRAM and the output ready.
 
+Formal
+------
+
+``make formal`` proves the properties below with SymbiYosys at the formal sizes of ``gfh_pkg`` (``GFH_FORMAL``: 8-bit sequences, 3 gap entries, 2 requests outstanding, a hold window of 8 and 2 servers). Each property is proved on the smallest unit that holds its state. The behaviour of the unit's neighbours is written as assumptions, and each assumption is asserted in the top-level testbenches or in the neighbour's own proof, as the second table gives. A proof starts in the reset state: every register with a reset starts in its reset value and every other register starts unknown. The target prints one line per property and fails on a failed, undecided or timed-out proof. It runs in about a minute on 2 cores.
+
+The proofs read Yosys's ``read_slang``, which takes immediate assertions only, so each property is written as immediate assertions over auxiliary state in a harness in ``dv/formal``. The same properties are written again as concurrent assertions in ``dv/sva`` and bound into the units, so they run in every top-level test of ``make test`` in both builds.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 14 34 18 12
+
+   * - Property
+     - Units
+     - What is proved
+     - Engine, depth and time
+     - Status
+   * - 1. Output order
+     - ``gfh_merge``
+     - From the first SESSION record after a join, every MESSAGE, LOSS and END_OF_SESSION record starts at N. N is set by SESSION and RETRACT and moves past each MESSAGE and LOSS. A record keeps its kind to its last beat.
+     - abc pdr
+     - not proved (see below)
+   * - 2. Delivered once or dropped as a copy
+     - none
+     - none
+     - none
+     - not built
+   * - 3. Request pacing
+     - ``gfh_rcv``
+     - Every request count is at least 1, at most PACE_BURST and at most the tokens of a bucket counted as the specification defines it (empty at reset, PACE_RATE tokens at each tick, capped at PACE_BURST, debited as the request is taken). Ticks come exactly TICK_CYCLES apart. Requests in flight never exceed PACE_OUTSTANDING, and each request is sent with fewer in flight.
+     - k-induction (smtbmc, yices) at depth 6 for the bucket and ticks, abc pdr for the requests in flight, 40 s
+     - passes
+   * - 4. Gap request bound
+     - none
+     - none
+     - none
+     - not built
+   * - 5. Switch to cut-through
+     - ``gfh_merge``
+     - The merge enters cut-through only from holding, in the cycle it starts the live message at N, with no gap listed, hold empty and no message left in the spill ring by the merge's own count. That message is the next record on the output.
+     - abc pdr, 20 s
+     - passes
+
+``gfh_rcv`` does not elaborate with 8-bit sequences, since it compares 32-bit offsets, so property 3 is proved at the full sequence width with two request entries, a hold window of 8 and 15 hold cells. The bucket and tick proof needs helper assertions that tie the auxiliary bucket and tick counter to the unit's own ``tokens_q``, ``debit_q``, ``tick_count_q`` and issue pipeline. They are proved with the property, so they add nothing to what is assumed. Property 5 counts the spill ring as drained by the merge's own count of the messages it wrote there (``spill_held_q``), because ``gfh_spill`` counts a message some cycles after the merge writes it. The relation between the two counts is not proved.
+
+Property 1 does not yet close. The assumptions below removed every counterexample that came from an environment the block cannot produce, and abc pdr then ran for more than 15 minutes without a result. The concurrent form, ``gfh_sva_order``, is checked at the block output in every top-level test.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 12 48
+
+   * - Assumption
+     - Property
+     - Where it is asserted
+   * - The pacing registers do not change after the first cycle.
+     - 3
+     - A condition of the proof. ``gfh_sva_pacing`` checks the same rules in simulation and skips a request decided within 31 cycles of a write to a pacing register, which the old values govern.
+   * - The live stream carries line messages only, with ``flags.stored`` clear.
+     - 5
+     - ``LiveFromLines`` in ``gfh_sva_switch``, bound into ``gfh_merge``.
+   * - An offered live beat, frame event, session event or loss range stays, unchanged, until it is taken.
+     - 1
+     - ``live_stable`` and ``frame_stable`` in ``gfh_merge``. The session event and loss range are held by ``gfh_core`` and ``gfh_seq`` and are not asserted.
+   * - A join comes only while the merge is idle, and a session change only once the last change has sent its SESSION record and drained. One SESSION record follows each join or change, from the next cycle, with the first sequence that it gave.
+     - 1
+     - ``gfh_core`` sends the SESSION record from the cycle after ``init_valid``. The rest follows from the recovery states of ``gfh_rcv`` and is not asserted.
+   * - Between a join and its SESSION record, hold, the spill ring and replay offer no message and no loss is offered.
+     - 1
+     - Not asserted. Hold and the spill ring are emptied by the leave before a join, and no request is sent before the SESSION record.
+
+``dv/formal/faults.sh`` plants each fault of ``dv/formal/faults.txt`` in a copy of the RTL and checks that its proof fails. Every fault listed there is found: a count one above the tokens, a tick one cycle early and a request sent with the outstanding limit already reached (property 3), and a switch without the switch conditions, a switch from spilling and a switch that ignores the spill ring (property 5).
+
 Cover points
 ------------
 

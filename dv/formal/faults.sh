@@ -4,6 +4,7 @@
 set -euo pipefail
 
 build=${BUILD:-build}/formal_faults
+only=${FORMAL_ONLY:-}
 rm -rf "$build"
 mkdir -p "$build"
 
@@ -12,6 +13,7 @@ index=0
 while IFS='|' read -r name file expression; do
   [[ -z "$name" || "$name" == \#* ]] && continue
   index=$((index + 1))
+  [ -z "$only" ] || [ "$only" = "$name" ] || continue
   copy="$build/$index"
   mkdir -p "$copy"
   cp -r rtl "$copy/rtl"

@@ -7,43 +7,43 @@ module gfh_rcv_bucket
     parameter bit CHECK_PACING = 1'b1,
     parameter bit CHECK_FLIGHT = 1'b1
 ) (
-    input logic       clk_i,
-    input gfh_cfg_t   cfg_i,
-    input gfh_cmd_t   cmd_i,
-    input logic       learn_valid_i,
-    input learn_t     learn_i,
-    input logic       adopt_valid_i,
-    input learn_t     adopt_i,
-    input logic       session_end_i,
-    input seq_t       next_i,
-    input mode_e      mode_i,
-    input logic [3:0] hold_free_cells_i,
-    input logic       refusing_i,
-    input logic       replay_refused_i,
-    input logic       output_stalled_i,
-    input logic       offer_valid_i,
-    input seq_range_t offer_i,
-    input logic       query_ready_i,
-    input logic       answer_valid_i,
-    input logic       answer_part_i,
-    input seq_range_t answer_i,
-    input logic       answer_end_i,
-    input logic       replay_fill_valid_i,
-    input seq_t       replay_fill_seq_i,
-    input logic       req_ready_i,
-    input logic       connection_failed_i,
-    input logic       server_exhausted_i,
-    input server_t    connection_server_i,
-    input logic       replay_down_i,
-    input logic       lost_ready_i
+    input logic             clk_i,
+    input gfh_cfg_t         cfg_i,
+    input gfh_cmd_t         cmd_i,
+    input logic             learn_valid_i,
+    input learn_t           learn_i,
+    input logic             adopt_valid_i,
+    input learn_t           adopt_i,
+    input logic             session_end_i,
+    input seq_t             next_i,
+    input mode_e            mode_i,
+    input logic       [3:0] hold_free_cells_i,
+    input logic             refusing_i,
+    input logic             replay_refused_i,
+    input logic             output_stalled_i,
+    input logic             offer_valid_i,
+    input seq_range_t       offer_i,
+    input logic             query_ready_i,
+    input logic             answer_valid_i,
+    input logic             answer_part_i,
+    input seq_range_t       answer_i,
+    input logic             answer_end_i,
+    input logic             replay_fill_valid_i,
+    input seq_t             replay_fill_seq_i,
+    input logic             req_ready_i,
+    input logic             connection_failed_i,
+    input logic             server_exhausted_i,
+    input server_t          connection_server_i,
+    input logic             replay_down_i,
+    input logic             lost_ready_i
 );
 
   localparam int unsigned LevelWidth = $clog2(ENTRIES) + 1;
 
   // Unit under proof, which starts in its reset state
-  logic                  req_valid;
-  request_t              req;
-  logic [LevelWidth-1:0] in_flight;
+  logic                      req_valid;
+  request_t                  req;
+  logic     [LevelWidth-1:0] in_flight;
 
   /* verilator lint_off PINCONNECTEMPTY */
   gfh_rcv #(
@@ -128,11 +128,11 @@ module gfh_rcv_bucket
   end
 
   // Count the bucket as the specification defines it, debiting each request as it is taken
-  logic             send;
-  logic             tick;
-  logic [     16:0] bucket_q = '0;
-  logic [     17:0] bucket_sum;
-  logic [     16:0] bucket_d;
+  logic        send;
+  logic        tick;
+  logic [16:0] bucket_q = '0;
+  logic [17:0] bucket_sum;
+  logic [16:0] bucket_d;
 
   assign send = req_valid && req_ready_i;
   assign tick = u_rcv.tick_q;
@@ -183,8 +183,9 @@ module gfh_rcv_bucket
       // Check ticks exactly TICK_CYCLES apart, the first within two cycles of the registers
       if (tick) begin
         assert (cfg_i.tick_cycles != '0);
-        if (ticked_q) assert (since_tick_q + 17'd1 == 17'(cfg_i.tick_cycles));
-        else assert (since_tick_q + 17'd1 >= 17'(cfg_i.tick_cycles));
+        if (ticked_q)
+          assert (since_tick_q + 17'd1 == 17'(cfg_i.tick_cycles));
+          else assert (since_tick_q + 17'd1 >= 17'(cfg_i.tick_cycles));
       end
       if (cfg_i.tick_cycles != '0) begin
         assert (since_tick_q < 17'(cfg_i.tick_cycles) + 17'd2);
@@ -259,8 +260,9 @@ module gfh_rcv_bucket
       end else begin
         assert (tick_count < 17'(cfg_i.tick_cycles));
         assert (tick == (tick_count + 17'd1 >= 17'(cfg_i.tick_cycles)));
-        if (ticked_q) assert (since_tick_q == tick_count);
-        else assert (since_tick_q == tick_count + 17'd1);
+        if (ticked_q)
+          assert (since_tick_q == tick_count);
+          else assert (since_tick_q == tick_count + 17'd1);
       end
     end
   end

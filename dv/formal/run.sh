@@ -9,31 +9,42 @@ limit=${FORMAL_LIMIT:-600}
 only=${FORMAL_ONLY:-}
 export TMPDIR=/tmp
 
-# Property, its proof file and the units it is proved on
+# Property, its proof file, what it proves, the units it is proved on and its time limit in
+# seconds. A property without a proof file has no proof yet and fails.
 proofs=(
-  "3|rcv_bucket|token bucket, tick period and requests in flight|gfh_rcv"
+  "1|merge_order|output order between recovery records|gfh_merge|300"
+  "2||every accepted message delivered once or dropped as a copy||"
+  "3|rcv_bucket|token bucket, tick period and requests in flight|gfh_rcv|$limit"
+  "4||gap requested within GAP_WAIT + 16 cycles||"
+  "5|merge_switch|switch to cut-through|gfh_merge|$limit"
 )
 
 # Stage the RTL and the proof files in the build folder
 rm -rf "$build"
 mkdir -p "$build"
 cp -r "$rtl" "$build/rtl"
-cp dv/formal/*.sv dv/formal/*.sby dv/formal/*.v "$build/"
+cp dv/formal/*.sv dv/formal/*.sby dv/formal/*.v dv/formal/*.f "$build/"
 
 failed=0
 for row in "${proofs[@]}"; do
-  IFS='|' read -r property name what units <<<"$row"
+  IFS='|' read -r property name what units seconds_limit <<<"$row"
   [ -z "$only" ] || [ "$only" = "$name" ] || continue
+  if [ -z "$name" ]; then
+    echo "formal: property $property, $what: fail (no proof)"
+    failed=1
+    continue
+  fi
   echo "formal: property $property, $what ($units), running $name.sby"
   start=$(date +%s)
   status=0
-  (cd "$build" && timeout "$limit" sby -j 2 -f "$name.sby") >"$build/$name.log" 2>&1 || status=$?
+  (cd "$build" && timeout "$seconds_limit" sby -j 2 -f "$name.sby") >"$build/$name.log" 2>&1 ||
+    status=$?
   seconds=$(($(date +%s) - start))
 
   # Every task must report PASS; a failure, an undecided proof or the time limit fails it
   verdict=pass
   if [ "$status" -eq 124 ]; then
-    verdict="fail (timed out after $limit s)"
+    verdict="fail (undecided after $seconds_limit s)"
   else
     tasks=$(sed -n '/^\[tasks\]/,/^\[/{/^[a-z]/p}' "dv/formal/$name.sby")
     for task in ${tasks:-""}; do

@@ -1,6 +1,8 @@
 // Property checks bound into the units
 
 `include "sva/gfh_sva_pacing.svh"
+`include "sva/gfh_sva_switch.svh"
+`include "sva/gfh_sva_order.svh"
 
 bind gfh_rcv gfh_sva_pacing #(
     .ENTRIES(ENTRIES)
@@ -13,4 +15,29 @@ bind gfh_rcv gfh_sva_pacing #(
     .req_i      (req_o),
     .tick_i     (tick_q),
     .in_flight_i(in_flight_o)
+);
+
+bind gfh_merge gfh_sva_switch u_sva_switch (
+    .clk_i       (clk_i),
+    .rst_ni      (rst_ni),
+    .mode_i      (mode_o),
+    .next_i      (next_o),
+    .live_valid_i(live_valid_i),
+    .live_ready_i(live_ready_o),
+    .live_i      (live_i),
+    .gaps_empty_i(gaps_empty_i),
+    .hold_empty_i(hold_empty_i),
+    .spill_held_i(spill_held_q != '0),
+    .out_valid_i (out_valid_o),
+    .out_i       (out_o)
+);
+
+bind gfh_core gfh_sva_order u_sva_order (
+    .clk_i       (clk_i),
+    .rst_ni      (rst_ni),
+    .out_tdata_i (out_tdata_o),
+    .out_tvalid_i(out_tvalid_o),
+    .out_tlast_i (out_tlast_o),
+    .out_tuser_i (out_tuser_o),
+    .out_tready_i(out_tready_i)
 );

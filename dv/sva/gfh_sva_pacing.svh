@@ -6,14 +6,14 @@ module gfh_sva_pacing
     parameter int unsigned ENTRIES = OUTSTANDING,
     parameter int unsigned LEVEL_WIDTH = $clog2(ENTRIES) + 1
 ) (
-    input logic                   clk_i,
-    input logic                   rst_ni,
-    input gfh_cfg_t               cfg_i,
-    input logic                   req_valid_i,
-    input logic                   req_ready_i,
-    input request_t               req_i,
-    input logic                   tick_i,
-    input logic [LEVEL_WIDTH-1:0] in_flight_i
+    input logic                       clk_i,
+    input logic                       rst_ni,
+    input gfh_cfg_t                   cfg_i,
+    input logic                       req_valid_i,
+    input logic                       req_ready_i,
+    input request_t                   req_i,
+    input logic                       tick_i,
+    input logic     [LEVEL_WIDTH-1:0] in_flight_i
 );
 
   // Registers in effect, one cycle after the register file
@@ -38,10 +38,9 @@ module gfh_sva_pacing
       settle_q      <= '1;
     end else begin
       tick_cycles_q <= cfg_i.tick_cycles;
-      rate_q        <= cfg_i.pace_rate;
-      burst_q       <= cfg_i.pace_burst;
-      limit_q       <= (cfg_i.pace_outstanding > 4'(ENTRIES)) ? 4'(ENTRIES) :
-          cfg_i.pace_outstanding;
+      rate_q <= cfg_i.pace_rate;
+      burst_q <= cfg_i.pace_burst;
+      limit_q <= (cfg_i.pace_outstanding > 4'(ENTRIES)) ? 4'(ENTRIES) : cfg_i.pace_outstanding;
       if (changed) settle_q <= '1;
       else if (settle_q != '0) settle_q <= settle_q - 5'd1;
     end

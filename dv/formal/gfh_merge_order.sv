@@ -1,0 +1,313 @@
+// Merge output order and switchover proof
+
+module gfh_merge_order
+  import gfh_pkg::*;
+#(
+    parameter bit CHECK_SWITCH = 1'b1,
+    parameter bit CHECK_ORDER  = 1'b1
+) (
+    input logic clk_i,
+    input logic live_valid_i,
+    input msg_beat_t live_i,
+    input logic replay_valid_i,
+    input msg_beat_t replay_i,
+    input logic frame_valid_i,
+    input frame_event_t frame_i,
+    input seq_t head_i,
+    input logic gaps_empty_i,
+    input logic claim_wait_i,
+    input logic join_i,
+    input logic change_i,
+    input seq_t join_first_i,
+    input logic leave_i,
+    input logic [15:0] spill_low_water_i,
+    input logic loss_valid_i,
+    input loss_range_t loss_i,
+    input logic session_valid_i,
+    input session_event_t session_i,
+    input logic hold_live_ready_i,
+    input logic hold_live_refuse_i,
+    input logic hold_replay_ready_i,
+    input logic hold_replay_refuse_i,
+    input logic hold_drain_valid_i,
+    input msg_beat_t hold_drain_i,
+    input logic hold_empty_i,
+    input logic hold_live_idle_i,
+    input logic hold_busy_i,
+    input logic hold_has_next_i,
+    input logic spill_wr_ready_i,
+    input logic spill_rd_valid_i,
+    input msg_beat_t spill_rd_i,
+    input logic [31:0] spill_count_i,
+    input logic spill_loss_valid_i,
+    input seq_t spill_loss_seq_i,
+    input logic out_pop_i
+);
+
+  // Unit under proof, which starts in its reset state
+  logic live_ready;
+  logic replay_ready;
+  logic frame_ready;
+  seq_t next;
+  logic next_skip;
+  logic refuse_valid;
+  seq_t refuse_seq;
+  logic idle;
+  logic end_sent;
+  logic draining;
+  logic loss_ready;
+  logic session_ready;
+  logic hold_live_valid;
+  msg_beat_t hold_live;
+  logic hold_live_window;
+  logic hold_replay_valid;
+  msg_beat_t hold_replay;
+  logic hold_replay_window;
+  logic hold_drain_ready;
+  seq_t hold_next;
+  logic hold_step;
+  logic hold_load;
+  logic hold_commit;
+  logic hold_retract;
+  logic hold_flush;
+  logic spill_wr_valid;
+  msg_beat_t spill_wr;
+  logic spill_frame_valid;
+  frame_event_t spill_frame;
+  logic spill_publish;
+  logic spill_rd_ready;
+  logic out_valid;
+  out_item_t out;
+  mode_e mode;
+  logic retract_event;
+  logic loss_event;
+  logic replay_drop_event;
+  logic replay_refuse_event;
+  logic replay_copy_event;
+
+  /* verilator lint_off PINCONNECTEMPTY */
+  gfh_merge u_merge (
+      .clk_i                (clk_i),
+      .rst_ni               (1'b1),
+      .live_valid_i         (live_valid_i),
+      .live_ready_o         (live_ready),
+      .live_i               (live_i),
+      .replay_valid_i       (replay_valid_i),
+      .replay_ready_o       (replay_ready),
+      .replay_i             (replay_i),
+      .frame_valid_i        (frame_valid_i),
+      .frame_ready_o        (frame_ready),
+      .frame_i              (frame_i),
+      .head_i               (head_i),
+      .gaps_empty_i         (gaps_empty_i),
+      .next_o               (next),
+      .next_skip_o          (next_skip),
+      .claim_wait_i         (claim_wait_i),
+      .refuse_valid_o       (refuse_valid),
+      .refuse_seq_o         (refuse_seq),
+      .join_i               (join_i),
+      .change_i             (change_i),
+      .join_first_i         (join_first_i),
+      .leave_i              (leave_i),
+      .idle_o               (idle),
+      .end_sent_o           (end_sent),
+      .draining_o           (draining),
+      .spill_low_water_i    (spill_low_water_i),
+      .loss_valid_i         (loss_valid_i),
+      .loss_ready_o         (loss_ready),
+      .loss_i               (loss_i),
+      .session_valid_i      (session_valid_i),
+      .session_ready_o      (session_ready),
+      .session_i            (session_i),
+      .hold_live_valid_o    (hold_live_valid),
+      .hold_live_ready_i    (hold_live_ready_i),
+      .hold_live_refuse_i   (hold_live_refuse_i),
+      .hold_live_o          (hold_live),
+      .hold_live_window_o   (hold_live_window),
+      .hold_replay_valid_o  (hold_replay_valid),
+      .hold_replay_ready_i  (hold_replay_ready_i),
+      .hold_replay_refuse_i (hold_replay_refuse_i),
+      .hold_replay_o        (hold_replay),
+      .hold_replay_window_o (hold_replay_window),
+      .hold_drain_valid_i   (hold_drain_valid_i),
+      .hold_drain_ready_o   (hold_drain_ready),
+      .hold_drain_i         (hold_drain_i),
+      .hold_next_o          (hold_next),
+      .hold_step_o          (hold_step),
+      .hold_load_o          (hold_load),
+      .hold_commit_o        (hold_commit),
+      .hold_retract_o       (hold_retract),
+      .hold_flush_o         (hold_flush),
+      .hold_empty_i         (hold_empty_i),
+      .hold_live_idle_i     (hold_live_idle_i),
+      .hold_busy_i          (hold_busy_i),
+      .hold_has_next_i      (hold_has_next_i),
+      .spill_wr_valid_o     (spill_wr_valid),
+      .spill_wr_ready_i     (spill_wr_ready_i),
+      .spill_wr_o           (spill_wr),
+      .spill_frame_valid_o  (spill_frame_valid),
+      .spill_frame_o        (spill_frame),
+      .spill_publish_o      (spill_publish),
+      .spill_rd_valid_i     (spill_rd_valid_i),
+      .spill_rd_ready_o     (spill_rd_ready),
+      .spill_rd_i           (spill_rd_i),
+      .spill_count_i        (spill_count_i),
+      .spill_loss_valid_i   (spill_loss_valid_i),
+      .spill_loss_seq_i     (spill_loss_seq_i),
+      .out_valid_o          (out_valid),
+      .out_o                (out),
+      .out_pop_i            (out_pop_i),
+      .mode_o               (mode),
+      .retract_event_o      (retract_event),
+      .loss_event_o         (loss_event),
+      .replay_drop_event_o  (replay_drop_event),
+      .replay_refuse_event_o(replay_refuse_event),
+      .replay_copy_event_o  (replay_copy_event)
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
+
+  logic first_q = 1'b1;
+
+  always_ff @(posedge clk_i) first_q <= 1'b0;
+
+  // Take line messages, as gfh_arb sends them, on the live stream
+  always_comb begin
+    if (live_valid_i) begin
+      assume (live_i.desc.source != SRC_REPLAY);
+      assume (!live_i.desc.flags.stored);
+    end
+  end
+
+  // Hold every offered input until it is taken
+  logic           live_wait_q = 1'b0;
+  msg_beat_t      live_held_q;
+  logic           frame_wait_q = 1'b0;
+  frame_event_t   frame_held_q;
+  logic           session_wait_q = 1'b0;
+  session_event_t session_held_q;
+  logic           loss_wait_q = 1'b0;
+  loss_range_t    loss_held_q;
+
+  always_ff @(posedge clk_i) begin
+    live_wait_q    <= live_valid_i && !live_ready;
+    live_held_q    <= live_i;
+    frame_wait_q   <= frame_valid_i && !frame_ready;
+    frame_held_q   <= frame_i;
+    session_wait_q <= session_valid_i && !session_ready;
+    session_held_q <= session_i;
+    loss_wait_q    <= loss_valid_i && !loss_ready;
+    loss_held_q    <= loss_i;
+  end
+
+  always_comb begin
+    if (live_wait_q) assume (live_valid_i && (live_i == live_held_q));
+    if (frame_wait_q) assume (frame_valid_i && (frame_i == frame_held_q));
+    if (session_wait_q) assume (session_valid_i && (session_i == session_held_q));
+    if (loss_wait_q) assume (loss_valid_i && (loss_i == loss_held_q));
+  end
+
+  // Join only while the merge is idle, change the session only once the last change has
+  // drained, and offer one SESSION record for each join or session
+  // change, from the cycle after it and with the first sequence that it gave, as gfh_core does
+  logic joining_q = 1'b0;
+  logic announce_q = 1'b0;
+  logic opening_q = 1'b0;
+  seq_t join_first_q;
+  logic session_take;
+
+  assign session_take = session_valid_i && session_ready && !session_i.end_of_session;
+
+  always_ff @(posedge clk_i) begin
+    joining_q <= join_i || change_i;
+    if (join_i || change_i) begin
+      announce_q   <= 1'b1;
+      join_first_q <= join_first_i;
+    end else if (session_take) begin
+      announce_q <= 1'b0;
+    end
+    if (join_i) opening_q <= 1'b1;
+    else if (out_valid && (out.kind == REC_SESSION)) opening_q <= 1'b0;
+  end
+
+  always_comb begin
+    if (CHECK_ORDER && join_i) assume (idle);
+    if (CHECK_ORDER && (join_i || change_i)) assume (!announce_q && !draining);
+    if (CHECK_ORDER && joining_q) assume (session_valid_i && !session_i.end_of_session);
+    if (CHECK_ORDER && session_valid_i && !session_i.end_of_session) begin
+      assume (announce_q && (session_i.seq == join_first_q));
+    end
+  end
+
+  // Offer no stored or replayed message and no loss between a join and the output of its SESSION
+  // record, since the leave before it emptied hold and the spill ring, and nothing is requested
+  // or lost until then
+  always_comb begin
+    if (CHECK_ORDER && (join_i || opening_q)) begin
+      assume (!hold_drain_valid_i && !spill_rd_valid_i && !replay_valid_i);
+      assume (!loss_valid_i && !spill_loss_valid_i);
+    end
+  end
+
+  // Remember the cycle before each mode change. The spill counts as drained when the merge holds
+  // no message it wrote there, by its own count (spill_held_q), because gfh_spill counts a
+  // message a few cycles after the merge writes it.
+  mode_e mode_prev_q = MODE_CUT_THROUGH;
+  logic  live_start_q = 1'b0;
+  seq_t  next_prev_q;
+  logic  settled_q = 1'b0;
+
+  always_ff @(posedge clk_i) begin
+    mode_prev_q  <= mode;
+    live_start_q <= live_valid_i && live_ready && live_i.first && (live_i.desc.seq == next);
+    next_prev_q  <= next;
+    settled_q    <= gaps_empty_i && hold_empty_i && (u_merge.spill_held_q == '0);
+  end
+
+  // Check the switch to cut-through
+  always_comb begin
+    if (!first_q && CHECK_SWITCH && (mode == MODE_CUT_THROUGH) && (mode_prev_q != MODE_CUT_THROUGH))
+    begin
+      assert (mode_prev_q == MODE_HOLDING);
+      assert (live_start_q);
+      assert (settled_q);
+      assert (out_valid && (out.kind == REC_MESSAGE) && (out.desc.seq == next_prev_q));
+      assert ((out.desc.source != SRC_REPLAY) && !out.desc.flags.stored);
+    end
+  end
+
+  // Follow N, the sequence the output expects next, from the first SESSION record after a join
+  logic in_message_q = 1'b0;
+  logic known_q = 1'b0;
+  seq_t expect_q;
+  logic opens;
+
+  assign opens = out_valid && (out.kind == REC_MESSAGE) && !in_message_q;
+
+  always_ff @(posedge clk_i) begin
+    if (out_valid) begin
+      in_message_q <= (out.kind == REC_MESSAGE) && !out.last;
+      unique case (out.kind)
+        REC_MESSAGE: if (!in_message_q) expect_q <= out.desc.seq + 1'b1;
+        REC_LOSS: expect_q <= out.range_last + 1'b1;
+        REC_RETRACT: expect_q <= out.desc.seq;
+        REC_SESSION: begin
+          expect_q <= out.desc.seq;
+          known_q  <= 1'b1;
+        end
+        default: ;
+      endcase
+    end
+    if (join_i) known_q <= 1'b0;
+  end
+
+  // Check every record against N
+  always_comb begin
+    if (!first_q && CHECK_ORDER && out_valid) begin
+      if (in_message_q) assert (out.kind == REC_MESSAGE);
+      if (known_q && (opens || out.kind inside {REC_LOSS, REC_END_OF_SESSION})) begin
+        assert (out.desc.seq == expect_q);
+      end
+    end
+  end
+
+endmodule

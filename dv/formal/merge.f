@@ -1,0 +1,6 @@
+rtl/gfh_pkg.sv
+rtl/common/gfh_fifo.sv
+rtl/common/gfh_skid.sv
+rtl/gfh_merge_lane.sv
+rtl/gfh_merge_record.sv
+rtl/gfh_merge.sv
