@@ -336,7 +336,7 @@ Performance targets
 Formal
 ------
 
-``make formal`` proves the properties below with SymbiYosys at the formal sizes of ``gfh_pkg`` (``GFH_FORMAL``: 8-bit sequences, 3 gap entries, 2 requests outstanding, a hold window of 8 and 2 servers). Each property is proved on the smallest unit that holds its state. The behaviour of the unit's neighbours is written as assumptions, and each assumption is asserted in the top-level testbenches or in the neighbour's own proof, as the second table gives. A proof starts in the reset state: every register with a reset starts in its reset value and every other register starts unknown. The target prints one line per property and fails on a failed, undecided or timed-out proof. It runs in about a minute on 2 cores.
+``make formal`` proves the properties below with SymbiYosys at the formal sizes of ``gfh_pkg`` (``GFH_FORMAL``: 8-bit sequences, 3 gap entries, 2 requests outstanding, a hold window of 8 and 2 servers). Each property is proved on the smallest unit that holds its state. The behaviour of the unit's neighbours is written as assumptions, and each assumption is asserted in the top-level testbenches or in the neighbour's own proof, as the second table gives. A proof starts in the reset state: every register with a reset starts in its reset value and every other register starts unknown. The target prints one line per property and fails on a failed, undecided or timed-out proof. It runs in about four minutes on 2 cores, most of them spent on the undecided property 1.
 
 The proofs read Yosys's ``read_slang``, which takes immediate assertions only, so each property is written as immediate assertions over auxiliary state in a harness in ``dv/formal``. The same properties are written again as concurrent assertions in ``dv/sva`` and bound into the units, so they run in every top-level test of ``make test`` in both builds.
 
@@ -377,7 +377,7 @@ The proofs read Yosys's ``read_slang``, which takes immediate assertions only, s
 
 ``gfh_rcv`` does not elaborate with 8-bit sequences, since it compares 32-bit offsets, so property 3 is proved at the full sequence width with two request entries, a hold window of 8 and 15 hold cells. The bucket and tick proof needs helper assertions that tie the auxiliary bucket and tick counter to the unit's own ``tokens_q``, ``debit_q``, ``tick_count_q`` and issue pipeline. They are proved with the property, so they add nothing to what is assumed. Property 5 counts the spill ring as drained by the merge's own count of the messages it wrote there (``spill_held_q``), because ``gfh_spill`` counts a message some cycles after the merge writes it. The relation between the two counts is not proved.
 
-Property 1 does not yet close. The assumptions below removed every counterexample that came from an environment the block cannot produce, and abc pdr then ran for more than 15 minutes without a result. The concurrent form, ``gfh_sva_order``, is checked at the block output in every top-level test.
+Property 1 does not yet close. The assumptions below removed every counterexample that came from an environment the block cannot produce, and abc pdr then ran for 20 minutes on 2 cores without a result, so ``make formal`` stops it after 180 seconds and reports it undecided. The concurrent form, ``gfh_sva_order``, is checked at the block output in every top-level test.
 
 .. list-table::
    :header-rows: 1
@@ -398,7 +398,7 @@ Property 1 does not yet close. The assumptions below removed every counterexampl
    * - A join comes only while the merge is idle, and a session change only once the last change has sent its SESSION record and drained. One SESSION record follows each join or change, from the next cycle, with the first sequence that it gave.
      - 1
      - ``gfh_core`` sends the SESSION record from the cycle after ``init_valid``. The rest follows from the recovery states of ``gfh_rcv`` and is not asserted.
-   * - Between a join and its SESSION record, hold, the spill ring and replay offer no message and no loss is offered.
+   * - From a join until its SESSION record leaves the merge, hold, the spill ring and replay offer no message, and no loss is offered.
      - 1
      - Not asserted. Hold and the spill ring are emptied by the leave before a join, and no request is sent before the SESSION record.
 
