@@ -336,9 +336,9 @@ Performance targets
 Formal
 ------
 
-``make formal`` proves the properties below with SymbiYosys at the formal sizes of ``gfh_pkg`` (``GFH_FORMAL``: 8-bit sequences, 3 gap entries, 2 requests outstanding, a hold window of 8 and 2 servers). Each property is proved on the smallest unit that holds its state. The behaviour of the unit's neighbours is written as assumptions, and each assumption is asserted in the top-level testbenches or in the neighbour's own proof, as the second table gives. A proof starts in the reset state: every register with a reset starts in its reset value and every other register starts unknown. The target prints one line per property and fails on a failed, undecided or timed-out proof. It runs in about four minutes on 2 cores, most of them spent on the undecided property 1.
+``make formal`` proves the properties below with SymbiYosys at the formal sizes of ``gfh_pkg`` (``GFH_FORMAL``: 8-bit sequences, 3 gap entries, 2 requests outstanding, a hold window of 8 and 2 servers). Each property is proved on the smallest unit that holds its state. The behaviour of the unit's neighbours is written as assumptions, and the second table gives where each assumption is asserted, in the top-level testbenches or in a neighbour's own checks, or that it is not. A proof starts in the reset state: every register with a reset starts in its reset value and every other register starts unknown. The target prints one line per property and fails on a failed, undecided or timed-out proof. It runs in about four minutes on 2 cores, most of them spent on the undecided property 1.
 
-The proofs read Yosys's ``read_slang``, which takes immediate assertions only, so each property is written as immediate assertions over auxiliary state in a harness in ``dv/formal``. The same properties are written again as concurrent assertions in ``dv/sva`` and bound into the units, so they run in every top-level test of ``make test`` in both builds.
+The proofs read Yosys's ``read_slang``, which takes immediate assertions only, so each property is written as immediate assertions over auxiliary state in a harness in ``dv/formal``. Properties 1, 3 and 5 are written again as concurrent assertions in ``dv/sva`` (``gfh_sva_order`` at the output of ``gfh_core``, ``gfh_sva_pacing`` in ``gfh_rcv`` and ``gfh_sva_switch`` in ``gfh_merge``), which are bound into the units, so they run in every top-level test of ``make test`` in both builds.
 
 .. list-table::
    :header-rows: 1
@@ -362,7 +362,7 @@ The proofs read Yosys's ``read_slang``, which takes immediate assertions only, s
    * - 3. Request pacing
      - ``gfh_rcv``
      - Every request count is at least 1, at most PACE_BURST and at most the tokens of a bucket counted as the specification defines it (empty at reset, PACE_RATE tokens at each tick, capped at PACE_BURST, debited as the request is taken). Ticks come exactly TICK_CYCLES apart. Requests in flight never exceed PACE_OUTSTANDING, and each request is sent with fewer in flight.
-     - k-induction (smtbmc, yices) at depth 6 for the bucket and ticks, abc pdr for the requests in flight, 40 s
+     - k-induction (smtbmc, yices) at depth 6 for the bucket and ticks, abc pdr for the requests in flight, 36 s
      - passes
    * - 4. Gap request bound
      - none
@@ -372,7 +372,7 @@ The proofs read Yosys's ``read_slang``, which takes immediate assertions only, s
    * - 5. Switch to cut-through
      - ``gfh_merge``
      - The merge enters cut-through only from holding, in the cycle it starts the live message at N, with no gap listed, hold empty and no message left in the spill ring by the merge's own count. That message is the next record on the output.
-     - abc pdr, 20 s
+     - abc pdr, 11 s
      - passes
 
 ``gfh_rcv`` does not elaborate with 8-bit sequences, since it compares 32-bit offsets, so property 3 is proved at the full sequence width with two request entries, a hold window of 8 and 15 hold cells. The bucket and tick proof needs helper assertions that tie the auxiliary bucket and tick counter to the unit's own ``tokens_q``, ``debit_q``, ``tick_count_q`` and issue pipeline. They are proved with the property, so they add nothing to what is assumed. Property 5 counts the spill ring as drained by the merge's own count of the messages it wrote there (``spill_held_q``), because ``gfh_spill`` counts a message some cycles after the merge writes it. The relation between the two counts is not proved.
