@@ -19,36 +19,49 @@ if command -v ccache >/dev/null; then
   export CCACHE_DIR=${CCACHE_DIR:-$build_root/ccache}
 fi
 
-# Build and run as dv/run_tests.sh does
-verilate() {
-  local dir=$1 test=$2
-  local list=dv/unit/$test/tb.f top=tb_$test
-  [ -e "dv/unit/$test/top" ] && top=$(cat "dv/unit/$test/top")
-  if [ "$test" = top_u ]; then
-    list=dv/top/tb.f
-    top=tb_gfh_top_u
-  fi
-  (cd "$dir" && verilator --binary --timing --assert --x-assign unique --x-initial unique \
-    -Wno-fatal -Wno-lint -Wno-style -Irtl -Idv -f "$list" --top-module "$top" \
-    -Mdir obj -o sim -j 2) >"$dir/build.log" 2>&1
+# Build and run as dv/run_tests.sh does, with its coverage flags so that ccache can share
+# the objects. A test is a unit testbench name, or top_u or top_t
+# followed by a top-level test name and an optional seed (top_u.reg_counters, top_u.random.3).
+bench() {
+  echo "${1%%.*}"
 }
 
+verilate() {
+  local dir=$1 bench=$2 list top
+  case "$bench" in
+    top_u) list=dv/top/tb.f top=tb_gfh_top_u ;;
+    top_t) list=dv/top_t/tb.f top=tb_gfh_top_t ;;
+    *)
+      list=dv/unit/$bench/tb.f
+      top=tb_$bench
+      [ -e "dv/unit/$bench/top" ] && top=$(cat "dv/unit/$bench/top")
+      ;;
+  esac
+  (cd "$dir" && verilator --binary --timing --assert --x-assign unique --x-initial unique \
+    -Wno-fatal -Wno-lint -Wno-style -Irtl -Idv --coverage-line --coverage-user \
+    dv/coverage/coverage.vlt -f "$list" --top-module "$top" -Mdir obj -o sim -j 2) \
+    >"$dir/build.log" 2>&1
+}
+
+# Run one test in a built copy, with its log in out
 simulate() {
-  local dir=$1 test=$2 limit=$3 status=0
-  if [ "$test" = top_u ]; then
-    while read -r name seed _; do
-      case "$name" in "" | \#*) continue ;; esac
+  local dir=$1 test=$2 limit=$3 out=$4 name seed=1
+  case "$test" in
+    top_u.* | top_t.*)
+      name=${test#*.}
+      if [[ "$name" == *.* ]]; then
+        seed=${name##*.}
+        name=${name%.*}
+      fi
       (cd "$dir" && timeout "$limit" obj/sim +verilator+rand+reset+2 "+test=$name" \
-        "+seed=${seed:-1}" "+verilator+seed+${seed:-1}" "+pcap_dir=$dir") >"$dir/run.log" 2>&1
-      status=$?
-      [ "$status" -eq 0 ] && ! grep -qE '[1-9][0-9]* failed' "$dir/run.log" || break
-    done <dv/top/tests.txt
-  else
-    (cd "$dir" && timeout "$limit" obj/sim +verilator+rand+reset+2 +verilator+seed+1) \
-      >"$dir/run.log" 2>&1
-    status=$?
-  fi
-  return "$status"
+        "+seed=$seed" "+verilator+seed+$seed" "+pcap_dir=$out" \
+        "+verilator+coverage+file+$out/coverage.dat") >"$out/run.log" 2>&1
+      ;;
+    *)
+      (cd "$dir" && timeout "$limit" obj/sim +verilator+rand+reset+2 +verilator+seed+1 \
+        "+verilator+coverage+file+$out/coverage.dat") >"$out/run.log" 2>&1
+      ;;
+  esac
 }
 
 # Only a failed check, an assertion or the testbench watchdog kills a mutant. A time-out,
@@ -136,7 +149,7 @@ prove() {
 # Keep a finished copy's logs and verdict and free its disk: a full disk would turn every
 # later build into a no-build
 tidy() {
-  rm -rf "$1/obj" "$1/rtl" "$1/dv" "$1/gold"
+  rm -rf "$1/obj" "$1/rtl" "$1/dv" "$1/gold" "$1/coverage.dat"
 }
 
 # Apply one row to a copy of the tree and run the test it names
@@ -151,12 +164,12 @@ mutate() {
     return
   fi
   echo "$at" >"$dir/line"
-  if ! verilate "$dir" "$test"; then
+  if ! verilate "$dir" "$(bench "$test")"; then
     echo "no-build" >"$dir/result"
     tidy "$dir"
     return
   fi
-  simulate "$dir" "$test" "$limit"
+  simulate "$dir" "$test" "$limit" "$dir"
   status=$?
   verdict "$dir/run.log" "$status" >"$dir/result"
   if [ "$(cat "$dir/result")" = survived ] && compgen -G "dv/mutants/equiv/$id.[es][qb]y" >/dev/null; then
@@ -185,36 +198,53 @@ while IFS=$'\t' read -r id kind file line old new test _; do
 done <"$table"
 echo "mutants: ${#ids[@]} rows of ${#tests[@]} tests (${tests[*]})"
 
-# Check each test on the unchanged design first, and time it
+# Build each testbench once on the unchanged design
+benches=()
 for test in "${tests[@]}"; do
+  [[ " ${benches[*]} " == *" $(bench "$test") "* ]] || benches+=("$(bench "$test")")
+done
+for name in "${benches[@]}"; do
   (
-    dir=$build/base/$test
+    dir=$build/base/$name
     rm -rf "$dir"
     mkdir -p "$dir"
     cp -r rtl dv "$dir/"
-    if verilate "$dir" "$test"; then
-      start=$SECONDS
-      simulate "$dir" "$test" "${MUTANT_TIMEOUT:-1800}"
-      verdict "$dir/run.log" $? >"$dir/result"
-      echo $((SECONDS - start)) >"$dir/seconds"
-      tidy "$dir"
-    else
-      echo "no-build" >"$dir/result"
-      echo 0 >"$dir/seconds"
-    fi
+    verilate "$dir" "$name" && touch "$dir/built"
   ) &
   throttle
 done
 wait
+
+# Check each test on the unchanged design first, and time it
+for test in "${tests[@]}"; do
+  (
+    dir=$build/base/$(bench "$test")
+    out=$build/base/run/$test
+    rm -rf "$out"
+    mkdir -p "$out"
+    if [ -e "$dir/built" ]; then
+      start=$SECONDS
+      simulate "$dir" "$test" "${MUTANT_TIMEOUT:-1800}" "$out"
+      verdict "$out/run.log" $? >"$out/result"
+      echo $((SECONDS - start)) >"$out/seconds"
+    else
+      echo "no-build" >"$out/result"
+      echo 0 >"$out/seconds"
+    fi
+  ) &
+  while [ "$(jobs -rp | wc -l)" -ge "$jobs" ]; do wait -n; done
+done
+wait
+for name in "${benches[@]}"; do tidy "$build/base/$name"; done
 base_failed=0
 declare -A limit
 for test in "${tests[@]}"; do
-  result=$(cat "$build/base/$test/result")
-  seconds=$(cat "$build/base/$test/seconds")
+  result=$(cat "$build/base/run/$test/result")
+  seconds=$(cat "$build/base/run/$test/seconds")
   if [ "$result" = survived ]; then
     echo "base  $test passes on the unchanged design in $seconds s"
   else
-    echo "base  $test does not pass on the unchanged design ($result, log $build/base/$test)"
+    echo "base  $test does not pass on the unchanged design ($result, log $build/base/run/$test)"
     base_failed=1
   fi
   # Allow ten times the unchanged run, and at least two minutes, before a time-out
@@ -226,8 +256,12 @@ if [ "$base_failed" -ne 0 ]; then
   exit 1
 fi
 
-# Run every row, a few at a time
-for id in "${ids[@]}"; do
+# Run every row, a few at a time, each against its own test. The top-level rows take longest
+# to build, so they start first.
+order=()
+for id in "${ids[@]}"; do [[ "${row[$id]}" == *$'\t'top_[ut].* ]] && order+=("$id"); done
+for id in "${ids[@]}"; do [[ "${row[$id]}" == *$'\t'top_[ut].* ]] || order+=("$id"); done
+for id in "${order[@]}"; do
   IFS=$'\t' read -r file line old new test <<<"${row[$id]}"
   mutate "$id" "$file" "$line" "$old" "$new" "$test" "${limit[$test]}" &
   throttle
