@@ -11,7 +11,7 @@ LIST_u := rtl/gfh_u.f
 TOP_t := gfh_top_t
 LIST_t := rtl/gfh_t.f
 
-.PHONY: all lint test elab model mutants synth gate clean
+.PHONY: all lint test elab coverage model mutants synth gate clean
 
 all: lint test elab
 
@@ -30,6 +30,19 @@ lint:
 # Unit and top-level tests on fixed seeds
 test:
 	@BUILD=$(BUILD) dv/run_tests.sh
+
+# Line, branch and cover point coverage of the RTL. Every make test run records it, so the
+# target reads the runs of the last make test, and runs the tests first only when a source
+# file has changed since or no run has finished.
+coverage:
+	@runs=$(BUILD)/test/coverage/runs.txt; \
+	if [ ! -e $$runs ] || [ -n "$$(find rtl dv -newer $$runs -print -quit)" ]; then \
+	  echo "coverage: no make test run of the current sources, running the tests"; \
+	  BUILD=$(BUILD) dv/run_tests.sh || true; \
+	else \
+	  echo "coverage: reading the runs of the last make test"; \
+	fi; \
+	python3 dv/coverage/report.py $(BUILD)/test/coverage
 
 # Read the whole design in Yosys and refuse latches, loops and bad drivers
 elab:

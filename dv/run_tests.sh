@@ -9,8 +9,13 @@ case "$build_root" in /*) ;; *) build_root=$root/$build_root ;; esac
 build=$build_root/test
 jobs=${JOBS:-$(nproc)}
 slots=$(((jobs + 1) / 2))
-mkdir -p "$build"
-rm -f "$build"/*.result "$build"/*.built "$build"/requests_*
+coverage=$build/coverage
+mkdir -p "$build" "$coverage"
+rm -f "$build"/*.result "$build"/*.built "$build"/requests_* "$coverage"/*
+
+# Every build records line, branch and cover point coverage of the RTL for make coverage.
+# The control file comes first so that it can turn coverage off for the testbench files.
+cover_flags=(--coverage-line --coverage-user dv/coverage/coverage.vlt)
 
 # Share compiled objects between testbenches and with make mutants. ccache reuses an
 # object only for identical C++ input.
@@ -23,8 +28,8 @@ verilate() {
   local name=$1 list=$2 top=$3
   rm -f "$build/$name/sim"
   verilator --binary --timing --assert --x-assign unique --x-initial unique \
-    -Wno-fatal -Wno-lint -Wno-style -Irtl -Idv -f "$list" --top-module "$top" \
-    -Mdir "$build/$name" -o sim -j 2 "${@:4}" >"$build/$name.build.log" 2>&1
+    -Wno-fatal -Wno-lint -Wno-style -Irtl -Idv "${cover_flags[@]}" -f "$list" \
+    --top-module "$top" -Mdir "$build/$name" -o sim -j 2 "${@:4}" >"$build/$name.build.log" 2>&1
 }
 
 built() {
@@ -48,7 +53,8 @@ run() {
   local log="$build/$id.log"
   if [ ! -x "$sim" ]; then
     echo "no-build" >"$build/$id.result"
-  elif timeout "${TEST_TIMEOUT:-600}" "$sim" +verilator+rand+reset+2 "$@" >"$log" 2>&1 \
+  elif timeout "${TEST_TIMEOUT:-600}" "$sim" +verilator+rand+reset+2 \
+    "+verilator+coverage+file+$coverage/$id.dat" "$@" >"$log" 2>&1 \
     && ! grep -qE '^%(Error|Fatal)|[1-9][0-9]* failed' "$log" \
     && grep -qE ' [0-9]+ passed, 0 failed' "$log"; then
     echo "pass" >"$build/$id.result"
@@ -131,6 +137,11 @@ if dv/sw/check_regs.sh "$build" >"$build/$id.log" 2>&1; then
 else
   echo "fail" >"$build/$id.result"
 fi
+
+# List the simulation runs whose coverage make coverage merges
+for id in "${ids[@]}"; do
+  case "$id" in top_u.decode_requests | sw.*) ;; *) echo "$id $(cat "$build/$id.result" 2>/dev/null)" ;; esac
+done >"$coverage/runs.txt"
 
 # Report each run in order
 passed=0

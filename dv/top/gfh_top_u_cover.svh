@@ -1,7 +1,7 @@
 // Cover points of the build U testbench
 
 covergroup record_cover with function sample (
-    record_e kind, msg_flags_t flags, logic commit, int length, source_e source
+    record_e kind, msg_flags_t flags, logic commit, int length, source_e source, int pair
 );
   kind_point: coverpoint kind {
     bins message = {REC_MESSAGE};
@@ -27,7 +27,21 @@ covergroup record_cover with function sample (
     bins mid_size = {[65 : 512]};
     bins long_message = {[513 : 1450]};
   }
-  kind_source: cross kind_point, source_point;
+  // LOSS carries no source, and only line datagrams run speculatively or start and end a
+  // session, so a kind and source pair (kind times four plus source) has only these bins
+  kind_source: coverpoint pair {
+    bins message_line_a = {0};
+    bins message_line_b = {1};
+    bins message_replay = {2};
+    bins commit_line_a = {4};
+    bins commit_line_b = {5};
+    bins retract_line_a = {8};
+    bins retract_line_b = {9};
+    bins session_line_a = {16};
+    bins session_line_b = {17};
+    bins end_of_session_line_a = {20};
+    bins end_of_session_line_b = {21};
+  }
   speculative_commit: cross speculative_point, commit_point;
 endgroup
 
@@ -47,7 +61,9 @@ covergroup frame_cover with function sample (
     bins line_a = {SRC_LINE_A}; bins line_b = {SRC_LINE_B}; bins replay = {SRC_REPLAY};
   }
   tagged_point: coverpoint with_tag;
-  options_point: coverpoint option_words {bins none = {0}; bins some = {[1 : 9]}; bins most = {10};}
+  options_point: coverpoint option_words {
+    bins none = {0}; bins odd = {1, 3, 5, 7, 9}; bins even = {2, 4, 6, 8}; bins most = {10};
+  }
   lane_point: coverpoint offset_lane {bins lane[] = {2, 6};}
   fcs_point: coverpoint fcs_error;
   checksum_point: coverpoint checksum_error;
@@ -57,7 +73,8 @@ covergroup frame_cover with function sample (
   kind_point: coverpoint kind {
     bins data = {DG_DATA}; bins heartbeat = {DG_HEARTBEAT}; bins end_of_session = {DG_END};
   }
-  offset_cross: cross tagged_point, options_point, lane_point;
+  // The lane follows from the tag and the parity of the option words, so it is not crossed
+  offset_cross: cross tagged_point, options_point;
   fault_cross: cross source_point, fcs_point, checksum_point;
 endgroup
 
@@ -83,7 +100,8 @@ request_cover request_coverage = new();
 
 function automatic void sample_record(gfh_record record);
   record_coverage.sample(record.user.kind, record.user.flags, record.user.commit,
-                         record.bytes().size(), record.user.source);
+                         record.bytes().size(), record.user.source,
+                         int'(record.user.kind) * 4 + int'(record.user.source));
 endfunction
 
 function automatic void sample_frame(gfh_frame frame);

@@ -1,0 +1,6 @@
+// Coverage control
+
+`verilator_config
+
+// Testbench and models
+coverage_off -file "dv/*"
