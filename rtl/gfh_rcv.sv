@@ -483,8 +483,8 @@ module gfh_rcv
   logic [ENTRIES-1:0] earlier_q[ENTRIES];
   logic [ENTRIES-1:0] pushed_q;
 
-  assign refusing = refusing_i || replay_refused_i ||
-      (refused_q && (covers_next & valid_q & req_valid_q) != '0);
+  assign refusing = refusing_i ||
+      ((replay_refused_i || refused_q) && (covers_next & valid_q & req_valid_q) != '0);
 
   // Decide what a timeout does: another attempt on the server, a failover, or a loss
   logic  [ENTRIES-1:0] timeout_due;

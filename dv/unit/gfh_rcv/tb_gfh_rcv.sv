@@ -10,6 +10,8 @@ module tb_gfh_rcv;
   localparam int unsigned FrameBytes = 62;
   localparam int unsigned FrameBeats = 8;
   localparam int unsigned History = 16;
+  // Cycles from next_i to the block's view of which request covers next
+  localparam int unsigned NextLag = 2;
   localparam int unsigned TokenHistory = 400;
 
   // Flight phases
@@ -137,6 +139,7 @@ module tb_gfh_rcv;
   logic          [      CellWidth-1:0] hold_free;
   logic                                refusing_tb;
   logic                                refusing;
+  logic                                store_refused;
   logic                                output_stalled;
 
   logic                                offer_valid;
@@ -209,7 +212,7 @@ module tb_gfh_rcv;
       .mode_i             (mode),
       .hold_free_cells_i  (hold_free),
       .refusing_i         (refusing),
-      .replay_refused_i   (1'b0),
+      .replay_refused_i   (store_refused),
       .output_stalled_i   (output_stalled),
       .offer_valid_i      (offer_valid),
       .offer_ready_o      (offer_ready),
@@ -482,6 +485,9 @@ module tb_gfh_rcv;
   int unsigned                           refusing_permille;
   int unsigned                           stall_permille;
   bit                                    refusing_force;
+  bit                                    refusal_pulse;
+  bit                                    refusal_latched;
+  int unsigned                           refusal_free;
   bit                                    stall_force;
   bit                                    hold_force;
   int unsigned                           hold_force_value;
@@ -642,6 +648,9 @@ module tb_gfh_rcv;
     refusing_permille = 0;
     stall_permille = 0;
     refusing_force = 1'b0;
+    refusal_pulse = 1'b0;
+    refusal_latched = 1'b0;
+    refusal_free = 0;
     stall_force = 1'b0;
     hold_force = 1'b0;
     hold_force_value = 0;
@@ -906,6 +915,27 @@ module tb_gfh_rcv;
     flight_c kept[$];
     // Requests in flight whose range holds this cycle's fill
     flight_c answered[$];
+    bit      next_covered;
+    bit      held_off;
+    seq_t    seen_next;
+
+    // A store refusal holds the deadlines above next until hold frees a cell, while a request
+    // covers next. The block retires a request once nothing in its range is listed, and it sees
+    // next a few cycles late.
+    seen_next = (next_hist.size() >= NextLag) ? next_hist[next_hist.size()-NextLag] : next;
+    next_covered = 1'b0;
+    foreach (flights[i]) begin
+      if (flights[i].phase == FlightActive && seen_next >= flights[i].first &&
+          seen_next <= flights[i].last && table_any(flights[i].first, flights[i].last))
+        next_covered = 1'b1;
+    end
+    held_off = refusing || ((store_refused || refusal_latched) && next_covered);
+    if (store_refused) begin
+      refusal_latched = 1'b1;
+      refusal_free = hold_free;
+    end else if (hold_free > refusal_free) begin
+      refusal_latched = 1'b0;
+    end
     if (fill_valid) begin
       foreach (flights[i]) begin
         if (flights[i].phase == FlightActive && fill_seq >= flights[i].first &&
@@ -937,7 +967,7 @@ module tb_gfh_rcv;
           item.remaining = cfg.request_timeout;
         end else if (pushed) begin
           item.remaining = cfg.request_timeout;
-        end else if (!(output_stalled || (refusing && !covers_next))) begin
+        end else if (!(output_stalled || (held_off && !covers_next))) begin
           if (item.remaining != 0) item.remaining--;
         end
         if (item.remaining == 0) flight_timeout(item, listed);
@@ -1034,7 +1064,7 @@ module tb_gfh_rcv;
     end
     // The block sees fills two cycles late, so its deadline can lag the model's by a cycle or
     // two, and a refusal or stall that starts in between holds it back further
-    if (output_stalled || refusing) begin
+    if (output_stalled || refusing || store_refused || refusal_latched) begin
       foreach (timeout_expect[i]) timeout_expect[i].high++;
       foreach (failover_expect[i]) failover_expect[i].high++;
     end
@@ -1706,6 +1736,7 @@ module tb_gfh_rcv;
   // Drop everything of the session that ends
   function automatic void end_session(longint unsigned grace);
     session_active = 1'b0;
+    refusal_latched = 1'b0;
     table_q.delete();
     owed_q.delete();
     flights.delete();
@@ -1985,6 +2016,7 @@ module tb_gfh_rcv;
       mode <= MODE_CUT_THROUGH;
       hold_free <= CellWidth'(HOLD_CELLS);
       refusing_tb <= 1'b0;
+      store_refused <= 1'b0;
       output_stalled <= 1'b0;
       tx_tready <= 1'b0;
       replay_ready <= 1'b0;
@@ -2165,6 +2197,8 @@ module tb_gfh_rcv;
       mode <= mode_d;
       hold_free <= hold_force ? CellWidth'(hold_force_value) : CellWidth'(HOLD_CELLS - held.size());
       refusing_tb <= refusing_force || refusing_left != 0;
+      store_refused <= refusal_pulse;
+      refusal_pulse = 1'b0;
       output_stalled <= stall_force || stall_left != 0;
       tx_tready <= chance(tready_percent);
       replay_ready <= chance(replay_ready_percent);
@@ -2937,6 +2971,75 @@ module tb_gfh_rcv;
     end_test();
   endtask
 
+  // A store refusal held while hold stays full stops the deadline above next, never the one at
+  // next
+  task automatic test_refusal_at_next();
+    longint unsigned start;
+    longint unsigned upper_start;
+    longint unsigned gaps[2];
+    longint unsigned expected[2];
+    longint unsigned upper[$];
+    setup_default();
+    setup.request_timeout = 400;
+    setup.backoff = 150;
+    setup.attempts = 3;
+    setup.server[2].enable = 1'b0;
+    begin_test("refusal at next");
+    for (int n = 0; n < SERVERS; n++) server_silent[n] = 1'b1;
+    hold_force = 1'b1;
+    hold_force_value = 0;
+    send_join(SessionA, 1'b1, 100, 4'b1101);
+    send_learn(SessionA, 110, 0);
+    wait_init(0, 64);
+    wait_requests(1, 200);
+    start = req_log[0].cycle;
+
+    // A range above next, sent while hold is full, since its first part is handed a free cell
+    hold_force_value = 20;
+    add_gap(120, 121, 130);
+    wait_requests(2, 300);
+    upper_start = req_log[1].cycle;
+    hold_force_value = 0;
+
+    // Refuse a message above next, and keep hold full so the refusal stays held. The range above
+    // next runs only while no request covers next, so it times out near 1,150 cycles.
+    while (cycle < start + 50) @(posedge clk);
+    refusal_pulse = 1'b1;
+    wait_requests(3, 2000);
+    while (cycle < upper_start + 1300) @(posedge clk);
+    hold_force_value = HOLD_CELLS;
+    wait_cycles(2000);
+
+    // The request at next times out after 400 cycles and backs off 150
+    expected = '{550, 700};
+    foreach (req_log[i]) begin
+      if (req_log[i].request.first == 100) upper.push_back(req_log[i].cycle);
+    end
+    if (upper.size() >= 3) begin
+      for (int i = 0; i < 2; i++) begin
+        gaps[i] = upper[i+1] - upper[i];
+        check(gaps[i] + 6 >= expected[i] && gaps[i] <= expected[i] + 16, $sformatf(
+              "request %0d at next went %0d cycles after the one before, %0d expected:%s",
+              i + 1,
+              gaps[i],
+              expected[i],
+              log_text(
+                  0
+              )
+              ));
+      end
+    end else begin
+      fail($sformatf("three requests at next expected:%s", log_text(0)));
+    end
+    upper.delete();
+    foreach (req_log[i]) begin
+      if (req_log[i].request.first == 120) upper.push_back(req_log[i].cycle);
+    end
+    check(upper.size() >= 2 && upper[1] > upper_start + 1100, $sformatf(
+          "the range above next was re-sent before its held deadline:%s", log_text(0)));
+    end_test();
+  endtask
+
   // Every request slot times out: eight ranges at once to silent servers
   task automatic test_slots();
     setup_default();
@@ -3551,6 +3654,7 @@ module tb_gfh_rcv;
     if (selected("admission")) test_admission();
     if (selected("outstanding")) test_outstanding();
     if (selected("timeouts_at_next")) test_timeouts_at_next();
+    if (selected("refusal_at_next")) test_refusal_at_next();
     if (selected("slots")) test_slots();
     if (selected("freeze_and_wrap")) test_freeze_and_wrap();
     if (selected("partial")) test_partial();
