@@ -300,6 +300,7 @@ module gfh_core
   logic          [                 31:0] requests;
   logic          [                 31:0] retries;
   rcv_events_t                           rcv_events;
+  logic           [$clog2(OUTSTANDING):0] rcv_connection_timeouts;
   count_t                                rcv_tokens;
   logic          [$clog2(OUTSTANDING):0] rcv_in_flight;
   server_t                               rcv_server;
@@ -609,6 +610,7 @@ module gfh_core
       .req_ready_i        (req_ready_i),
       .req_o              (req_o),
       .connection_failed_i(rply_connection_failed_i),
+      .connection_moved_i (rply_moved_i),
       .server_exhausted_i (rply_server_exhausted_i),
       .connection_server_i(rply_server_i),
       .replay_down_i      (rply_replay_down_i),
@@ -620,6 +622,7 @@ module gfh_core
       .requests_o         (requests),
       .retries_o          (retries),
       .events_o           (rcv_events),
+      .connection_timeouts_o(rcv_connection_timeouts),
       .tokens_o           (rcv_tokens),
       .in_flight_o        (rcv_in_flight),
       .server_o           (rcv_server)
@@ -819,7 +822,7 @@ module gfh_core
     events.gap_split_refused = seq_events.split_refused;
     events.request = rcv_events.request;
     events.retry = rcv_events.retry;
-    events.timeouts = 4'(rcv_events.timeout);
+    events.timeouts = 4'(rcv_events.timeout) + 4'(rcv_connection_timeouts);
     events.failover = BUILD_T ? rply_moved_i : rcv_events.failover;
     events.loss = record_sent && out_user.kind == REC_LOSS;
     events.loss_first = out_user.seq;

@@ -65,6 +65,7 @@ module gfh_rcv
 
     // Connection events of build T, tied low in build U
     input  logic    connection_failed_i = 1'b0,
+    input  logic    connection_moved_i = 1'b0,
     input  logic    server_exhausted_i = 1'b0,
     input  server_t connection_server_i = '0,
     input  logic    replay_down_i = 1'b0,
@@ -80,6 +81,7 @@ module gfh_rcv
     output logic        [             31:0] requests_o,
     output logic        [             31:0] retries_o,
     output rcv_events_t                     events_o,
+    output logic        [$clog2(ENTRIES):0] connection_timeouts_o,
     output logic        [  COUNT_WIDTH-1:0] tokens_o,
     output logic        [$clog2(ENTRIES):0] in_flight_o,
     output server_t                         server_o
@@ -524,24 +526,58 @@ module gfh_rcv
   // Take one timeout a cycle, so each is counted. The others wait at zero.
   assign timeout = timeout_due & (~timeout_due + ENTRIES'(1));
 
-  // A failed connection times out every request in flight on it, and REPLAY_DOWN declares their
-  // ranges lost. Both wait here for their turn at the timeout.
+  // Requests sent before the connection moved stay on the old one and keep their deadlines
+  logic [ENTRIES-1:0] old_connection_q;
+  logic [ENTRIES-1:0] failed_q;
+  logic [ENTRIES-1:0] on_connection;
+
+  assign on_connection = valid_q & req_valid_q & ~old_connection_q & ~expired_q & ~timeout;
+
+  // A failed connection times out every request in flight on it, counted at once, and
+  // REPLAY_DOWN declares the ranges of all requests in flight lost. Both wait here for their turn
+  // at the timeout.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      expired_q   <= '0;
-      abandoned_q <= '0;
+      expired_q        <= '0;
+      abandoned_q      <= '0;
+      failed_q         <= '0;
+      old_connection_q <= '0;
     end else begin
       for (int entry = 0; entry < ENTRIES; entry++) begin
         if (cancel || timeout[entry] || !(valid_q[entry] && req_valid_q[entry])) begin
           expired_q[entry]   <= 1'b0;
           abandoned_q[entry] <= 1'b0;
+          failed_q[entry]    <= 1'b0;
         end
-        if (!cancel && valid_q[entry] && req_valid_q[entry] && !timeout[entry]) begin
-          if (connection_failed_i || replay_down_i) expired_q[entry] <= 1'b1;
-          if (replay_down_i) abandoned_q[entry] <= 1'b1;
+        if (!cancel && on_connection[entry] && connection_failed_i) begin
+          expired_q[entry] <= 1'b1;
+          failed_q[entry]  <= 1'b1;
+        end
+        if (!cancel && valid_q[entry] && req_valid_q[entry] && !timeout[entry] && replay_down_i) begin
+          expired_q[entry]   <= 1'b1;
+          abandoned_q[entry] <= 1'b1;
+        end
+        if (connection_moved_i && valid_q[entry] && req_valid_q[entry]) begin
+          old_connection_q[entry] <= 1'b1;
         end
       end
+      if (allocate) old_connection_q[issue_slot_q] <= 1'b0;
+      if (cancel) old_connection_q <= '0;
     end
+  end
+
+  logic [EntryWidth:0] failed_count;
+
+  always_comb begin
+    failed_count = '0;
+    for (int entry = 0; entry < ENTRIES; entry++) begin
+      failed_count += (EntryWidth + 1)'(on_connection[entry]);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) connection_timeouts_o <= '0;
+    else connection_timeouts_o <= (connection_failed_i && !cancel) ? failed_count : '0;
   end
 
   `GFH_ASSERT(AbandonedExpires, (abandoned_q & ~expired_q) == '0)
@@ -1422,7 +1458,8 @@ module gfh_rcv
         requests_q <= '0;
         retries_q  <= '0;
       end
-      events_o.timeout  <= timeout != '0;
+      // Requests of a failed connection were counted with the failure
+      events_o.timeout  <= (timeout & ~failed_q) != '0;
       events_o.failover <= failover_now;
       if (lost_valid_q && lost_ready_i) events_o.loss <= 1'b1;
     end

@@ -105,6 +105,7 @@ module tb_gfh_rcv;
     bit                            drained;
     longint unsigned               drained_at;
     span_t                         pending     [$];
+    bit                            old;
   endclass
 
   // Answer given to one query
@@ -140,6 +141,9 @@ module tb_gfh_rcv;
   logic                                refusing_tb;
   logic                                refusing;
   logic                                store_refused;
+  logic                                connection_failed;
+  logic                                connection_moved;
+  logic          [$clog2(OUTSTANDING):0] connection_timeouts;
   logic                                output_stalled;
 
   logic                                offer_valid;
@@ -225,6 +229,8 @@ module tb_gfh_rcv;
       .answer_part_i      (answer_part),
       .answer_i           (answer),
       .answer_end_i       (answer_end),
+      .connection_failed_i(connection_failed),
+      .connection_moved_i (connection_moved),
       .replay_fill_valid_i(fill_valid),
       .replay_fill_seq_i  (fill_seq),
       .req_valid_o        (req_valid),
@@ -237,7 +243,8 @@ module tb_gfh_rcv;
       .usable_servers_o   (),
       .requests_o         (requests),
       .retries_o          (retries),
-      .events_o           (events)
+      .events_o           (events),
+      .connection_timeouts_o(connection_timeouts)
   );
 
   gfh_rply_u u_rply (
@@ -569,6 +576,10 @@ module tb_gfh_rcv;
   int unsigned                           requests_seen;
   int unsigned                           retries_seen;
   int unsigned                           timeouts_expected;
+  int unsigned                           connection_expected;
+  int unsigned                           connection_counted;
+  bit                                    failure_pulse;
+  bit                                    move_pulse;
   int unsigned                           failovers_expected;
   int unsigned                           losses_seen;
   span_t                                 lost_log             [      $];
@@ -711,6 +722,10 @@ module tb_gfh_rcv;
     requests_seen = 0;
     retries_seen = 0;
     timeouts_expected = 0;
+    connection_expected = 0;
+    connection_counted = 0;
+    failure_pulse = 1'b0;
+    move_pulse = 1'b0;
     failovers_expected = 0;
     losses_seen = 0;
     server_now = 0;
@@ -842,6 +857,22 @@ module tb_gfh_rcv;
         item.pending = runs_q;
       end
     end
+  endfunction
+
+  // A failed connection times out each request in flight on it at once, counted with the failure
+  // The block times them out one a cycle and re-sends their parts one range after another, so
+  // each range is due a little after the one before
+  function automatic void flight_expire(flight_c item, bit listed, int unsigned order);
+    int unsigned counted;
+    connection_expected++;
+    counted = timeouts_expected;
+    flight_timeout(item, listed);
+    if (timeout_expect.size() != 0 && timeout_expect[$].flight == item.id) begin
+      void'(timeout_expect.pop_back());
+    end
+    timeouts_expected = counted;
+    item.seen = 1'b1;
+    item.seen_at = cycle + 16 * order;
   endfunction
 
   // Parts a timed-out range must be re-sent as: the latest answer covering it, else the table
@@ -1868,11 +1899,16 @@ module tb_gfh_rcv;
     bit any_cut;
     bit all_cut;
     bit none_cut;
+    // The block registers the mode and waits for its retire checks, so it may read LIVE a few
+    // cycles after the merge cuts through
     any_cut = 1'b0;
-    all_cut = mode_hist.size() >= 4;
+    all_cut = mode_hist.size() >= 6;
     foreach (mode_hist[i]) begin
-      if (mode_hist[i] == MODE_CUT_THROUGH) any_cut = 1'b1;
-      else all_cut = 1'b0;
+      if (mode_hist[i] == MODE_CUT_THROUGH) begin
+        if (i + 4 >= mode_hist.size()) any_cut = 1'b1;
+      end else begin
+        all_cut = 1'b0;
+      end
     end
     none_cut = (mode_hist.size() >= 4) && !any_cut;
     if (trace && state != state_seen)
@@ -2017,6 +2053,8 @@ module tb_gfh_rcv;
       hold_free <= CellWidth'(HOLD_CELLS);
       refusing_tb <= 1'b0;
       store_refused <= 1'b0;
+      connection_failed <= 1'b0;
+      connection_moved <= 1'b0;
       output_stalled <= 1'b0;
       tx_tready <= 1'b0;
       replay_ready <= 1'b0;
@@ -2085,6 +2123,20 @@ module tb_gfh_rcv;
                  cycle, refusing_tb, replay_refusing, output_stalled, hold_free, mode, next, state);
       end
       watch_events();
+      connection_counted += connection_timeouts;
+      if (connection_failed) begin
+        int unsigned order;
+        order = 0;
+        foreach (flights[i]) begin
+          if (flights[i].phase == FlightActive && !flights[i].old) begin
+            flight_expire(flights[i], table_any(flights[i].first, flights[i].last), order);
+            order++;
+          end
+        end
+      end
+      if (connection_moved) begin
+        foreach (flights[i]) if (flights[i].phase == FlightActive) flights[i].old = 1'b1;
+      end
       if (req_sent) sent_pulses++;
       watch_tx();
       watch_replay();
@@ -2176,7 +2228,7 @@ module tb_gfh_rcv;
       // History of what the block saw
       if (block_phase == PhaseSession && !skip_mode_sample) mode_hist.push_back(mode);
       skip_mode_sample = 1'b0;
-      if (mode_hist.size() > 4) void'(mode_hist.pop_front());
+      if (mode_hist.size() > 6) void'(mode_hist.pop_front());
       next_hist.push_back(next);
       if (next_hist.size() > History) void'(next_hist.pop_front());
       free_hist.push_back(hold_free);
@@ -2199,6 +2251,10 @@ module tb_gfh_rcv;
       refusing_tb <= refusing_force || refusing_left != 0;
       store_refused <= refusal_pulse;
       refusal_pulse = 1'b0;
+      connection_failed <= failure_pulse;
+      failure_pulse = 1'b0;
+      connection_moved <= move_pulse;
+      move_pulse = 1'b0;
       output_stalled <= stall_force || stall_left != 0;
       tx_tready <= chance(tready_percent);
       replay_ready <= chance(replay_ready_percent);
@@ -3040,6 +3096,59 @@ module tb_gfh_rcv;
     end_test();
   endtask
 
+  // A failed connection times out the requests sent on it at once and counts each, while those
+  // sent before the connection moved keep their deadlines
+  task automatic test_connection_failure();
+    longint unsigned failed_at;
+    int unsigned     old_sent;
+    setup_default();
+    setup.request_timeout = 3000;
+    setup.backoff = 100;
+    setup.attempts = 3;
+    begin_test("connection failure");
+    for (int n = 0; n < SERVERS; n++) server_silent[n] = 1'b1;
+    send_join(SessionA, 1'b1, 0, 4'b0011);
+    send_learn(SessionA, 300, 0);
+    wait_init(0, 64);
+    wait_cycles(20);
+    add_gap(310, 311, 320);
+    add_gap(330, 331, 340);
+    wait_requests(2, 400);
+    old_sent = req_log.size();
+
+    // Move the connection, then send three more ranges on the new one
+    move_pulse = 1'b1;
+    wait_cycles(10);
+    add_gap(350, 351, 360);
+    add_gap(370, 371, 380);
+    add_gap(390, 391, 400);
+    wait_requests(old_sent + 3, 400);
+    wait_cycles(50);
+    failure_pulse = 1'b1;
+    failed_at = cycle;
+    wait_cycles(40);
+    check(connection_counted == 3 && timeout_events == 0, $sformatf(
+          "%0d requests counted with the failure and %0d timeout events, 3 and 0 expected",
+          connection_counted, timeout_events));
+
+    // The three are re-sent after the backoff, the two older ones time out on their deadlines
+    wait_requests(old_sent + 6, 400);
+    foreach (req_log[i]) begin
+      if (i >= old_sent + 3) begin
+        check(req_log[i].retry && req_log[i].cycle >= failed_at + 100 &&
+                req_log[i].cycle <= failed_at + 200 && req_log[i].request.first >= 350, $sformatf(
+              "re-send %0d at %0d, after the failure at %0d:%s", i, req_log[i].cycle, failed_at,
+              log_text(0)));
+      end
+    end
+    wait_requests(old_sent + 8, 4000);
+    check(timeout_events == 2, $sformatf("%0d timeout events, 2 expected", timeout_events));
+    check(connection_counted == connection_expected, $sformatf(
+          "%0d requests counted with failures, %0d expected", connection_counted,
+          connection_expected));
+    end_test();
+  endtask
+
   // Every request slot times out: eight ranges at once to silent servers
   task automatic test_slots();
     setup_default();
@@ -3655,6 +3764,7 @@ module tb_gfh_rcv;
     if (selected("outstanding")) test_outstanding();
     if (selected("timeouts_at_next")) test_timeouts_at_next();
     if (selected("refusal_at_next")) test_refusal_at_next();
+    if (selected("connection_failure")) test_connection_failure();
     if (selected("slots")) test_slots();
     if (selected("freeze_and_wrap")) test_freeze_and_wrap();
     if (selected("partial")) test_partial();
