@@ -136,6 +136,7 @@ module gfh_rply_t
 
   // Receive path
   logic                                flush;
+  logic                                parse;
   logic                                data_enable;
   logic          [     SpaceWidth-1:0] space;
   logic                                frame_done;
@@ -453,8 +454,11 @@ module gfh_rply_t
   assign tcp_tx_tkeep_o = (tx_beat_q == tx_last_beat_q) ?
       LINE_KEEP_WIDTH'((16'h2 << tx_last_lanes_q) - 16'h1) : '1;
 
-  // Parse the server messages, taking Data only once logged in
-  assign flush = !(state_q inside {CONN_LOGIN, CONN_LOGIN_WAIT, CONN_READY, CONN_LOGOUT});
+  // Parse the server messages, taking Data only once logged in. Bytes that arrive while the
+  // state still shows the connection opening are kept, since a server may send at once.
+  assign flush = !(state_q inside {CONN_CONNECTING, CONN_LOGIN, CONN_LOGIN_WAIT, CONN_READY,
+                                   CONN_LOGOUT});
+  assign parse = state_q != CONN_CONNECTING;
   assign data_enable = state_q inside {CONN_READY, CONN_LOGOUT};
   assign frame_done = count.fail_fcs || count.fail_checksum || count.fail_framing || count.datagram;
 
@@ -470,6 +474,7 @@ module gfh_rply_t
       .tcp_rx_tvalid_i (tcp_rx_tvalid_i),
       .tcp_rx_tready_o (tcp_rx_tready_o),
       .flush_i         (flush),
+      .parse_i         (parse),
       .data_enable_i   (data_enable),
       .space_i         (space),
       .frame_done_i    (frame_done),

@@ -21,6 +21,7 @@ module gfh_rply_t_rx
 
     // Connection control
     input logic flush_i,
+    input logic parse_i,
     input logic data_enable_i,
 
     // Room in the release buffer, not counting the datagram being fed
@@ -165,7 +166,8 @@ module gfh_rply_t_rx
   assign header_type = view[2];
 
   // Take a header once its three bytes are in
-  assign header_take = phase_q == PHASE_HEADER && !flush_i && fill_q >= FillWidth'(HeaderBytes);
+  assign header_take = phase_q == PHASE_HEADER && !flush_i && parse_i &&
+      fill_q >= FillWidth'(HeaderBytes);
 
   // Take the next chunk of a body, up to a beat and never past the message end
   assign chunk = (left_q >= LeftWidth'(Lanes)) ? 4'(Lanes) : 4'(left_q);

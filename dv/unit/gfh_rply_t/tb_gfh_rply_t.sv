@@ -661,6 +661,84 @@ module tb_gfh_rply_t;
     send_data(SessionB, 1, 4, 1'b1);
     drain();
 
+    // A length that does not fit its type fails the connection, which closes without Logout
+    $display("[%0d] gfh_rply_t: test lengths that do not fit", cycle);
+    failures_before = failures_seen;
+    rx_stream = {rx_stream, server_message(8'h48, {8'h00})};
+    wait_for(connection_failed, "failure on a Heartbeat of length 2");
+    expect_client(8'h4C, session_bytes(SessionB), "Login after the long Heartbeat");
+    rx_stream = {rx_stream, server_message(8'h41, {session_bytes(SessionB), 8'h00})};
+    wait_for(connection_failed, "failure on a Login accepted of length 12");
+    expect_client(8'h4C, session_bytes(SessionB), "Login after the long Login accepted");
+    rx_stream = {rx_stream, server_message(8'h4A, {8'h01, 8'h02})};
+    wait_for(connection_failed, "failure on a Login rejected of length 3");
+    expect_client(8'h4C, session_bytes(SessionB), "Login after the long Login rejected");
+    rx_stream = {rx_stream, server_message(8'h41, session_bytes(SessionB))};
+    wait_for(logged_in, "logged in before the short Data");
+    rx_stream = {rx_stream, server_message(8'h53, session_bytes(SessionB))};
+    wait_for(connection_failed, "failure on a Data message of length 11");
+    expect_client(8'h4C, session_bytes(SessionB), "Login after the short Data");
+    check(failures_seen == failures_before + 4, $sformatf(
+          "four failures, saw %0d", failures_seen - failures_before));
+
+    // Data before Login accepted is skipped without a failure or a release
+    $display("[%0d] gfh_rply_t: test data before login accepted", cycle);
+    failures_before = failures_seen;
+    released_before = released;
+    drops_before = drops_seen;
+    send_data(SessionB, 50, 3, 1'b0);
+    wait_cycles(200);
+    rx_stream = {rx_stream, server_message(8'h41, session_bytes(SessionB))};
+    wait_for(logged_in, "logged in after early Data");
+    send_data(SessionB, 60, 2, 1'b1);
+    drain();
+    check(failures_seen == failures_before && released == released_before + 2 &&
+            drops_seen == drops_before, "early Data skipped with no failure, drop or release");
+
+    // Data sent as soon as the connection is established, before Login, is skipped whole
+    $display("[%0d] gfh_rply_t: test data at once on a new connection", cycle);
+    fail_now = 1'b1;
+    wait_for(connection_failed, "failure before the early Data");
+    fail_now = 1'b0;
+    wait_for(close, "close before the early Data");
+    wait_cycles(2);
+    failures_before = failures_seen;
+    released_before = released;
+    rx_valid_percent = 100;
+    send_data(SessionB, 70, 4, 1'b0);
+    expect_client(8'h4C, session_bytes(SessionB), "Login after the early Data");
+    rx_stream = {rx_stream, server_message(8'h41, session_bytes(SessionB))};
+    wait_for(logged_in, "logged in after Data at once");
+    send_data(SessionB, 80, 2, 1'b1);
+    drain();
+    rx_valid_percent = 80;
+    check(failures_seen == failures_before && released == released_before + 2,
+          "Data at once skipped with no failure or release");
+
+    // A Login left unanswered fails the connection, which closes without Logout
+    $display("[%0d] gfh_rply_t: test login timeout", cycle);
+    failures_before = failures_seen;
+    fail_now = 1'b1;
+    wait_for(connection_failed, "failure before the unanswered Login");
+    fail_now = 1'b0;
+    expect_client(8'h4C, session_bytes(SessionB), "Login left unanswered");
+    wait_for(connection_failed, "failure on the Login timeout", 3200);
+    expect_client(8'h4C, session_bytes(SessionB), "Login after the timeout");
+    check(failures_seen == failures_before + 2, "Login timeout counted as a failure");
+
+    // A leave while the Login awaits its answer logs out before the close
+    $display("[%0d] gfh_rply_t: test leave during login", cycle);
+    closes_before = closes;
+    active = 1'b0;
+    expect_client(8'h4F, none, "Logout at leave during login");
+    wait_cycles(50);
+    check(closes == closes_before + 1, "close after the Logout at leave during login");
+    active = 1'b1;
+    wait_cycles(30);
+    expect_client(8'h4C, session_bytes(SessionB), "Login after the join");
+    rx_stream = {rx_stream, server_message(8'h41, session_bytes(SessionB))};
+    wait_for(logged_in, "logged in after the join");
+
     // Leave: log out and close
     $display("[%0d] gfh_rply_t: test leave", cycle);
     closes_before = closes;

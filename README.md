@@ -83,7 +83,7 @@ Every test of `make test` passes on the design as it stands, so `dv/known_failur
 - When a repeated end-of-session datagram is decoded while the first one still waits in a line buffer, END_OF_SESSION takes the time of the repeat. No test covers it.
 - STATE reads IDLE and IDLE is raised at the LEAVE command itself, while the specification has them wait until the output is empty and the DRAM has answered. LEAVING waits for the spill ring to be read back, so JOIN and the registers writable only while idle are refused until then.
 - The design counts as DUPLICATES a replay copy at or above the live head and a late copy of a sequence already declared lost. The specification does not name either case, and no test checks them. In the random tests, which do not check counters, DUPLICATES of each line differ from the reference model's count where a frame waits in the skew window while the other line's copy is delivered.
-- The specification does not say whether the client sends Logout before closing a connection whose Login was refused or never answered. The TCP engine model cannot yet send a server message whose length does not fit its type, or Data before Login is accepted, so those two failure rules are not tested.
+- The TCP engine model cannot yet send a server message whose length does not fit its type, or Data before Login is accepted, so the top-level tests do not reach those two rules. The session client's unit testbench covers both.
 - Timing at 600 MHz is not met, after two attempts. Whole-block synthesis (`make synth`) takes 4,474 s to the netlist against its 1,800-second budget, and the worst logic path misses by 1,107 ps after sizing. gfh_seq and its gap table hold 26 percent of the cells and take 38 percent of the technology-mapping time, and they need restructuring before the run can fit its budget. The unit runs of gfh_arb, gfh_merge, gfh_seq and gfh_rcv miss, as the table above gives.
 - `gfh_merge.sv` holds about 1,340 lines, past the size at which the house splits a module.
 - The first message of a datagram leaves `gfh_dgram` one cycle later when its length prefix ends in the line beat that completes its first 16 bytes. Two lines with different framing (an 802.1Q tag or IPv4 options on one line only) can therefore see line B win an equal stamp. No test covers such a pair.
