@@ -758,9 +758,11 @@ At a join the block opens a connection to the current server. When ``tcp_state_i
 
 The block connects to the server that new requests go to, which is the lowest usable server at a join. Usable servers are those enabled and in the join set.
 
-Each of these counts as a connection failure: Login rejected, Login accepted with another session, no Login accepted within REQUEST_TIMEOUT of the Login, ``tcp_state_i`` showing FAILED, or CLOSED when the block did not close it, a server End of session, a message type not in the table, and a length that does not fit its type. The block closes a failed connection at once with ``tcp_close_o``, and a client message that it had not finished sending is dropped with it. Every request in flight on the connection times out at once, as in Gaps and requests, and the login counts as one failure of the server. The block then waits BACKOFF × 2\ :sup:`k-1` cycles after the k-th failure on the server and opens the connection again, to the same server until it has failed ATTEMPTS times there, and then to the next usable server in index order. A login accepted sets the count of failures back to zero. When every usable server has failed since the last login accepted, REPLAY_DOWN is raised, the ranges of the requests in flight are declared lost, and the block starts again at the lowest usable server after the backoff.
+Each of these counts as a connection failure: Login rejected, Login accepted with another session, no Login accepted within REQUEST_TIMEOUT of the Login, ``tcp_state_i`` showing FAILED, or CLOSED when the block did not close it, a server End of session, a message type not in the table, and a length other than the one the table gives for its type. The block closes a failed connection at once with ``tcp_close_o``, and a client message that it had not finished sending is dropped with it. Every request in flight on the connection times out at once, as in Gaps and requests, and the login counts as one failure of the server. The block then waits BACKOFF × 2\ :sup:`k-1` cycles after the k-th failure on the server and opens the connection again, to the same server until it has failed ATTEMPTS times there, and then to the next usable server in index order. A login accepted sets the count of failures back to zero. When every usable server has failed since the last login accepted, REPLAY_DOWN is raised, the ranges of the requests in flight are declared lost, and the block starts again at the lowest usable server after the backoff.
 
-When a range fails over, new requests go to its new server, so the block logs out, closes and connects to that server at once, without a backoff. FAILOVER is raised and FAILOVERS counts one each time the connection opens to a server other than the one before. Requests in flight on the old connection keep their deadlines. Parts re-sent on a new connection are sent in sequence order. Data messages are checked for framing like a replay datagram of build U, and Data before Login accepted is dropped.
+Logout is sent only on a connection whose Login has been sent and that has not failed. A connection left before its Login is sent is closed without Logout, and one left while its Login awaits an answer is closed after a Logout. A failed connection is never logged out, so a Login rejected, a Login accepted with another session and a Login left unanswered for REQUEST_TIMEOUT each end in ``tcp_close_o`` alone.
+
+When a range fails over, new requests go to its new server, so the block logs out, closes and connects to that server at once, without a backoff. FAILOVER is raised and FAILOVERS counts one each time the connection opens to a server other than the one before. Requests in flight on the old connection keep their deadlines, and a failure of the new connection does not time them out. Parts re-sent on a new connection are sent in sequence order. Data messages are checked for framing like a replay datagram of build U. A Data message that arrives before Login accepted is skipped whole without a count, and the connection stays up.
 
 The block releases replayed messages from a buffer of 256 beats of 16 bytes, in which a message of L bytes takes (L - 1) / 16 + 1 beats. It takes the bytes of a Data message past its count only once the buffer has room for every message of it, with ``tcp_rx_tready_o`` low while it waits. A Data message whose messages need more than 256 beats, such as one of more than 256 one-byte messages, can never fit. It is taken without waiting and dropped whole, like a replay datagram that fails a check, and its range is requested again.
 
@@ -1008,7 +1010,7 @@ A gap may be requested GAP_WAIT cycles after its first sighting, or at once when
 
 The token bucket holds up to PACE_BURST tokens, starts empty at reset and gains PACE_RATE tokens every TICK_CYCLES cycles. A request takes the lowest unrequested part of the lowest requestable gap, and its count is the smallest of that part, PACE_BURST and the tokens held. It is sent when that count is at least one, fewer than PACE_OUTSTANDING requests are in flight, and hold has a free cell for each requested message beyond those reserved by the requests in flight. A request whose first sequence is N needs no cells, since its messages go straight to the output. The count is debited from the bucket when the request is sent.
 
-Each request in flight has a deadline REQUEST_TIMEOUT cycles after it was sent, and every fill inside its range pushes the deadline to REQUEST_TIMEOUT cycles after the fill. A server answers its requests in order, so a fill also pushes, in the same way, the deadline of every request in flight that was sent to the same server after the request whose range holds the fill. This holds whether or not a store takes the filling message, because a deadline measures the server and not the block's own refusals. A request whose own answer is lost is not pushed by the answers to later requests, so it still times out on time. The deadline stops running while the block itself refuses or back-pressures replay, which happens while hold has no cell for a replay message, while the output is stalled, and in build T while ``tcp_rx_tready_o`` is low. Such time never counts as an attempt. The deadline of the request whose range covers N is the exception, since it stops only while the output is stalled and never because hold is full. A request retires when the gap table lists nothing in its range.
+Each request in flight has a deadline REQUEST_TIMEOUT cycles after it was sent, and every fill inside its range pushes the deadline to REQUEST_TIMEOUT cycles after the fill. A server answers its requests in order, so a fill also pushes, in the same way, the deadline of every request in flight that was sent to the same server after the request whose range holds the fill. This holds whether or not a store takes the filling message, because a deadline measures the server and not the block's own refusals. A request whose own answer is lost is not pushed by the answers to later requests, so it still times out on time. The deadline stops running while the block itself refuses or back-pressures replay. This happens while the output is stalled, while a checked replay datagram waits to enter the block (in build T also while ``tcp_rx_tready_o`` is low), and while hold has no cell for a replay message. Hold has no cell from the cycle a store refuses a message until hold next frees a cell, and this stops the deadlines only while a request in flight covers N. Without such a request hold may never free a cell, so the deadlines run, and the requests above N time out and give up their entries. Such time never counts as an attempt. The deadline of the request whose range covers N is the exception. It stops only while the output is stalled, never because hold is full or a store has refused a message. A request retires when the gap table lists nothing in its range.
 
 When a deadline passes, the request waits BACKOFF × 2\ :sup:`k-1` cycles after its k-th timeout on its server, saturating at 2\ :sup:`32` - 1. It then re-sends one request for each part of its range that is still listed, so a retry asks for exactly the unfilled range. Each part takes its own table entry and its own tokens, so PACE_OUTSTANDING is never exceeded.
 
@@ -2010,7 +2012,7 @@ The recovery counters sit at 0x500.
      - Requests sent after a timeout or a failover.
    * - 0x514
      - TIMEOUTS
-     - Request timeouts, a failed or closed build T connection counting once per request on it.
+     - Request timeouts. A request counts when its deadline passes, and in build T each request in flight on a connection counts once when the connection fails. A request sent before the connection moved is not on the new connection and counts only when its own deadline passes or REPLAY_DOWN declares its range lost.
    * - 0x518
      - FAILOVERS
      - Moves of a range to another server. In build T, moves of the connection.
