@@ -972,9 +972,9 @@ Each line's messages receive an arrival stamp, which is the cycle their first 16
 
 * NEW, when its sequence is the head. It is claimed and the head moves past it.
 * AHEAD, when its sequence is above the head. It is claimed, the head moves past it, and the range from the old head to one below it is listed as a gap at once, with the message's stamp as its first sighting.
-* FILL, when its sequence lies in a listed gap. It is claimed and the gap shrinks or splits.
+* FILL, when its sequence lies in a listed gap inside the sequence window. It is claimed and the gap shrinks or splits.
 * PENDING, when its sequence is claimed by a frame that is still open. It waits, and is dropped once that frame commits or is classified again once it fails.
-* DUPLICATE, when its sequence is below the head and neither listed nor claimed by an open frame. It is dropped and counted, in one cycle. A buffered frame whose sequences are all committed is skipped whole.
+* DUPLICATE, when its sequence is below the head and neither listed nor claimed by an open frame, or lies beyond the sequence window. It is dropped and counted, in one cycle. A buffered frame whose sequences are all committed is skipped whole.
 
 The first copy of each sequence therefore wins, and two copies in one cycle give one claim and one PENDING, never a DUPLICATE before the claim commits.
 
@@ -1049,6 +1049,20 @@ DRAM errors
 ~~~~~~~~~~~
 
 A DRAM response other than OKAY raises DRAM_ERROR. After a write error, the block that the write belongs to is never published. After a read error on either ring, nothing read in that burst reaches the output, because a message is sent only once every read that carries part of it has returned OKAY. Either way, the messages of the affected block that have not been delivered are discarded, and their sequences are listed as one gap that may be requested at once. The output waits at N until replay fills the gap.
+
+Sequence window
+~~~~~~~~~~~~~~~
+
+A copy is looked up in the gap table only inside the sequence window. The window is made of aligned blocks of 4,096 sequences. It covers the block that held N two cycles before the copy is classified and the block above it, so it contains every sequence from that N to N + 4,096 and ends below N + 8,192. The request window and the hold window lie inside it, so every replay response to a request is looked up, and so is every line copy while the head is less than 4,096 above N.
+
+A copy outside the window is classified against N and the head alone:
+
+* below N, it is a DUPLICATE, as inside the window,
+* at or above the head, it is NEW or AHEAD on a line and dropped on replay, as inside the window,
+* above the window and below the head, it is a DUPLICATE, whether or not its sequence is listed, and it is counted in DUPLICATES of its line or in REPLAY_DROPS,
+* below the window and at or above N, which happens only after a RETRACT has taken N back across a block boundary, it waits at the head of its stream for one cycle, until the window has followed N.
+
+A gap is listed whole whatever its size, so a join backlog, a gap that a heartbeat reveals and the gap of an AHEAD claim with a corrupted sequence may reach far beyond the window. Such a gap is trimmed, merged, undone by a failed frame, requested and declared lost exactly as a small one, and the part of it that the window reaches is filled by copies as usual. A sequence beyond the window that is dropped keeps its gap listed, and it is requested once the request window reaches it. During a catch-up in which the head is 4,096 or more above N, a message lost on one line only is therefore not taken from the other line but requested, as for a loss on both lines.
 
 Full gap table
 ~~~~~~~~~~~~~~

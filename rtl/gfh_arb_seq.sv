@@ -119,6 +119,7 @@ module gfh_arb_seq
   logic                          mark_taken;
   logic                          table_edit;
   logic        [GAP_ENTRIES-1:0] past;
+  logic        [GAP_ENTRIES-1:0] near;
   stamp_t                        stamp;
 
   assign line_up_o = line_up;
@@ -302,6 +303,7 @@ module gfh_arb_seq
       .mark_taken_o      (mark_taken),
       .edit_o            (table_edit),
       .past_o            (past),
+      .near_o            (near),
       .stamp_o           (stamp),
       .ask_valid_i       (ask_valid_i),
       .ask_ready_o       (ask_ready_o),
@@ -323,9 +325,9 @@ module gfh_arb_seq
       .rst_ni       (rst_ni),
       .gaps_i       (gaps),
       .past_i       (past),
+      .near_i       (near),
       .edit_i       (table_edit),
       .init_i       (init_valid_i),
-      .next_i       (next_i),
       .stamp_i      (stamp),
       .gap_wait_i   (stamp_t'(cfg_i.gap_wait)),
       .hurry_i      (line_up != 2'b11),

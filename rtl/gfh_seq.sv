@@ -38,6 +38,7 @@ module gfh_seq
     output logic                         mark_taken_o,
     output logic                         edit_o,
     output logic       [GAP_ENTRIES-1:0] past_o,
+    output logic       [GAP_ENTRIES-1:0] near_o,
     output stamp_t                       stamp_o,
 
     // Listed parts of a range, for the recovery engine
@@ -62,8 +63,19 @@ module gfh_seq
   localparam int unsigned Entries = GAP_ENTRIES;
   localparam int unsigned Half = SEQ_WIDTH / 2;
   localparam int unsigned RunCountWidth = $clog2(FILL_RUNS + 1);
+  localparam int unsigned BlockBits = SEQ_WIDTH >= 32 ? 12 : 3;
+  localparam int unsigned BlockWidth = SEQ_WIDTH - BlockBits;
 
   typedef logic [RunCountWidth-1:0] run_count_t;
+  typedef logic [BlockWidth-1:0] block_t;
+  typedef logic [BlockBits:0] offset_t;
+
+  // Where a sequence lies against the window, and its offset from the window start
+  typedef struct packed {
+    logic    below;
+    logic    above;
+    offset_t offset;
+  } place_t;
 
   // What the single change of a cycle did, as later messages see it
   typedef enum logic [2:0] {
@@ -93,6 +105,22 @@ module gfh_seq
     return {less_bits[0], equal_bits[0]};
   endfunction
 
+  function automatic logic [1:0] compare_block(block_t value, block_t bound);
+    block_t less_bits;
+    block_t equal_bits;
+    block_t upper_less;
+    block_t upper_equal;
+    less_bits  = ~value & bound;
+    equal_bits = ~(value ^ bound);
+    for (int width = 1; width < BlockWidth; width *= 2) begin
+      upper_less  = less_bits >> width;
+      upper_equal = ~(~equal_bits >> width);
+      less_bits   = upper_less | (upper_equal & less_bits);
+      equal_bits  = upper_equal & equal_bits;
+    end
+    return {less_bits[0], equal_bits[0]};
+  endfunction
+
   function automatic seq_order_t order_of(seq_t value, seq_t bound);
     seq_order_t order;
     {order.high_less, order.high_equal} =
@@ -111,6 +139,27 @@ module gfh_seq
     return order.high_equal && order.low_equal;
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
+
+  // Order of a value inside the window against a bound anywhere
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic seq_order_t order_in_window(place_t value, place_t bound);
+    seq_order_t order;
+    order.high_less  = bound.above;
+    order.high_equal = !bound.above && !bound.below;
+    order.low_less   = value.offset < bound.offset;
+    order.low_equal  = value.offset == bound.offset;
+    return order;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  function automatic seq_order_t mirror(seq_order_t order);
+    seq_order_t mirrored;
+    mirrored.high_less  = !order.high_less && !order.high_equal;
+    mirrored.high_equal = order.high_equal;
+    mirrored.low_less   = !order.low_less && !order.low_equal;
+    mirrored.low_equal  = order.low_equal;
+    return mirrored;
+  endfunction
 
   // Lowest set bit, from a prefix OR of every slot rather than a priority chain
   function automatic logic [Entries-1:0] lowest_of(logic [Entries-1:0] bits);
@@ -173,6 +222,18 @@ module gfh_seq
   seq_order_t    [        Ports-1:0][  Ports-1:0] older_order_q;
   logic          [        Ports-1:0][  Ports-1:0] older_plus_q;
   seq_order_t    [        Ports-1:0][  Ports-1:0] peer_order_q;
+  seq_order_t    [        Ports-1:0][  Ports-1:0] peer_order;
+  logic          [        Ports-1:0]              outside_q;
+  logic          [        Ports-1:0]              below_window_q;
+  logic          [        Ports-1:0]              range_outside_q;
+  logic          [        Ports-1:0]              range_below_q;
+  logic                                           first_below_q;
+  block_t                                         base_q;
+  block_t                                         base_next_q;
+  place_t        [      Entries-1:0]              first_place;
+  place_t        [      Entries-1:0]              last_place;
+  place_t        [        Ports-1:0]              seq_place;
+  place_t        [        Ports-1:0]              range_place;
   logic          [        Ports-1:0][   Half-1:0] plus_low_q;
   logic          [        Ports-1:0]              plus_carry_q;
   logic          [        Ports-1:0][   Half-1:0] plus_high_q;
@@ -185,6 +246,44 @@ module gfh_seq
   seq_t                                           next_plus_q;
   seq_t          [        Ports-1:0]              plus;
   seq_t          [        Ports-1:0]              minus;
+
+  // Window of two aligned blocks from the block of next, as it stood a cycle earlier. Every
+  // bound is placed once and shared by the ports, which then compare offsets alone.
+  function automatic place_t place_of(seq_t value);
+    place_t place;
+    logic   lower;
+    logic   equal;
+    logic   next_equal;
+    {lower, equal} = compare_block(value[SEQ_WIDTH-1:BlockBits], base_q);
+    next_equal = value[SEQ_WIDTH-1:BlockBits] == base_next_q;
+    place.below = lower;
+    place.above = !lower && !equal && !next_equal;
+    place.offset = {next_equal, value[BlockBits-1:0]};
+    return place;
+  endfunction
+
+  logic [Entries-1:0] listed_first_below;
+
+  for (genvar slot = 0; slot < Entries; slot++) begin : g_place
+    assign first_place[slot] = place_of(table_gaps[slot].gap.first);
+    assign last_place[slot] = place_of(table_gaps[slot].gap.last);
+    assign listed_first_below[slot] = table_gaps[slot].valid && first_place[slot].below;
+  end
+
+  // Ports compared with each other once a pair
+  for (genvar port = 0; port < Ports; port++) begin : g_port_place
+    assign seq_place[port]   = place_of(query_i[port].seq);
+    assign range_place[port] = place_of(query_i[port].last);
+    for (genvar other = 0; other < Ports; other++) begin : g_peer
+      if (other < port) begin : g_order
+        assign peer_order[port][other] = order_of(query_i[port].seq, query_i[other].seq);
+      end else if (other > port) begin : g_mirror
+        assign peer_order[port][other] = mirror(peer_order[other][port]);
+      end else begin : g_self
+        assign peer_order[port][other] = '0;
+      end
+    end
+  end
 
   // Full values of seq + 1 and seq - 1 of the messages deciding now
   for (genvar port = 0; port < Ports; port++) begin : g_plus
@@ -208,14 +307,18 @@ module gfh_seq
       open_head_order_q[port] <= order_of(query_i[port].seq, open_head_q);
       run_next_equal_q[port]  <= query_i[port].seq == run_next_q;
       for (int slot = 0; slot < Entries; slot++) begin
-        first_order_q[port][slot] <= order_of(query_i[port].seq, table_gaps[slot].gap.first);
-        last_order_q[port][slot]  <= order_of(query_i[port].seq, table_gaps[slot].gap.last);
-        range_order_q[port][slot] <= order_of(query_i[port].last, table_gaps[slot].gap.first);
+        first_order_q[port][slot] <= order_in_window(seq_place[port], first_place[slot]);
+        last_order_q[port][slot]  <= order_in_window(seq_place[port], last_place[slot]);
+        range_order_q[port][slot] <= order_in_window(range_place[port], first_place[slot]);
       end
+      outside_q[port] <= seq_place[port].below || seq_place[port].above;
+      below_window_q[port] <= seq_place[port].below;
+      range_outside_q[port] <= range_place[port].below || range_place[port].above;
+      range_below_q[port] <= range_place[port].below;
       for (int older = 0; older < Ports; older++) begin
         older_order_q[port][older] <= order_of(query_i[port].seq, query_q[older].seq);
         older_plus_q[port][older]  <= query_i[port].seq == plus[older];
-        peer_order_q[port][older]  <= order_of(query_i[port].seq, query_i[older].seq);
+        peer_order_q[port][older]  <= peer_order[port][older];
       end
       {plus_carry_q[port], plus_low_q[port]} <= {1'b0, query_i[port].seq[Half-1:0]} + 1'b1;
       plus_high_q[port] <= query_i[port].seq[SEQ_WIDTH-1:Half] + 1'b1;
@@ -225,9 +328,12 @@ module gfh_seq
     for (int slot = 0; slot < Entries; slot++) begin
       listed_q[slot] <= table_gaps[slot].valid;
     end
-    top_q       <= top_d;
-    next_held_q <= next_i;
-    next_plus_q <= next_i + 1'b1;
+    first_below_q <= |(listed_first_below);
+    top_q         <= top_d;
+    base_q        <= next_i[SEQ_WIDTH-1:BlockBits];
+    base_next_q   <= next_i[SEQ_WIDTH-1:BlockBits] + 1'b1;
+    next_held_q   <= next_i;
+    next_plus_q   <= next_i + 1'b1;
   end
 
   // ---------------------------------------------------------------------------------------------
@@ -265,12 +371,7 @@ module gfh_seq
   assign next_stable = next_i == next_held_q;
 
   // Highest entry, found a cycle ahead as the table stands
-  always_comb begin
-    top_d = '0;
-    for (int slot = 0; slot < Entries; slot++) begin
-      if (table_gaps[slot].valid) top_d = gap_index_t'(slot);
-    end
-  end
+  assign top_d = table_count == '0 ? '0 : gap_index_t'(table_count - 1'b1);
   assign next_step = next_i == next_plus_q;
 
   // What a port needs to know of the change made by an earlier port in the same cycle
@@ -303,6 +404,7 @@ module gfh_seq
     logic       at_last;
     logic       top_past;
     logic       committed;
+    logic       early;
   } view_t;
 
   typedef struct packed {
@@ -408,12 +510,13 @@ module gfh_seq
 
         below_next = less(next_order_q[port]);
 
-        // Listed entries, moved by the change of the previous cycle
+        // Listed entries, moved by the change of the previous cycle. A sequence outside the
+        // window hits none of them.
         for (int slot = 0; slot < Entries; slot++) begin
-          hits[slot] = listed_q[slot] && !less(first_order_q[port][slot]) &&
+          hits[slot] = listed_q[slot] && !outside_q[port] && !less(first_order_q[port][slot]) &&
               (less(last_order_q[port][slot]) || same(last_order_q[port][slot]));
-          first_same[slot] = same(first_order_q[port][slot]);
-          last_same[slot] = same(last_order_q[port][slot]);
+          first_same[slot] = !outside_q[port] && same(first_order_q[port][slot]);
+          last_same[slot] = !outside_q[port] && same(last_order_q[port][slot]);
           top_side[slot] = slot == Entries - 1 || !listed_q[(slot+1)%Entries];
         end
 
@@ -424,7 +527,7 @@ module gfh_seq
         at_first = hits == '0 ? first_same[0] : |(lowest & first_same);
         at_last = hits == '0 ? last_same[0] : |(lowest & last_same);
         in_new = after_older && (last_kind_q == CHANGE_AHEAD || last_kind_q == CHANGE_BEAT) &&
-            !less(head_order_q[port]) && older_less;
+            !less(head_order_q[port]) && older_less && !outside_q[port];
         unsure = in_new;
         moved_index = index;
         if (after_older && last_kind_q == CHANGE_FILL) begin
@@ -451,17 +554,22 @@ module gfh_seq
           unsure = unsure || hit;
         end
         // A full table grew its top entry over everything up to the new range
-        top_past = !(less(last_order_q[port][top_q]) || same(last_order_q[port][top_q]));
+        top_past = !outside_q[port] &&
+            !(less(last_order_q[port][top_q]) || same(last_order_q[port][top_q]));
         if (after_older && last_grew_q && listed_q[top_q] && older_less && top_past) begin
           unsure = 1'b1;
           hit = 1'b1;
         end
 
 
-        // Range check for a frame whose rest may be skipped
+        // Range check for a frame whose rest may be skipped. Outside the window only a range
+        // below it with no entry reaching below it is known to be clear.
         for (int slot = 0; slot < Entries; slot++) begin
           intersects |= listed_q[slot] && !less(range_order_q[port][slot]) &&
               (less(last_order_q[port][slot]) || same(last_order_q[port][slot]));
+        end
+        if (outside_q[port] || range_outside_q[port]) begin
+          intersects = !range_below_q[port] || first_below_q;
         end
 
         views[port].active = 1'b1;
@@ -482,6 +590,7 @@ module gfh_seq
         views[port].top_past = top_past;
         views[port].committed = less(last_head_order_q[port]) && !intersects &&
             !(open_valid_q && !less(last_low_order_q[port])) && !after_older;
+        views[port].early = below_window_q[port] && !below_next;
       end
     end
   end
@@ -577,7 +686,7 @@ module gfh_seq
         end
       end
 
-      if (barrier_q || table_busy || earlier.fail ||
+      if (barrier_q || table_busy || earlier.fail || view.early ||
           (wants_change && earlier.changed) || (cls == CLS_FILL && unsure) || peer_listed ||
           (start_here && run_count_q == run_count_t'(FILL_RUNS))) begin
         decision.result.retry = 1'b1;
@@ -955,6 +1064,21 @@ module gfh_seq
     assign past[slot] = less(seen_order_q[0][slot]) && less(seen_order_q[1][slot]);
   end
 
+  // Entries that start inside the request window, from next + HOLD_WINDOW as an offset in the
+  // window. The window holds next and the HOLD_WINDOW sequences above it.
+  offset_t               window_end;
+  logic    [Entries-1:0] near_q;
+
+  assign window_end = {1'b0, next_held_q[BlockBits-1:0]} + offset_t'(HOLD_WINDOW);
+
+  always_ff @(posedge clk_i) begin
+    for (int slot = 0; slot < Entries; slot++) begin
+      near_q[slot] <= first_place[slot].below ||
+          (!first_place[slot].above && first_place[slot].offset < window_end);
+    end
+  end
+
+  assign near_o  = near_q;
   assign past_o  = past;
   assign edit_o  = table_edit;
   assign stamp_o = stamp_q;
@@ -990,6 +1114,9 @@ module gfh_seq
                 table_gaps[slot].valid |-> table_gaps[slot].gap.first <= table_gaps[slot].gap.last)
     `GFH_ASSERT(gap_below_head,
                 table_gaps[slot].valid && !table_busy |-> table_gaps[slot].gap.last < head_q)
+  end
+  if (HOLD_WINDOW > 2 ** BlockBits) begin : g_window_check
+    $error("the hold window must fit in one block of the sequence window");
   end
   `GFH_ASSERT(one_change, $onehot0({commit, fail, changed && !commit && !fail}))
   `GFH_ASSERT(

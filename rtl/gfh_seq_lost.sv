@@ -32,6 +32,23 @@ module gfh_seq_lost
 
   typedef logic [IndexWidth-1:0] index_t;
 
+  // Lowest set bit as an index, from a balanced tree of pairs
+  function automatic index_t lowest_index(logic [RANGES-1:0] bits);
+    logic   [RANGES-1:0] found;
+    index_t              index [RANGES];
+    for (int slot = 0; slot < RANGES; slot++) begin
+      found[slot] = bits[slot];
+      index[slot] = index_t'(slot);
+    end
+    for (int width = 1; width < RANGES; width *= 2) begin
+      for (int node = 0; node + width < RANGES; node += 2 * width) begin
+        if (!found[node]) index[node] = index[node+width];
+        found[node] = found[node] || found[node+width];
+      end
+    end
+    return index[0];
+  endfunction
+
   seq_range_t [RANGES-1:0] range_q;
   logic       [RANGES-1:0] valid_q;
   logic       [RANGES-1:0] settled_q;
@@ -56,15 +73,14 @@ module gfh_seq_lost
   // A range goes to the merge once next has reached its first sequence, so a range above
   // next never keeps a lower one waiting
   always_comb begin
-    free = '0;
-    pick = '0;
-    for (int slot = RANGES - 1; slot >= 0; slot--) begin
+    for (int slot = 0; slot < RANGES; slot++) begin
       reached[slot] = valid_q[slot] && settled_q[slot] &&
           (high_less_q[slot] || (high_equal_q[slot] && low_reached_q[slot]));
-      if (!valid_q[slot]) free = index_t'(slot);
-      if (reached[slot]) pick = index_t'(slot);
     end
   end
+
+  assign free = lowest_index(~valid_q);
+  assign pick = lowest_index(reached);
 
   assign lost_ready_o = !(&valid_q) && !init_i;
   assign take = lost_valid_i && lost_ready_o;

@@ -12,9 +12,9 @@ module gfh_seq_offer
     // Entries as the table holds them, and whether it edits them this cycle
     input seq_gap_t [GAP_ENTRIES-1:0] gaps_i,
     input logic     [GAP_ENTRIES-1:0] past_i,
+    input logic     [GAP_ENTRIES-1:0] near_i,
     input logic                       edit_i,
     input logic                       init_i,
-    input seq_t                       next_i,
 
     // Age of a gap against the arrival stamps
     input stamp_t stamp_i,
@@ -35,30 +35,27 @@ module gfh_seq_offer
   `include "gfh_assert.svh"
 
   localparam int unsigned Entries = GAP_ENTRIES;
-  localparam int unsigned Half = SEQ_WIDTH / 2;
 
-  // End of the request window, next + HOLD_WINDOW, added in halves. A gap that starts beyond it
-  // is not offered, because the recovery engine would hold it and take no lower offer until
-  // the window reached it.
-  logic            window_carry_q;
-  logic [Half-1:0] window_low_q;
-  logic [Half-1:0] window_high_q;
-  logic [Half-1:0] window_high_plus_q;
-  seq_t            window_end_q;
-
-  always_ff @(posedge clk_i) begin
-    {window_carry_q, window_low_q} <= {1'b0, next_i[Half-1:0]} + (Half + 1)'(HOLD_WINDOW);
-    window_high_q <= next_i[SEQ_WIDTH-1:Half];
-    window_high_plus_q <= next_i[SEQ_WIDTH-1:Half] + 1'b1;
-    window_end_q <= {window_carry_q ? window_high_plus_q : window_high_q, window_low_q};
-  end
+  // Lowest set bit as an index, from a balanced tree of pairs
+  function automatic gap_index_t lowest_index(logic [Entries-1:0] bits);
+    logic       [Entries-1:0] found;
+    gap_index_t               index [Entries];
+    for (int slot = 0; slot < Entries; slot++) begin
+      found[slot] = bits[slot];
+      index[slot] = gap_index_t'(slot);
+    end
+    for (int width = 1; width < Entries; width *= 2) begin
+      for (int node = 0; node + width < Entries; node += 2 * width) begin
+        if (!found[node]) index[node] = index[node+width];
+        found[node] = found[node] || found[node+width];
+      end
+    end
+    return index[0];
+  endfunction
 
   // Age and state of every entry
   stamp_t [Entries-1:0] elapsed_q;
   logic   [Entries-1:0] eligible_q;
-  logic   [Entries-1:0] high_less_q;
-  logic   [Entries-1:0] high_equal_q;
-  logic   [Entries-1:0] low_less_q;
   logic   [Entries-1:0] early_q;
   logic   [Entries-1:0] ready_q;
   stamp_t               wait_q;
@@ -70,10 +67,6 @@ module gfh_seq_offer
     wait_q <= gap_wait_i;
     for (int slot = 0; slot < Entries; slot++) begin
       elapsed_q[slot] <= stamp_i - gaps_i[slot].gap.detected;
-      high_less_q[slot] <= gaps_i[slot].gap.first[SEQ_WIDTH-1:Half] < window_end_q[SEQ_WIDTH-1:Half];
-      high_equal_q[slot] <= gaps_i[slot].gap.first[SEQ_WIDTH-1:Half] ==
-          window_end_q[SEQ_WIDTH-1:Half];
-      low_less_q[slot] <= gaps_i[slot].gap.first[Half-1:0] < window_end_q[Half-1:0];
     end
   end
 
@@ -91,7 +84,7 @@ module gfh_seq_offer
             !gaps_i[slot].gap.requested;
         early_q[slot] <= gaps_i[slot].immediate || past_i[slot] || hurry_i;
         ready_q[slot] <= eligible_q[slot] && (early_q[slot] || elapsed_q[slot] >= wait_q) &&
-            (high_less_q[slot] || (high_equal_q[slot] && low_less_q[slot]));
+            near_i[slot];
       end
       edit_q   <= edit_i || init_i;
       edit_qq  <= edit_q;
@@ -103,12 +96,7 @@ module gfh_seq_offer
   gap_index_t pick;
   logic       stale;
 
-  always_comb begin
-    pick = '0;
-    for (int slot = Entries - 1; slot >= 0; slot--) begin
-      if (ready_q[slot]) pick = gap_index_t'(slot);
-    end
-  end
+  assign pick = lowest_index(ready_q);
 
   // The past bits come a cycle later than the entries, so three quiet cycles are needed
   assign stale = edit_q || edit_qq || edit_qqq || init_i;

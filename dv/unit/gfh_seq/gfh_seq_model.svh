@@ -76,6 +76,11 @@ class gfh_seq_model;
   endfunction
 
   // Queries
+  // The unit looks up its entries only inside two aligned blocks of 4,096 from the block of next
+  function bit in_window(seq_u seq);
+    return (seq >> 12) == (next >> 12) || (seq >> 12) == (next >> 12) + 1;
+  endfunction
+
   function bit listed(seq_u seq, output int index);
     foreach (gaps[i]) begin
       if (gaps[i].first <= seq && seq <= gaps[i].last) begin
@@ -246,7 +251,7 @@ class gfh_seq_model;
       claim(port, seq, speculative, 1, frame, head_before);
       return CLS_AHEAD;
     end
-    if (seq < head && listed(seq, index)) begin
+    if (seq < head && in_window(seq) && listed(seq, index)) begin
       fill(index, seq);
       claim(port, seq, speculative && port != 2, 0, frame, head_before);
       return CLS_FILL;

@@ -79,6 +79,7 @@ module tb_gfh_seq;
       .mark_taken_o  (mark_taken),
       .edit_o        (table_edit),
       .past_o        (past),
+      .near_o        (near),
       .stamp_o       (stamp),
       .ask_valid_i   (ask_valid),
       .ask_ready_o   (ask_ready),
@@ -98,6 +99,7 @@ module tb_gfh_seq;
   logic                   mark_taken;
   logic                   table_edit;
   logic [GAP_ENTRIES-1:0] past;
+  logic [GAP_ENTRIES-1:0] near;
   stamp_t                 stamp;
 
   gfh_seq_offer offers_dut (
@@ -105,9 +107,9 @@ module tb_gfh_seq;
       .rst_ni       (rst_n),
       .gaps_i       (gaps),
       .past_i       (past),
+      .near_i       (near),
       .edit_i       (table_edit),
       .init_i       (init_valid),
-      .next_i       (next),
       .stamp_i      (stamp),
       .gap_wait_i   (gap_wait),
       .hurry_i      (line_up != 2'b11),
@@ -1010,6 +1012,32 @@ module tb_gfh_seq;
           "window: the gap is offered once the window reaches it");
   endtask
 
+  // Beyond the window a copy is dropped and its gap stays listed until the window reaches it
+  task automatic test_beyond_window();
+    int index;
+    $display("test beyond window");
+    reset_all();
+    start_cycle[0] = cycle;
+    start_cycle[1] = cycle + 40;
+    add_frame(0, 1, 4);
+    add_frame(0, 64'd20000, 2);
+    add_frame(1, 5, 3);
+    add_frame(1, 64'd9000, 2);
+    replay_seqs.push_back(64'd9005);
+    wait_idle();
+    check(model.gaps.size() == 1 && model.gaps[0].first == 8 && model.gaps[0].last == 19999 &&
+          head == 20002, $sformatf("beyond window: copies beyond it leave the gap whole, %s",
+                                   model.show()));
+    next = 64'd8500;
+    repeat (SettleCycles) @(posedge clk);
+    replay_seqs.push_back(64'd9005);
+    add_frame(1, 64'd9010, 2);
+    wait_idle();
+    check(!model.listed(9005, index) && !model.listed(9010, index) &&
+          model.listed(9009, index) && model.listed(12288, index),
+          $sformatf("beyond window: copies fill once next brings them in, %s", model.show()));
+  endtask
+
   // Answers: exactly the listed parts of the range, clipped, lowest first
   task automatic test_answers();
     $display("test answers");
@@ -1109,6 +1137,7 @@ module tb_gfh_seq;
     test_relist();
     test_offers();
     test_window();
+    test_beyond_window();
     test_answers();
     test_losses();
     for (int seed = first_seed; seed < first_seed + random_seeds; seed++) test_random(seed);
