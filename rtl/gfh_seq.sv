@@ -140,17 +140,18 @@ module gfh_seq
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
-  // Order of a value inside the window against a bound anywhere
-  /* verilator lint_off UNUSEDSIGNAL */
+  // Order of a value against a bound, from their places. A value outside the window reads as
+  // below every bound, so it hits no entry.
   function automatic seq_order_t order_in_window(place_t value, place_t bound);
     seq_order_t order;
-    order.high_less  = bound.above;
-    order.high_equal = !bound.above && !bound.below;
+    logic       outside;
+    outside          = value.below || value.above;
+    order.high_less  = outside || bound.above;
+    order.high_equal = !outside && !bound.above && !bound.below;
     order.low_less   = value.offset < bound.offset;
     order.low_equal  = value.offset == bound.offset;
     return order;
   endfunction
-  /* verilator lint_on UNUSEDSIGNAL */
 
   function automatic seq_order_t mirror(seq_order_t order);
     seq_order_t mirrored;
@@ -513,10 +514,10 @@ module gfh_seq
         // Listed entries, moved by the change of the previous cycle. A sequence outside the
         // window hits none of them.
         for (int slot = 0; slot < Entries; slot++) begin
-          hits[slot] = listed_q[slot] && !outside_q[port] && !less(first_order_q[port][slot]) &&
+          hits[slot] = listed_q[slot] && !less(first_order_q[port][slot]) &&
               (less(last_order_q[port][slot]) || same(last_order_q[port][slot]));
-          first_same[slot] = !outside_q[port] && same(first_order_q[port][slot]);
-          last_same[slot] = !outside_q[port] && same(last_order_q[port][slot]);
+          first_same[slot] = same(first_order_q[port][slot]);
+          last_same[slot] = same(last_order_q[port][slot]);
           top_side[slot] = slot == Entries - 1 || !listed_q[(slot+1)%Entries];
         end
 
@@ -554,8 +555,7 @@ module gfh_seq
           unsure = unsure || hit;
         end
         // A full table grew its top entry over everything up to the new range
-        top_past = !outside_q[port] &&
-            !(less(last_order_q[port][top_q]) || same(last_order_q[port][top_q]));
+        top_past = !(less(last_order_q[port][top_q]) || same(last_order_q[port][top_q]));
         if (after_older && last_grew_q && listed_q[top_q] && older_less && top_past) begin
           unsure = 1'b1;
           hit = 1'b1;
