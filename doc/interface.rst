@@ -1010,7 +1010,9 @@ The token bucket holds up to PACE_BURST tokens, starts empty at reset and gains 
 
 Each request in flight has a deadline REQUEST_TIMEOUT cycles after it was sent, and every fill inside its range pushes the deadline to REQUEST_TIMEOUT cycles after the fill. A server answers its requests in order, so a fill also pushes, in the same way, the deadline of every request in flight that was sent to the same server after the request whose range holds the fill. This holds whether or not a store takes the filling message, because a deadline measures the server and not the block's own refusals. A request whose own answer is lost is not pushed by the answers to later requests, so it still times out on time. The deadline stops running while the block itself refuses or back-pressures replay, which happens while hold has no cell for a replay message, while the output is stalled, and in build T while ``tcp_rx_tready_o`` is low. Such time never counts as an attempt. The deadline of the request whose range covers N is the exception, since it stops only while the output is stalled and never because hold is full. A request retires when the gap table lists nothing in its range.
 
-When a deadline passes, the request waits BACKOFF × 2\ :sup:`k-1` cycles after its k-th timeout on its server, saturating at 2\ :sup:`32` - 1. It then re-sends one request for each part of its range that is still listed, so a retry asks for exactly the unfilled range. Each part takes its own table entry and its own tokens, so PACE_OUTSTANDING is never exceeded.
+When a deadline passes, the request waits BACKOFF × 2\ :sup:`k-1` cycles after its k-th timeout on its server, saturating at 2\ :sup:`32` - 1. It then re-sends one request for each part of its range that is still listed, so a retry asks for exactly the unfilled range. Each part takes its own table entry and its own tokens, so PACE_OUTSTANDING is never exceeded. Two gap entries that touch are two parts. Entries touch only where a range was listed right above an entry that had already been requested, since the new range then keeps an entry of its own.
+
+A fill that a store refuses is dropped, and its sequence is listed again some cycles after the refusal, not in the cycle of the refusal. Refusals of consecutive sequences are gathered into one range first, and the range waits for the gap table to be free of other work. Until the sequence is listed again, a copy of it is dropped as a DUPLICATE and the output waits at it. A request whose range held the sequence may retire in that time, since the gap table then lists nothing in its range, and the sequence is requested again as a new gap once it has waited GAP_WAIT.
 
 After ATTEMPTS timeouts on one server, the parts fail over at once, with no backoff, to the next server in index order, wrapping around, among the servers that are enabled and in the join set and that this range has not yet used up. FAILOVER is raised, and new requests go to that server from then on. When a range has used up every usable server, it is declared lost.
 

@@ -10,7 +10,7 @@ Running the models
 
 ``make model`` generates, compiles and runs both verifiers in ``build/model/``. It runs outside CI and fails if either model finds an error or misses a cover point. The recipe calls rumur with a seen-state set of 1 GB allocated up front (``--set-capacity 1000000000``), compiles with ``cc -O2 -mcx16`` and links with ``-lpthread``. The pipeline model is generated with ``--deadlock-detection off``, because its idle cycle at the end of the feed is a legal self-loop. Its liveness property checks progress instead.
 
-The results below were measured with rumur 2025.02.02 on a shared eight-core host. Run time includes the liveness pass, which takes most of it in the pipeline model. An earlier run of the protocol model took 337 s while the host carried a load of about 50, so expect longer runs on a busy machine.
+The results below were measured with rumur 2025.02.02 on a shared eight-core host. Run time includes the liveness pass, which takes most of it in the pipeline model. The pipeline figures come from a run while the host carried a load of about 55, in which the protocol model took 367 s against its 103 s on a quiet host, so expect longer runs on a busy machine.
 
 .. list-table::
    :header-rows: 1
@@ -27,12 +27,12 @@ The results below were measured with rumur 2025.02.02 on a shared eight-core hos
      - 6,017,146
      - 103 s
    * - Pipeline
-     - 272 bits
-     - 231,427
-     - 3,205,383
-     - 147 s
+     - 282 bits
+     - 446,193
+     - 6,380,496
+     - 851 s at a load of about 55
 
-Every cover point in both models is reached, so none of the properties below holds by being vacuous. The cover points include a merge on a full gap table, a split refused on a full table, a failed frame with messages on the output, a fill inside the gap of an open frame, a request at ``next`` while hold is full, a declared loss with stored messages inside it, a second stored copy, the switch to cut-through and a join from a heartbeat.
+Every cover point in both models is reached, so none of the properties below holds by being vacuous. The cover points include a merge on a full gap table, a split refused on a full table, a failed frame with messages on the output, a fill inside the gap of an open frame, a request at ``next`` while hold is full, a declared loss with stored messages inside it, a second stored copy, the switch to cut-through, a join from a heartbeat, and a replay fill that a store refuses and that is listed again.
 
 Message protocol model
 ----------------------
@@ -86,7 +86,9 @@ The pipeline model is cycle accurate. In each cycle line A, line B and replay ca
 
 Each stage-2 result is compared with a reference classification of the same message against the state as it stands in that cycle. The pipeline must give the same result, or PENDING, which only delays the message. It may also drop a copy as DUPLICATE where the reference says FILL, but only for a sequence that a merge on a full table listed although it was already claimed.
 
-The lines send rising sequences that can skip one (a loss on that line), start a speculative frame at any message, and carry one corrupted field (sequence 6) in a frame that must fail. The lines stay within two sequences of each other. Replay presents the lowest listed sequence, one message in flight at a time. Per cycle, one of these events can happen as well: line A's or line B's frame passes or fails, or the merge steps ``next`` over a listed sequence as a LOSS (once per run). The merge also sends ``next`` as soon as it is claimed, one step per cycle, and sends nothing but the open frame's messages after a speculative one.
+The lines send rising sequences that can skip one (a loss on that line), start a speculative frame at any message, and carry one corrupted field (sequence 6) in a frame that must fail. The lines stay within two sequences of each other. Replay presents the lowest listed sequence, one message in flight at a time. Per cycle, one of these events can happen as well: line A's or line B's frame passes or fails, the merge steps ``next`` over a listed sequence as a LOSS (once per run), or a store refuses the replay fill classified in that cycle (once per run, between frames). The merge also sends ``next`` as soon as it is claimed, one step per cycle, and sends nothing but the open frame's messages after a speculative one. It never steps over a refused sequence.
+
+A refused sequence is neither claimed nor listed until ``gfh_seq`` lists it again at the end of the cycle after the refusal. The block lists it some cycles later, and the model keeps to one cycle to stay small. That relist is a gap-table edit made after the cycle's claims, so every message in stage 1 goes back to its stream as for a failed frame. A copy classified before the relist is dropped as a DUPLICATE.
 
 .. list-table::
    :header-rows: 1
@@ -106,11 +108,13 @@ The lines send rising sequences that can skip one (a loss on that line), start a
      - 2 sequences or less
    * - Failed frames, LOSS steps per run
      - 1, 1
+   * - Refusals per run, and the relist
+     - 1, of a replay fill while no frame is open or being sent, listed again at the end of the next cycle
 
 The model checks these properties:
 
 * Classification. Every stage-2 result agrees with the reference, as described above.
-* Sequence state. Every sequence from ``next`` to one below ``head`` is claimed or listed, and both only where a full table left it listed. Nothing is claimed or listed at or above ``head``, and nothing is listed below ``next``. Gap entries are ordered, apart and within ``next`` to ``head``.
+* Sequence state. Every sequence from ``next`` to one below ``head`` is claimed or listed, or refused and waiting to be listed again, and both claimed and listed only where a full table left it listed. A refused sequence is neither claimed nor listed while it waits. Nothing is claimed or listed at or above ``head``, and nothing is listed below ``next``. Gap entries are ordered, apart and within ``next`` to ``head``.
 * Claims. A sequence is claimed once. A speculative claim belongs to a frame that has not resolved, and at most one frame is open. The open frame's claims lie at or above its lowest claim.
 * Head. ``head`` never passes what the lines have sent unless a frame with a corrupted field is open.
 * Progress. From every state, a state can be reached in which both lines have sent the whole feed, no frame is open and the pipeline is empty.
@@ -129,7 +133,7 @@ The models pass with the rules below, and each rule marked with a test in the ne
 7. A range declared lost stays listed and is never requested again. When the output reaches each of its sequences, it sends the stored copy if hold or spill has one, waits for the message if a line buffer holds it claimed, and otherwise sends LOSS. A copy that arrives after the declaration is dropped. The model also passes if such a copy is accepted as a FILL until the output reaches it.
 8. A message that waits for the skew window after an AHEAD claim is forwarded before the other line's message above it is classified. Arrival-stamp order gives this, and the specification must say so.
 9. At most one frame is open. A message of an unresolved frame from the other line waits while a frame is open, even below the open frame's lowest claim, and a line's next frame claims nothing until its open frame has resolved.
-10. A line message goes to the spill ring only if its sequence is above the last sequence written there. Otherwise it goes to hold if the window and the live cells allow it. A FILL that neither can take is dropped and its sequence stays listed, so ``gfh_seq`` must list it again in the cycle the merge refuses it.
+10. A line message goes to the spill ring only if its sequence is above the last sequence written there. Otherwise it goes to hold if the window and the live cells allow it. A FILL that neither can take is dropped and its sequence is listed again. The protocol model lists it in the step of the refusal. ``gfh_seq`` lists it some cycles later, which the pipeline model checks with a relist one cycle late: copies classified in between are dropped, and the output waits at the sequence. A request whose range held the sequence can retire before the relist, and the sequence is then requested as a new gap, as the specification states.
 11. A write to a hold slot that is already valid is dropped. Inside a range that a full table merged, a sequence can be stored twice, once in hold and once in the spill ring, and whichever store drains it second discards it as below ``next``.
 12. The merge enters CUT_THROUGH only from HOLDING, at a live message whose sequence is ``next``, when after its claim ``head`` is one past it, no gap is listed and hold and spill are empty. It leaves CUT_THROUGH for HOLDING on a retract.
 13. Replay at or above ``head`` is dropped, and replay waits under the open-frame rule like a line.
@@ -256,4 +260,7 @@ The pipeline model leaves out:
 * the entry addressing of the gap table, since stage 2 updates the table as it stands,
 * replay presenting any listed sequence other than the lowest, and more than one replay message in flight,
 * lines more than two sequences apart, more than one failed frame, and sequences above 4,
-* the re-listing of a FILL that the merge refuses, gap ages and request state.
+* refusals of line fills, refusals while a frame is open or being sent, more than one refusal per run, and relists later than one cycle after the refusal,
+* gap ages and request state.
+
+The refusals are limited so that the pipeline model runs within five minutes. A version that let a store refuse any committed fill not yet sent, while a frame was open too, explored 760,392 states in 708 s on the shared host under a load of about 60, and a version limited to the time between frames still held about 620,000 states after ten minutes.

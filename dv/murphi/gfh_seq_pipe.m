@@ -10,6 +10,7 @@ const
   REPLAY: 2;
   FAILED_FRAMES: 1;
   LOSS_STEPS: 1;
+  REFUSALS: 1;
 
 type
   sequence_t: 0..SEQUENCE_TOP;
@@ -68,6 +69,7 @@ var
   line_corrupt: array[line_t] of boolean;
   failures: 0..FAILED_FRAMES;
   losses: 0..LOSS_STEPS;
+  refusals: 0..REFUSALS;
 
   -- pipeline
   stage1: array[port_t] of stage_t;
@@ -83,6 +85,11 @@ var
   claim: array[sequence_t] of claim_t;
   output_open: boolean;
   output_first: sequence_t;
+
+  -- a replay fill that the stores refused, listed again at the end of the next cycle
+  refusing: boolean;
+  refused: sequence_t;
+  relisting: boolean;
 
   -- checker: claimed sequences, and those a full table listed while claimed
   claimed: array[sequence_t] of boolean;
@@ -476,6 +483,12 @@ begin
   case RESULT_FILL:
     record_claim(p, s, speculative, CLAIM_FILL);
     gap_fill(s);
+    if refusing & p = REPLAY then
+      cover "a store refuses a fill" true;
+      claimed[s] := false;
+      refusals := refusals + 1;
+      refused := s;
+    end;
   case RESULT_PENDING:
     -- rewind the line buffer to this message; younger ones in flight come round again as copies
     if p != REPLAY then
@@ -611,6 +624,10 @@ begin
   end;
   output_open := false;
   undefine output_first;
+  refusals := 0;
+  refusing := false;
+  refused := 0;
+  relisting := false;
 end;
 
 -- Inputs
@@ -705,7 +722,8 @@ begin
         return false;
       end;
     end;
-    return next < head & listed(next) & !claimed[next] & !output_open & losses < LOSS_STEPS;
+    return next < head & listed(next) & !claimed[next] & !output_open & losses < LOSS_STEPS
+      & refusals = 0;
   case EVENT_PASS_A:
     return line_frame[0] & !line_corrupt[0];
   case EVENT_PASS_B:
@@ -718,9 +736,12 @@ begin
   return false;
 end;
 
-ruleset choice_a: choice_t; choice_b: choice_t; replay: boolean; event: event_t do
+ruleset choice_a: choice_t; choice_b: choice_t; replay: boolean; event: event_t;
+        refuse: boolean do
   rule "cycle"
     event_ready(event)
+    & (!refuse | (refusals < REFUSALS & losses = 0 & refused = 0 & !open.valid
+                  & !line_frame[0] & !line_frame[1] & stage2[REPLAY].valid))
     & line_ready(0, choice_a) & line_ready(1, choice_b)
     & !(choice_a = SEND_CORRUPT & choice_b = SEND_CORRUPT)
     & (!replay | replay_sequence() != 0)
@@ -736,7 +757,8 @@ ruleset choice_a: choice_t; choice_b: choice_t; replay: boolean; event: event_t 
       stage_load(REPLAY, replay_sequence(), false);
     end;
 
-    -- classify stage 2 in port order
+    -- classify stage 2 in port order; a store may refuse this cycle's replay fill
+    refusing := refuse;
     for p: port_t do
       current[p].valid := false;
       if stage2[p].valid then
@@ -768,9 +790,27 @@ ruleset choice_a: choice_t; choice_b: choice_t; replay: boolean; event: event_t 
     else
     end;
 
+    -- list a refused sequence again a cycle after the refusal, after this cycle's claims; the
+    -- messages that stage 1 compared before it go back to their streams
+    if relisting then
+      cover "a refused sequence is listed again" true;
+      gap_insert(refused, refused);
+      refused := 0;
+      relisting := false;
+      for p: port_t do
+        if stage1[p].valid then
+          stage1[p].flushed := true;
+        end;
+      end;
+    elsif refused != 0 then
+      relisting := true;
+    end;
+    refusing := false;
+
     -- send next as soon as it is claimed, one step of next per cycle, and
     -- nothing but the open frame after a speculative message
-    if !advanced & next < head & !listed(next) & (claim[next] != CLAIM_NONE | !output_open) then
+    if !advanced & next < head & !listed(next) & next != refused
+        & (claim[next] != CLAIM_NONE | !output_open) then
       if claim[next] != CLAIM_NONE & !output_open then
         output_open := true;
         output_first := next;
@@ -805,8 +845,11 @@ end;
 
 invariant "every sequence from next to head is claimed or listed"
   forall s: sequence_t do
-    (next <= s & s < head) -> (claimed[s] | listed(s))
+    (next <= s & s < head) -> (claimed[s] | listed(s) | s = refused)
   end;
+
+invariant "a refused sequence is neither claimed nor listed while it waits"
+  refused != 0 -> (refused >= next & refused < head & !claimed[refused] & !listed(refused));
 
 invariant "a claimed sequence is listed only where a full table left it"
   forall s: sequence_t do
