@@ -86,7 +86,7 @@ The pipeline model is cycle accurate. In each cycle line A, line B and replay ca
 
 Each stage-2 result is compared with a reference classification of the same message against the state as it stands in that cycle. The pipeline must give the same result, or PENDING, which only delays the message. It may also drop a copy as DUPLICATE where the reference says FILL, but only for a sequence that a merge on a full table listed although it was already claimed.
 
-The lines send rising sequences that can skip one (a loss on that line), start a speculative frame at any message, and carry one corrupted field (sequence 6) in a frame that must fail. The lines stay within two sequences of each other. Replay presents the lowest listed sequence, one message in flight at a time. Per cycle, one of these events can happen as well: line A's or line B's frame passes or fails, the merge steps ``next`` over a listed sequence as a LOSS (once per run), or a store refuses the replay fill classified in that cycle (once per run, between frames). The merge also sends ``next`` as soon as it is claimed, one step per cycle, and sends nothing but the open frame's messages after a speculative one. It never steps over a refused sequence.
+The lines send rising sequences that can skip one (a loss on that line), start a speculative frame at any message, and carry one corrupted field (sequence 6) in a frame that must fail. The lines stay within two sequences of each other. Replay presents the lowest listed sequence, one message in flight at a time. Per cycle, one of these events can happen as well: line A's or line B's frame passes or fails, the merge steps ``next`` over a listed sequence as a LOSS (once per run), or a store refuses the replay fill classified in that cycle (between frames). A run has one LOSS step or one refusal. The merge also sends ``next`` as soon as it is claimed, one step per cycle, and sends nothing but the open frame's messages after a speculative one. It never steps over a refused sequence.
 
 A refused sequence is neither claimed nor listed until ``gfh_seq`` lists it again at the end of the cycle after the refusal. The block lists it some cycles later, and the model keeps to one cycle to stay small. That relist is a gap-table edit made after the cycle's claims, so every message in stage 1 goes back to its stream as for a failed frame. A copy classified before the relist is dropped as a DUPLICATE.
 
@@ -107,7 +107,7 @@ A refused sequence is neither claimed nor listed until ``gfh_seq`` lists it agai
    * - Skew between lines
      - 2 sequences or less
    * - Failed frames, LOSS steps per run
-     - 1, 1
+     - 1, 1 (a LOSS step or a refusal)
    * - Refusals per run, and the relist
      - 1, of a replay fill while no frame is open or being sent, listed again at the end of the next cycle
 
@@ -260,7 +260,7 @@ The pipeline model leaves out:
 * the entry addressing of the gap table, since stage 2 updates the table as it stands,
 * replay presenting any listed sequence other than the lowest, and more than one replay message in flight,
 * lines more than two sequences apart, more than one failed frame, and sequences above 4,
-* refusals of line fills, refusals while a frame is open or being sent, more than one refusal per run, and relists later than one cycle after the refusal,
+* refusals of line fills, refusals while a frame is open or being sent, a refusal and a LOSS step in one run, more than one refusal per run, and relists later than one cycle after the refusal,
 * gap ages and request state.
 
-The refusals are limited so that the pipeline model runs within five minutes. A version that let a store refuse any committed fill not yet sent, while a frame was open too, explored 760,392 states in 708 s on the shared host under a load of about 60, and a version limited to the time between frames still held about 620,000 states after ten minutes.
+The refusals are limited to keep the pipeline model within about twice its earlier size. A version that let a store refuse any committed fill not yet sent, while a frame was open too, explored 760,392 states in 708 s on the shared host under a load of about 60, and a version limited to the time between frames still held about 620,000 states after ten minutes.
