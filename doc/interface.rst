@@ -1014,7 +1014,7 @@ When a deadline passes, the request waits BACKOFF × 2\ :sup:`k-1` cycles after 
 
 After ATTEMPTS timeouts on one server, the parts fail over at once, with no backoff, to the next server in index order, wrapping around, among the servers that are enabled and in the join set and that this range has not yet used up. FAILOVER is raised, and new requests go to that server from then on. When a range has used up every usable server, it is declared lost.
 
-When a range is declared lost, its sequences stay listed and are never requested again, and the output steps through them in order once it reaches the range. It delivers every sequence that hold or the spill ring contains, waits for a message that a line buffer holds claimed, and sends one LOSS record for each run of sequences stored nowhere. LOSS is raised for each record. A copy that arrives after the declaration is dropped. A sequence is never both delivered and covered by a LOSS, because the output steps over a listed sequence only in a cycle in which nothing claims it.
+When a range is declared lost, its sequences stay listed and are never requested again, and the output steps through them in order once it reaches the range. It delivers every sequence that hold or the spill ring contains, waits for every message that a line buffer holds claimed, wherever it waits in that buffer, and sends one LOSS record for each run of sequences stored nowhere. LOSS is raised for each record. A copy that arrives after the declaration is dropped. A sequence is never both delivered and covered by a LOSS, because the output steps over a listed sequence only in a cycle in which nothing claims it.
 
 Special cases
 -------------

@@ -62,6 +62,7 @@ module gfh_arb
     input  logic         frame_ready_i,
     output frame_event_t frame_o,
     output logic         claim_wait_o,
+    output logic         query_busy_o,
 
     // Status
     output logic        [1:0] line_up_o,
@@ -108,6 +109,7 @@ module gfh_arb
   logic          [Lines-1:0]                       beat_owner;
   logic          [Lines-1:0]                       grant;
   logic          [Lines-1:0]                       top_valid;
+  logic          [Lines-1:0]                       fill_queued;
   ticket_t       [Lines-1:0]                       top_ticket;
   logic          [Lines-1:0]                       line_frame_valid;
   frame_event_t  [Lines-1:0]                       line_frame;
@@ -310,6 +312,7 @@ module gfh_arb
         .grant_i             (grant[line]),
         .top_valid_o         (top_valid[line]),
         .top_ticket_o        (top_ticket[line]),
+        .fill_queued_o       (fill_queued[line]),
         .frame_valid_o       (line_frame_valid[line]),
         .frame_o             (line_frame[line]),
         .frame_ready_i       (line_frame_ready[line]),
@@ -449,20 +452,31 @@ module gfh_arb
   assign live_valid_o = out_count_q != '0;
   assign live_o = out_q[out_head_q];
 
-  // Tell the merge of a fill claimed, or ready to start, that is not on the live stream yet, so
-  // it does not step over a lost sequence that such a fill has taken
-  logic claim_wait_q;
+  // Tell the merge of a fill claimed that is not on the live stream yet, wherever it waits in a
+  // claim queue or the output, so it does not step over a lost sequence that such a fill has
+  // taken. A line answer in flight may claim in the cycle the merge jumps a whole range.
+  logic       claim_wait_q;
+  logic       query_busy_q;
+  logic [1:0] out_fill;
+
+  for (genvar slot = 0; slot < 2; slot++) begin : g_out_fill
+    assign out_fill[slot] = (2'(slot) < out_count_q) && out_q[out_head_q^1'(slot)].first &&
+        (out_q[out_head_q^1'(slot)].desc.cls == CLS_FILL);
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       claim_wait_q <= 1'b0;
+      query_busy_q <= 1'b0;
     end else begin
-      claim_wait_q <= |(claim_sample & ~claim_top) || |(beat_valid & beat_start & ~beat_top & ~grant)
-          || replay_fill_valid_o;
+      claim_wait_q <= |(claim_sample & ~claim_top) || |fill_queued || |out_fill ||
+          replay_fill_valid_o;
+      query_busy_q <= |query_valid_o[Lines-1:0];
     end
   end
 
   assign claim_wait_o = claim_wait_q;
+  assign query_busy_o = query_busy_q;
 
   // Resolve the owning frame once its last beat has left
   assign frame_valid_o = owner_valid_q && line_frame_valid[owner_line_q] && out_count_q == '0;

@@ -78,6 +78,7 @@ module gfh_arb_line
     input  logic      grant_i,
     output logic      top_valid_o,
     output ticket_t   top_ticket_o,
+    output logic      fill_queued_o,
 
     // Frame resolution
     output logic         frame_valid_o,
@@ -612,6 +613,16 @@ module gfh_arb_line
       if (3'(index) < claim_count_q && claim_q[2'(claim_head_q+3'(index))].cls != CLS_FILL) begin
         top_valid_o  = 1'b1;
         top_ticket_o = claim_q[2'(claim_head_q+3'(index))].ticket;
+      end
+    end
+  end
+
+  // Any fill among the claims, whatever its place in the queue
+  always_comb begin
+    fill_queued_o = 1'b0;
+    for (int index = 0; index < ClaimDepth; index++) begin
+      if (3'(index) < claim_count_q && claim_q[2'(claim_head_q+3'(index))].cls == CLS_FILL) begin
+        fill_queued_o = 1'b1;
       end
     end
   end

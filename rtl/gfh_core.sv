@@ -265,6 +265,7 @@ module gfh_core
   seq_t                                  next;
   logic                                  next_skip;
   logic                                  claim_wait;
+  logic                                  query_busy;
   seq_t                                  head;
   logic                                  gaps_empty;
   seq_gap_t      [      GAP_ENTRIES-1:0] gaps;
@@ -365,6 +366,7 @@ module gfh_core
       .frame_ready_i        (frame_ready),
       .frame_o              (frame),
       .claim_wait_o         (claim_wait),
+      .query_busy_o         (query_busy),
       .next_i               (next),
       .next_skip_i          (next_skip),
       .head_o               (head),
@@ -464,6 +466,7 @@ module gfh_core
       .next_o               (next),
       .next_skip_o          (next_skip),
       .claim_wait_i         (claim_wait),
+      .query_busy_i         (query_busy),
       .refuse_valid_o       (refuse_valid),
       .refuse_seq_o         (refuse_seq),
       .join_i               (init_valid && !session_known_q),

@@ -23,6 +23,7 @@ module gfh_merge
     output seq_t                  next_o,
     output logic                  next_skip_o,
     input  logic                  claim_wait_i,
+    input  logic                  query_busy_i,
     output logic                  refuse_valid_o,
     output seq_t                  refuse_seq_o,
     // Join and configuration
@@ -479,8 +480,9 @@ module gfh_merge
       replay_pos
   )));
   // The new session's live messages keep flowing during the drain, so only the old session's
-  // stores count there
-  assign quiet = hold_empty_i && replay_empty && (draining_q ?
+  // stores count there. A whole range is passed at once only while no line holds or is answering
+  // a fill, since the sequencer is not told of the jump in advance.
+  assign quiet = hold_empty_i && replay_empty && !claim_wait_i && !query_busy_i && (draining_q ?
       (spill_drained || (spill_valid && spill_beat.first && spill_new)) :
       (spill_drained && lane_empty && (lane_route_q == ROUTE_NONE) &&
       (live_route_q == ROUTE_NONE) && !live_valid_i));

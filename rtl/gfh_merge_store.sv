@@ -20,6 +20,7 @@ module gfh_merge_store
     output seq_t                                  next_o,
     output logic                                  next_skip_o,
     input  logic                                  claim_wait_i,
+    input  logic                                  query_busy_i,
     output logic                                  refuse_valid_o,
     output seq_t                                  refuse_seq_o,
     // Join and configuration
@@ -112,6 +113,7 @@ module gfh_merge_store
       .next_o               (next_o),
       .next_skip_o          (next_skip_o),
       .claim_wait_i         (claim_wait_i),
+      .query_busy_i         (query_busy_i),
       .refuse_valid_o       (refuse_valid_o),
       .refuse_seq_o         (refuse_seq_o),
       .join_i               (join_i),

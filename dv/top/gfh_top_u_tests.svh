@@ -1594,6 +1594,7 @@ task run();
     "p5_same_cycle_pending": test_p5_same_cycle_pending();
     "p6_back_to_back_new": test_p6_back_to_back_new();
     "p7_same_cycle_copies": test_p7_same_cycle_copies();
+    "lagging_fill_at_loss": test_lagging_fill_at_loss();
     "reg_restart_status": test_reg_restart_status();
     "reg_counters_lines": test_reg_counters_lines();
     "reg_counters_recovery": test_reg_counters_recovery();
@@ -1608,3 +1609,4 @@ task run();
 endtask
 
 `include "gfh_top_u_reg_tests.svh"
+`include "gfh_top_u_merge_tests.svh"

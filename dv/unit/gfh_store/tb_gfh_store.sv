@@ -125,6 +125,7 @@ module tb_gfh_store;
       .next_o               (next),
       .next_skip_o          (),
       .claim_wait_i         (1'b0),
+      .query_busy_i         (1'b0),
       .refuse_valid_o       (refuse_valid),
       .refuse_seq_o         (refuse_seq),
       .join_i               (join_pulse),

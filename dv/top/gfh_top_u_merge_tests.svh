@@ -1,0 +1,81 @@
+// Merge tests: fills that meet a step over a declared loss
+
+// Line B carries the feed with line A down, and every server is silent, so a datagram of four
+// messages that line B skips is declared lost one request timeout after its request. Line A's
+// copy of it arrives about then, a cycle later in each round, so that the step of next meets
+// each of its messages at every place in the claim queue. The gap is listed by a datagram that
+// waits in hold, by a heartbeat that leaves every store empty so the whole range can be passed
+// at once, or by a datagram followed by more traffic on line B. Each message must be delivered
+// once or covered by a LOSS, never both, and the reference model and the merge's own checks
+// judge every run. The sweep must carry the message at each place from delivered to lost.
+task test_lagging_fill_at_loss();
+  string listings[3] = '{"datagram", "heartbeat", "traffic"};
+  int delivered[3][4];
+  int lost[3][4];
+  start(4'b0001);
+  farm.servers[0].silent = 1'b1;
+  write(REG_ATTEMPTS, 1);
+  write(REG_REQUEST_TIMEOUT, 1_500);
+  write(REG_BACKOFF, 500);
+  write(REG_LINE_DOWN_TIMEOUT, 3_000);
+  full_duty();
+  go_live(4'b0001);
+  wait_lines_idle();
+
+  // Take line A down, so that line B's gaps are requested at once
+  model_a.down = 1'b1;
+  wait_cycles(4_000);
+  foreach (listings[listing]) begin
+    for (int delta = -4; delta <= 36; delta++) begin
+      int requests_before = farm.log.size();
+      gfh_datagram missed = publisher.datagram_of('{12, 20, 28, 40});
+      gfh_frame late;
+      u64_t limit = cycle + 20_000;
+      u64_t due;
+      string outcome = "";
+
+      // List the gap and wait for its only request
+      if (listings[listing] == "heartbeat") send_both(publisher.heartbeat(), cycle);
+      else send_both(publisher.datagram(1), cycle);
+      while (farm.log.size() == requests_before && cycle < limit) wait_cycles(1);
+      check(farm.log.size() > requests_before, $sformatf(
+            "request for %0d (%s, delta %0d)", missed.seq, listings[listing], delta));
+      due = farm.log[$].cycle + 1_500;
+      late = model_a.frame(missed, cycle);
+      late.not_before = due - u64_t'(late.stamp_beat(0)) + u64_t'(delta);
+      line_a.schedule(late);
+
+      // Keep line B busy around the declaration
+      if (listings[listing] == "traffic") begin
+        wait_cycles(due - cycle - 120);
+        for (int i = 0; i < 8; i++) begin
+          send_both(publisher.datagram_of('{8, 24, 8}), cycle);
+          wait_cycles(30);
+        end
+      end
+      wait_cycles(2_500);
+
+      // Deliver a message, so that a LOSS of the next round starts a run of its own
+      if (listings[listing] == "heartbeat") begin
+        send_both(publisher.datagram(1), cycle);
+        wait_cycles(400);
+      end
+      foreach (missed.messages[place]) begin
+        bit was_lost = refmodel.lost_seq.exists(missed.seq + u64_t'(place));
+        outcome = {outcome, was_lost ? "L" : "D"};
+        if (was_lost) lost[listing][place]++;
+        else delivered[listing][place]++;
+      end
+      $display("listed by a %s, delta %0d: %s", listings[listing], delta, outcome);
+    end
+  end
+  feed(5, 3, 150);
+  expect_complete(400_000);
+  foreach (listings[listing])
+    for (int place = 0; place < 4; place++)
+      check(delivered[listing][place] > 0 && lost[listing][place] > 0, $sformatf(
+            "the message at place %0d was delivered in some rounds and lost in others (%s)",
+            place,
+            listings[listing]
+            ));
+endtask
