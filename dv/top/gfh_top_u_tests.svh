@@ -1595,6 +1595,7 @@ task run();
     "p6_back_to_back_new": test_p6_back_to_back_new();
     "p7_same_cycle_copies": test_p7_same_cycle_copies();
     "seq_window": test_seq_window();
+    "lagging_fill_at_loss": test_lagging_fill_at_loss();
     "reg_restart_status": test_reg_restart_status();
     "reg_counters_lines": test_reg_counters_lines();
     "reg_counters_recovery": test_reg_counters_recovery();
@@ -1616,3 +1617,4 @@ endtask
 `include "gfh_top_u_reg_tests.svh"
 `include "gfh_top_u_core_tests.svh"
 `include "gfh_top_u_seq_tests.svh"
+`include "gfh_top_u_merge_tests.svh"
