@@ -179,65 +179,6 @@ module gfh_rcv
     end
   end
 
-  // Register the inputs from other units before any logic
-  seq_t                      next_q;
-  mode_e                     mode_q;
-  logic     [CELL_WIDTH-1:0] hold_free_q;
-  logic                      refusing_in_q;
-  logic                      refused_in_q;
-  logic                      stalled_q;
-  logic                      learn_valid_q;
-  learned_t                  learn_q;
-  logic                      adopt_valid_q;
-  learned_t                  adopt_q;
-  logic                      session_end_q;
-  logic                      connection_failed_q;
-  logic                      connection_moved_q;
-  logic                      server_exhausted_q;
-  server_t                   connection_server_q;
-  logic                      replay_down_q;
-  logic                      offer_waiting_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      next_q              <= '0;
-      mode_q              <= MODE_HOLDING;
-      hold_free_q         <= '0;
-      refusing_in_q       <= 1'b0;
-      refused_in_q        <= 1'b0;
-      stalled_q           <= 1'b0;
-      learn_valid_q       <= 1'b0;
-      learn_q             <= '0;
-      adopt_valid_q       <= 1'b0;
-      adopt_q             <= '0;
-      session_end_q       <= 1'b0;
-      connection_failed_q <= 1'b0;
-      connection_moved_q  <= 1'b0;
-      server_exhausted_q  <= 1'b0;
-      connection_server_q <= '0;
-      replay_down_q       <= 1'b0;
-      offer_waiting_q     <= 1'b0;
-    end else begin
-      next_q              <= next_i;
-      mode_q              <= mode_i;
-      hold_free_q         <= hold_free_cells_i;
-      refusing_in_q       <= refusing_i;
-      refused_in_q        <= replay_refused_i;
-      stalled_q           <= output_stalled_i;
-      learn_valid_q       <= learn_valid_i;
-      learn_q             <= '{session: learn_i.session, seq: learn_i.seq};
-      adopt_valid_q       <= adopt_valid_i;
-      adopt_q             <= '{session: adopt_i.session, seq: adopt_i.seq};
-      session_end_q       <= session_end_i;
-      connection_failed_q <= connection_failed_i;
-      connection_moved_q  <= connection_moved_i;
-      server_exhausted_q  <= server_exhausted_i;
-      connection_server_q <= connection_server_i;
-      replay_down_q       <= replay_down_i;
-      offer_waiting_q     <= offer_valid_i && !offer_ready_o;
-    end
-  end
-
   // Recovery state and session
   rcv_state_e               state_q;
   session_t                 session_q;
@@ -264,10 +205,10 @@ module gfh_rcv
 
   assign usable_servers = servers_q & pacing_q.enabled;
   assign recovering = (state_q == RCV_CATCHUP || state_q == RCV_LIVE) && init_step_q == '0;
-  assign learn_take = state_q == RCV_WAIT_LIVE && learn_valid_q && init_step_q == '0;
-  assign adopt_take = (state_q == RCV_CATCHUP || state_q == RCV_LIVE) && adopt_valid_q &&
+  assign learn_take = state_q == RCV_WAIT_LIVE && learn_valid_i && init_step_q == '0;
+  assign adopt_take = (state_q == RCV_CATCHUP || state_q == RCV_LIVE) && adopt_valid_i &&
       init_step_q == '0;
-  assign session_end = session_end_q && (state_q == RCV_CATCHUP || state_q == RCV_LIVE);
+  assign session_end = session_end_i && (state_q == RCV_CATCHUP || state_q == RCV_LIVE);
   assign cancel = cmd_q.join_session || cmd_q.leave_session || learn_take || adopt_take ||
       session_end;
 
@@ -301,14 +242,13 @@ module gfh_rcv
     return (wide[47:32] != '0) ? '1 : wide[31:0];
   endfunction
 
-  // The merge takes an init a cycle late and its mode is registered here, so the mode is read
-  // only once the init has settled
-  logic [2:0] settle_q;
+  // The merge takes an init a cycle late, so its mode is read only once the init has settled
+  logic [1:0] settle_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) settle_q <= '0;
-    else if (init_step_q == 2'd2) settle_q <= 3'd4;
-    else if (settle_q != '0) settle_q <= settle_q - 3'd1;
+    else if (init_step_q == 2'd2) settle_q <= 2'd3;
+    else if (settle_q != '0) settle_q <= settle_q - 2'd1;
   end
 
   // Follow join, learn, leave and the end of session
@@ -351,7 +291,8 @@ module gfh_rcv
         state_q <= RCV_IDLE;
       end else if (learn_take || adopt_take) begin
         // A session adopted later is joined again from its first sequence
-        learned_q <= learn_take ? learn_q : adopt_q;
+        learned_q.session <= learn_take ? learn_i.session : adopt_i.session;
+        learned_q.seq <= learn_take ? learn_i.seq : adopt_i.seq;
         init_first_q <= learn_take ? join_first_q : seq_t'(1);
         if (adopt_take) epoch_q <= epoch_q + 1'b1;
         init_step_q <= 2'd1;
@@ -372,10 +313,10 @@ module gfh_rcv
         session_q <= learned_q.session;
         state_q <= RCV_CATCHUP;
         init_step_q <= '0;
-      end else if (state_q == RCV_CATCHUP && mode_q == MODE_CUT_THROUGH && settle_q == '0 &&
+      end else if (state_q == RCV_CATCHUP && mode_i == MODE_CUT_THROUGH && settle_q == '0 &&
                    table_empty && issue_idle) begin
         state_q <= RCV_LIVE;
-      end else if (state_q == RCV_LIVE && mode_q != MODE_CUT_THROUGH) begin
+      end else if (state_q == RCV_LIVE && mode_i != MODE_CUT_THROUGH) begin
         state_q <= RCV_CATCHUP;
       end
     end
@@ -397,9 +338,6 @@ module gfh_rcv
   logic   [TokenWidth-1:0] tokens_d;
   count_t                  debit_q;
   logic                    allocate;
-  logic                    allocate_q;
-  logic                    allocating;
-  logic                    offer_take;
   count_t                  count_q;
 
   // The debit lands a cycle after the request is taken, before the next count is decided
@@ -420,7 +358,7 @@ module gfh_rcv
     end else begin
       tick_count_q <= tick_count_d;
       tick_q <= pacing_q.tick_cycles != '0 && tick_count_d >= pacing_q.tick_cycles - 16'd1;
-      debit_q <= allocate_q ? count_q : '0;
+      debit_q <= allocate ? count_q : '0;
       tokens_q <= tokens_d;
     end
   end
@@ -469,10 +407,10 @@ module gfh_rcv
       refused_free_q <= '0;
     end else if (cancel) begin
       refused_q <= 1'b0;
-    end else if (refused_in_q) begin
+    end else if (replay_refused_i) begin
       refused_q      <= 1'b1;
-      refused_free_q <= hold_free_q;
-    end else if (hold_free_q > refused_free_q) begin
+      refused_free_q <= hold_free_cells_i;
+    end else if (hold_free_cells_i > refused_free_q) begin
       refused_q <= 1'b0;
     end
   end
@@ -501,7 +439,7 @@ module gfh_rcv
   always_ff @(posedge clk_i) begin
     fill_low_q <= replay_fill_seq_i[OffsetWidth-1:0];
     for (int entry = 0; entry < ENTRIES; entry++) begin
-      next_offset_q[entry] <= next_q[OffsetWidth-1:0] - req_first_q[entry][OffsetWidth-1:0];
+      next_offset_q[entry] <= next_i[OffsetWidth-1:0] - req_first_q[entry][OffsetWidth-1:0];
       fill_offset_q[entry] <= fill_low_q - req_first_q[entry][OffsetWidth-1:0];
     end
   end
@@ -547,8 +485,8 @@ module gfh_rcv
   logic [ENTRIES-1:0] earlier_q[ENTRIES];
   logic [ENTRIES-1:0] pushed_q;
 
-  assign refusing = refusing_in_q ||
-      ((refused_in_q || refused_q) && (covers_next & valid_q & req_valid_q) != '0);
+  assign refusing = refusing_i ||
+      ((replay_refused_i || refused_q) && (covers_next & valid_q & req_valid_q) != '0);
 
   // Decide what a timeout does: another attempt on the server, a failover, or a loss
   logic  [ENTRIES-1:0] timeout_due;
@@ -611,19 +549,19 @@ module gfh_rcv
           abandoned_q[entry] <= 1'b0;
           failed_q[entry]    <= 1'b0;
         end
-        if (!cancel && on_connection[entry] && connection_failed_q) begin
+        if (!cancel && on_connection[entry] && connection_failed_i) begin
           expired_q[entry] <= 1'b1;
           failed_q[entry]  <= 1'b1;
         end
-        if (!cancel && valid_q[entry] && req_valid_q[entry] && !timeout[entry] && replay_down_q) begin
+        if (!cancel && valid_q[entry] && req_valid_q[entry] && !timeout[entry] && replay_down_i) begin
           expired_q[entry]   <= 1'b1;
           abandoned_q[entry] <= 1'b1;
         end
-        if (connection_moved_q && valid_q[entry] && req_valid_q[entry]) begin
+        if (connection_moved_i && valid_q[entry] && req_valid_q[entry]) begin
           old_connection_q[entry] <= 1'b1;
         end
       end
-      if (allocate_q) old_connection_q[issue_slot_q] <= 1'b0;
+      if (allocate) old_connection_q[issue_slot_q] <= 1'b0;
       if (cancel) old_connection_q <= '0;
     end
   end
@@ -639,7 +577,7 @@ module gfh_rcv
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) connection_timeouts_o <= '0;
-    else connection_timeouts_o <= (connection_failed_q && !cancel) ? failed_count : '0;
+    else connection_timeouts_o <= (connection_failed_i && !cancel) ? failed_count : '0;
   end
 
   `GFH_ASSERT(AbandonedExpires, (abandoned_q & ~expired_q) == '0)
@@ -686,9 +624,9 @@ module gfh_rcv
       bottom_ready  <= '0;
       top_ready     <= '0;
     end else begin
-      below_limit   <= in_flight < (EntryWidth + 1)'(pacing_q.pace_outstanding) && !allocating;
-      free_exists_q <= free_exists && !allocating && !split && !park;
-      free_spare_q  <= free_count > (EntryWidth + 1)'(1) && !allocating && !split && !park;
+      below_limit   <= in_flight < (EntryWidth + 1)'(pacing_q.pace_outstanding) && !allocate;
+      free_exists_q <= free_exists && !allocate && !split && !park;
+      free_spare_q  <= free_count > (EntryWidth + 1)'(1) && !allocate && !split && !park;
       free_index_q  <= free_index;
       for (int entry = 0; entry < ENTRIES; entry++) begin
         bottom_ready[entry] <= valid_q[entry] && low_valid_q[entry] && !req_valid_q[entry] &&
@@ -749,7 +687,7 @@ module gfh_rcv
   seq_range_t                    result_last;
   count_t                        count_limit;
 
-  assign fresh_available = fresh_valid_q;
+  assign fresh_available = fresh_valid_q || offer_valid_i;
   assign issue_idle = issue_q == ISSUE_IDLE && !fresh_valid_q;
 
   // Age of the retry work of each entry, in units of 16 cycles
@@ -842,9 +780,8 @@ module gfh_rcv
   // the offer behind it is taken. That offer may be a gap listed again at next, which needs no
   // cells, and hold frees no cell before next moves. One free entry is kept for the offer.
   assign park = issue_q == ISSUE_IDLE && recovering && !cancel && fresh_valid_q &&
-      fresh_blocked_q && offer_waiting_q && free_spare_q;
-  assign offer_take = offer_valid_i && offer_ready_o;
-  assign offer_ready_o = !fresh_valid_q && !cancel &&
+      fresh_blocked_q && offer_valid_i && free_spare_q;
+  assign offer_ready_o = !fresh_valid_q && offer_valid_i && !cancel &&
       (state_q == RCV_CATCHUP || state_q == RCV_LIVE);
 
   // Limit the count by part, burst, tokens, window and free hold cells
@@ -854,16 +791,8 @@ module gfh_rcv
     else count_limit = limit_cells_q;
   end
 
-  // The request table is written a cycle after the request is taken, so req_ready_i reaches
-  // only the issue state and this register
   assign allocate = issue_q == ISSUE_SEND && req_ready_i;
-  assign allocating = issue_q == ISSUE_SEND || allocate_q;
-  assign issue_writes = allocate_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) allocate_q <= 1'b0;
-    else allocate_q <= allocate;
-  end
+  assign issue_writes = allocate;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -878,7 +807,7 @@ module gfh_rcv
       turn_mode_q     <= 1'b0;
       issue_limit_q   <= '0;
     end else begin
-      if (offer_take) begin
+      if (offer_ready_o) begin
         fresh_valid_q   <= 1'b1;
         fresh_blocked_q <= 1'b0;
       end
@@ -943,23 +872,23 @@ module gfh_rcv
 
   // Datapath of the issue pipeline
   always_ff @(posedge clk_i) begin
-    if (offer_take) fresh_q <= offer_i;
+    if (offer_ready_o) fresh_q <= offer_i;
 
     unique case (issue_q)
       ISSUE_IDLE: begin
-        part_q <= fresh_q;
+        part_q <= fresh_valid_q ? fresh_q : offer_i;
         part_single_q <= 1'b1;
         issue_meta_q <= select_hold ? meta_q[hold_pick_slot] : '{
             server: current_server_q,
             attempts: AttemptWidth'(1),
             tried: SERVERS'(1) << current_server_q
         };
-        issue_next_q <= next_q;
+        issue_next_q <= next_i;
       end
       ISSUE_QUERY: begin
         part_q        <= (source_q == SOURCE_TOP) ? result_last : result_first;
         part_single_q <= !result_multi;
-        issue_next_q  <= next_q;
+        issue_next_q  <= next_i;
       end
       ISSUE_OFFSET: begin
         first_offset_q <= part_q.first[31:0] - issue_next_q[31:0];
@@ -1051,7 +980,7 @@ module gfh_rcv
       for (int entry = 0; entry < ENTRIES; entry++) begin
         pushed_q[entry] <= (earlier_q[entry] & fill_hit & valid_q & req_valid_q) != '0;
       end
-      if (allocate_q) begin
+      if (allocate) begin
         for (int entry = 0; entry < ENTRIES; entry++) begin
           earlier_q[entry][issue_slot_q] <= 1'b0;
           earlier_q[issue_slot_q][entry] <= valid_q[entry] && req_valid_q[entry] &&
@@ -1095,10 +1024,10 @@ module gfh_rcv
         released += ReserveWidth'(entry_release_q[entry]);
       end
       release_q <= released;
-      reserve_q <= allocate_q ? count_q : '0;
+      reserve_q <= allocate ? count_q : '0;
       reserved_q <= reserved_sum[ReserveWidth] ? '0 : reserved_sum[ReserveWidth-1:0];
-      admission_q <= (ReserveWidth'(hold_free_q) > reserved_q) ?
-          ReserveWidth'(hold_free_q) - reserved_q : '0;
+      admission_q <= (ReserveWidth'(hold_free_cells_i) > reserved_q) ?
+          ReserveWidth'(hold_free_cells_i) - reserved_q : '0;
       if (cancel) begin
         release_q  <= '0;
         reserve_q  <= '0;
@@ -1325,7 +1254,7 @@ module gfh_rcv
             if (pending_q[entry] != '0) pending_q[entry] <= pending_q[entry] - 1'b1;
           end else if (pushed_q[entry]) begin
             remaining_q[entry] <= pacing_q.request_timeout;
-          end else if (remaining_q[entry] != '0 && !stalled_q &&
+          end else if (remaining_q[entry] != '0 && !output_stalled_i &&
                        (!refusing || covers_next[entry])) begin
             // A local refusal freezes the deadline, except for the request that next waits on
             remaining_q[entry] <= remaining_q[entry] - 32'd1;
@@ -1392,7 +1321,7 @@ module gfh_rcv
       end
 
       // Write the request and shrink the retry range it came from
-      if (allocate_q) begin
+      if (allocate) begin
         valid_q[issue_slot_q]     <= 1'b1;
         req_valid_q[issue_slot_q] <= 1'b1;
         req_tag_q[issue_slot_q]   <= !req_tag_q[issue_slot_q];
@@ -1454,7 +1383,7 @@ module gfh_rcv
           tried: SERVERS'(1) << current_server_q
       };
     end
-    if (allocate_q) begin
+    if (allocate) begin
       req_first_q[issue_slot_q] <= issue_first_q;
       req_count_q[issue_slot_q] <= count_q;
       req_meta_q[issue_slot_q]  <= issue_meta_q;
@@ -1497,9 +1426,9 @@ module gfh_rcv
       current_server_q <= '0;
     end else if (cmd_q.join_session) begin
       current_server_q <= lowest_server(cmd_q.servers & pacing_q.enabled);
-    end else if (replay_down_q) begin
+    end else if (replay_down_i) begin
       current_server_q <= lowest_server(usable_servers);
-    end else if (server_exhausted_q && connection_server_q == current_server_q) begin
+    end else if (server_exhausted_i && connection_server_i == current_server_q) begin
       current_server_q <= server_after(current_server_q, usable_servers);
     end else if (failover_now) begin
       current_server_q <= timeout_meta[failover_slot].server;
@@ -1517,11 +1446,11 @@ module gfh_rcv
       events_o   <= '0;
     end else begin
       events_o <= '0;
-      if (allocate_q) begin
+      if (allocate) begin
         requests_q <= requests_q + 32'd1;
         events_o.request <= 1'b1;
       end
-      if (allocate_q && source_q != SOURCE_FRESH) begin
+      if (allocate && source_q != SOURCE_FRESH) begin
         retries_q <= retries_q + 32'd1;
         events_o.retry <= 1'b1;
       end
@@ -1555,13 +1484,13 @@ module gfh_rcv
   // Assertions
   `GFH_ASSERT(TokensWithinBurst, tokens_q <= TokenWidth'(pacing_q.pace_burst) || $changed
               (pacing_q.pace_burst))
-  `GFH_ASSERT(DebitCovered, allocate_q |-> TokenWidth'(count_q) <= tokens_q)
-  `GFH_ASSERT(OutstandingRespected, allocate_q |-> in_flight < issue_limit_q)
+  `GFH_ASSERT(DebitCovered, allocate |-> TokenWidth'(count_q) <= tokens_q)
+  `GFH_ASSERT(OutstandingRespected, allocate |-> in_flight < issue_limit_q)
   `GFH_ASSERT(RequestNonEmpty, req_valid_o |-> count_q != '0)
-  `GFH_ASSERT(AllocateFreeSlot, allocate_q && source_q != SOURCE_BOTTOM |-> !valid_q[issue_slot_q])
+  `GFH_ASSERT(AllocateFreeSlot, allocate && source_q != SOURCE_BOTTOM |-> !valid_q[issue_slot_q])
   `GFH_ASSERT(
       AllocateInPlace,
-      allocate_q && source_q == SOURCE_BOTTOM |-> valid_q[issue_slot_q] && !req_valid_q[issue_slot_q])
+      allocate && source_q == SOURCE_BOTTOM |-> valid_q[issue_slot_q] && !req_valid_q[issue_slot_q])
   `GFH_ASSERT(LostHasEntry, lost_valid_o |-> ask_q == ASK_LOST)
   `GFH_ASSERT_HANDSHAKE(RequestStable, req_valid_o, req_ready_i, req_o)
   `GFH_ASSERT_HANDSHAKE(QueryStable, query_valid_o, query_ready_i, query_o)

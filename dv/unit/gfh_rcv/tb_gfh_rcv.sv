@@ -11,7 +11,7 @@ module tb_gfh_rcv;
   localparam int unsigned FrameBeats = 8;
   localparam int unsigned History = 16;
   // Cycles from next_i to the block's view of which request covers next
-  localparam int unsigned NextLag = 3;
+  localparam int unsigned NextLag = 2;
   localparam int unsigned TokenHistory = 400;
 
   // Flight phases
