@@ -230,6 +230,40 @@ Random tests
 
 ``random`` runs on seeds 1 to 4, ``random_reset`` on seeds 5 and 6 and ``random_all`` on seeds 7 to 9, each from random initial state. They join late with a random backlog and use every line fault above at a few per thousand, a random 802.1Q tag and random IPv4 options on each line, line B skew up to 800 cycles, random duty on each line, output back-pressure with stalls of up to 3,000 cycles, DRAM back-pressure and stalls, and servers that drop, repeat and shuffle datagrams and send some with a bad FCS or UDP checksum. ``random_reset`` also resets the block twice under traffic and joins again. ``random_all`` turns every fault on together: datagrams lost on both lines at once (15 per thousand), more loss, reordering and duplicates on each line, line B 400 to 1,100 cycles behind, heavier output back-pressure, three servers of which one dies after a few answers and one stays silent. It expects no LOSS, since one server stays reliable.
 
+At the end of every random test of both builds, once the lines have gone quiet and two passes over the counters 1,000 cycles apart agree, every counter is compared with the counter model, which counts from the last reset. Run a test with ``+counter_trace=ADDRESS`` (in hexadecimal) to print each change of one counter with the frames that ended just before it. The receiver counters other than the DUPLICATES of the lines, and LOSSES, LOST_MESSAGES, SPILL_DROPS, RETRACTS, REQUESTS, GAP_MERGES, GAP_SPLITS_REFUSED, DRAM_ERRORS and SESSION_CHANGES must match exactly. The counters below depend on timing that the model does not follow, so each is checked against bounds instead.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 40 38
+
+   * - Counter
+     - Bounds
+     - Reason
+   * - DUPLICATES of line A and line B
+     - From the model's count without the messages of failed line frames to the model's count with them.
+     - A message of a failed frame is counted only if it was classified before its frame ended, which depends on waits that the model does not follow.
+   * - GAPS_OPENED
+     - From the runs of sequences that no good line frame carried, plus one for the backlog, to that figure plus the line frames, the messages of failed line frames and the replay messages not delivered.
+     - A gap listed for a while behind a reordered, late or failed frame, or listed again after a failed fill or a refusal, also counts.
+   * - FRAMES_FAILED
+     - From the failed line frames that carried a sequence no other copy carried, leaving out frames whose sequence field was hit, to every failed line frame.
+     - Whether a failed frame claimed before the other line's copy depends on the skew window and on waits behind an open frame. The specification does not say whether a message whose sequence lies far above the head is released.
+   * - RETRIES
+     - From the requests that moved to another server to the requests that overlap an earlier request since the reset.
+     - A sequence listed again after a refusal is asked for again without a timeout.
+   * - TIMEOUTS
+     - From zero to the requests with a sequence whose delivered copy had not arrived 2,400 cycles (twice the reset SKEW_WINDOW) before their first deadline. In build T, from zero to every request.
+     - Deadlines stop while the block refuses replay or the output stalls, and a range filled during its backoff is not asked for again. In build T a failed connection times out every request on it.
+   * - FAILOVERS
+     - From one, if any request moved to another server, to the number of such requests.
+     - The parts of one range may move together.
+   * - REPLAY_DROPS
+     - From the replay copies of sequences that an earlier copy claimed to every replay message not delivered.
+     - A replay message that hold had no cell for is counted under REPLAY_REFUSALS instead.
+   * - REPLAY_REFUSALS
+     - From zero to the replay messages not delivered whose sequence no earlier copy had claimed.
+     - Hold runs out of cells only under a load that the model does not follow.
+
 Every test also checks the request stream: each request is a 62-byte frame in eight beats with correct checksums and addresses, asks for 1 to PACE_BURST messages, never overdraws a shadow of the token bucket by more than one tick, and never makes more requests surely in flight than PACE_OUTSTANDING. A request counts as surely in flight when it was sent less than REQUEST_TIMEOUT cycles before, after the last reset, join or leave, for the same session, and nothing of its range has arrived since.
 
 Protocol model cases

@@ -267,3 +267,4 @@ bit stop_feed = 1'b0;
 string pcap_dir;
 
 `include "gfh_top_u_cover.svh"
+`include "gfh_counter_check.svh"

@@ -58,11 +58,15 @@ class gfh_counter_model;
   // Requests before this cycle belong to an earlier period
   u64_t count_from;
 
+  // Build T carries replay as Data messages of a TCP stream, not as frames
+  bit tcp_replay;
+
   function new(gfh_refmodel model);
     this.model = model;
     vlan_check = 1'b0;
     vlan_id = 0;
     count_from = 0;
+    tcp_replay = 1'b0;
   endfunction
 
   // Receiver verdict of one frame, in the order of the counter table
@@ -73,6 +77,12 @@ class gfh_counter_model;
     int vlan = -1;
     bytes_t payload;
     gfh_decoded decoded;
+
+    // A Data message of the TCP stream is only decoded
+    if (frame.source == SRC_REPLAY && tcp_replay) begin
+      decoded = decode_datagram(bytes);
+      return frame.framing_error || !decoded.ok ? RX_FAIL_FRAMING : RX_PASSED;
+    end
 
     // Ethernet II with at most one 802.1Q tag, then the IPv4 and UDP headers
     if (bytes.size() < 14) return RX_DROP_RUNT;
@@ -132,9 +142,10 @@ class gfh_counter_model;
     return 1'b0;
   endfunction
 
-  // Receiver counters of one source. The first frame after reset is discarded uncounted.
+  // Receiver counters of one source. The first frame after reset is discarded uncounted by
+  // every frame receiver.
   function void predict_receiver(source_e source, output rx_counts_t counts);
-    bit first = 1'b1;
+    bit first = !(source == SRC_REPLAY && tcp_replay);
     foreach (counts[i]) counts[i] = 0;
     foreach (model.frames[i]) begin
       gfh_frame frame = model.frames[i];
@@ -200,6 +211,29 @@ class gfh_counter_model;
     return 1'b0;
   endfunction
 
+  // Duplicates that the receiver counters predict in line frames that failed. Such a message
+  // is counted only if it was classified before its frame ended.
+  function u64_t failed_duplicates(source_e source);
+    u64_t count = 0;
+    if (source == SRC_REPLAY) return 0;
+    foreach (model.frames[i]) begin
+      gfh_frame frame = model.frames[i];
+      if (frame.source != source || !frame.ended() || frame.dgram == null
+          || frame.dgram.kind != DG_DATA
+          || !(classify(frame) inside {RX_FAIL_FCS, RX_FAIL_CHECKSUM, RX_FAIL_FRAMING}))
+        continue;
+      foreach (frame.dgram.messages[m]) begin
+        u64_t seq = frame.wire_seq + u64_t'(m);
+        session_t id = frame.dgram.session;
+        if (model.delivered.exists(id) && model.delivered[id].exists(seq)
+            && model.delivered[id][seq].frame != frame
+            && (claimed_before(frame, m) || overtaken(frame, model.delivered[id][seq])))
+          count++;
+      end
+    end
+    return count;
+  endfunction
+
   // A line copy that follows a higher sequence on its own line waits behind the message held
   // ahead of its gap, so the other line's copy that fills the gap is classified first
   function bit overtaken(gfh_frame frame, gfh_copy winner);
@@ -252,6 +286,17 @@ class gfh_counter_model;
     return 1'b0;
   endfunction
 
+  // Whether a failed line frame carried a sequence that no other copy carried, so that it
+  // surely released it
+  function bit released_alone(gfh_frame frame);
+    if (frame.corrupt) return 1'b0;
+    foreach (frame.dgram.messages[m]) begin
+      u64_t seq = frame.wire_seq + u64_t'(m);
+      if (model.copies[frame.dgram.session][seq].size() == 1) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
   // Runs of sequences that no line carried, below the highest one a line carried, and the
   // backlog of the join
   function u64_t gaps_opened();
@@ -285,10 +330,11 @@ class gfh_counter_model;
       gfh_request_t entry = model.farm.log[i];
       int previous = -1;
       bit later = 1'b0, lost = 1'b0;
-      if (!entry.valid || entry.cycle < count_from) continue;
+      if (!entry.valid || entry.cycle < count_from || i < model.log_start) continue;
       counts[RC_REQUESTS]++;
       for (int j = i - 1; j >= 0 && previous < 0; j--)
-      if (model.farm.log[j].valid && model.farm.log[j].cycle >= count_from && overlap(
+      if (model.farm.log[j].valid && model.farm.log[j].cycle >= count_from && j >= model.log_start
+          && overlap(
               model.farm.log[j], entry
           ))
         previous = j;
@@ -304,10 +350,10 @@ class gfh_counter_model;
     end
 
     // Records and stores
-    counts[RC_LOSSES] = u64_t'(model.losses);
-    counts[RC_LOST_MESSAGES] = model.lost_messages;
+    counts[RC_LOSSES] = u64_t'(model.losses - model.losses_base);
+    counts[RC_LOST_MESSAGES] = model.lost_messages - model.lost_messages_base;
     counts[RC_SPILL_DROPS] = u64_t'(model.spill_lost.size());
-    counts[RC_RETRACTS] = u64_t'(model.retracts);
+    counts[RC_RETRACTS] = u64_t'(model.retracts - model.retracts_base);
     counts[RC_DRAM_ERRORS] = u64_t'(dram_errors);
     counts[RC_SESSION_CHANGES] = u64_t'(model.session_changes);
 
@@ -337,6 +383,92 @@ class gfh_counter_model;
           counts[RC_REPLAY_DROPS]++;
       end
     end
+  endfunction
+
+  localparam u64_t CLAIM_WAIT = 2_400;
+
+  // Bounds for the counters that a random test cannot predict exactly, each with its reason.
+  // low holds the exact predictions on entry.
+  function void bound_random(u64_t timeout, ref recovery_counts_t low, ref recovery_counts_t high,
+                             ref string reason[RECOVERY_COUNTERS]);
+    u64_t line_frames = 0, failed_messages = 0, replay_lost = 0, replay_late = 0;
+    u64_t open_at_deadline = 0, failovers = low[RC_FAILOVERS];
+    u64_t failed_frames = 0, surely_released = 0;
+
+    // Line frames, messages of failed line frames and replay messages that were not delivered
+    foreach (model.frames[i]) begin
+      gfh_frame frame = model.frames[i];
+      rx_counter_e verdict;
+      if (!frame.ended() || frame.dgram == null || frame.dgram.kind != DG_DATA) continue;
+      verdict = classify(frame);
+      if (frame.source != SRC_REPLAY) begin
+        if (verdict inside {RX_PASSED, RX_FAIL_FCS, RX_FAIL_CHECKSUM, RX_FAIL_FRAMING}) line_frames++;
+        if (verdict inside {RX_FAIL_FCS, RX_FAIL_CHECKSUM, RX_FAIL_FRAMING}) begin
+          failed_messages += u64_t'(frame.dgram.messages.size());
+          failed_frames++;
+          if (released_alone(frame)) surely_released++;
+        end
+        continue;
+      end
+      if (verdict != RX_PASSED) continue;
+      foreach (frame.dgram.messages[m]) begin
+        u64_t seq = frame.wire_seq + u64_t'(m);
+        session_t id = frame.dgram.session;
+        if (model.delivered.exists(id) && model.delivered[id].exists(seq)
+            && model.delivered[id][seq].frame == frame)
+          continue;
+        replay_lost++;
+        if (!(model.delivered.exists(id) && model.delivered[id].exists(seq)
+            && claimed_before(frame, m)))
+          replay_late++;
+      end
+    end
+
+    // Requests with a sequence whose delivered copy had not arrived well before their first
+    // deadline. A copy can wait up to SKEW_WINDOW behind a held message before it claims.
+    foreach (model.farm.log[i]) begin
+      gfh_request_t entry = model.farm.log[i];
+      bit open = 1'b0;
+      if (!entry.valid || i < model.log_start) continue;
+      for (u64_t seq = entry.first; seq < entry.first + entry.count && !open; seq++)
+      if (!delivered_before(entry.session, seq, entry.cycle + timeout - CLAIM_WAIT)) open = 1'b1;
+      if (open) open_at_deadline++;
+    end
+
+    reason[RC_FRAMES_FAILED] = "whether a failed frame claimed before the other line's copy depends on the skew window and on waits behind an open frame, and a frame whose sequence field was hit is left out of the low bound";
+    low[RC_FRAMES_FAILED] = surely_released;
+    high[RC_FRAMES_FAILED] = failed_frames;
+
+    reason[RC_GAPS_OPENED] = "a gap listed for a while behind a reordered, late or failed line frame, or listed again after a failed fill or a refusal, is counted as well";
+    high[RC_GAPS_OPENED] = low[RC_GAPS_OPENED] + line_frames + failed_messages + replay_lost;
+
+    reason[RC_RETRIES] = "a sequence listed again after a refusal is asked for again without a timeout";
+    low[RC_RETRIES] = failovers;
+
+    reason[RC_TIMEOUTS] = "deadlines stop while the block refuses replay or the output stalls, and a range filled during its backoff is not asked for again";
+    low[RC_TIMEOUTS] = 0;
+    high[RC_TIMEOUTS] = open_at_deadline;
+    if (tcp_replay) begin
+      reason[RC_TIMEOUTS] = {
+        reason[RC_TIMEOUTS], ", and a failed connection times out every request on it"
+      };
+      high[RC_TIMEOUTS] = low[RC_REQUESTS];
+    end
+
+    reason[RC_FAILOVERS] = "the parts of one range may move to the next server together";
+    low[RC_FAILOVERS] = failovers != 0 ? 1 : 0;
+
+    reason[RC_REPLAY_DROPS] = "a replay message that hold had no cell for is counted under REPLAY_REFUSALS instead";
+    low[RC_REPLAY_DROPS] = low[RC_REPLAY_DROPS] - replay_late;
+
+    reason[RC_REPLAY_REFUSALS] = "hold runs out of cells only under load the model does not follow";
+    high[RC_REPLAY_REFUSALS] = replay_late;
+  endfunction
+
+  // Whether the copy that was delivered had ended before a cycle, so its sequence was claimed
+  function bit delivered_before(session_t id, u64_t seq, u64_t cycle);
+    if (!model.delivered.exists(id) || !model.delivered[id].exists(seq)) return 1'b0;
+    return model.delivered[id][seq].frame.last_cycle < cycle;
   endfunction
 
   function bit overlap(gfh_request_t first, gfh_request_t second);

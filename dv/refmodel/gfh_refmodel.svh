@@ -108,6 +108,12 @@ class gfh_refmodel;
   int ends;
   u64_t last_record_cycle;
 
+  // Totals and request log length at the last reset, where the block's counters restart
+  int losses_base;
+  int retracts_base;
+  u64_t lost_messages_base;
+  int log_start;
+
   // Live latency figures, taken while measure_latency is set
   bit measure_latency;
   int latency_max;
@@ -170,6 +176,10 @@ class gfh_refmodel;
     lost_seq.delete();
     adopted_cycle.delete();
     session_changes = 0;
+    losses_base = losses;
+    retracts_base = retracts;
+    lost_messages_base = lost_messages;
+    log_start = farm == null ? 0 : farm.log.size();
   endfunction
 
   function void join_command(bit any, session_t id, u64_t first, logic [SERVERS-1:0] servers,

@@ -1,49 +1,9 @@
 // Status, counter and interrupt tests of build U, driven as software would
 
-localparam logic [11:0] REG_RX_BASE = 12'h400;
-localparam logic [11:0] REG_RECOVERY_COUNTERS = 12'h500;
 localparam int unsigned MODE_CUT_THROUGH = 0;
 localparam int unsigned MODE_SPILLING = 2;
 localparam logic [31:0] IRQ_ALL = 32'hfff;
 
-string rx_names[RX_COUNTERS] = '{
-    "FRAMES",
-    "DROP_RUNT",
-    "DROP_PROTOCOL",
-    "DROP_VLAN",
-    "DROP_HEADER_CHECKSUM",
-    "DROP_FRAGMENT",
-    "DROP_LENGTH",
-    "DROP_ADDRESS",
-    "FAIL_FCS",
-    "FAIL_CHECKSUM",
-    "FAIL_FRAMING",
-    "DATAGRAMS",
-    "HEARTBEATS",
-    "DUPLICATES",
-    "OTHER_SESSION"
-};
-
-string recovery_names[RECOVERY_COUNTERS] = '{
-    "GAPS_OPENED",
-    "GAP_MERGES",
-    "GAP_SPLITS_REFUSED",
-    "REQUESTS",
-    "RETRIES",
-    "TIMEOUTS",
-    "FAILOVERS",
-    "LOSSES",
-    "LOST_MESSAGES",
-    "SPILL_DROPS",
-    "RETRACTS",
-    "FRAMES_FAILED",
-    "REPLAY_DROPS",
-    "REPLAY_REFUSALS",
-    "DRAM_ERRORS",
-    "SESSION_CHANGES"
-};
-
-gfh_counter_model counters;
 logic [31:0] first_frames[3];
 
 // Register access with the cycles it was issued and answered
@@ -206,66 +166,26 @@ task test_reg_restart_status();
   expect_complete(200_000);
 endtask
 
-// Read every counter of the three receivers and of recovery
-task read_counters(output rx_counts_t rx[3], output recovery_counts_t recovery);
-  logic [31:0] value;
-  for (int r = 0; r < 3; r++)
-    for (int c = 0; c < RX_COUNTERS; c++) begin
-      read(REG_RX_BASE + 12'(64 * r + 4 * c), value);
-      rx[r][c] = u64_t'(value);
-    end
-  for (int c = 0; c < RECOVERY_COUNTERS; c++) begin
-    read(REG_RECOVERY_COUNTERS + 12'(4 * c), value);
-    recovery[c] = u64_t'(value);
-  end
-endtask
-
 // Compare every counter with the model. Recovery counters in skip are checked by the test.
 task check_counters(logic [RECOVERY_COUNTERS-1:0] skip = '0, bit after_reset = 1'b0);
-  rx_counts_t rx[3], expected_rx[3];
+  rx_counts_t rx[3];
   recovery_counts_t recovery, expected;
-  string receivers[3] = '{"line A", "line B", "replay"};
+  string exact[RECOVERY_COUNTERS];
   wait_lines_idle();
   while (!rply_rx.idle()) wait_cycles(8);
   wait_cycles(200);
   read_counters(rx, recovery);
-
-  // Print the whole table first, so that one run shows every mismatch
-  for (int r = 0; r < 3; r++) begin
-    counters.predict_receiver(source_e'(r), expected_rx[r]);
-    for (int c = 0; c < RX_COUNTERS; c++)
-    $display(
-        "counter %s %s: %0d, model %0d", receivers[r], rx_names[c], rx[r][c], expected_rx[r][c]
-    );
-  end
   counters.predict_recovery(dram.write_errors_sent, expected);
-  for (int c = 0; c < RECOVERY_COUNTERS; c++)
-    $display(
-        "counter %s: %0d, model %0d%s",
-        recovery_names[c],
-        recovery[c],
-        expected[c],
-        skip[c] ? " (checked by the test)" : ""
-    );
 
   // FRAMES read once the first frame after reset had ended
   if (after_reset)
     foreach (first_frames[r])
       check(first_frames[r] == 0, $sformatf(
             "%s FRAMES read %0d after the first frame, which it discards",
-            receivers[r],
+            receiver_names[r],
             first_frames[r]
             ));
-
-  for (int r = 0; r < 3; r++)
-    for (int c = 0; c < RX_COUNTERS; c++)
-      check(rx[r][c] == expected_rx[r][c], $sformatf(
-            "%s %s reads %0d, expected %0d", receivers[r], rx_names[c], rx[r][c], expected_rx[r][c]
-            ));
-  for (int c = 0; c < RECOVERY_COUNTERS; c++)
-    if (!skip[c])
-      check(recovery[c] == expected[c], $sformatf(
-            "%s reads %0d, expected %0d", recovery_names[c], recovery[c], expected[c]));
+  compare_counters(rx, recovery, expected, expected, exact, skip);
 endtask
 
 // Counters are read-only: a write is answered OKAY and changes nothing, and only reset clears

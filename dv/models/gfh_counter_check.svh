@@ -1,0 +1,196 @@
+// Counter checks shared by builds U and T
+
+localparam logic [11:0] REG_RX_BASE = 12'h400;
+localparam logic [11:0] REG_RECOVERY_COUNTERS = 12'h500;
+
+string rx_names[RX_COUNTERS] = '{
+    "FRAMES",
+    "DROP_RUNT",
+    "DROP_PROTOCOL",
+    "DROP_VLAN",
+    "DROP_HEADER_CHECKSUM",
+    "DROP_FRAGMENT",
+    "DROP_LENGTH",
+    "DROP_ADDRESS",
+    "FAIL_FCS",
+    "FAIL_CHECKSUM",
+    "FAIL_FRAMING",
+    "DATAGRAMS",
+    "HEARTBEATS",
+    "DUPLICATES",
+    "OTHER_SESSION"
+};
+
+string recovery_names[RECOVERY_COUNTERS] = '{
+    "GAPS_OPENED",
+    "GAP_MERGES",
+    "GAP_SPLITS_REFUSED",
+    "REQUESTS",
+    "RETRIES",
+    "TIMEOUTS",
+    "FAILOVERS",
+    "LOSSES",
+    "LOST_MESSAGES",
+    "SPILL_DROPS",
+    "RETRACTS",
+    "FRAMES_FAILED",
+    "REPLAY_DROPS",
+    "REPLAY_REFUSALS",
+    "DRAM_ERRORS",
+    "SESSION_CHANGES"
+};
+
+string receiver_names[3] = '{"line A", "line B", "replay"};
+
+gfh_counter_model counters;
+
+task automatic counter_read(logic [11:0] address, output logic [31:0] data);
+  int unsigned ticket = csr.push(1'b0, address, '0, '0);
+  while (csr.completed_count <= ticket) @(posedge clk);
+  data = csr.done[ticket].data;
+  if (csr.done[ticket].response != 2'b00)
+    check(1'b0, $sformatf("read of counter %h answered %0d", address, csr.done[ticket].response));
+endtask
+
+// Read every counter of the three receivers and of recovery
+task automatic read_counters(output rx_counts_t rx[3], output recovery_counts_t recovery);
+  logic [31:0] value;
+  for (int r = 0; r < 3; r++)
+    for (int c = 0; c < RX_COUNTERS; c++) begin
+      counter_read(REG_RX_BASE + 12'(64 * r + 4 * c), value);
+      rx[r][c] = u64_t'(value);
+    end
+  for (int c = 0; c < RECOVERY_COUNTERS; c++) begin
+    counter_read(REG_RECOVERY_COUNTERS + 12'(4 * c), value);
+    recovery[c] = u64_t'(value);
+  end
+endtask
+
+// Read until two passes 1,000 cycles apart agree, so that late replay has been counted
+task automatic read_settled_counters(output rx_counts_t rx[3], output recovery_counts_t recovery);
+  rx_counts_t again_rx[3];
+  recovery_counts_t again;
+  read_counters(rx, recovery);
+  for (int pass = 0; pass < 40; pass++) begin
+    repeat (1_000) @(posedge clk);
+    read_counters(again_rx, again);
+    if (again_rx == rx && again == recovery) return;
+    rx = again_rx;
+    recovery = again;
+  end
+  check(1'b0, "counters settle once the stimulus has ended");
+endtask
+
+// Compare counters read from the block with the model. Each recovery counter is checked against
+// low and high, and one whose reason is not empty is bounded rather than predicted exactly.
+task automatic compare_counters(const ref rx_counts_t rx[3], const ref recovery_counts_t recovery,
+                                const ref recovery_counts_t low,
+                                const ref recovery_counts_t high, const ref string reason
+                                [RECOVERY_COUNTERS], input logic [RECOVERY_COUNTERS-1:0] skip,
+                                input bit bound_failed_duplicates = 1'b0);
+  rx_counts_t expected_rx[3];
+  u64_t duplicates_low[3];
+
+  // Print the whole table first, so that one run shows every mismatch
+  for (int r = 0; r < 3; r++) begin
+    counters.predict_receiver(source_e'(r), expected_rx[r]);
+    for (int c = 0; c < RX_COUNTERS; c++)
+    $display(
+        "counter %s %s: %0d, model %0d",
+        receiver_names[r],
+        rx_names[c],
+        rx[r][c],
+        expected_rx[r][c]
+    );
+  end
+  for (int c = 0; c < RECOVERY_COUNTERS; c++)
+  if (skip[c]) $display("counter %s: %0d (checked by the test)", recovery_names[c], recovery[c]);
+  else if (reason[c] != "")
+    $display(
+        "counter %s: %0d, model %0d to %0d, %s",
+        recovery_names[c],
+        recovery[c],
+        low[c],
+        high[c],
+        reason[c]
+    );
+  else $display("counter %s: %0d, model %0d", recovery_names[c], recovery[c], low[c]);
+
+  // A duplicate in a failed line frame counts only if it was classified before the frame ended
+  for (int r = 0; r < 3; r++) begin
+    duplicates_low[r] = expected_rx[r][RX_DUPLICATES];
+    if (bound_failed_duplicates) begin
+      duplicates_low[r] -= counters.failed_duplicates(source_e'(r));
+      $display("counter %s DUPLICATES: %0d, model %0d to %0d, a message of a failed line frame counts only if it was classified before its frame ended",
+               receiver_names[r], rx[r][RX_DUPLICATES], duplicates_low[r],
+               expected_rx[r][RX_DUPLICATES]);
+    end
+  end
+
+  for (int r = 0; r < 3; r++)
+    for (int c = 0; c < RX_COUNTERS; c++)
+      if (c == RX_DUPLICATES && bound_failed_duplicates)
+        check(rx[r][c] >= duplicates_low[r] && rx[r][c] <= expected_rx[r][c], $sformatf(
+              "%s DUPLICATES reads %0d, within %0d to %0d",
+              receiver_names[r],
+              rx[r][c],
+              duplicates_low[r],
+              expected_rx[r][c]
+              ));
+      else
+      check(rx[r][c] == expected_rx[r][c], $sformatf(
+            "%s %s reads %0d, expected %0d",
+            receiver_names[r],
+            rx_names[c],
+            rx[r][c],
+            expected_rx[r][c]
+            ));
+  for (int c = 0; c < RECOVERY_COUNTERS; c++)
+    if (!skip[c] && reason[c] == "")
+      check(recovery[c] == low[c], $sformatf(
+            "%s reads %0d, expected %0d", recovery_names[c], recovery[c], low[c]));
+    else if (!skip[c])
+      check(recovery[c] >= low[c] && recovery[c] <= high[c], $sformatf(
+            "%s reads %0d, within %0d to %0d", recovery_names[c], recovery[c], low[c], high[c]));
+endtask
+
+// Every counter at the end of a random test, once the lines have gone quiet. The counters
+// restart at the last reset, and so does the model.
+task automatic check_random_counters(bit tcp_replay);
+  rx_counts_t rx[3];
+  recovery_counts_t recovery, low, high;
+  string reason[RECOVERY_COUNTERS];
+  $display("[%0d] counters at the end of the test", cycle);
+  while (!(line_a.idle() && line_b.idle())) repeat (8) @(posedge clk);
+  read_settled_counters(rx, recovery);
+  counters = new(refmodel);
+  counters.line_group = '{GROUP_A, GROUP_B};
+  counters.line_port = '{PORT_A, PORT_B};
+  counters.tcp_replay = tcp_replay;
+  counters.predict_recovery(dram.write_errors_sent, low);
+  high = low;
+  counters.bound_random(u64_t'(timeout_cycles), low, high, reason);
+  compare_counters(rx, recovery, low, high, reason, '0, 1'b1);
+endtask
+
+// Trace one counter for diagnosis: each change, with the frames that ended just before it
+logic [11:0] trace_address;
+initial
+  if ($value$plusargs("counter_trace=%h", trace_address)) begin
+    logic [31:0] value, previous;
+    previous = 0;
+    wait (reset_count != 0 && !in_reset);
+    forever begin
+      counter_read(trace_address, value);
+      if (value != previous) begin
+        $display("[%0d] trace: counter %h from %0d to %0d, output at %0d", cycle, trace_address,
+                 previous, value, refmodel.next_seq);
+        foreach (refmodel.frames[i])
+        if (refmodel.frames[i].ended() && refmodel.frames[i].last_cycle + 40 > cycle)
+          $display("[%0d] trace:   %s ended at %0d, time %0d", cycle,
+                   refmodel.frames[i].describe(), refmodel.frames[i].last_cycle,
+                   refmodel.frames[i].ingress_time - TIME_BASE);
+        previous = value;
+      end
+    end
+  end
