@@ -550,6 +550,7 @@ task test_random(int resets, bit all_faults = 1'b0);
   model_b.per_mille = '{default: 0};
   $display("[%0d] traffic done, %0d datagrams lost on both lines", cycle, both_lost);
   expect_complete(1_200_000);
+  check_random_counters(1'b1);
   if (all_faults) check(refmodel.losses == 0, "no LOSS while a server stays reliable");
 endtask
 
