@@ -2067,7 +2067,7 @@ The block meets these four targets under the conditions given. ``make test`` mea
      - Counted from the line beat holding the first byte of the first message beyond the gap to the cycle the first beat of the request is taken by the replay port. It holds when the bucket holds a token, a request slot is free, the gap lies in the request window, the replay port is ready (build T logged in), and the frame of that message has committed before GAP_WAIT runs out, since a gap listed by an open frame is not requested.
    * - Catch-up
      - The block reaches cut-through within 1.1 × backlog / (pace - live) plus one round trip.
-     - A late join with a 10,000-message backlog, live at 2 messages per microsecond, pace at 6 per microsecond (TICK_CYCLES 600, PACE_RATE 6, PACE_BURST 512, PACE_OUTSTANDING 8) and a 20 us server round trip. The bound is 2,770 us, counted from the JOIN write to the entry into LIVE.
+     - A late join with a 10,000-message backlog, live at 2 messages per microsecond, pace at 6 per microsecond (TICK_CYCLES 600, PACE_RATE 6, PACE_BURST 512, PACE_OUTSTANDING 8) and a 20 us server round trip. The bound is 2,770 us (1,662,000 cycles). The figure is counted at the ports, from the cycle in which the register port takes both the address and the data of the CMD write with JOIN set to the cycle in which the first message cut through after the switchover is valid on the output. That message is the first MESSAGE record after the join whose ``source`` is line A or line B and whose ``flags.stored`` is clear, because every line message before the switchover is delivered from hold or the spill ring. LIVE_SINCE less JOIN_TIME must agree with the figure within 32 cycles.
    * - Drain
      - At least 90% of output beats carry data while the spill drains 64-byte messages from DRAM at 120-cycle latency.
      - The output is ready throughout. The figure is the share of cycles with a valid output beat, from the first to the last message drained from the spill ring.

@@ -362,7 +362,7 @@ Performance targets
      - From the line beat holding the first byte of the first message beyond the gap to the first request beat taken, at most GAP_WAIT + 16 cycles, once with both lines past the gap and once with line B 3,000 cycles behind.
    * - Catch-up
      - ``catchup``
-     - LIVE_SINCE less JOIN_TIME for a 10,000-message backlog, live 2/us, pace 6/us and a 20 us round trip, at most 1,662,000 cycles (2,770 us).
+     - From the cycle the register port takes the JOIN write to the cycle the first message cut through after the switchover is valid on the output, for a 10,000-message backlog, live 2/us, pace 6/us and a 20 us round trip, at most 1,662,000 cycles (2,770 us). LIVE_SINCE less JOIN_TIME must agree with it within 32 cycles.
    * - Drain
      - ``drain``
      - Share of cycles with a valid output beat while 64-byte live messages drain from the spill with more than 300 messages behind them, at least 90% with a 120-cycle DRAM and the output ready.

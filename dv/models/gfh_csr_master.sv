@@ -35,6 +35,7 @@ module gfh_csr_master
     logic [3:0]                strobe;
     logic [1:0]                response;
     u64_t                      issued;
+    u64_t                      accepted;
     u64_t                      completed;
   } access_t;
 
@@ -103,6 +104,8 @@ module gfh_csr_master
         address_taken = 1'b1;
         csr_arvalid_o <= 1'b0;
       end
+      if (busy && current.accepted == '1 && address_taken && (data_taken || !current.write))
+        current.accepted = cycle_i;
       if (busy && current.write && csr_bvalid_i && csr_bready_o) begin
         current.response  = csr_bresp_i;
         current.completed = cycle_i;
@@ -123,6 +126,7 @@ module gfh_csr_master
       if (!busy && pending.size() != 0) begin
         current = pending.pop_front();
         current.issued = cycle_i;
+        current.accepted = '1;
         busy = 1'b1;
         address_taken = 1'b0;
         data_taken = 1'b0;

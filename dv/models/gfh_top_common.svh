@@ -268,3 +268,4 @@ string pcap_dir;
 
 `include "gfh_top_u_cover.svh"
 `include "gfh_counter_check.svh"
+`include "gfh_catchup_check.svh"
