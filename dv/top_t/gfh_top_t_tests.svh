@@ -226,9 +226,8 @@ endtask
 
 // Catch-up of a 10,000-message backlog, live 2/us, pace 6/us, 20 us round trip
 task test_catchup();
-  logic [31:0] join_low, join_high, live_low, live_high;
   bit reached;
-  u64_t join_time, live_time, figure;
+  u64_t join_accepted;
   start(4'b0011, 12_000);
   tcp.connect_cycles = 6_000;
   write(REG_REQUEST_TIMEOUT, 120_000);
@@ -240,21 +239,14 @@ task test_catchup();
   publisher.max_length = 64;
   prepublish(10_000);
   join_session(1'b1, '0, 1, 4'b0011);
+  join_accepted = last_command_accepted();
   fork
     feed(6_000, 1, 300);
   join_none
   wait_state(STATE_LIVE, 1_900_000, reached);
   check(reached, "block reached LIVE");
   stop_feeds();
-  read(REG_JOIN_TIME_LO, join_low);
-  read(REG_JOIN_TIME_LO + 4, join_high);
-  read(REG_LIVE_SINCE_LO, live_low);
-  read(REG_LIVE_SINCE_LO + 4, live_high);
-  join_time = {join_high, join_low};
-  live_time = {live_high, live_low};
-  figure = reached && live_time > join_time ? live_time - join_time : '1;
-  $display("catch-up: %0d cycles (%0d us), bound 1662000 cycles (2770 us)", figure, figure / 600);
-  check(reached && live_time > join_time && figure <= 1_662_000, "catch-up within 2,770 us");
+  check_catchup(join_accepted);
   expect_complete(400_000);
 endtask
 
