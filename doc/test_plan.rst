@@ -333,10 +333,36 @@ Performance targets
      - ``drain``
      - Share of cycles with a valid output beat while 64-byte live messages drain from the spill with more than 300 messages behind them, at least 90% with a 120-cycle DRAM and the output ready.
 
-Cover points
-------------
+Coverage
+--------
 
-The testbench samples four covergroups, which Verilator records with ``--coverage-user``.
+Every build of ``make test`` records line and branch coverage of the RTL and the testbench covergroups (Verilator ``--coverage-line --coverage-user``). The control file ``dv/coverage/coverage.vlt`` turns coverage off for the testbench files, so only ``rtl/`` is counted. Each run writes its data to ``build/test/coverage/<run>.dat``. ``make coverage`` reads the runs of the last ``make test`` and runs the tests first only when a file in ``rtl/`` or ``dv/`` has changed since, so CI pays for one suite. ``dv/coverage/report.py`` merges the runs of each testbench with ``verilator_coverage --write`` and folds the instances of a module into one point per source location, which counts as hit when any instance reached it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 34 50
+
+   * - Figure
+     - Runs
+     - Points
+   * - Build U
+     - every top-level run of build U
+     - lines and branches of the files in ``rtl/gfh_u.f``
+   * - Build T
+     - every top-level run of build T
+     - lines and branches of the files in ``rtl/gfh_t.f``
+   * - Total
+     - every run of ``make test``, unit testbenches included
+     - lines and branches of every file in ``rtl/``
+
+Lines and branches must each reach 90 percent in every row. The target also fails on a run that failed or left no data, an unhit cover point, a section of data that is missing (no line, branch or cover point data), and an exclusion that names no point or names a point that was reached. Points that no test can reach are excluded in ``dv/coverage/exclusions.txt``, each range with its reason. ``build/test/coverage/merged/missed.txt`` lists every point still missed.
+
+Every build carries the coverage counters. On the gfh_rcv unit run they add about 8 percent of simulation time (24.5 s of CPU against 22.7 s without them), which is far less than running the suite a second time.
+
+Cover points
+~~~~~~~~~~~~
+
+The top-level testbenches of both builds sample four covergroups. The report lists every bin with its hits in each build, and a bin that no run of either build hit fails the target. ``get_coverage()`` returns 0 in Verilator, so the bins are read from the data files.
 
 .. list-table::
    :header-rows: 1
@@ -345,13 +371,48 @@ The testbench samples four covergroups, which Verilator records with ``--coverag
    * - Covergroup
      - Points
    * - ``record_cover``
-     - Record kind, each flag, a riding commit, source, message length from 1 to 1,450 in six ranges, kind by source, and speculative by commit.
+     - Record kind, each flag, a riding commit, source, message length from 1 to 1,450 in six ranges, speculative by commit, and the kind and source pairs that can occur. LOSS carries no source, and only line datagrams run speculatively or start and end a session, so the pairs are a message from each source and COMMIT, RETRACT, SESSION and END_OF_SESSION from each line.
    * - ``frame_cover``
-     - Source, 802.1Q tag, option words, payload offset lane (2 or 6, the only lanes a UDP payload can start in), every fault, datagram kind, offset by tag and options, and faults by source.
+     - Source, 802.1Q tag, option words (none, odd, even, ten), payload offset lane (2 or 6, the only lanes a UDP payload can start in), every fault, datagram kind, tag by option words, and faults by source. The lane follows from the tag and the parity of the option words, so it is not crossed with them.
    * - ``message_end_cover``
      - Lane of the last byte of every message on its 64-bit input beat, by source.
    * - ``request_cover``
      - Server, and request count (1, up to 99, up to 511, 512).
+
+Mutants
+-------
+
+``dv/mutants/mutants.tsv`` lists deliberate bugs, one line each, with the unit testbench or top-level test that must catch it. They are test bugs and never part of the design. ``make mutants`` (``dv/mutants/run.sh``) first builds each testbench once on the unchanged design and runs every named test on it, and a test that fails there fails the target. Each row is then planted alone in a copy of ``rtl/`` and ``dv/`` and run against its own test, a few rows side by side, the top-level rows first because their builds take longest. A top-level test is named as ``top_u.<test>`` or ``top_t.<test>``, with an optional seed after a further dot (``top_u.random.3``), and runs on seed 1 unless the name gives one.
+
+The runner finds the old text of a row by content. It follows the line through the history of the file from the commit that drew the row, and otherwise takes the copy nearest the line the table gives. When the old text is no longer in the file, the row fails until it is redrawn on the line that took over its job. A row passes when its test fails on the mutant (a failed check, an assertion or the testbench watchdog), or, for a survivor, when its proof in ``dv/mutants/equiv/`` shows the mutant equivalent to the design. A time-out, a build error or a run without a verdict fails the row. At most two rows may be waived, each with its reason in ``dv/mutants/waived.txt``. Rows of a test listed in ``dv/mutants/pending.txt`` are held and not run.
+
+The rows of the top-level tests name the test that reaches the mutated line.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 30 62
+
+   * - Row
+     - Test
+     - Why the test catches it
+   * - M01
+     - ``top_u.reg_counters``
+     - The replay receiver reports a duplicate in every cycle, so its DUPLICATES counter is not zero after reset.
+   * - M02
+     - ``top_u.end_of_session``
+     - END_OF_SESSION carries an all-ones ``ingress_time`` in place of the time of its datagram, which the reference model checks.
+   * - M11
+     - ``top_u.r5_first_response_lost``
+     - Every nonzero ATTEMPTS becomes 1, so the lost first response fails over to server B where the test expects a retry on server A.
+   * - M16
+     - ``top_u.live_basic``
+     - The SESSION record of the join leaves as END_OF_SESSION.
+   * - M25
+     - ``top_u.reg_access``
+     - No write response is ever sent, so the first register write never completes.
+   * - M30
+     - ``top_u.live_basic``
+     - The SESSION record stays pending after it has left and is sent again.
 
 Assumptions
 -----------

@@ -19,9 +19,9 @@ if command -v ccache >/dev/null; then
   export CCACHE_DIR=${CCACHE_DIR:-$build_root/ccache}
 fi
 
-# Build and run as dv/run_tests.sh does, with its coverage flags so that ccache can share
-# the objects. A test is a unit testbench name, or top_u or top_t
-# followed by a top-level test name and an optional seed (top_u.reg_counters, top_u.random.3).
+# Build and run as dv/run_tests.sh does, with its coverage flags so that ccache can share the
+# objects. A test is a unit testbench name, or top_u or top_t followed by a top-level test
+# name and an optional seed (top_u.reg_counters, top_u.random.3).
 bench() {
   echo "${1%%.*}"
 }
@@ -43,9 +43,11 @@ verilate() {
     >"$dir/build.log" 2>&1
 }
 
-# Run one test in a built copy, with its log in out
+# Run one test in a built copy, with its log in out. A top-level test takes an optional
+# cycle limit for its watchdog.
 simulate() {
-  local dir=$1 test=$2 limit=$3 out=$4 name seed=1
+  local dir=$1 test=$2 limit=$3 out=$4 cycles=${5:-} name seed=1 extra=()
+  [ -n "$cycles" ] && extra=("+max_cycles=$cycles")
   case "$test" in
     top_u.* | top_t.*)
       name=${test#*.}
@@ -55,7 +57,7 @@ simulate() {
       fi
       (cd "$dir" && timeout "$limit" obj/sim +verilator+rand+reset+2 "+test=$name" \
         "+seed=$seed" "+verilator+seed+$seed" "+pcap_dir=$out" \
-        "+verilator+coverage+file+$out/coverage.dat") >"$out/run.log" 2>&1
+        "+verilator+coverage+file+$out/coverage.dat" "${extra[@]}") >"$out/run.log" 2>&1
       ;;
     *)
       (cd "$dir" && timeout "$limit" obj/sim +verilator+rand+reset+2 +verilator+seed+1 \
@@ -154,7 +156,7 @@ tidy() {
 
 # Apply one row to a copy of the tree and run the test it names
 mutate() {
-  local id=$1 file=$2 line=$3 old=$4 new=$5 test=$6 limit=$7
+  local id=$1 file=$2 line=$3 old=$4 new=$5 test=$6 limit=$7 cycles=$8
   local dir=$build/$id at status
   rm -rf "$dir"
   mkdir -p "$dir"
@@ -169,7 +171,7 @@ mutate() {
     tidy "$dir"
     return
   fi
-  simulate "$dir" "$test" "$limit" "$dir"
+  simulate "$dir" "$test" "$limit" "$dir" "$cycles"
   status=$?
   verdict "$dir/run.log" "$status" >"$dir/result"
   if [ "$(cat "$dir/result")" = survived ] && compgen -G "dv/mutants/equiv/$id.[es][qb]y" >/dev/null; then
@@ -237,7 +239,7 @@ done
 wait
 for name in "${benches[@]}"; do tidy "$build/base/$name"; done
 base_failed=0
-declare -A limit
+declare -A limit watchdog
 for test in "${tests[@]}"; do
   result=$(cat "$build/base/run/$test/result")
   seconds=$(cat "$build/base/run/$test/seconds")
@@ -249,6 +251,16 @@ for test in "${tests[@]}"; do
   fi
   # Allow ten times the unchanged run, and at least two minutes, before a time-out
   limit[$test]=${MUTANT_TIMEOUT:-$((seconds * 10 > 120 ? seconds * 10 : 120))}
+
+  # Set the watchdog of a top-level test to ten times the cycles of the unchanged run, and
+  # at least 100,000. A mutant that hangs a register access is then caught by the watchdog
+  # rather than by the time-out, which comes long before the default of 2,000,000 cycles.
+  watchdog[$test]=
+  if [[ "$test" == top_[ut].* ]]; then
+    cycles=$(grep -oE '^\[[0-9]+\]' "$build/base/run/$test/run.log" | tail -1 | tr -d '[]')
+    cycles=$((${cycles:-0} * 10))
+    watchdog[$test]=$((cycles > 100000 ? cycles : 100000))
+  fi
 done
 if [ "$base_failed" -ne 0 ]; then
   echo "mutants: a test fails on the unchanged design, so its mutants cannot be judged"
@@ -263,7 +275,7 @@ for id in "${ids[@]}"; do [[ "${row[$id]}" == *$'\t'top_[ut].* ]] && order+=("$i
 for id in "${ids[@]}"; do [[ "${row[$id]}" == *$'\t'top_[ut].* ]] || order+=("$id"); done
 for id in "${order[@]}"; do
   IFS=$'\t' read -r file line old new test <<<"${row[$id]}"
-  mutate "$id" "$file" "$line" "$old" "$new" "$test" "${limit[$test]}" &
+  mutate "$id" "$file" "$line" "$old" "$new" "$test" "${limit[$test]}" "${watchdog[$test]}" &
   throttle
 done
 wait
