@@ -11,7 +11,7 @@ jobs=${JOBS:-$(nproc)}
 slots=$(((jobs + 1) / 2))
 coverage=$build/coverage
 mkdir -p "$build" "$coverage"
-rm -f "$build"/*.result "$build"/*.built "$build"/requests_* "$coverage"/*
+rm -rf "$build"/*.result "$build"/*.built "$build"/requests_* "$coverage"/*
 
 # Every build records line, branch and cover point coverage of the RTL for make coverage.
 # The control file comes first so that it can turn coverage off for the testbench files.
