@@ -438,8 +438,6 @@ Property 1 does not yet close. The assumptions below removed every counterexampl
 
 ``dv/formal/faults.sh`` plants each fault of ``dv/formal/faults.txt`` in a copy of the RTL and checks that its proof fails. Every fault listed there is found: a count one above the tokens, a tick one cycle early and a request sent with the outstanding limit already reached (property 3), and a switch without the switch conditions, a switch from spilling and a switch that ignores the spill ring (property 5). Each gives a counterexample, except the count above the tokens, which fails the induction step at depth 6 and gives a counterexample when the depth is raised to 20.
 
-Cover points
-------------
 Coverage
 --------
 
