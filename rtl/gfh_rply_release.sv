@@ -34,7 +34,7 @@ module gfh_rply_release
     input  logic      replay_ready_i,
     output msg_beat_t replay_o,
 
-    // Events
+    // Events, with a passed data datagram of another session dropped
     output logic dropped_o,
     output logic refusing_o
 );
@@ -70,6 +70,7 @@ module gfh_rply_release
   logic                                open_q;
   logic                                keep_q;
   logic                                carries_data_q;
+  logic                                other_session_q;
   logic                                datagram_first_q;
   datagram_info_t                      info_q;
   logic                                write_beat;
@@ -124,6 +125,7 @@ module gfh_rply_release
       open_q           <= 1'b0;
       keep_q           <= 1'b0;
       carries_data_q   <= 1'b0;
+      other_session_q  <= 1'b0;
       datagram_first_q <= 1'b0;
       dropped_o        <= 1'b0;
     end else begin
@@ -132,6 +134,7 @@ module gfh_rply_release
         open_q           <= 1'b1;
         keep_q           <= header_i.session == session_i && header_i.kind == DG_DATA && info_ready;
         carries_data_q   <= header_i.kind == DG_DATA;
+        other_session_q  <= header_i.session != session_i;
         start_q          <= write_q;
         datagram_first_q <= 1'b1;
       end
@@ -149,7 +152,7 @@ module gfh_rply_release
           commit_q <= write_q + (PointerWidth + 1)'(write_beat);
         end else begin
           write_q   <= start_q;
-          dropped_o <= carries_data_q;
+          dropped_o <= carries_data_q && other_session_q && done_i.ok;
         end
       end
     end
