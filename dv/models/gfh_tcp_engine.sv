@@ -250,12 +250,12 @@ module gfh_tcp_engine
     gfh_datagram dgram = new();
     gfh_message  message = new();
     bytes_t encoded, payload;
+    int filler = misfit_length - 3 - int'(DGRAM_HEADER_BYTES);
     dgram.session = login_session;
     dgram.seq = 1;
     dgram.kind = DG_DATA;
     message.seq = 1;
-    for (int i = 0; i < misfit_length - 1 - DGRAM_HEADER_BYTES - 2; i++)
-    message.data.push_back(8'(rng.range(0, 255)));
+    for (int i = 0; i < filler; i++) message.data.push_back(8'(rng.range(0, 255)));
     if (message.data.size() == 0) message.data.push_back(8'h00);
     dgram.messages.push_back(message);
     encoded = dgram.encode();
