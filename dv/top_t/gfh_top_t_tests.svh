@@ -884,8 +884,8 @@ endfunction
 
 // Walk the connections since reset and check every failure on them: the close at once, no
 // client message between the failure and the close, the backoff and the server of the next
-// open, and the order of the parts sent again on it. A failed login may be followed by a Logout,
-// since the specification does not say whether one is sent.
+// open, and the order of the parts sent again on it. A failed connection is never logged out,
+// at the login or after it.
 function void check_failure_rules(string when, int expected_failures);
   int opens[$];
   int failures_on[SERVERS];
@@ -927,7 +927,7 @@ function void check_failure_rules(string when, int expected_failures);
     else if (login_stage) stage = " (at the login)";
     name = $sformatf("failure %0d at %0d on server %0d%s", failures, failure, server, stage);
 
-    // Closed at once, with nothing but a Logout of a failed login in between
+    // Closed at once, with no client message in between
     close_index = -1;
     for (int i = opens[k] + 1; i < port_log.size() && port_log[i].cycle < ending; i++)
     if (port_log[i].kind == PORT_CLOSE && port_log[i].cycle >= failure) begin
@@ -949,11 +949,11 @@ function void check_failure_rules(string when, int expected_failures);
           "%s: closed %0d cycles after it, at most %0d", name, close_cycle - failure, CLOSE_BOUND));
     for (int i = opens[k] + 1; i < close_index; i++)
     if (port_log[i].kind == PORT_CLIENT && port_log[i].cycle > failure)
-      check(login_stage && port_log[i].message_type == MSG_LOGOUT, $sformatf(
+      check(1'b0, $sformatf(
             "%s: no client message of type %h after it", name, port_log[i].message_type));
-    if (login_stage && logout_between(opens[k], close_index))
-      $display("%s: Logout before the close", name);
-    else if (login_stage) $display("%s: no Logout before the close", name);
+    if (login_stage)
+      check(!logout_between(opens[k], close_index), $sformatf(
+            "%s: no Logout before the close of a failed login", name));
     if (k + 1 >= opens.size()) continue;
 
     // The next open: same server until ATTEMPTS failures there, then the next usable one, and
