@@ -75,7 +75,7 @@ The whole-block run was made before the last changes to the gfh_arb claim queue,
 
 ## Known issues
 
-Every test of `make test` passes on the design as it stands, so `dv/known_failures.txt` lists none. The issues below are known weaknesses and parts not yet built.
+Every test of `make test` passes on the design as it stands except the random test of the recovery unit testbench (`gfh_rcv`), which `dv/known_failures.txt` lists with its reason. The issues below are known weaknesses and parts not yet built.
 
 - A sequence that a store refuses is listed again a few cycles after the refusal rather than in the same cycle (protocol model rule 10), and `gfh_seq` answers adjacent gap entries as separate parts (rule 20). A same-cycle relist would put a path from hold into the gap table update, so it needs the fill to stay listed until a store takes it. Meanwhile a request can retire before its refused sequence is listed again, and the sequence is then requested as a new gap. A retry of the top part of a range never takes the last free request entry, so such a gap always finds one.
 - The merge sees a fill claimed by a line only while it leads that line's claim queue. A fill queued behind another claim, or waiting for its beat, is not seen when the merge steps `next` over a declared loss. No test reaches this case.
