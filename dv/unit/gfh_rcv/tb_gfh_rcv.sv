@@ -3763,8 +3763,6 @@ module tb_gfh_rcv;
     if (selected("admission")) test_admission();
     if (selected("outstanding")) test_outstanding();
     if (selected("timeouts_at_next")) test_timeouts_at_next();
-    if (selected("refusal_at_next")) test_refusal_at_next();
-    if (selected("connection_failure")) test_connection_failure();
     if (selected("slots")) test_slots();
     if (selected("freeze_and_wrap")) test_freeze_and_wrap();
     if (selected("partial")) test_partial();
@@ -3783,6 +3781,10 @@ module tb_gfh_rcv;
     if (selected("full_hold_retry")) test_full_hold_retry(6);
     if (selected("full_table_hold_retry")) test_full_hold_retry(8);
     if (selected("random")) test_random();
+
+    // Run after the random test, so that its stream stays the one it was tuned on
+    if (selected("refusal_at_next")) test_refusal_at_next();
+    if (selected("connection_failure")) test_connection_failure();
 
     // Offer to first request beat
     worst = 0;
