@@ -51,95 +51,100 @@ module gfh_dgram
   typedef logic [BeatNumberWidth-1:0] beat_number_t;
 
   // Beat buffer
-  beat_number_t                     write_beat_q;
-  logic          [  LINE_WIDTH-1:0] buffer_q           [BufferBeats];
-  logic          [             3:0] in_end_lane;
-  dgram_addr_t                      avail;
-  dgram_addr_t                      avail_q;
+  beat_number_t                      write_beat_q;
+  logic          [   LINE_WIDTH-1:0] buffer_q           [BufferBeats];
+  logic          [              3:0] in_end_lane;
+  dgram_addr_t                       avail;
+  dgram_addr_t                       avail_q;
 
   // Parser results
-  logic                             open_valid;
-  dgram_header_t                    open;
-  logic          [             2:0] push_count;
-  dgram_msg_t                       push               [          4];
-  logic          [             3:0] push_aborted;
-  logic                             close_valid;
-  logic                             close_record;
-  logic                             close_slot;
-  dgram_addr_t                      close_end;
-  logic                             close_framing;
-  logic                             close_overflow;
+  logic                              open_valid;
+  dgram_header_t                     open;
+  logic          [              2:0] push_count;
+  dgram_msg_t                        push               [          4];
+  logic          [              3:0] push_aborted;
+  logic                              push_early;
+  logic                              close_valid;
+  logic                              close_record;
+  logic                              close_slot;
+  dgram_addr_t                       close_end;
+  logic                              close_framing;
+  logic                              close_overflow;
 
   // Message queue
-  dgram_msg_t                       queue_q            [      Depth];
-  logic          [       Depth-1:0] queue_aborted_q;
-  logic          [PointerWidth-1:0] queue_read_q;
-  logic          [PointerWidth-1:0] queue_write_q;
-  logic          [  CountWidth-1:0] queue_count_q;
-  logic          [  CountWidth-1:0] queue_free;
-  dgram_msg_t                       head;
-  logic                             head_aborted;
-  logic                             head_here;
+  dgram_msg_t                        queue_q            [      Depth];
+  logic          [        Depth-1:0] queue_aborted_q;
+  logic          [ PointerWidth-1:0] queue_read_q;
+  logic          [ PointerWidth-1:0] queue_write_q;
+  logic          [   CountWidth-1:0] queue_count_q;
+  logic          [   CountWidth-1:0] queue_free;
+  dgram_msg_t                        head;
+  logic                              head_aborted;
+  logic                              head_here;
 
   // Datagram records, one being parsed and one being sent at most
-  logic          [     Records-1:0] record_valid_q;
-  logic          [     Records-1:0] record_sent_q;
-  logic          [     Records-1:0] record_ended_q;
-  logic          [     Records-1:0] record_seen_q;
-  logic          [     Records-1:0] record_framing_q;
-  logic          [     Records-1:0] record_overflow_q;
-  logic          [     Records-1:0] record_fcs_q;
-  logic          [     Records-1:0] record_checksum_q;
-  logic          [     Records-1:0] record_length_q;
-  dgram_header_t                    record_header_q    [    Records];
-  dgram_addr_t                      record_end_q       [    Records];
-  logic                             record_write_q;
-  logic                             record_read_q;
-  frame_id_t                        frame_q;
-  logic                             await_q;
-  logic                             await_slot_q;
-  logic                             swallow_q;
-  logic                             swallow_overflow_q;
-  logic                             short_pending_q;
-  dgram_count_t                     short_events_q;
+  logic          [      Records-1:0] record_valid_q;
+  logic          [      Records-1:0] record_sent_q;
+  logic          [      Records-1:0] record_ended_q;
+  logic          [      Records-1:0] record_seen_q;
+  logic          [      Records-1:0] record_framing_q;
+  logic          [      Records-1:0] record_overflow_q;
+  logic          [      Records-1:0] record_fcs_q;
+  logic          [      Records-1:0] record_checksum_q;
+  logic          [      Records-1:0] record_length_q;
+  dgram_header_t                     record_header_q    [    Records];
+  dgram_addr_t                       record_end_q       [    Records];
+  logic                              record_write_q;
+  logic                              record_read_q;
+  frame_id_t                         frame_q;
+  logic                              await_q;
+  logic                              await_slot_q;
+  logic                              swallow_q;
+  logic                              swallow_overflow_q;
+  logic                              short_pending_q;
+  dgram_count_t                      short_events_q;
 
   // Output stage
-  logic                             current;
-  logic                             live;
-  logic                             send_header;
-  logic                             send_open;
-  dgram_header_t                    open_header;
-  dgram_header_t                    out_header;
-  logic                             try_beat;
-  logic                             send_done;
-  logic                             first_q;
-  dgram_addr_t                      next_start_q;
-  dgram_addr_t                      next_limit_q;
-  dgram_addr_t                      start;
-  dgram_addr_t                      limit;
-  dgram_addr_t                      end_address;
-  dgram_addr_t                      data_end;
-  dgram_addr_t                      byte_span;
-  dgram_addr_t                      rest;
-  logic                             ended;
-  logic                             ready;
-  logic                             closing;
-  logic                             beat_last;
-  logic                             aborted;
-  logic                             emit;
-  logic                             pop;
-  logic          [             4:0] byte_count;
-  logic          [  LINE_WIDTH-1:0] window_word        [          3];
-  logic          [3*LINE_WIDTH-1:0] window;
-  logic          [   MSG_WIDTH-1:0] shifted;
-  logic          [   MSG_WIDTH-1:0] masked;
-  logic          [      SeqLow-1:0] seq_low_q;
-  logic          [     SeqHigh-1:0] seq_high_q;
-  logic                             seq_low_full_q;
-  logic                             frame_failed;
-  dgram_header_t                    current_header;
-  logic                             late;
-  logic                             late_next;
+  logic                              current;
+  logic                              live;
+  logic                              send_header;
+  logic                              send_open;
+  dgram_header_t                     open_header;
+  dgram_header_t                     out_header;
+  logic                              try_beat;
+  logic                              send_done;
+  logic                              first_q;
+  dgram_addr_t                       next_start_q;
+  dgram_addr_t                       next_limit_q;
+  dgram_addr_t                       start;
+  dgram_addr_t                       limit;
+  dgram_addr_t                       end_address;
+  dgram_addr_t                       data_end;
+  dgram_addr_t                       byte_span;
+  dgram_addr_t                       rest;
+  logic                              ended;
+  logic                              ready;
+  logic                              closing;
+  logic                              beat_last;
+  logic                              aborted;
+  logic                              emit;
+  logic                              pop;
+  logic          [              4:0] byte_count;
+  logic          [   LINE_WIDTH-1:0] window_word        [          3];
+  logic          [ 3*LINE_WIDTH-1:0] window;
+  logic          [    MSG_WIDTH-1:0] shifted;
+  logic          [    MSG_WIDTH-1:0] masked;
+  logic          [       SeqLow-1:0] seq_low_q;
+  logic          [      SeqHigh-1:0] seq_high_q;
+  logic                              seq_low_full_q;
+  logic                              frame_failed;
+  dgram_header_t                     current_header;
+  logic                              late;
+  logic                              late_next;
+
+  // Step limit against each end of the arriving beat
+  dgram_addr_t                       limit_offset;
+  logic          [LINE_KEEP_WIDTH:0] reached;
 
   // Compare buffer addresses that may have wrapped
   function automatic logic later(input dgram_addr_t a, input dgram_addr_t b);
@@ -162,6 +167,7 @@ module gfh_dgram
       .push_count_o    (push_count),
       .push_o          (push),
       .push_aborted_o  (push_aborted),
+      .push_early_o    (push_early),
       .close_valid_o   (close_valid),
       .close_record_o  (close_record),
       .close_slot_o    (close_slot),
@@ -231,7 +237,30 @@ module gfh_dgram
   assign limit = first_q ? head.first_limit : next_limit_q;
   assign ended = record_ended_q[current];
   assign end_address = record_end_q[current];
-  assign ready = ended || !later(limit, avail);
+
+  // Compare the limit with every lane the arriving beat can end in
+  // The compares take registers only and tkeep selects one, which keeps the address add and
+  // compare off the paths from the beat to pop, the queue count and the late warning.
+  assign limit_offset = limit - {write_beat_q, 3'b000};
+
+  always_comb begin
+    for (int lane = 0; lane <= LINE_KEEP_WIDTH; lane++) begin
+      reached[lane] = !later(limit_offset, DGRAM_ADDR_WIDTH'(lane));
+    end
+  end
+
+  always_comb begin
+    if (ended) begin
+      ready = 1'b1;
+    end else if (!beat_valid_i) begin
+      ready = !later(limit, avail_q);
+    end else if (beat_i.last) begin
+      ready = reached[in_end_lane];
+    end else begin
+      ready = reached[LINE_KEEP_WIDTH];
+    end
+  end
+
   assign closing = ended && later(limit, end_address);
   assign beat_last = closing || (limit == head.limit);
   assign aborted = head_aborted || (ended && later(head.limit, end_address));
@@ -241,9 +270,8 @@ module gfh_dgram
   // A message found in the beat that completes its first 16 bytes enters the queue a cycle too
   // late to leave with that beat. Mark its first beat so the arbiter stamps it with the line beat.
   assign late = first_q && !later(head.first_limit, avail_q);
-  assign late_next = beat_valid_i && (push_count != '0) && !later(
-      push[0].first_limit, avail
-  ) && ((queue_count_q == '0) || ((queue_count_q == CountWidth'(1)) && pop));
+  assign late_next = push_early &&
+      ((queue_count_q == '0) || ((queue_count_q == CountWidth'(1)) && pop));
 
   assign data_end = closing ? end_address : limit;
   assign byte_span = data_end - start;
@@ -492,10 +520,18 @@ module gfh_dgram
   beat_number_t newest;
   beat_number_t behind;
   logic         record_open;
+  logic         ready_direct;
+  logic         late_next_direct;
 
   assign newest = beat_valid_i ? write_beat_q : write_beat_q - 1'b1;
   assign behind = newest - start[DGRAM_ADDR_WIDTH-1:3];
   assign record_open = record_valid_q[close_slot] || (open_valid && (record_write_q == close_slot));
+
+  // Form ready and the late warning from the beat end address
+  assign ready_direct = ended || !later(limit, avail);
+  assign late_next_direct = beat_valid_i && (push_count != '0) && !later(
+      push[0].first_limit, avail
+  ) && ((queue_count_q == '0) || ((queue_count_q == CountWidth'(1)) && pop));
 
   // Follow the output stream
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -525,6 +561,8 @@ module gfh_dgram
               msg_valid_o |-> frame_open_q && (msg_o.desc.frame == frame_open_id_q))
   `GFH_ASSERT(done_matches_frame, done_valid_o |-> done_o.frame == frame_open_id_q)
   `GFH_ASSERT(queue_bound, queue_count_q <= CountWidth'(Depth))
+  `GFH_ASSERT(ready_by_lane, ready == ready_direct)
+  `GFH_ASSERT(late_next_by_lane, late_next == late_next_direct)
   `GFH_ASSERT(open_header_alone, send_open |-> !live && !record_valid_q[record_write_q])
   `GFH_ASSERT(buffer_holds_message,
               emit && (byte_count != '0) |-> behind < beat_number_t'(BufferBeats))

@@ -26,6 +26,9 @@ module gfh_dgram_parse
     output dgram_msg_t       push_o        [4],
     output logic       [3:0] push_aborted_o,
 
+    // First message pushed, with its first 16 bytes inside this beat
+    output logic push_early_o,
+
     // Datagram end
     output logic        close_valid_o,
     output logic        close_record_o,
@@ -96,6 +99,7 @@ module gfh_dgram_parse
   dgram_addr_t        room_at              [             Lanes];
   lanes_t             over_at;
   msg_len_t           cut_at               [             Lanes];
+  lanes_t             early_at;
 
   // Chain through the beat
   logic               chain_start;
@@ -219,6 +223,20 @@ module gfh_dgram_parse
     assign limit_at[q] = over_at[q] ? end_q : start_at[q] + DGRAM_ADDR_WIDTH'(clamped_at[q]);
     assign first_limit_at[q] = (cut_at[q] >= msg_len_t'(16)) ?
         start_at[q] + DGRAM_ADDR_WIDTH'(16) : limit_at[q];
+
+    // Check that the first 16 bytes end inside the beat
+    // The message is cut to the shorter of its length and the room, and it ends in lane q plus
+    // that many bytes. Testing the lane against tkeep avoids the address adds and compares on the
+    // path from the length bytes.
+    always_comb begin
+      early_at[q] = 1'b0;
+      for (int p = q; p < Lanes; p++) begin
+        if (((length_at[q] == 16'(p - q)) || (room_at[q] == DGRAM_ADDR_WIDTH'(p - q))) &&
+            (!beat_i.last || below_end[p])) begin
+          early_at[q] = 1'b1;
+        end
+      end
+    end
   end
 
   // Follow the prefixes through the beat, at most four
@@ -318,6 +336,12 @@ module gfh_dgram_parse
   assign allowed = (FreeWidth'(found) > queue_free_i) ? 3'(queue_free_i) : found;
   assign overflow_now = (overflow_q && !beat_i.first) || (allowed != found);
   assign push_count_o = (overflow_q && !beat_i.first) ? '0 : allowed;
+
+  // Flag a first message that can leave with this beat
+  // A push of at least one message needs only the first prefix and a free queue slot, so this
+  // skips the walk and the push count.
+  assign push_early_o = taken[0] && !(overflow_q && !beat_i.first) && (queue_free_i != '0) &&
+      |(visit[0][Lanes-1:0] & early_at);
 
   always_comb begin
     for (int k = 0; k < Chain; k++) begin
