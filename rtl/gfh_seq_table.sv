@@ -540,6 +540,7 @@ module gfh_seq_table
           step_change = 1'b1;
           touch_d     = less(init_order_q);
           if (less(init_order_q)) begin
+            events_o.opened = 1'b1;
             modify = 1'b1;
             modify_index = '0;
             modify_entry.first = init_next_q;
