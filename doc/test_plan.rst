@@ -117,6 +117,18 @@ Directed tests
      - Only the message ring can fill. No live message is dropped while the ring has room for it by the accounting of the spill rings.
    * - ``dram_errors``
      - Write and read error responses raise DRAM_ERROR and the affected messages are recovered.
+   * - ``seq_window``
+     - During a 10,000-message catch-up, a copy and gaps beyond the sequence window, including an AHEAD claim whose sequence has bit 40 flipped (S1), are classified against N and the head alone, and the dropped copy is requested once the request window reaches it.
+   * - ``lagging_fill_at_loss``
+     - The late line's copy of a four-message datagram arrives one cycle later in each round, from 4 cycles before to 36 cycles after a range is declared lost, with the gap listed by a held datagram, by a heartbeat and under line B traffic. Every message is either delivered or covered by the LOSS, never both and never after it.
+   * - ``session_change_mid_drain``
+     - A third session appears while the second drains a long backlog and would overfill a line buffer. Its datagrams are dropped and counted in OTHER_SESSION until the drain ends, and it is adopted from its first datagram after that.
+   * - ``end_repeat_same_line``, ``end_repeat_other_line``
+     - An end-of-session datagram is repeated, on the same line while the first still waits in the line buffer and on the other line. END_OF_SESSION carries the time and line of the datagram that fixed the end.
+   * - ``leave_register_states``
+     - Register accesses in the first cycles after a LEAVE and after the JOIN that follows. STATE and LEAVING hold until the output is empty and the DRAM has answered, IDLE is raised only then, and JOIN is refused while LEAVING is set.
+   * - ``equal_stamp_framings``
+     - Both lines carry the same datagrams with equal arrival stamps over every pair of framings (802.1Q tag, IPv4 options, message sizes that end the length prefix in each lane). Line A wins every one.
 
 Corner cases of the requirements
 --------------------------------
@@ -341,6 +353,12 @@ The testbench of build T (``dv/top_t``) shares the models, the reference model a
      - Logout and close at a leave and at the end of the session, with nothing after them.
    * - ``reply_split_offsets``
      - Server messages start at every lane of a stream beat, and beats end after every byte of a Data message's length, type and house header.
+   * - ``reg_restart_status``, ``reg_counters_replay``, ``reg_counters_connection``, ``reg_counters_failover``
+     - The restart example read over AXI4-Lite, the replay block's counters of Data messages, TIMEOUTS once for each request in flight on a failed or closed connection, and FAILOVERS as moves of the connection with REPLAY_DOWN, each against the counter model.
+   * - ``drain``, ``latency_line_a``
+     - The drain and live latency targets in build T.
+   * - ``server_length_misfit``, ``data_before_login``
+     - A server message whose length does not fit its type fails the connection, which is closed at once without Logout. Data between Login and Login accepted is skipped and the connection stays up.
    * - ``random``, ``random_reset``, ``random_all``
      - Random traffic over a session split at random bytes, with the faults of the build U random tests.
 
