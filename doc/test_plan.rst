@@ -128,7 +128,7 @@ Directed tests
    * - ``leave_register_states``
      - Register accesses in the first cycles after a LEAVE and after the JOIN that follows. STATE and LEAVING hold until the output is empty and the DRAM has answered, IDLE is raised only then, and JOIN is refused while LEAVING is set.
    * - ``equal_stamp_framings``
-     - Both lines carry the same datagrams with equal arrival stamps over every pair of framings (802.1Q tag, IPv4 options, message sizes that end the length prefix in each lane). Line A wins every one.
+     - Both lines carry the same datagram over each ordered pair of four framings (none, an 802.1Q tag, one IPv4 option word, a tag with three option words), with a first message of 1 to 24 bytes, and the frames are timed so that the line beats completing the first 16 bytes of the first message come in the same cycle. Line A wins every such pair.
 
 Corner cases of the requirements
 --------------------------------
