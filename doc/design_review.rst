@@ -102,13 +102,13 @@ The plan was reviewed before any design work by reviewers who had only the requi
      - high
      - Every gap listing and ``head`` advance is tagged with the frame that caused it. When the frame fails, ``head`` returns to one past the highest sequence claimed by frames that did not fail, and what the frame listed is removed. A gap listed by an open frame is not requested before the frame commits, and heartbeats and ends of session act only after their frame has passed.
      - Top test: corrupt high sequence bit with an FCS error, with the other line live and with it down. No request, no LOSS, and the output differs only by a RETRACT.
-     - passes (``rv2_corrupt_seq``, ``make test``)
+     - passes (``rv2_corrupt_seq``, and ``seq_window`` with the flipped bit beyond the sequence window during a catch-up, ``make test``)
    * - S2
      - Build U catches up on 512-byte messages with ``burst`` at 512. A request for 1 to 512 is admitted against 512 free cells although each message needs eight. The datagram carrying 1 and 2 is lost, 3 to 130 fill every cell and the rest is refused. Hold can drain only once 1 arrives, the full hold keeps the deadline from running, and a retry would need free cells, so recovery hangs while the spill fills.
      - high
      - The deadline of the request covering ``next`` never stops because hold is full, and a request starting at ``next`` needs no free cells, since its messages go straight to the output.
      - Top test in build U: 512-byte messages, ``burst`` 512, first response datagram lost. Recovery completes with no loss.
-     - passes (``rv2_lost_replay_512``, ``make test``)
+     - passes (``rv2_lost_replay_512``, and ``refusal_at_next`` of the recovery unit testbench, which checks that a held refusal stops only the deadlines above ``next``, ``make test``)
    * - S3
      - The merge is holding with ``next`` at 100 and 101 to 150 committed in hold. Line B, late, delivers 100 in a long frame as a speculative fill, and hold drains 101 to 150 behind it while B's frame is open. B's frame fails, the RETRACT voids 100, and after 100 is recovered 101 is neither stored nor listed, so the output hangs.
      - high
