@@ -528,18 +528,19 @@ module tb_gfh_rply_t;
     send_data(SessionA, 3513, 257, 1'b0, 1'b0, 1);
     send_data(SessionA, 3770, 2, 1'b1);
     drain(200_000);
-    check(drops_seen == drops_before + 1, "datagram of 257 messages dropped");
+    check(drops_seen == drops_before, "datagram of 257 messages not reported as another session");
     replay_ready_percent = 100;
 
-    // Failed framing and another session are dropped whole
+    // Failed framing and another session are dropped whole, and only the passed datagram of
+    // another session is reported, since a failed frame counts under its first cause
     $display("[%0d] gfh_rply_t: test dropped datagrams", cycle);
     drops_before = drops_seen;
     send_data(SessionA, 5000, 3, 1'b0, 1'b1);
     send_data(SessionB, 6000, 2, 1'b0);
     send_data(SessionA, 7000, 2, 1'b1);
     drain();
-    check(drops_seen == drops_before + 2, $sformatf(
-          "two datagrams dropped, saw %0d", drops_seen - drops_before));
+    check(drops_seen == drops_before + 1, $sformatf(
+          "one datagram of another session reported, saw %0d", drops_seen - drops_before));
     check(logged_in, "still logged in after dropped datagrams");
 
     // A failed connection is retried on the same server, then moved to the next
