@@ -178,7 +178,8 @@ module gfh_merge_order
     end
   end
 
-  // Hold every offered input until it is taken
+  // Hold every offered input until it is taken. A leave withdraws a session event or loss
+  // range, and a join withdraws a loss range.
   logic           live_wait_q = 1'b0;
   msg_beat_t      live_held_q;
   logic           frame_wait_q = 1'b0;
@@ -193,9 +194,9 @@ module gfh_merge_order
     live_held_q    <= live_i;
     frame_wait_q   <= frame_valid_i && !frame_ready;
     frame_held_q   <= frame_i;
-    session_wait_q <= session_valid_i && !session_ready;
+    session_wait_q <= session_valid_i && !session_ready && !leave_i;
     session_held_q <= session_i;
-    loss_wait_q    <= loss_valid_i && !loss_ready;
+    loss_wait_q    <= loss_valid_i && !loss_ready && !leave_i && !join_i;
     loss_held_q    <= loss_i;
   end
 
@@ -206,44 +207,81 @@ module gfh_merge_order
     if (loss_wait_q) assume (loss_valid_i && (loss_i == loss_held_q));
   end
 
-  // Join only while the merge is idle, change the session only once the last change has
-  // drained, and offer one SESSION record for each join or session
-  // change, from the cycle after it and with the first sequence that it gave, as gfh_core does
+  // Join only while the merge is idle, and change the session only once the last SESSION record
+  // has left and the drain has ended, never after END_OF_SESSION was taken. Offer one SESSION
+  // record for each join or change, from the cycle after it and with the first sequence that it
+  // gave, as gfh_core does.
   logic joining_q = 1'b0;
   logic announce_q = 1'b0;
   logic opening_q = 1'b0;
+  logic awaiting_q = 1'b0;
+  logic ended_q = 1'b0;
   seq_t join_first_q;
   logic session_take;
 
   assign session_take = session_valid_i && session_ready && !session_i.end_of_session;
 
   always_ff @(posedge clk_i) begin
-    joining_q <= join_i || change_i;
-    if (join_i || change_i) begin
-      announce_q   <= 1'b1;
-      join_first_q <= join_first_i;
-    end else if (session_take) begin
+    joining_q <= (join_i || change_i) && !leave_i;
+    if (join_i || leave_i) ended_q <= 1'b0;
+    else if (session_valid_i && session_ready && session_i.end_of_session) ended_q <= 1'b1;
+    if (join_i || change_i) join_first_q <= join_first_i;
+    if (leave_i) begin
       announce_q <= 1'b0;
+      opening_q  <= 1'b0;
+      awaiting_q <= 1'b0;
+    end else begin
+      if (join_i || change_i) announce_q <= 1'b1;
+      else if (session_take) announce_q <= 1'b0;
+      if (join_i) opening_q <= 1'b1;
+      else if (out_valid && (out.kind == REC_SESSION)) opening_q <= 1'b0;
+      if (join_i || change_i) awaiting_q <= 1'b1;
+      else if (out_valid && (out.kind == REC_SESSION)) awaiting_q <= 1'b0;
     end
-    if (join_i) opening_q <= 1'b1;
-    else if (out_valid && (out.kind == REC_SESSION)) opening_q <= 1'b0;
   end
 
   always_comb begin
     if (CHECK_ORDER && join_i) assume (idle);
-    if (CHECK_ORDER && (join_i || change_i)) assume (!announce_q && !draining);
+    if (CHECK_ORDER && change_i)
+      assume (!ended_q && !(session_valid_i && session_i.end_of_session));
+    if (CHECK_ORDER && (join_i || change_i)) assume (!announce_q && !awaiting_q && !draining);
     if (CHECK_ORDER && joining_q) assume (session_valid_i && !session_i.end_of_session);
     if (CHECK_ORDER && session_valid_i && !session_i.end_of_session) begin
       assume (announce_q && (session_i.seq == join_first_q));
     end
   end
 
-  // Offer no stored or replayed message and no loss between a join and the output of its SESSION
-  // record, since the leave before it emptied hold and the spill ring, and nothing is requested
-  // or lost until then
+  // Keep the head of the session, the highest sequence seen, from moving back except at a join or
+  // change, every loss range below it and the end of the session at or above it. Change the
+  // session only once one is known.
+  logic joined_q = 1'b0;
+  seq_t head_q;
+
+  always_ff @(posedge clk_i) begin
+    head_q <= head_i;
+    if (join_i) joined_q <= 1'b1;
+    else if (leave_i) joined_q <= 1'b0;
+  end
+
+  always_comb begin
+    if (CHECK_ORDER && !first_q && !joining_q) assume (!seq_greater(head_q, head_i));
+    if (CHECK_ORDER && loss_valid_i) begin
+      assume (seq_greater(head_i, loss_i.last) && !seq_greater(loss_i.first, loss_i.last));
+    end
+    if (CHECK_ORDER && session_valid_i && session_i.end_of_session) begin
+      assume (!seq_greater(head_i, session_i.seq));
+    end
+    if (CHECK_ORDER && change_i) assume (joined_q);
+  end
+
+  // Offer no stored or replayed message between a join and the output of its SESSION record,
+  // since the leave before it emptied hold and the spill ring, and no loss from a join or change
+  // until then
   always_comb begin
     if (CHECK_ORDER && (join_i || opening_q)) begin
       assume (!hold_drain_valid_i && !spill_rd_valid_i && !replay_valid_i);
+    end
+    if (CHECK_ORDER && (join_i || change_i || awaiting_q)) begin
       assume (!loss_valid_i && !spill_loss_valid_i);
     end
   end
@@ -279,25 +317,36 @@ module gfh_merge_order
   logic in_message_q = 1'b0;
   logic known_q = 1'b0;
   seq_t expect_q;
+  logic in_message_d;
+  logic known_d;
+  seq_t expect_d;
   logic opens;
 
   assign opens = out_valid && (out.kind == REC_MESSAGE) && !in_message_q;
 
-  always_ff @(posedge clk_i) begin
+  always_comb begin
+    in_message_d = in_message_q;
+    known_d      = known_q;
+    expect_d     = expect_q;
     if (out_valid) begin
-      in_message_q <= (out.kind == REC_MESSAGE) && !out.last;
+      in_message_d = (out.kind == REC_MESSAGE) && !out.last;
       unique case (out.kind)
-        REC_MESSAGE: if (!in_message_q) expect_q <= out.desc.seq + 1'b1;
-        REC_LOSS: expect_q <= out.range_last + 1'b1;
-        REC_RETRACT: expect_q <= out.desc.seq;
+        REC_MESSAGE: if (!in_message_q) expect_d = out.desc.seq + 1'b1;
+        REC_LOSS: expect_d = out.range_last + 1'b1;
+        REC_RETRACT: expect_d = out.desc.seq;
         REC_SESSION: begin
-          expect_q <= out.desc.seq;
-          known_q  <= 1'b1;
+          expect_d = out.desc.seq;
+          known_d  = 1'b1;
         end
         default: ;
       endcase
     end
-    if (join_i) known_q <= 1'b0;
+  end
+
+  always_ff @(posedge clk_i) begin
+    in_message_q <= in_message_d;
+    expect_q     <= expect_d;
+    known_q      <= known_d && !join_i;
   end
 
   // Check every record against N
@@ -306,6 +355,104 @@ module gfh_merge_order
       if (in_message_q) assert (out.kind == REC_MESSAGE);
       if (known_q && (opens || out.kind inside {REC_LOSS, REC_END_OF_SESSION})) begin
         assert (out.desc.seq == expect_q);
+      end
+    end
+  end
+
+  // Tie N to the merge's own next, so that k-induction can close. N after this cycle's record
+  // is where next stands now, unless a SESSION record waits to set it, a RETRACT waits to move
+  // it back, or the record unit holds a run of skipped sequences not yet reported as a loss.
+  function automatic logic halves_follow(seq_t value, seq_half_t plus, seq_half_t minus);
+    return (plus == value[SEQ_WIDTH-1:SEQ_HALF] + 1'b1) &&
+        (minus == value[SEQ_WIDTH-1:SEQ_HALF] - 1'b1);
+  endfunction
+
+  logic session_pending;
+  logic retract_pending;
+  seq_t base;
+
+  assign session_pending = u_merge.u_record.session_q && !u_merge.u_record.event_q.end_of_session;
+  assign retract_pending = u_merge.resolve_pending_q &&
+      (u_merge.resolve_item_q.kind == REC_RETRACT);
+
+  always_comb begin
+    if (session_pending && !u_merge.draining_q) base = u_merge.u_record.event_q.seq;
+    else if (announce_q && !u_merge.draining_q) base = join_first_q;
+    else if (retract_pending) base = u_merge.resolve_item_q.desc.seq;
+    else base = expect_d;
+  end
+
+  // Check the merge's own state
+  always_comb begin
+    if (!first_q && CHECK_ORDER) begin
+      assert (in_message_d == (u_merge.chan_q != SEL_NONE));
+      assert (u_merge.draining_q == (u_merge.drain_q != DRAIN_NONE));
+      assert (halves_follow(u_merge.next_q, u_merge.next_hi_plus_q, u_merge.next_hi_minus_q));
+      if (u_merge.bar_q) begin
+        assert (halves_follow(
+            u_merge.bar_first_q, u_merge.bar_first_plus_q, u_merge.bar_first_minus_q
+        ));
+        assert (!u_merge.u_record.run_q);
+      end
+      if (u_merge.draining_q) begin
+        assert (halves_follow(u_merge.new_first_q, u_merge.new_plus_q, u_merge.new_minus_q));
+      end
+      if (u_merge.u_record.loss_q && (u_merge.u_record.prep_q == 2'd3)) begin
+        assert (u_merge.u_record.after_q == u_merge.u_record.range_q.last + 1'b1);
+        assert (halves_follow(
+            u_merge.u_record.after_q, u_merge.u_record.after_plus_q, u_merge.u_record.after_minus_q
+        ));
+      end
+      if (u_merge.resolve_pending_q) begin
+        assert (u_merge.resolve_item_q.kind inside {REC_COMMIT, REC_RETRACT});
+        assert (u_merge.resolve_item_q.last);
+      end
+    end
+  end
+
+  // Check the bookkeeping of a join or change up to its SESSION record
+  always_comb begin
+    if (!first_q && CHECK_ORDER) begin
+      if (joining_q) assert (announce_q);
+      if (announce_q) begin
+        assert (joining_q || (session_wait_q && !session_held_q.end_of_session));
+        assert (awaiting_q && !session_pending);
+        if (!u_merge.draining_q) assert (opening_q);
+      end
+      if (session_pending) assert (awaiting_q);
+      if (awaiting_q) begin
+        assert (announce_q || session_pending || (out_valid && (out.kind == REC_SESSION)));
+        if (!u_merge.draining_q) assert (!u_merge.u_record.loss_q);
+      end
+      if (opening_q) begin
+        assert (awaiting_q && !u_merge.bar_q && !u_merge.resolve_pending_q);
+        assert ((u_merge.chan_q == SEL_NONE) && !u_merge.u_record.run_q);
+        assert (!u_merge.u_record.loss_q && (u_merge.u_record.spill_count_q == '0));
+      end
+      if (session_pending && !u_merge.draining_q) begin
+        assert (!u_merge.bar_q && !u_merge.resolve_pending_q && (u_merge.chan_q == SEL_NONE));
+      end
+      if (u_merge.draining_q) begin
+        assert (awaiting_q && !opening_q);
+        assert (announce_q ? (joining_q && (u_merge.drain_q == DRAIN_LOW)) : session_pending);
+        if (announce_q) assert (join_first_q == u_merge.new_first_q);
+        if (session_pending) assert (u_merge.u_record.event_q.seq == u_merge.new_first_q);
+      end
+      if (u_merge.u_record.session_q && u_merge.u_record.event_q.end_of_session) begin
+        assert (ended_q && !awaiting_q);
+      end
+    end
+  end
+
+  // Check N against next
+  always_comb begin
+    if (!first_q && CHECK_ORDER && !u_merge.stop_q &&
+        (known_d || ((session_pending || announce_q) && !u_merge.draining_q))) begin
+      if (u_merge.u_record.run_q) begin
+        assert (u_merge.u_record.run_first_q == base);
+        assert (u_merge.next_q == u_merge.u_record.run_last_q + 1'b1);
+      end else begin
+        assert (u_merge.next_q == base);
       end
     end
   end

@@ -2,9 +2,10 @@
 
 [options]
 mode prove
+depth 12
 
 [engines]
-abc pdr
+smtbmc yices
 
 [script]
 read_slang -D SYNTHESIS -D GFH_FORMAL -I rtl -f merge.f gfh_merge_order.sv --top gfh_merge_order -G CHECK_SWITCH=0

@@ -12,7 +12,7 @@ export TMPDIR=/tmp
 # Property, its proof file, what it proves, the units it is proved on and its time limit in
 # seconds. A property without a proof file has no proof yet and fails.
 proofs=(
-  "1|merge_order|output order between recovery records|gfh_merge|180"
+  "1|merge_order|output order between recovery records|gfh_merge|$limit"
   "2||every accepted message delivered once or dropped as a copy||"
   "3|rcv_bucket|token bucket, tick period and requests in flight|gfh_rcv|$limit"
   "4||gap requested within GAP_WAIT + 16 cycles||"
