@@ -255,16 +255,20 @@ module gfh_merge_order
   // change, every loss range below it and the end of the session at or above it. Change the
   // session only once one is known.
   logic joined_q = 1'b0;
+  logic joined_before_q = 1'b0;
   seq_t head_q;
 
   always_ff @(posedge clk_i) begin
-    head_q <= head_i;
+    head_q          <= head_i;
+    joined_before_q <= joined_q;
     if (join_i) joined_q <= 1'b1;
     else if (leave_i) joined_q <= 1'b0;
   end
 
   always_comb begin
-    if (CHECK_ORDER && !first_q && !joining_q) assume (!seq_greater(head_q, head_i));
+    if (CHECK_ORDER && joined_q && joined_before_q && !joining_q && !join_i && !change_i) begin
+      assume (!seq_greater(head_q, head_i));
+    end
     if (CHECK_ORDER && loss_valid_i) begin
       assume (seq_greater(head_i, loss_i.last) && !seq_greater(loss_i.first, loss_i.last));
     end
@@ -275,14 +279,14 @@ module gfh_merge_order
   end
 
   // Offer no stored or replayed message between a join and the output of its SESSION record,
-  // since the leave before it emptied hold and the spill ring, and no loss from a join or change
-  // until then
+  // since the leave before it emptied hold and the spill ring, and have no loss taken from a join
+  // or change until then
   always_comb begin
     if (CHECK_ORDER && (join_i || opening_q)) begin
       assume (!hold_drain_valid_i && !spill_rd_valid_i && !replay_valid_i);
     end
     if (CHECK_ORDER && (join_i || change_i || awaiting_q)) begin
-      assume (!loss_valid_i && !spill_loss_valid_i);
+      assume (!(loss_valid_i && loss_ready) && !spill_loss_valid_i);
     end
   end
 
