@@ -207,7 +207,8 @@ module gfh_merge_order
     if (loss_wait_q) assume (loss_valid_i && (loss_i == loss_held_q));
   end
 
-  // Join only while the merge is idle, and change the session only once the last SESSION record
+  // Offer nothing before the first join, which need not find the merge idle. Join only while
+  // the merge is idle after that, and change the session only once the last SESSION record
   // has left and the drain has ended, never after END_OF_SESSION was taken. Offer one SESSION
   // record for each join or change, from the cycle after it and with the first sequence that it
   // gave, as gfh_core does.
@@ -216,6 +217,7 @@ module gfh_merge_order
   logic opening_q = 1'b0;
   logic awaiting_q = 1'b0;
   logic ended_q = 1'b0;
+  logic started_q = 1'b0;
   seq_t join_first_q;
   logic session_take;
 
@@ -241,7 +243,11 @@ module gfh_merge_order
   end
 
   always_comb begin
-    if (CHECK_ORDER && join_i) assume (idle);
+    if (CHECK_ORDER && join_i) assume (idle || !started_q);
+    if (CHECK_ORDER && !started_q) begin
+      assume (!live_valid_i && !frame_valid_i && !hold_drain_valid_i && !spill_rd_valid_i);
+      assume (!replay_valid_i && !loss_valid_i && !spill_loss_valid_i && !session_valid_i);
+    end
     if (CHECK_ORDER && change_i)
       assume (!ended_q && !(session_valid_i && session_i.end_of_session));
     if (CHECK_ORDER && (join_i || change_i)) assume (!announce_q && !awaiting_q && !draining);
@@ -261,6 +267,7 @@ module gfh_merge_order
   always_ff @(posedge clk_i) begin
     head_q          <= head_i;
     joined_before_q <= joined_q;
+    if (join_i) started_q <= 1'b1;
     if (join_i) joined_q <= 1'b1;
     else if (leave_i) joined_q <= 1'b0;
   end
