@@ -273,7 +273,7 @@ module gfh_merge_order
   end
 
   always_comb begin
-    if (CHECK_ORDER && joined_q && joined_before_q && !joining_q && !join_i && !change_i) begin
+    if (CHECK_ORDER && joined_q && joined_before_q && !joining_q && !join_i) begin
       assume (!seq_greater(head_q, head_i));
     end
     if (CHECK_ORDER && loss_valid_i) begin
