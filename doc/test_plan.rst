@@ -336,9 +336,9 @@ Performance targets
 Formal
 ------
 
-``make formal`` proves the properties below with SymbiYosys at the formal sizes of ``gfh_pkg`` (``GFH_FORMAL``: 8-bit sequences, 3 gap entries, 2 requests outstanding, a hold window of 8 and 2 servers). Each property is proved on the smallest unit that holds its state. The behaviour of the unit's neighbours is written as assumptions, and the second table gives where each assumption is asserted, in the top-level testbenches or in a neighbour's own checks, or that it is not. A proof starts in the reset state: every register with a reset starts in its reset value and every other register starts unknown. The target prints one line per property and fails on a failed, undecided or timed-out proof. It runs in about four minutes on 2 cores, most of them spent on the undecided property 1.
+``make formal`` proves the properties below with SymbiYosys at the formal sizes of ``gfh_pkg`` (``GFH_FORMAL``: 8-bit sequences, 3 gap entries, 2 requests outstanding, a hold window of 8 and 2 servers). Each property is proved on the smallest unit that holds its state. The behaviour of the unit's neighbours is written as assumptions, and the second table gives where each assumption is asserted, in the top-level testbenches or in a neighbour's own checks, or that it is not. A proof starts in the reset state: every register with a reset starts in its reset value and every other register starts unknown. The target prints one line per property and fails on a failed, undecided or timed-out proof. It runs in about two minutes on 2 cores.
 
-The proofs read Yosys's ``read_slang``, which takes immediate assertions only, so each property is written as immediate assertions over auxiliary state in a harness in ``dv/formal``. Properties 1, 3 and 5 are written again as concurrent assertions in ``dv/sva`` (``gfh_sva_order`` at the output of ``gfh_core``, ``gfh_sva_pacing`` in ``gfh_rcv`` and ``gfh_sva_switch`` in ``gfh_merge``), which are bound into the units, so they run in every top-level test of ``make test`` in both builds.
+The proofs read Yosys's ``read_slang``, which takes immediate assertions only, so each property is written as immediate assertions over auxiliary state in a harness in ``dv/formal``. Properties 1, 3 and 5 are written again as concurrent assertions in ``dv/sva`` (``gfh_sva_order`` at the output of ``gfh_core``, ``gfh_sva_pacing`` in ``gfh_rcv`` and ``gfh_sva_switch`` in ``gfh_merge``), and so are the environment assumptions of property 1 (``gfh_sva_merge_env`` at the ports of ``gfh_merge``). They are bound into the units, so they run in every top-level test of ``make test`` in both builds.
 
 .. list-table::
    :header-rows: 1
@@ -352,8 +352,8 @@ The proofs read Yosys's ``read_slang``, which takes immediate assertions only, s
    * - 1. Output order
      - ``gfh_merge``
      - From the first SESSION record after a join, every MESSAGE, LOSS and END_OF_SESSION record starts at N. N is set by SESSION and RETRACT and moves past each MESSAGE and LOSS. A record keeps its kind to its last beat.
-     - abc pdr
-     - not proved (see below)
+     - k-induction (smtbmc, yices) at depth 12, 40 to 120 s
+     - fails, counterexample at step 9 (see below)
    * - 2. Delivered once or dropped as a copy
      - none
      - none
@@ -377,7 +377,15 @@ The proofs read Yosys's ``read_slang``, which takes immediate assertions only, s
 
 ``gfh_rcv`` does not elaborate with 8-bit sequences, since it compares 32-bit offsets, so property 3 is proved at the full sequence width with two request entries, a hold window of 8 and 15 hold cells. The bucket and tick proof needs helper assertions that tie the auxiliary bucket and tick counter to the unit's own ``tokens_q``, ``debit_q``, ``tick_count_q`` and issue pipeline. They are proved with the property, so they add nothing to what is assumed. Property 5 counts the spill ring as drained by the merge's own count of the messages it wrote there (``spill_held_q``), because ``gfh_spill`` counts a message some cycles after the merge writes it. The relation between the two counts is not proved.
 
-Property 1 does not yet close. The assumptions below removed every counterexample that came from an environment the block cannot produce, and abc pdr then ran for 20 minutes on 2 cores without a result, so ``make formal`` stops it after 180 seconds and reports it undecided. The concurrent form, ``gfh_sva_order``, is checked at the block output in every top-level test.
+Property 1 fails. The bounded part of the k-induction finds a trace from reset in 9 cycles that keeps every assumption below. The design loses a LOSS record when next is stepped over a missing sequence onto the end E of the session:
+
+1. You join, and the SESSION record and the first MESSAGE records leave. Call the sequence N stands at then M.
+2. END_OF_SESSION with sequence E = M + 1 is taken. The spill ring reports a dropped run that starts below next, and hold is not empty, so the record unit steps next over the missing M and keeps it as a run to report (``run_q``).
+3. In the next cycle next equals E. The head position is recomputed a cycle after each step of next, so ``at_head_i`` is low, no flush condition holds, and END_OF_SESSION is due at once.
+
+The specification (Special cases, End of session) sends END_OF_SESSION only once every sequence below E has been delivered or reported lost, and gives it ``seq`` equal to N. It therefore expects a LOSS record for M and then END_OF_SESSION with ``seq`` M + 1. The merge sends END_OF_SESSION M + 1 while N is M, and the LOSS record is never sent because the merge stops after END_OF_SESSION. ``gfh_merge_record`` offers END_OF_SESSION while a run is still held, so a run open at E has to be flushed first.
+
+The other assertions of the harness tie N to the merge's own state, so that the induction can use them. N after the record of the cycle equals ``next_q``. Exceptions are made for a SESSION record still waiting, a RETRACT still waiting and a run of skipped sequences (``run_first_q`` to ``run_last_q``). The harness also checks that the halves kept beside each sequence (``next_hi_plus_q`` and the rest) follow it, and the bookkeeping of a join or change up to its SESSION record. All of them hold in the cycles before the failure. With END_OF_SESSION left out of the environment, a bounded check of 12 cycles finds no failure, and it finds a planted fault (the live cut-through compares only the lowest bit of the sequence with next) at step 4. The induction step does not close at depth 6 even then, because its traces still start from states that no assertion of the harness excludes, such as a message or a skipped run open at a join. Property 1 is therefore not proved for the other records either.
 
 .. list-table::
    :header-rows: 1
@@ -392,17 +400,26 @@ Property 1 does not yet close. The assumptions below removed every counterexampl
    * - The live stream carries line messages only, with ``flags.stored`` clear.
      - 5
      - ``LiveFromLines`` in ``gfh_sva_switch``, bound into ``gfh_merge``.
-   * - An offered live beat, frame event, session event or loss range stays, unchanged, until it is taken.
+   * - An offered live beat or frame event stays, unchanged, until it is taken.
      - 1
-     - ``live_stable`` and ``frame_stable`` in ``gfh_merge``. The session event and loss range are held by ``gfh_core`` and ``gfh_seq`` and are not asserted.
-   * - A join comes only while the merge is idle, and a session change only once the last change has sent its SESSION record and drained. One SESSION record follows each join or change, from the next cycle, with the first sequence that it gave.
+     - ``live_stable`` and ``frame_stable`` in ``gfh_merge``.
+   * - An offered session event or loss range stays, unchanged, until it is taken, except that a leave withdraws either and a join withdraws a loss range.
      - 1
-     - ``gfh_core`` sends the SESSION record from the cycle after ``init_valid``. The rest follows from the recovery states of ``gfh_rcv`` and is not asserted.
-   * - From a join until its SESSION record leaves the merge, hold, the spill ring and replay offer no message, and no loss is offered.
+     - ``SessionHeld`` and ``LossHeld`` in ``gfh_sva_merge_env``.
+   * - Nothing is offered to the merge before the first join after reset, which finds the merge empty but not stopped. Every later join comes only while the merge is idle. A session change comes only while a session is known, with no END_OF_SESSION taken since the join, and neither comes before the last SESSION record has left and the drain has ended.
      - 1
-     - Not asserted. Hold and the spill ring are emptied by the leave before a join, and no request is sent before the SESSION record.
+     - ``NothingBeforeJoin``, ``JoinWhenIdle``, ``ChangeWhenJoined`` and ``OneChangeAtATime`` in ``gfh_sva_merge_env``.
+   * - One SESSION record is offered for each join or change, from the next cycle, with the first sequence that it gave.
+     - 1
+     - ``SessionAfterJoin`` and ``SessionAsAnnounced`` in ``gfh_sva_merge_env``.
+   * - From a join until its SESSION record leaves the merge, hold, the spill ring and replay offer no message. From a join or change until then, no loss range is taken and no spill loss is offered.
+     - 1
+     - ``QuietAfterJoin`` and ``NoLossAfterJoin`` in ``gfh_sva_merge_env``.
+   * - The head does not move back within a session, except in the cycle of a join and in the cycle after a join or change, since the merge takes the old head in the cycle of a change. Every loss range is ordered and ends below the head, and END_OF_SESSION is at or above the head.
+     - 1
+     - ``HeadForward``, ``LossBelowHead`` and ``EndAtHead`` in ``gfh_sva_merge_env``.
 
-``dv/formal/faults.sh`` plants each fault of ``dv/formal/faults.txt`` in a copy of the RTL and checks that its proof fails. Every fault listed there is found: a count one above the tokens, a tick one cycle early and a request sent with the outstanding limit already reached (property 3), and a switch without the switch conditions, a switch from spilling and a switch that ignores the spill ring (property 5). Each gives a counterexample, except the count above the tokens, which fails the induction step at depth 6 and gives a counterexample when the depth is raised to 20.
+``dv/formal/faults.sh`` plants each fault of ``dv/formal/faults.txt`` in a copy of the RTL and checks that its proof fails. Every fault listed there is found: a count one above the tokens, a tick one cycle early and a request sent with the outstanding limit already reached (property 3), and a switch without the switch conditions, a switch from spilling and a switch that ignores the spill ring (property 5). Each gives a counterexample, except the count above the tokens, which fails the induction step at depth 6 and gives a counterexample when the depth is raised to 20. The planted fault for property 1 is given above, since its proof already fails on the design.
 
 Cover points
 ------------

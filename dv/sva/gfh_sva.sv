@@ -3,6 +3,7 @@
 `include "sva/gfh_sva_pacing.svh"
 `include "sva/gfh_sva_switch.svh"
 `include "sva/gfh_sva_order.svh"
+`include "sva/gfh_sva_merge_env.svh"
 
 bind gfh_rcv gfh_sva_pacing #(
     .ENTRIES(ENTRIES)
@@ -40,4 +41,30 @@ bind gfh_core gfh_sva_order u_sva_order (
     .out_tlast_i (out_tlast_o),
     .out_tuser_i (out_tuser_o),
     .out_tready_i(out_tready_i)
+);
+
+bind gfh_merge gfh_sva_merge_env u_sva_merge_env (
+    .clk_i             (clk_i),
+    .rst_ni            (rst_ni),
+    .join_i            (join_i),
+    .change_i          (change_i),
+    .leave_i           (leave_i),
+    .join_first_i      (join_first_i),
+    .idle_i            (idle_o),
+    .draining_i        (draining_o),
+    .head_i            (head_i),
+    .session_valid_i   (session_valid_i),
+    .session_ready_i   (session_ready_o),
+    .session_i         (session_i),
+    .loss_valid_i      (loss_valid_i),
+    .loss_ready_i      (loss_ready_o),
+    .loss_i            (loss_i),
+    .spill_loss_valid_i(spill_loss_valid_i),
+    .live_valid_i      (live_valid_i),
+    .frame_valid_i     (frame_valid_i),
+    .hold_drain_valid_i(hold_drain_valid_i),
+    .spill_rd_valid_i  (spill_rd_valid_i),
+    .replay_valid_i    (replay_valid_i),
+    .out_valid_i       (out_valid_o),
+    .out_i             (out_o)
 );
