@@ -385,7 +385,7 @@ Property 1 fails. The bounded part of the k-induction finds a trace from reset i
 
 The specification (Special cases, End of session) sends END_OF_SESSION only once every sequence below E has been delivered or reported lost, and gives it ``seq`` equal to N. It therefore expects a LOSS record for M and then END_OF_SESSION with ``seq`` M + 1. The merge sends END_OF_SESSION M + 1 while N is M, and the LOSS record is never sent because the merge stops after END_OF_SESSION. ``gfh_merge_record`` offers END_OF_SESSION while a run is still held, so a run open at E has to be flushed first.
 
-The other assertions of the harness tie N to the merge's own state, so that the induction can use them. N after the record of the cycle equals ``next_q``. Exceptions are made for a SESSION record still waiting, a RETRACT still waiting and a run of skipped sequences (``run_first_q`` to ``run_last_q``). The harness also checks that the halves kept beside each sequence (``next_hi_plus_q`` and the rest) follow it, and the bookkeeping of a join or change up to its SESSION record. All of them hold in the cycles before the failure. With END_OF_SESSION left out of the environment, a bounded check of 12 cycles finds no failure, and it finds a planted fault (the live cut-through compares only the lowest bit of the sequence with next) at step 4. The induction step does not close at depth 6 even then, because its traces still start from states that no assertion of the harness excludes, such as a message or a skipped run open at a join. Property 1 is therefore not proved for the other records either.
+The other assertions of the harness tie N to the merge's own state, so that the induction can use them. N after the record of the cycle equals ``next_q``. Exceptions are made for a SESSION record still waiting, a RETRACT still waiting and a run of skipped sequences (``run_first_q`` to ``run_last_q``). The harness also checks that the halves kept beside each sequence (``next_hi_plus_q`` and the rest) follow it, and the bookkeeping of a join or change up to its SESSION record. All of them hold in the cycles before the failure. With END_OF_SESSION left out of the environment, a bounded check of 12 cycles finds a second case at step 10. A run is held, and the head moves back to next inside a pending loss range, so the flush of the run and the jump over the range come in the same cycle. The LOSS record then runs to the end of the range (``range_last`` follows the jump), but next is not moved (``jump_o`` is low while a run is flushed), so the sequences above next are reported again. Whether the head can move back that far is not established. The same check finds a planted fault (the live cut-through compares only the lowest bit of the sequence with next) at step 4, on the output check itself. The induction step does not close at depth 6 even then, because its traces still start from states that no assertion of the harness excludes, such as a message or a skipped run open at a join. Property 1 is therefore not proved for the other records either.
 
 .. list-table::
    :header-rows: 1
@@ -415,9 +415,9 @@ The other assertions of the harness tie N to the merge's own state, so that the 
    * - From a join until its SESSION record leaves the merge, hold, the spill ring and replay offer no message. From a join or change until then, no loss range is taken and no spill loss is offered.
      - 1
      - ``QuietAfterJoin`` and ``NoLossAfterJoin`` in ``gfh_sva_merge_env``.
-   * - The head does not move back within a session, except in the cycle of a join and in the cycle after a join or change, since the merge takes the old head in the cycle of a change. Every loss range is ordered and ends below the head, and END_OF_SESSION is at or above the head.
+   * - Every loss range is ordered and ends below the head, and END_OF_SESSION is at or above the head.
      - 1
-     - ``HeadForward``, ``LossBelowHead`` and ``EndAtHead`` in ``gfh_sva_merge_env``.
+     - ``LossBelowHead`` and ``EndAtHead`` in ``gfh_sva_merge_env``. The head is not assumed to move only forward, since it was seen to move back within a session in the ``random`` and ``random_reset`` tests.
 
 ``dv/formal/faults.sh`` plants each fault of ``dv/formal/faults.txt`` in a copy of the RTL and checks that its proof fails. Every fault listed there is found: a count one above the tokens, a tick one cycle early and a request sent with the outstanding limit already reached (property 3), and a switch without the switch conditions, a switch from spilling and a switch that ignores the spill ring (property 5). Each gives a counterexample, except the count above the tokens, which fails the induction step at depth 6 and gives a counterexample when the depth is raised to 20. The planted fault for property 1 is given above, since its proof already fails on the design.
 

@@ -257,25 +257,17 @@ module gfh_merge_order
     end
   end
 
-  // Keep the head of the session, the highest sequence seen, from moving back except at a join or
-  // change, every loss range below it and the end of the session at or above it. Change the
-  // session only once one is known.
+  // Keep every loss range below the head, one past the highest sequence seen, and the end of the
+  // session at or above it. Change the session only once one is known.
   logic joined_q = 1'b0;
-  logic joined_before_q = 1'b0;
-  seq_t head_q;
 
   always_ff @(posedge clk_i) begin
-    head_q          <= head_i;
-    joined_before_q <= joined_q;
     if (join_i) started_q <= 1'b1;
     if (join_i) joined_q <= 1'b1;
     else if (leave_i) joined_q <= 1'b0;
   end
 
   always_comb begin
-    if (CHECK_ORDER && joined_q && joined_before_q && !joining_q && !join_i) begin
-      assume (!seq_greater(head_q, head_i));
-    end
     if (CHECK_ORDER && loss_valid_i) begin
       assume (seq_greater(head_i, loss_i.last) && !seq_greater(loss_i.first, loss_i.last));
     end

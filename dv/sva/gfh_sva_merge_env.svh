@@ -37,9 +37,7 @@ module gfh_sva_merge_env
   logic ended_q;
   logic joined_q;
   logic started_q;
-  logic joined_before_q;
   seq_t join_first_q;
-  seq_t head_q;
 
   assign session_take = session_valid_i && session_ready_i && !session_i.end_of_session;
   assign session_out  = out_valid_i && (out_i.kind == REC_SESSION);
@@ -47,20 +45,16 @@ module gfh_sva_merge_env
   // Follow each join or change until its SESSION record leaves the merge
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      joining_q       <= 1'b0;
-      announce_q      <= 1'b0;
-      opening_q       <= 1'b0;
-      awaiting_q      <= 1'b0;
-      ended_q         <= 1'b0;
-      joined_q        <= 1'b0;
-      started_q       <= 1'b0;
-      joined_before_q <= 1'b0;
-      join_first_q    <= '0;
-      head_q          <= '0;
+      joining_q    <= 1'b0;
+      announce_q   <= 1'b0;
+      opening_q    <= 1'b0;
+      awaiting_q   <= 1'b0;
+      ended_q      <= 1'b0;
+      joined_q     <= 1'b0;
+      started_q    <= 1'b0;
+      join_first_q <= '0;
     end else begin
       joining_q <= (join_i || change_i) && !leave_i;
-      head_q    <= head_i;
-      joined_before_q <= joined_q;
       if (join_i || change_i) join_first_q <= join_first_i;
       if (leave_i) begin
         announce_q <= 1'b0;
@@ -126,18 +120,13 @@ module gfh_sva_merge_env
       join_i || change_i || awaiting_q |-> !(loss_valid_i && loss_ready_i) &&
       !spill_loss_valid_i);
 
-  // The head moves forward within a session, above every loss and up to the end
-  logic head_back;
+  // Every loss below the head, and the end at or above it
   logic loss_ordered;
   logic end_below_head;
 
-  assign head_back = seq_greater(head_q, head_i);
   assign loss_ordered = seq_greater(head_i, loss_i.last) && !seq_greater(loss_i.first, loss_i.last);
   assign end_below_head = seq_greater(head_i, session_i.seq);
 
-  HeadForward :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      joined_q && joined_before_q && !joining_q && !join_i |-> !head_back);
   LossBelowHead :
   assert property (@(posedge clk_i) disable iff (!rst_ni) loss_valid_i |-> loss_ordered);
   EndAtHead :
