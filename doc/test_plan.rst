@@ -336,7 +336,7 @@ Performance targets
 Formal
 ------
 
-``make formal`` proves the properties below with SymbiYosys at the formal sizes of ``gfh_pkg`` (``GFH_FORMAL``: 8-bit sequences, 3 gap entries, 2 requests outstanding, a hold window of 8 and 2 servers). Each property is proved on the smallest unit that holds its state. The behaviour of the unit's neighbours is written as assumptions, and the second table gives where each assumption is asserted, in the top-level testbenches or in a neighbour's own checks, or that it is not. A proof starts in the reset state: every register with a reset starts in its reset value and every other register starts unknown. The target prints one line per property and fails on a failed, undecided or timed-out proof. It runs in about two minutes on 2 cores.
+``make formal`` proves the properties below with SymbiYosys at the formal sizes of ``gfh_pkg`` (``GFH_FORMAL``: 8-bit sequences, 3 gap entries, 2 requests outstanding, a hold window of 8 and 2 servers). Each property is proved on the smallest unit that holds its state. The behaviour of the unit's neighbours is written as assumptions, and the second table gives where each assumption is asserted, in the top-level testbenches or in a neighbour's own checks, or that it is not. A proof starts in the reset state: every register with a reset starts in its reset value and every other register starts unknown. The target prints one line per property and fails on a failed, undecided or timed-out proof. It runs in one to three minutes on 2 cores, depending on the load.
 
 The proofs read Yosys's ``read_slang``, which takes immediate assertions only, so each property is written as immediate assertions over auxiliary state in a harness in ``dv/formal``. Properties 1, 3 and 5 are written again as concurrent assertions in ``dv/sva`` (``gfh_sva_order`` at the output of ``gfh_core``, ``gfh_sva_pacing`` in ``gfh_rcv`` and ``gfh_sva_switch`` in ``gfh_merge``), and so are the environment assumptions of property 1 (``gfh_sva_merge_env`` at the ports of ``gfh_merge``). They are bound into the units, so they run in every top-level test of ``make test`` in both builds.
 
@@ -352,7 +352,7 @@ The proofs read Yosys's ``read_slang``, which takes immediate assertions only, s
    * - 1. Output order
      - ``gfh_merge``
      - From the first SESSION record after a join, every MESSAGE, LOSS and END_OF_SESSION record starts at N. N is set by SESSION and RETRACT and moves past each MESSAGE and LOSS. A record keeps its kind to its last beat.
-     - k-induction (smtbmc, yices) at depth 12, 40 to 120 s
+     - k-induction (smtbmc, yices) at depth 12, 15 to 120 s
      - fails, counterexample at step 9 (see below)
    * - 2. Delivered once or dropped as a copy
      - none
