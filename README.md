@@ -21,21 +21,21 @@ gfh_rcv -> gfh_rply_t -> TCP engine            gfh_csr: commands, status, counte
 
 ## What works today
 
-Every unit of build U is written and wired into `gfh_top_u`, and the block runs end to end at the top level:
+Every unit of both builds is written and wired into `gfh_top_u` and `gfh_top_t`, and the block runs end to end at the top level:
 
 - Ethernet, 802.1Q, IPv4 (with options) and UDP parsing on both lines, with group, port and VLAN filters and the IPv4 header checksum checked before any payload passes.
 - House datagram decoding into 128-bit message-aligned beats, heartbeats and end of session. A message whose length prefix overruns its datagram leaves with the bytes that are there and the aborted flag on every beat.
-- First-copy-wins arbitration with 16 KiB line buffers, the skew window, PENDING copies, duplicate drop and whole-frame skip. Line A wins on equal arrival stamps.
+- First-copy-wins arbitration with 16 KiB line buffers, the skew window, PENDING copies, duplicate drop and whole-frame skip. Line A wins on equal arrival stamps whatever the framing of the two lines, because a first message that leaves its decoder a cycle late is stamped with the cycle of its line beat.
 - Speculative release before a frame ends, with COMMIT and RETRACT records and refill from the other line when a frame fails its FCS or UDP checksum, or carries a corrupted sequence.
-- Gap recovery. The gap table offers each gap once it is due, answers retries with exactly the parts still listed, relists what the stores refuse and what a DRAM error loses, and hands every lost range to the merge, which delivers what hold or spill has and sends LOSS for the rest.
+- Gap recovery. Copies are looked up in the gap table inside a sequence window of two aligned 4,096-sequence blocks around `next`, and a copy outside it is classified against `next` and the head alone. The gap table offers each gap once it is due, answers retries with the parts still listed, relists what the stores refuse and what a DRAM error loses, and hands every lost range to the merge. The merge delivers what hold or spill has, waits for a fill that a line holds claimed anywhere in its buffer, and sends LOSS for the rest.
 - Late join from any sequence, with the live feed spilled to DRAM, paced replay, the drain of the spill and the switch to cut-through at the live head.
-- Requests with a token bucket, backoff that doubles with each attempt, failover through the servers for exactly the unfilled range, and loss once every usable server has used its attempts.
+- Requests with a token bucket, deadlines that stop only for the block's own refusals as the specification gives them, backoff that doubles with each attempt, failover through the servers for exactly the unfilled range, and loss once every usable server has used its attempts.
 - A full spill ring reported as LOSS from the first dropped sequence.
-- A session change drains the old session, with its stored messages delivered and LOSS for the rest, while the new session is tracked and spilled. The new session is adopted only from a frame that passed every check, once every line that is up has shown it or the skew window has passed.
-- END_OF_SESSION with the time and line of its datagram, and the return to IDLE after it. LEAVE stops the output at a record boundary and discards the spill ring by reading it back.
-- The register file over AXI4-Lite with the map of the interface specification: live status (state, `next`, live head, spilled, requests, retries, requests in flight, tokens, current server, cut-through-since, line skew), every counter of the specification, and the interrupts with enable and write-one-to-clear. The register header `sw/gfh_regs.h` is checked against the specification's tables in `make test`.
+- A session change drains the old session, with its stored messages delivered and LOSS for the rest, while the new session is tracked and spilled. The new session is adopted only from a frame that passed every check, once every line that is up has shown it or the skew window has passed. A further session that appears during the drain is dropped and counted until the drain ends.
+- END_OF_SESSION with the time and line of the datagram that fixed the end, and the return to IDLE after it. LEAVE stops the output at a record boundary and discards the spill ring by reading it back, and STATE and LEAVING hold until the output is empty and the DRAM has answered every burst.
+- The register file over AXI4-Lite with the map of the interface specification: live status, every counter of the specification, and the interrupts with enable and write-one-to-clear. The register header `sw/gfh_regs.h` is checked against the specification's tables in `make test`.
 
-Build T has its session client (`gfh_rply_t`), which logs in at the join and stays logged in, builds Login, Request and Logout, parses the server's messages at any byte offset and back-pressures the TCP engine. `gfh_rcv` names the server. A refused login, a malformed reply, a status error or a closed connection times out every request on the connection, and the client logs out, closes and connects to the server that `gfh_rcv` names for exactly the unfilled range. Both builds release a replayed datagram's messages through one module (`gfh_rply_release`) only after the datagram has passed every check.
+Build T has its session client (`gfh_rply_t`), which logs in at the join and stays logged in, builds Login, Request and Logout, parses the server's messages at any byte offset and back-pressures the TCP engine. A refused login, a malformed reply (including a length that does not fit its type), a status error or a closed connection times out and counts every request on the connection, and the client closes (with Logout only on a connection that has not failed) and connects to the server that `gfh_rcv` names for exactly the unfilled range. Both builds release a replayed datagram's messages through one module (`gfh_rply_release`) only after the datagram has passed every check.
 
 ## Measured results
 
@@ -50,47 +50,78 @@ Each figure below comes from `make test`, which fails when a target is missed, u
 | Front end (gfh_rx and gfh_dgram), line beat to message beat | 4 cycles of the budget | 4 cycles worst | `gfh_frontend` |
 | Gap request, message lost on both lines, both lines past the gap | gap wait + 16 = 1,216 cycles | 35 cycles | `top_u.gap_request` |
 | Gap request, line B 3,000 cycles behind | gap wait + 16 = 1,216 cycles | 1,213 cycles | `top_u.gap_request_lagging` |
-| Catch-up from a 10,000-message backlog, live 2/us, pace 6/us, 20 us round trip | 1.1 x backlog/(pace - live) + one round trip = 2,770 us | 1,725 us | `top_u.catchup` |
-| Drain of 64-byte messages from DRAM at 120-cycle latency | 90 percent data beats | 92.7 percent | `top_u.drain` |
+| Catch-up from a 10,000-message backlog, live 2/us, pace 6/us, 20 us round trip, from the JOIN write taken at the register port to the first cut-through record seen at the output | 1.1 x backlog/(pace - live) + one round trip = 2,770 us | 1,725 us (LIVE_SINCE less JOIN_TIME within one cycle of it) | `top_u.catchup` |
+| Drain of 64-byte messages from DRAM at 120-cycle latency | 90 percent data beats | 92.8 percent | `top_u.drain` |
 | Offer to first request byte in gfh_rcv and gfh_rply_u | 10 cycles with gfh_seq | 6 cycles | `gfh_rcv` |
+| Build T live latency, line A | 10 cycles | 9 cycles worst, 7 mean, 1,366 messages | `top_t.latency_line_a` |
 | Build T gap request, session logged in at the join | gap wait + 16 = 1,216 cycles | 35 cycles | `top_t.gap_request` |
-| Build T catch-up, the same case as build U | 2,770 us | 1,724 us | `top_t.catchup` |
+| Build T catch-up, the same case as build U | 2,770 us | 1,712 us | `top_t.catchup` |
+| Build T drain | 90 percent data beats | 93.2 percent | `top_t.drain` |
 
-Synthesis figures are from the OpenROAD flow at the slow corner after synthesis. Unit runs use `make synth DESIGN_NAME=<unit> UNIT_FILES=...`. An input or output path of a unit run is left out where the whole block meets it.
+Line and branch coverage of the RTL over the runs of `make test`, as `make coverage` reports it:
+
+| scope | lines | branches |
+|---|---|---|
+| build U, every top-level run | 95.3 percent (1,081 of 1,134) | 96.0 percent (2,036 of 2,120) |
+| build T, every top-level run | 93.6 percent (1,119 of 1,196) | 93.2 percent (2,100 of 2,254) |
+| total, with the unit testbenches | 96.1 percent (1,169 of 1,216) | 97.3 percent (2,214 of 2,276) |
+
+Synthesis figures are from the OpenROAD flow at the slow corner after synthesis. Unit runs use `make synth DESIGN_NAME=<unit> UNIT_FILES=...`, and an input or output path of a unit run carries 30 percent of the period as external delay. Unit runs made on this machine while it was heavily loaded took far longer than their cell counts suggest, so their run times are not comparable.
 
 | unit or block | run | worst setup slack | notes |
 |---|---|---|---|
-| gfh_top_u, whole block | `make synth` | -12,602 ps raw, -2,103 ps after `repair_design`, -1,107 ps on logic paths after sizing | 737,199 cells, 181,992 um2, 232 macros (8 fakeram7_256x256 in hold, 224 fakeregfile_128x64). 4,474 s to the netlist. The raw worst paths start at the reset branch of gfh_seq, where the reset was still used as data in two ports of the gap table (since removed). The worst logic path runs from a claim count of line B in gfh_arb into the hold drain fetch index, 61 cells deep |
-| gfh_top_u, reset release | `make synth` (`syn/reset.tcl`) | +1,168 ps slow, +29 ps fast | recovery and removal from each branch of the reset synchronizer, after gain buffering |
+| gfh_top_u, whole block | `make synth` | -12,602 ps raw, -2,103 ps after `repair_design`, -1,107 ps on logic paths after sizing | 737,199 cells, 181,992 um2, 232 macros. 4,474 s to the netlist. The raw worst paths started at the reset branch of gfh_seq, where the reset was still used as data (since removed). The worst logic path ran from a claim count of line B in gfh_arb into the hold drain fetch index, 61 cells deep. This run predates the session change, counter, spill and sequence window work |
+| gfh_top_u, reset release | `make synth` (`syn/reset.tcl`) | +1,168 ps slow, +29 ps fast | recovery and removal from each branch of the reset synchronizer, after gain buffering, on the same netlist |
+| gfh_seq | unit | -560.8 ps, -318.5 ps internal | 166,433 cells (gfh_seq 61,829, gfh_seq_table 104,604), 20,355 um2. The same run on the design before the sequence window gave -675.0 ps and 194,083 cells. The failing paths start at `next_i` |
+| gfh_merge | unit | -496.6 ps, -295.4 ps internal | 33,223 cells. The worst path runs from `hold_drain_i` into `credit_q`, the worst internal path from the spill lane into `credit_q` |
 | gfh_arb | unit | -499 ps raw, -418 ps after sizing | made before the queue and claim compares ran in parallel |
-| gfh_merge | unit | -456 ps, -178 ps internal | the worst internal path runs from the spill lane into `spill_held_q` |
-| gfh_seq | unit | -433 ps | every failing path starts at `next_i`; the worst internal path is -29 ps |
-| gfh_rply_t | unit | +325 ps | with gfh_dgram and the shared release |
-| gfh_rcv | unit | -94 ps | input paths from `next_i` into the per-entry offset subtract; the worst internal path is +174 ps. The run before the deadline push gave +93 ps on the same paths |
+| gfh_rcv | unit | -94 ps | input paths from `next_i` into the per-entry offset subtract; the worst internal path is +174 ps |
+| gfh_dgram | unit | +90.2 ps | with the late first-beat mark; the worst internal path is +374 ps |
+| gfh_rply_t | unit | +325 ps | with gfh_dgram and the shared release, before the late first-beat mark |
 | gfh_spill with gfh_axi | unit | +94 ps | |
 | gfh_csr | unit | +460 ps | |
-| gfh_hold, gfh_dgram, gfh_rx | unit | +25, +44 and +415 ps | |
+| gfh_hold, gfh_rx | unit | +25 and +415 ps | |
 
-The whole-block run was made before the last changes to the gfh_arb claim queue, the hold map fetch and the reset ports of the gap table, and before the session change, counter and spill work. The gfh_seq unit run predates the session change. `make gate` passed on the whole-block netlist: from unknown state every control output is known after reset, and the register accesses read back as the register map gives them.
+`make gate` passed on the whole-block netlist above: from unknown state every control output is known after reset, and the register accesses read back as the register map gives them.
+
+Every array over 4,096 bits sits behind a RAM wrapper (`rtl/common/gfh_ram_1p.sv`, `gfh_ram_1r1w.sv`), which tiles one-port arrays from `fakeram7_256x256` and two-port arrays from `fakeregfile_128x64` (64 bits by 128 words) in synthesis. The table gives each RAM of build U as the design elaborates it. Build T has the same RAMs, with its release buffer in `gfh_rply_t`.
+
+| RAM | unit | words x bits | macro | macros | bits used of bits occupied |
+|---|---|---|---|---|---|
+| hold data, 8 banks | gfh_hold | 256 x 256 each | fakeram7_256x256 | 8 | 524,288 of 524,288 |
+| hold map, one per write port | gfh_hold | 512 x 165, two | fakeregfile_128x64 | 24 | 168,960 of 196,608 |
+| hold cell links, one per write port | gfh_hold | 1,024 x 10, two | fakeregfile_128x64 | 16 | 20,480 of 131,072 |
+| hold free lists | gfh_hold | 1,024 x 10, two | fakeregfile_128x64 | 16 | 20,480 of 131,072 |
+| line buffer beats, one per line | gfh_arb | 1,024 x 131, two | fakeregfile_128x64 | 48 | 268,288 of 393,216 |
+| line buffer entries, one per line | gfh_arb | 1,024 x 300, two | fakeregfile_128x64 | 80 | 614,400 of 655,360 |
+| output FIFO | gfh_out | 128 x 285 | fakeregfile_128x64 | 5 | 36,480 of 40,960 |
+| spill write buffer | gfh_spill | 256 x 128 | fakeregfile_128x64 | 4 | 32,768 of 32,768 |
+| spill block table | gfh_spill | 32 x 256 | fakeregfile_128x64 | 4 | 8,192 of 32,768 |
+| spill index entries | gfh_spill | 16 x 257 | fakeregfile_128x64 | 5 | 4,112 of 40,960 |
+| spill unpack data | gfh_spill | 256 x 128 | fakeregfile_128x64 | 4 | 32,768 of 32,768 |
+| DRAM read reorder buffer | gfh_axi | 512 x 129 | fakeregfile_128x64 | 12 | 66,048 of 98,304 |
+| replay release buffer | gfh_rply_release | 256 x 142 | fakeregfile_128x64 | 6 | 36,352 of 49,152 |
+
+A line buffer takes 64 regfile macros for its 16 KiB of data. The beat RAM holds the 128 data bits with the first, last and aborted flags, and the three flags take a third 64-bit column, so 24 macros. The entry RAM holds one 300-bit entry per message, because each entry carries the 80-bit session, the 64-bit ingress time and the 16-bit count of its datagram, so 40 macros. Moving the flags into the entry RAM and keeping session, time and count once per frame slot (32 slots) would bring a line buffer to about 40 macros. That change is not made. The hold links and free lists use 16 percent of their macros, because the macro is 64 bits wide.
 
 ## Known issues
 
-Every test of `make test` passes on the design as it stands except the random test of the recovery unit testbench (`gfh_rcv`), which `dv/known_failures.txt` lists with its reason. The issues below are known weaknesses and parts not yet built.
+The tests that fail on the design as it stands are listed in `dv/known_failures.txt` with their reasons: the random runs `top_u.random.3`, `top_u.random_all.7`, `top_t.random.3`, `top_t.random_all.7` and `top_t.random_all.9`, whose counters differ from the counter model by a few counts not yet settled between the model and the design, and `top_t.server_length_misfit`, where the parts of a failed connection go out again on the new one out of sequence order. The issues below are known weaknesses, found by tests, proofs or reading, and parts not yet built.
 
-- A sequence that a store refuses is listed again a few cycles after the refusal rather than in the same cycle (protocol model rule 10), and `gfh_seq` answers adjacent gap entries as separate parts (rule 20). A same-cycle relist would put a path from hold into the gap table update, so it needs the fill to stay listed until a store takes it. Meanwhile a request can retire before its refused sequence is listed again, and the sequence is then requested as a new gap. A retry of the top part of a range never takes the last free request entry, so such a gap always finds one.
-- The merge sees a fill claimed by a line only while it leads that line's claim queue. A fill queued behind another claim, or waiting for its beat, is not seen when the merge steps `next` over a declared loss. No test reaches this case.
-- A new session that appears while an old session is still draining is not held back as the specification says. Its datagrams wait in the line buffers rather than being dropped and counted. No test covers it.
-- When a repeated end-of-session datagram is decoded while the first one still waits in a line buffer, END_OF_SESSION takes the time of the repeat. No test covers it.
-- STATE reads IDLE and IDLE is raised at the LEAVE command itself, while the specification has them wait until the output is empty and the DRAM has answered. LEAVING waits for the spill ring to be read back, so JOIN and the registers writable only while idle are refused until then.
-- The design counts as DUPLICATES a replay copy at or above the live head and a late copy of a sequence already declared lost. The specification does not name either case, and no test checks them. In the random tests, which do not check counters, DUPLICATES of each line differ from the reference model's count where a frame waits in the skew window while the other line's copy is delivered.
-- The TCP engine model cannot yet send a server message whose length does not fit its type, or Data before Login is accepted, so the top-level tests do not reach those two rules. The session client's unit testbench covers both.
-- Timing at 600 MHz is not met, after two attempts. Whole-block synthesis (`make synth`) takes 4,474 s to the netlist against its 1,800-second budget, and the worst logic path misses by 1,107 ps after sizing. gfh_seq and its gap table hold 26 percent of the cells and take 38 percent of the technology-mapping time, and they need restructuring before the run can fit its budget. The unit runs of gfh_arb, gfh_merge, gfh_seq and gfh_rcv miss, as the table above gives.
-- `gfh_merge.sv` holds about 1,340 lines, past the size at which the house splits a module.
-- The first message of a datagram leaves `gfh_dgram` one cycle later when its length prefix ends in the line beat that completes its first 16 bytes. Two lines with different framing (an 802.1Q tag or IPv4 options on one line only) can therefore see line B win an equal stamp. No test covers such a pair.
-- The line buffers use `gfh_ram_1r1w` (regfile macros, 64 per line buffer) rather than the planned one-port macros.
-- The mutant rows of the top-level tests (M01, M02, M11, M16, M25 and M30) are held in `dv/mutants/pending.txt` and not run. The top-level suite now passes, but the mutant runner plays it one test after another for each row and for the unchanged design, so the rows wait for a runner that plays the suite in parallel.
-- The coverage, formal and layout targets are not built.
-- `.ci/run` aims at ten minutes and took 963 s (see "Running the checks").
+- The output order proof (`make formal`, property 1) finds a trace from reset in which END_OF_SESSION leaves while the merge still holds an unreported run of lost sequences just below it, so that run's LOSS record is never sent. No simulation test reaches it. A second, bounded trace without END_OF_SESSION flushes a held run and a loss jump in the same cycle without moving `next`; whether the head can move back that far in the block is not established.
+- In the build U random test on seed 2 (datagram 751, line B one cycle ahead), the output took sequences 751 to 754 and 759 to 761 from line B and 755 to 758 from line A, although every copy at or above the lowest claim of an open frame should wait for it. The output stays in order and the counter bound absorbs it, so no check fails.
+- In the build U random test on seed 3 (REQUEST_TIMEOUT 6,000, GAP_WAIT 1,200), 463 of 693 requests asked again for a range before the earlier request's deadline could have passed, for example 263+1 three times within 64 cycles. No check of the request stream catches it yet.
+- By a reading of gfh_seq and gfh_arb_replay, a replay copy at or above the live head is classified DUPLICATE and so counted in replay DUPLICATES, which the Counters section counts under REPLAY_DROPS only. The random tests send no such copy, and no counter test covers it. A replay datagram dropped for lack of release buffer room, and a build T Data message that can never fit, count in no counter, which the specification does not settle.
+- A refused fill is listed again some cycles after the refusal, and touching gap entries are separate parts of a retry, as the specification and the protocol model now say. A request can therefore retire before its refused sequence is listed again, and the sequence is then requested as a new gap. The pipeline model with the relist took 851 s on a loaded machine, past the five-minute limit, and was not run on a quiet one. It leaves out refusals of line fills, refusals while a frame is open, more than one refusal per run and relists later than one cycle.
+- The equal-stamp correction covers one cycle. A first message that waits behind earlier small messages in its decoder leaves later than that, and a line B beat one cycle late can still lose to a line A message with a later stamp taken in the same cycle.
+- Only one earlier session is remembered, so after a third session is adopted a late datagram of the first could start a change.
+- The recovery unit test's random phase fails nine timing checks when the two newest directed tests run before it and shift its random stream: a request times out a few cycles before the deadline model's window. In `make test` the random phase runs before those two tests. The difference is not settled.
+- The random tests never reach LIVE, so their output is all stored or replayed.
+- Timing at 600 MHz is not met. The sequence window cut the gfh_seq cells by 14 percent, but `next_i` still reaches gfh_seq unregistered and the gap table still makes full-width compares, so gfh_seq misses by 561 ps. A registered merge boundary (frame resolution into a flop, `next` from its own register) passed the top-level tests but changed an ordering at the merge port that the store unit test catches, and is not in. Registered inputs of gfh_rcv met +247 ps in its unit run but made `top_u.r5_first_response_lost` fail over, and were taken back. Whole-block synthesis took 4,474 s against its 1,800-second budget in its last run. A fresh whole-block run was stopped for lack of memory on a shared machine.
+- `gfh_merge.sv` (about 1,330 lines), `gfh_rcv.sv` (about 1,460), `gfh_seq.sv` (about 1,000) and `gfh_seq_table.sv` (about 900) are past the size at which the house splits a module, and their comments are not yet trimmed to labels.
+- `make coverage` runs in CI but does not yet decide it. It fails while any run of `make test` fails, and three cover points are unhit: a replay frame with both an FCS and a UDP checksum fault, a speculative message carrying a riding COMMIT, and a request to server 3. No line or branch is excluded yet.
+- `make formal` runs in CI but does not yet decide it. The token bucket (property 3, with the bounds of review rows R9 and R14) and the switch to cut-through (property 5) are proved. Property 1 fails as above, and properties 2 and 4 have no proof. `gfh_rcv` does not elaborate with 8-bit sequences, so property 3 is proved at the full width with two request entries.
+- The layout target `make pnr` is not built, and the synthesized netlist has not run a top-level test.
 
 ## Running the checks
 
@@ -103,18 +134,20 @@ make lint test elab
 | target | what it runs |
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on builds U and T, with the waivers and their reasons in `rtl/lint.vlt` |
-| `make test` | every unit testbench in `dv/unit/` and every top-level test in `dv/top/tests.txt` (build U) and `dv/top_t/tests.txt` (build T) on its fixed seed, with assertions on and random initial state, then the tshark decode of every request datagram that build U sent |
+| `make test` | every unit testbench in `dv/unit/` and every top-level test in `dv/top/tests.txt` (build U) and `dv/top_t/tests.txt` (build T) on its fixed seed, with assertions on, the concurrent checkers of `dv/sva/` bound in, random initial state and line and branch coverage recorded, then the tshark decode of every request datagram that build U sent |
 | `make elab` | Yosys reads the whole of builds U and T and fails on a latch, a combinational loop, or an undriven or multiply driven net |
-| `make mutants` | each row of `dv/mutants/mutants.tsv` whose test passes, planted in a copy of the tree and run against that test |
+| `make coverage` | merges the coverage of the last `make test` runs with `verilator_coverage` and fails below 90 percent of lines or branches per build and in total, on an unhit cover point or a failed run |
+| `make formal` | the SymbiYosys proofs of `dv/formal/`, one pass or fail line per property |
+| `make mutants` | each row of `dv/mutants/mutants.tsv`, planted in a copy of the tree and run against the test named in its row, rows side by side |
 | `make synth` | the OpenROAD flow synthesizes `gfh_top_u` (or one unit with `DESIGN_NAME` and `UNIT_FILES`) and reports cells, area, macros and the ten worst paths at the slow corner (outside CI) |
 | `make gate` | the synthesized netlist in Icarus Verilog from unknown state, with the ASAP7 cell models and `dv/macros/` (outside CI) |
 | `make model` | the Murphi models in `dv/murphi/` with rumur (outside CI) |
 
 A test that fails on the design as it stands is listed in `dv/known_failures.txt` with its reason. It still runs and its failure is reported, but it is not counted. A surviving mutant listed there as `mutant.MNN` is reported the same way.
 
-The mutants are deliberate test bugs, each planted alone in a copy of the tree. Every row whose test has joined is killed by its test or proved equivalent to the design: M07, M19 and M23 by SymbiYosys proofs that the changed reset value is never read before a write, M08 and M24 by eqy, each with its proof in `dv/mutants/equiv/`. M05 is waived with its reason in `dv/mutants/waived.txt`.
+The mutants are deliberate test bugs, each planted alone in a copy of the tree. MUTANT_SUMMARY
 
-The tools are Verilator 5.052, slang, Yosys with `read_slang`, eqy and SymbiYosys, Icarus Verilog, gcc for the register header check, the OpenROAD flow and Verible for formatting. `.ci/run` installs tshark (Debian package `tshark`) for the request decode and ccache, which shares compiled testbench objects between `make test` and `make mutants`. It then runs the test command and `make mutants`. In a clean clone with an empty HOME on 8 cores, `.ci/run` took 963 s, of which the test command took about ten minutes and the mutants and their proofs, which run beside it, the rest. `make model` uses rumur (Debian package `rumur`).
+The tools are Verilator 5.052, slang, Yosys with `read_slang`, eqy and SymbiYosys, Icarus Verilog, gcc for the register header check, the OpenROAD flow and Verible for formatting. `.ci/run` installs tshark (Debian package `tshark`) for the request decode and ccache, which shares compiled testbench objects between `make test` and `make mutants`. It then runs the test command, `make coverage` and `make formal`, with `make mutants` beside them. CI_SUMMARY `make model` uses rumur (Debian package `rumur`).
 
 ## Repository
 
