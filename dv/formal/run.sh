@@ -23,7 +23,9 @@ proofs=(
 rm -rf "$build"
 mkdir -p "$build"
 cp -r "$rtl" "$build/rtl"
-cp dv/formal/*.sv dv/formal/*.sby dv/formal/*.v dv/formal/*.f "$build/"
+cp dv/formal/*.sv dv/formal/*.sby dv/formal/*.f "$build/"
+# Share the reset-state map of the mutant proofs
+cp dv/mutants/equiv/reset_state.v "$build/"
 
 failed=0
 for row in "${proofs[@]}"; do
