@@ -64,7 +64,7 @@ Line and branch coverage of the RTL over the runs of `make test`, as `make cover
 |---|---|---|
 | build U, every top-level run | 95.3 percent (1,081 of 1,134) | 96.0 percent (2,036 of 2,120) |
 | build T, every top-level run | 93.6 percent (1,119 of 1,196) | 93.2 percent (2,100 of 2,254) |
-| total, with the unit testbenches | 96.1 percent (1,169 of 1,216) | 97.3 percent (2,214 of 2,276) |
+| total, with the unit testbenches | 96.3 percent (1,171 of 1,216) | 97.6 percent (2,221 of 2,276) |
 
 Synthesis figures are from the OpenROAD flow at the slow corner after synthesis. Unit runs use `make synth DESIGN_NAME=<unit> UNIT_FILES=...`, and an input or output path of a unit run carries 30 percent of the period as external delay. Unit runs made on this machine while it was heavily loaded took far longer than their cell counts suggest, so their run times are not comparable.
 
@@ -121,6 +121,7 @@ The tests that fail on the design as it stands are listed in `dv/known_failures.
 - `gfh_merge.sv` (about 1,330 lines), `gfh_rcv.sv` (about 1,460), `gfh_seq.sv` (about 1,000) and `gfh_seq_table.sv` (about 900) are past the size at which the house splits a module, and their comments are not yet trimmed to labels.
 - `make coverage` runs in CI but does not yet decide it. It fails while any run of `make test` fails, and three cover points are unhit: a replay frame with both an FCS and a UDP checksum fault, a speculative message carrying a riding COMMIT, and a request to server 3. No line or branch is excluded yet.
 - `make formal` runs in CI but does not yet decide it. The token bucket (property 3, with the bounds of review rows R9 and R14) and the switch to cut-through (property 5) are proved. Property 1 fails as above, and properties 2 and 4 have no proof. `gfh_rcv` does not elaborate with 8-bit sequences, so property 3 is proved at the full width with two request entries.
+- `.ci/run` took 2,327 s in its last run, over the half-hour aim, and has not been timed on a machine of its own.
 - The layout target `make pnr` is not built, and the synthesized netlist has not run a top-level test.
 
 ## Running the checks
@@ -147,7 +148,7 @@ A test that fails on the design as it stands is listed in `dv/known_failures.txt
 
 The mutants are deliberate test bugs, each planted alone in a copy of the tree. Every row is killed by the test named in it or proved equivalent to the design, the six rows of the top-level tests (M01, M02, M11, M16, M25 and M30) each by its own top-level test. M07, M19 and M23 are proved by SymbiYosys proofs that the changed reset value is never read before a write, and M08 and M24 by eqy, each with its proof in `dv/mutants/equiv/`. M05 is waived with its reason in `dv/mutants/waived.txt`.
 
-The tools are Verilator 5.052, slang, Yosys with `read_slang`, eqy and SymbiYosys, Icarus Verilog, gcc for the register header check, the OpenROAD flow and Verible for formatting. `.ci/run` installs tshark (Debian package `tshark`) for the request decode and ccache, which shares compiled testbench objects between `make test` and `make mutants`. It then runs the test command, `make coverage` and `make formal`, with `make mutants` beside them. CI_SUMMARY `make model` uses rumur (Debian package `rumur`).
+The tools are Verilator 5.052, slang, Yosys with `read_slang`, eqy and SymbiYosys, Icarus Verilog, gcc for the register header check, the OpenROAD flow and Verible for formatting. `.ci/run` installs tshark (Debian package `tshark`) for the request decode and ccache, which shares compiled testbench objects between `make test` and `make mutants`. It then runs the test command, `make coverage` and `make formal`, with `make mutants` beside them. In a clean clone with an empty HOME on 8 cores, `.ci/run` took 2,327 s, over its half-hour aim, while another run of it shared the machine for its first 20 minutes. `make model` uses rumur (Debian package `rumur`).
 
 ## Repository
 
