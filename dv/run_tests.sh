@@ -64,12 +64,13 @@ run() {
   echo "ran $id"
 }
 
-# Build the top-level testbench first, since it takes longest, and each unit testbench
-# followed by its run
+# Build the top-level testbenches first, since they take longest, then each unit testbench
+# followed by its run. The store testbench builds for about ten minutes, so it starts first.
 units=()
-for list in dv/unit/*/tb.f; do
+for list in dv/unit/gfh_store/tb.f dv/unit/*/tb.f; do
   [ -e "$list" ] || continue
-  units+=("$(basename "$(dirname "$list")")")
+  name=$(basename "$(dirname "$list")")
+  [[ " ${units[*]} " == *" $name "* ]] || units+=("$name")
 done
 echo "building ${#units[@]} unit testbenches and the top-level testbenches, $jobs jobs"
 # Top-level testbench of each build: name, folder and top module

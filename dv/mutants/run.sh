@@ -268,11 +268,14 @@ if [ "$base_failed" -ne 0 ]; then
   exit 1
 fi
 
-# Run every row, a few at a time, each against its own test. The top-level rows take longest
-# to build, so they start first.
+# Run every row, a few at a time, each against its own test. Rows with an equivalence proof
+# take longest, then the top-level rows, so they start first.
 order=()
-for id in "${ids[@]}"; do [[ "${row[$id]}" == *$'\t'top_[ut].* ]] && order+=("$id"); done
-for id in "${ids[@]}"; do [[ "${row[$id]}" == *$'\t'top_[ut].* ]] || order+=("$id"); done
+for id in "${ids[@]}"; do compgen -G "dv/mutants/equiv/$id.[es][qb]y" >/dev/null && order+=("$id"); done
+for id in "${ids[@]}"; do
+  [[ " ${order[*]} " == *" $id "* ]] || [[ "${row[$id]}" != *$'\t'top_[ut].* ]] || order+=("$id")
+done
+for id in "${ids[@]}"; do [[ " ${order[*]} " == *" $id "* ]] || order+=("$id"); done
 for id in "${order[@]}"; do
   IFS=$'\t' read -r file line old new test <<<"${row[$id]}"
   mutate "$id" "$file" "$line" "$old" "$new" "$test" "${limit[$test]}" "${watchdog[$test]}" &
