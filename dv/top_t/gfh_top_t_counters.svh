@@ -10,51 +10,10 @@ class gfh_counter_model_t extends gfh_counter_model;
   int unsigned failure_low [$];
   int unsigned failure_high[$];
 
+  // Count replay as the Data messages of the TCP stream
   function new(gfh_refmodel model);
     super.new(model);
-  endfunction
-
-  // A Data message is a frame of the replay block, checked only for its house datagram framing
-  virtual function rx_counter_e classify(gfh_frame frame);
-    gfh_decoded decoded;
-    if (frame.source != SRC_REPLAY) return super.classify(frame);
-    decoded = decode_datagram(frame.bytes);
-    return decoded.ok && !frame.framing_error ? RX_PASSED : RX_FAIL_FRAMING;
-  endfunction
-
-  // The replay block discards no first frame after reset, since a Data message is taken only on
-  // the block's own connection
-  virtual function void predict_receiver(source_e source, output rx_counts_t counts);
-    if (source != SRC_REPLAY) begin
-      super.predict_receiver(source, counts);
-      return;
-    end
-    foreach (counts[i]) counts[i] = 0;
-    foreach (model.frames[i]) begin
-      gfh_frame frame = model.frames[i];
-      if (frame.source != SRC_REPLAY || !frame.ended()) continue;
-      counts[RX_FRAMES]++;
-      if (classify(frame) != RX_PASSED) begin
-        counts[RX_FAIL_FRAMING]++;
-        continue;
-      end
-      counts[RX_DATAGRAMS]++;
-      if (frame.dgram.kind == DG_HEARTBEAT) counts[RX_HEARTBEATS]++;
-      if (other_session(frame)) counts[RX_OTHER_SESSION]++;
-      if (frame.dgram.kind != DG_DATA) continue;
-      foreach (frame.dgram.messages[m]) begin
-        u64_t seq = frame.wire_seq + u64_t'(m);
-        session_t id = frame.dgram.session;
-        if (model.delivered.exists(
-                id
-            ) && model.delivered[id].exists(
-                seq
-            ) && model.delivered[id][seq].frame != frame && claimed_before(
-                frame, m
-            ))
-          counts[RX_DUPLICATES]++;
-      end
-    end
+    tcp_replay = 1'b1;
   endfunction
 
   // Whether every sequence of a request had a good copy that ended before a cycle
