@@ -1098,6 +1098,7 @@ task run();
     "reg_counters_failover": test_reg_counters_failover();
     "latency_line_a": test_latency_line_a();
     "drain": test_drain();
+    "cover_server_3": test_cover_server_3();
     default: check(1'b0, $sformatf("test %s exists", test_name));
   endcase
   end_test();
