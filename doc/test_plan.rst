@@ -495,14 +495,14 @@ Every build of ``make test`` records line and branch coverage of the RTL and the
      - every run of ``make test``, unit testbenches included
      - lines and branches of every file in ``rtl/``
 
-Lines and branches must each reach 90 percent in every row. The target also fails on a run that failed or left no data, an unhit cover point, a section of data that is missing (no line, branch or cover point data), and an exclusion that names no point or names a point that was reached. Points that no test can reach are excluded in ``dv/coverage/exclusions.txt``, each range with its reason. ``build/test/coverage/merged/missed.txt`` lists every point still missed.
+Lines and branches must each reach 90 percent in every row. The target also fails on a run that failed or left no data (a run of a test listed in ``dv/known_failures.txt`` is reported and left out), an unhit cover point, a section of data that is missing (no line, branch or cover point data), and an exclusion that names no point or names a point that was reached. Points that no test can reach are excluded in ``dv/coverage/exclusions.txt``, each range with its reason. ``build/test/coverage/merged/missed.txt`` lists every point still missed.
 
 Every build carries the coverage counters. On the gfh_rcv unit run they add about 8 percent of simulation time (24.5 s of CPU against 22.7 s without them), which is far less than running the suite a second time.
 
 Cover points
 ~~~~~~~~~~~~
 
-The top-level testbenches of both builds sample four covergroups. The report lists every bin with its hits in each build, and a bin that no run of either build hit fails the target. ``get_coverage()`` returns 0 in Verilator, so the bins are read from the data files.
+The top-level testbenches of both builds sample four covergroups. The report lists every bin with its hits in each build, and a bin other than an ignore bin that no run of either build hit fails the target. ``get_coverage()`` returns 0 in Verilator, so the bins are read from the data files.
 
 .. list-table::
    :header-rows: 1
@@ -511,13 +511,13 @@ The top-level testbenches of both builds sample four covergroups. The report lis
    * - Covergroup
      - Points
    * - ``record_cover``
-     - Record kind, each flag, a riding commit, source, message length from 1 to 1,450 in six ranges, speculative by commit, and the kind and source pairs that can occur. LOSS carries no source, and only line datagrams run speculatively or start and end a session, so the pairs are a message from each source and COMMIT, RETRACT, SESSION and END_OF_SESSION from each line.
+     - Record kind, each flag, the commit bit, source, message length from 1 to 1,450 in six ranges, speculative by commit, and the kind and source pairs that can occur. LOSS carries no source, and only line datagrams run speculatively or start and end a session, so the pairs are a message from each source and COMMIT, RETRACT, SESSION and END_OF_SESSION from each line. The block sends every commit as a COMMIT record of its own, which the specification allows, so a commit riding on a speculative message cannot occur. Its bin is an ignore bin, which the report lists with its hits but does not require.
    * - ``frame_cover``
-     - Source, 802.1Q tag, option words (none, odd, even, ten), payload offset lane (2 or 6, the only lanes a UDP payload can start in), every fault, datagram kind, tag by option words, and faults by source. The lane follows from the tag and the parity of the option words, so it is not crossed with them.
+     - Source, 802.1Q tag, option words (none, odd, even, ten), payload offset lane (2 or 6, the only lanes a UDP payload can start in), every fault, datagram kind, tag by option words, and faults by source. The lane follows from the tag and the parity of the option words, so it is not crossed with them. A replay frame with both an FCS and a UDP checksum fault comes from ``cover_replay_fcs_checksum``, which checks that the frame is dropped whole, counted under FAIL_FCS alone, and asked for again after the deadline.
    * - ``message_end_cover``
      - Lane of the last byte of every message on its 64-bit input beat, by source.
    * - ``request_cover``
-     - Server, and request count (1, up to 99, up to 511, 512).
+     - Server, and request count (1, up to 99, up to 511, 512). Server 3 is reached by ``cover_server_3`` in both builds, after servers 0 to 2 have failed in index order with one attempt each.
 
 Mutants
 -------

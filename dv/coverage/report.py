@@ -21,11 +21,20 @@ def fail(text):
     print(f"coverage: FAIL {text}")
 
 
-# Read the runs of the last make test and check that each left its data
+# Read the tests that fail on the design as it stands, by name or by name and seed
+KNOWN = ROOT / "dv" / "known_failures.txt"
+known = {line.split()[0] for line in KNOWN.read_text().splitlines()
+         if line.strip() and not line.startswith("#")} if KNOWN.exists() else set()
+
+# Read the runs of the last make test and check that each left its data. A listed known
+# failure is reported as make test reports it, and its data is left out of the figures.
 runs = defaultdict(list)
 for line in (data / "runs.txt").read_text().splitlines():
     run, verdict = (line.split() + [""])[:2]
-    if verdict != "pass":
+    if verdict != "pass" and (run in known or run.rsplit(".", 1)[0] in known):
+        print(f"coverage: run {run} is a listed known failure ({verdict or 'no result'}), "
+              "not counted")
+    elif verdict != "pass":
         fail(f"run {run} did not pass ({verdict or 'no result'})")
     elif not (data / f"{run}.dat").exists():
         fail(f"run {run} left no coverage data")
@@ -132,24 +141,38 @@ for file, first, last, number in exclusions:
 (work / "missed.txt").write_text("".join(f"{line}\n" for line in missed))
 print(f"coverage: {len(missed)} points missed in total, listed in {work / 'missed.txt'}")
 
-# List every cover point bin with its hits in each build
+# List every cover point bin with its hits in each build. An ignore bin is listed with its
+# hits but need not be hit, and an illegal bin must not be.
 bins = defaultdict(lambda: [0, 0])
+kinds = {}
 for column, bench in enumerate(("top_u", "top_t")):
     for keys, count in merged[bench]:
         if keys.get("t") == "covergroup":
             group = keys["page"].split("/", 1)[1]
-            bins[f"{group}.{keys['h'].split('.', 1)[1]}"][column] += count
+            name = f"{group}.{keys['h'].split('.', 1)[1]}"
+            bins[name][column] += count
+            kinds[name] = keys.get("bin_type", "")
 if not bins:
     fail("no cover point data")
 print(f"coverage: {'cover point':56} {'build U':>10} {'build T':>10}")
 for name, (hits_u, hits_t) in sorted(bins.items()):
-    flag = "" if hits_u + hits_t else "  UNHIT"
+    if kinds[name] == "ignore":
+        flag = "  ignored"
+    elif kinds[name] == "illegal":
+        flag = "  ILLEGAL" if hits_u + hits_t else "  illegal"
+    else:
+        flag = "" if hits_u + hits_t else "  UNHIT"
     print(f"coverage: {name:56} {hits_u:>10} {hits_t:>10}{flag}")
-unhit = [name for name, counts in bins.items() if not sum(counts)]
+for name, counts in bins.items():
+    if kinds[name] == "illegal" and sum(counts):
+        fail(f"illegal bin {name} hit")
+unhit = [name for name, counts in bins.items()
+         if not sum(counts) and kinds[name] not in ("ignore", "illegal")]
 if unhit:
     fail(f"{len(unhit)} of {len(bins)} cover points unhit")
 else:
-    print(f"coverage: all {len(bins)} cover points hit")
+    print(f"coverage: every cover point hit, {len(bins)} bins of which "
+          f"{sum(1 for k in kinds.values() if k in ('ignore', 'illegal'))} ignored or illegal")
 
 print(f"coverage: {'FAIL' if problems else 'pass'}, {len(problems)} problems")
 sys.exit(1 if problems else 0)

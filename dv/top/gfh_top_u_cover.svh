@@ -42,7 +42,15 @@ covergroup record_cover with function sample (
     bins end_of_session_line_a = {20};
     bins end_of_session_line_b = {21};
   }
-  speculative_commit: cross speculative_point, commit_point;
+  // The block sends every commit as a COMMIT record of its own, which the specification allows,
+  // so a commit riding on a speculative message never occurs. The bin stays in the data as
+  // ignored, so that a design that starts to ride commits shows up in the report.
+  speculative_commit: coverpoint {flags.speculative, commit} {
+    bins plain = {2'b00};
+    bins commit_record = {2'b01};
+    bins speculative = {2'b10};
+    ignore_bins riding = {2'b11};
+  }
 endgroup
 
 covergroup frame_cover with function sample (
