@@ -28,6 +28,7 @@ class gfh_replay_server;
   int          skip_next;
   int          overshoot;
   int          checksum_next;
+  int          fcs_next;
   int          fcs_per_mille;
   int          requests;
   int          datagrams;
@@ -50,6 +51,7 @@ class gfh_replay_server;
     skip_next = 0;
     overshoot = 0;
     checksum_next = 0;
+    fcs_next = 0;
     fcs_per_mille = 0;
     requests = 0;
     datagrams = 0;
@@ -251,6 +253,10 @@ class gfh_replay_farm;
     result.not_before = at;
     result.wire_seq = dgram.seq;
     result.fcs_error = rng.chance_per_mille(server.fcs_per_mille);
+    if (server.fcs_next > 0) begin
+      result.fcs_error = 1'b1;
+      server.fcs_next--;
+    end
     server.datagrams++;
     return result;
   endfunction

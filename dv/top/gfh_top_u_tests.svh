@@ -1602,6 +1602,9 @@ task run();
     "leave_register_states": test_leave_register_states();
     "session_change_mid_drain": test_session_change_mid_drain();
     "equal_stamp_framings": test_equal_stamp_framings();
+    "cover_replay_fcs_checksum": test_cover_replay_fcs_checksum();
+    "cover_server_3": test_cover_server_3();
+    "random_live": test_random_live();
     default: check(1'b0, $sformatf("test %s exists", test_name));
   endcase
   end_test();
@@ -1611,3 +1614,4 @@ endtask
 `include "gfh_top_u_core_tests.svh"
 `include "gfh_top_u_seq_tests.svh"
 `include "gfh_top_u_merge_tests.svh"
+`include "gfh_top_u_cover_tests.svh"
