@@ -71,6 +71,8 @@ module gfh_merge_record
   logic              past_range;
   logic              ready;
   logic              flush_run;
+  logic              end_due;
+  logic              session_open;
   logic              jump;
 
   // Place both ends of the range against next every cycle
@@ -148,9 +150,12 @@ module gfh_merge_record
 
   // Report a run before a stored message at next, when the range is over, and at head. Inside a spill run
   // next is stepped over only once a later message is stored, since the run ends there.
-  assign flush_run = run_q && (candidate_i || past_range || at_head_i);
+  assign flush_run = run_q && (candidate_i || past_range || at_head_i || end_due);
   assign jump = in_range && quiet_i && missing_i;
-  assign skip_o = ((in_range && !quiet_i) || (in_spill && spill_beyond_i)) && missing_i;
+  // Step nothing while a SESSION record is due. A spill run left over from the old session
+  // could otherwise start a run of the new one ahead of its SESSION record.
+  assign skip_o = ((in_range && !quiet_i) || (in_spill && spill_beyond_i)) && missing_i &&
+      !session_open;
 
   // Session records wait for next where they end a session
   logic           session_q;
@@ -158,6 +163,10 @@ module gfh_merge_record
   epoch_t         epoch_q;
   logic           session_due;
 
+  // Flush a held run when next reaches the end. The step onto the end hides the head compare
+  // for a cycle, and END_OF_SESSION would otherwise leave ahead of the run's LOSS.
+  assign end_due = session_q && event_q.end_of_session && (event_q.seq == next_i);
+  assign session_open = session_q && !event_q.end_of_session && !session_hold_i;
   assign session_due = session_q && (event_q.end_of_session ? (event_q.seq == next_i) :
       !session_hold_i);
 
@@ -181,7 +190,8 @@ module gfh_merge_record
   end
 
   assign record_valid_o = flush_run || jump || session_due;
-  assign jump_o = jump && !flush_run;
+  // A run held below a range goes out with it as one LOSS, and next moves past both
+  assign jump_o = jump;
   assign jump_value_o = after_q;
   assign jump_hi_plus_o = after_plus_q;
   assign jump_hi_minus_o = after_minus_q;
@@ -226,7 +236,7 @@ module gfh_merge_record
             after_minus_q <= after_q[SEQ_WIDTH-1:SEQ_HALF] - 1'b1;
           end
         endcase
-      end else if (record_take_i && jump && !flush_run) begin
+      end else if (record_take_i && jump) begin
         loss_q <= 1'b0;
       end else if (past_range && (!run_q || record_take_i)) begin
         loss_q <= 1'b0;

@@ -416,6 +416,15 @@ module gfh_merge_order
   // Check the bookkeeping of a join or change up to its SESSION record
   always_comb begin
     if (!first_q && CHECK_ORDER) begin
+      if (!started_q) begin
+        assert (!joined_q && !known_q && !awaiting_q && !announce_q && !u_merge.draining_q);
+        assert ((u_merge.chan_q == SEL_NONE) && !u_merge.bar_q && !u_merge.resolve_pending_q);
+        assert (!u_merge.u_record.run_q && !u_merge.u_record.loss_q && !u_merge.u_record.session_q);
+        assert (u_merge.u_record.spill_count_q == '0);
+        assert (u_merge.lane_empty && u_merge.replay_empty && u_merge.spill_empty);
+        assert ((u_merge.live_route_q == ROUTE_NONE) && (u_merge.lane_route_q == ROUTE_NONE));
+        assert ((u_merge.replay_route_q == ROUTE_NONE) && (u_merge.spill_route_q == ROUTE_NONE));
+      end
       if (joining_q) assert (announce_q);
       if (announce_q) begin
         assert (joining_q || (session_wait_q && !session_held_q.end_of_session));
@@ -425,7 +434,8 @@ module gfh_merge_order
       if (session_pending) assert (awaiting_q);
       if (awaiting_q) begin
         assert (announce_q || session_pending || (out_valid && (out.kind == REC_SESSION)));
-        if (!u_merge.draining_q) assert (!u_merge.u_record.loss_q);
+        if (!u_merge.draining_q) assert (!u_merge.u_record.loss_q && !u_merge.u_record.run_q);
+        assert (!ended_q);
       end
       if (opening_q) begin
         assert (awaiting_q && !u_merge.bar_q && !u_merge.resolve_pending_q);

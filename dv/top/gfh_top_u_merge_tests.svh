@@ -79,3 +79,52 @@ task test_lagging_fill_at_loss();
             listings[listing]
             ));
 endtask
+
+// The spill ring fills during a slow catch-up and drops every live message up to the end of
+// the session, so the output steps through the last run one sequence at a time and reaches E
+// on the step. The run's LOSS must leave before END_OF_SESSION, and the two must meet at E.
+task test_end_after_spill_loss();
+  bit   reached;
+  u64_t end_seq;
+  u64_t covered;
+  int   loss_index;
+  int   end_index;
+  start();
+  write(REG_DATA_RING_SIZE_LO, 32'h0000_4000);
+  write(REG_INDEX_RING_SIZE_LO, 32'h0000_1000);
+  write(REG_PACE_RATE, 1);
+  refmodel.allow_spill_loss = 1'b1;
+  prepublish(2_000);
+  join_session(1'b1, '0, 1, 4'b0011);
+
+  // Fill the ring and end the session while it is still full
+  feed(300, 8, 100);
+  end_seq = publisher.current.next_seq;
+  $display("[%0d] end of session at %0d with the spill ring full", cycle, end_seq);
+  send_both(publisher.end_of_session(), cycle);
+  write(REG_PACE_RATE, 100);
+  wait_state(STATE_IDLE, 2_000_000, reached);
+  check(reached, "block returned to IDLE");
+  wait_cycles(500);
+  refmodel.finish(end_seq, 1'b1);
+  check(refmodel.ends == 1, "END_OF_SESSION sent");
+
+  // Find the last LOSS and END_OF_SESSION
+  loss_index = -1;
+  end_index  = -1;
+  foreach (records[i]) begin
+    if (records[i].user.kind == REC_LOSS) loss_index = i;
+    if (records[i].user.kind == REC_END_OF_SESSION && end_index < 0) end_index = i;
+  end
+  check(end_index >= 0 && records[end_index].user.seq == end_seq, $sformatf(
+        "END_OF_SESSION carries E = %0d", end_seq));
+  check(loss_index >= 0 && loss_index < end_index, "a LOSS comes before END_OF_SESSION");
+  if (loss_index >= 0) begin
+    covered = records[loss_index].word();
+    $display("last LOSS %0d to %0d, record %0d, END_OF_SESSION record %0d",
+             records[loss_index].user.seq, covered, loss_index, end_index);
+    check(covered == end_seq - 1, $sformatf(
+          "the last LOSS ends one below E (at %0d)", covered));
+  end
+  check(refmodel.spill_lost.exists(end_seq - 1), "the last sequence was dropped by the spill ring");
+endtask

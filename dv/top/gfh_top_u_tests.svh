@@ -1589,6 +1589,7 @@ task run();
     "p7_same_cycle_copies": test_p7_same_cycle_copies();
     "seq_window": test_seq_window();
     "lagging_fill_at_loss": test_lagging_fill_at_loss();
+    "end_after_spill_loss": test_end_after_spill_loss();
     "reg_restart_status": test_reg_restart_status();
     "reg_counters_lines": test_reg_counters_lines();
     "reg_counters_recovery": test_reg_counters_recovery();
