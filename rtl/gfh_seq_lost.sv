@@ -32,23 +32,6 @@ module gfh_seq_lost
 
   typedef logic [IndexWidth-1:0] index_t;
 
-  // Lowest set bit as an index, from a balanced tree of pairs
-  function automatic index_t lowest_index(logic [RANGES-1:0] bits);
-    logic   [RANGES-1:0] found;
-    index_t              index [RANGES];
-    for (int slot = 0; slot < RANGES; slot++) begin
-      found[slot] = bits[slot];
-      index[slot] = index_t'(slot);
-    end
-    for (int width = 1; width < RANGES; width *= 2) begin
-      for (int node = 0; node + width < RANGES; node += 2 * width) begin
-        if (!found[node]) index[node] = index[node+width];
-        found[node] = found[node] || found[node+width];
-      end
-    end
-    return index[0];
-  endfunction
-
   seq_range_t [RANGES-1:0] range_q;
   logic       [RANGES-1:0] valid_q;
   logic       [RANGES-1:0] settled_q;
@@ -79,8 +62,19 @@ module gfh_seq_lost
     end
   end
 
-  assign free = lowest_index(~valid_q);
-  assign pick = lowest_index(reached);
+  gfh_lowest_index #(
+      .WIDTH(RANGES)
+  ) u_free (
+      .bits_i (~valid_q),
+      .index_o(free)
+  );
+
+  gfh_lowest_index #(
+      .WIDTH(RANGES)
+  ) u_pick (
+      .bits_i (reached),
+      .index_o(pick)
+  );
 
   assign lost_ready_o = !(&valid_q) && !init_i;
   assign take = lost_valid_i && lost_ready_o;

@@ -36,23 +36,6 @@ module gfh_seq_offer
 
   localparam int unsigned Entries = GAP_ENTRIES;
 
-  // Lowest set bit as an index, from a balanced tree of pairs
-  function automatic gap_index_t lowest_index(logic [Entries-1:0] bits);
-    logic       [Entries-1:0] found;
-    gap_index_t               index [Entries];
-    for (int slot = 0; slot < Entries; slot++) begin
-      found[slot] = bits[slot];
-      index[slot] = gap_index_t'(slot);
-    end
-    for (int width = 1; width < Entries; width *= 2) begin
-      for (int node = 0; node + width < Entries; node += 2 * width) begin
-        if (!found[node]) index[node] = index[node+width];
-        found[node] = found[node] || found[node+width];
-      end
-    end
-    return index[0];
-  endfunction
-
   // Age and state of every entry
   stamp_t [Entries-1:0] elapsed_q;
   logic   [Entries-1:0] eligible_q;
@@ -96,7 +79,12 @@ module gfh_seq_offer
   gap_index_t pick;
   logic       stale;
 
-  assign pick = lowest_index(ready_q);
+  gfh_lowest_index #(
+      .WIDTH(Entries)
+  ) u_pick (
+      .bits_i (ready_q),
+      .index_o(pick)
+  );
 
   // The past bits come a cycle later than the entries, so three quiet cycles are needed
   assign stale = edit_q || edit_qq || edit_qqq || init_i;

@@ -134,23 +134,6 @@ module gfh_seq_table
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
-  // Lowest set bit as an index, from a balanced tree of pairs
-  function automatic gap_index_t lowest_index(logic [Entries-1:0] bits);
-    logic       [Entries-1:0] found;
-    gap_index_t               index [Entries];
-    for (int slot = 0; slot < Entries; slot++) begin
-      found[slot] = bits[slot];
-      index[slot] = gap_index_t'(slot);
-    end
-    for (int width = 1; width < Entries; width *= 2) begin
-      for (int node = 0; node + width < Entries; node += 2 * width) begin
-        if (!found[node]) index[node] = index[node+width];
-        found[node] = found[node] || found[node+width];
-      end
-    end
-    return index[0];
-  endfunction
-
   // ---------------------------------------------------------------------------------------------
   // Entries, sorted and packed from index 0
 
@@ -362,10 +345,8 @@ module gfh_seq_table
 
   // Combine the halves
   always_comb begin
-    second_touch = 1'b0;
-    more_touch   = 1'b0;
-    below_count  = '0;
-    keep_count   = '0;
+    below_count = '0;
+    keep_count  = '0;
     for (int slot = 0; slot < Entries; slot++) begin
       valid[slot] = count_t'(slot) < count_q;
       // Entry touches the range: first <= last + 1 and last >= first - 1
@@ -376,7 +357,18 @@ module gfh_seq_table
       below_count += count_t'(below[slot]);
       keep_count += count_t'(keep[slot]);
     end
-    lowest_touch = lowest_index(touching);
+  end
+
+  gfh_lowest_index #(
+      .WIDTH(Entries)
+  ) u_lowest_touch (
+      .bits_i (touching),
+      .index_o(lowest_touch)
+  );
+
+  always_comb begin
+    second_touch = 1'b0;
+    more_touch   = 1'b0;
     for (int slot = 0; slot < Entries; slot++) begin
       if (touching[slot] && slot == int'(lowest_touch) + 1) second_touch = 1'b1;
       if (touching[slot] && slot > int'(lowest_touch) + 1) more_touch = 1'b1;
@@ -821,12 +813,21 @@ module gfh_seq_table
   logic                     ask_found;
 
   always_comb begin
-    ask_more = 1'b0;
     for (int slot = 0; slot < Entries; slot++) begin
       ask_hits[slot] = valid[slot] && !less(last_c_q[slot]) && (
           ask_first_q || !same(last_c_q[slot])) && (less(first_b_q[slot]) || same(first_b_q[slot]));
     end
-    ask_index = lowest_index(ask_hits);
+  end
+
+  gfh_lowest_index #(
+      .WIDTH(Entries)
+  ) u_ask_index (
+      .bits_i (ask_hits),
+      .index_o(ask_index)
+  );
+
+  always_comb begin
+    ask_more = 1'b0;
     for (int slot = 0; slot < Entries; slot++) begin
       if (ask_hits[slot] && slot > int'(ask_index)) ask_more = 1'b1;
     end

@@ -4,6 +4,7 @@ rtl/common/gfh_skid.sv
 rtl/common/gfh_ram_1p.sv
 rtl/common/gfh_ram_1r1w.sv
 rtl/common/gfh_fifo.sv
+rtl/common/gfh_lowest_index.sv
 rtl/gfh_rx.sv
 rtl/gfh_dgram_parse.sv
 rtl/gfh_dgram.sv

@@ -7,6 +7,7 @@ rtl/gfh_arb_buffer.sv
 rtl/gfh_arb_line.sv
 rtl/gfh_arb_replay.sv
 rtl/gfh_arb.sv
+rtl/common/gfh_lowest_index.sv
 rtl/gfh_seq_table.sv
 rtl/gfh_seq.sv
 dv/unit/gfh_arb/tb_gfh_seq_stub.sv

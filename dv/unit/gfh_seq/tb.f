@@ -1,4 +1,5 @@
 rtl/gfh_pkg.sv
+rtl/common/gfh_lowest_index.sv
 rtl/gfh_seq_table.sv
 rtl/gfh_seq_offer.sv
 rtl/gfh_seq_lost.sv
