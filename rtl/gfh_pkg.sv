@@ -412,6 +412,33 @@ package gfh_pkg;
     logic       touch;
   } table_change_t;
 
+  // One edit of the gap table a cycle: modify an entry, and insert one (moving the rest up) or
+  // remove one (moving the rest down). The modify index counts after the move.
+  typedef struct packed {
+    logic                     modify;
+    gap_index_t               modify_index;
+    gap_t                     modify_entry;
+    logic                     modify_speculative;
+    logic                     modify_immediate;
+    logic                     modify_local;
+    logic                     modify_first;
+    logic                     modify_last;
+    logic                     modify_detected;
+    logic                     modify_unrequest;
+    logic                     insert;
+    gap_index_t               insert_index;
+    gap_t                     insert_entry;
+    logic                     insert_speculative;
+    logic                     insert_immediate;
+    logic                     insert_local;
+    logic                     remove;
+    gap_index_t               remove_index;
+    logic                     set_count;
+    logic [GAP_INDEX_WIDTH:0] new_count;
+    logic                     clear_tags;
+    logic                     clear_all;
+  } table_edit_t;
+
   // Sequences a frame with open claims filled, listed again if the frame fails
   typedef struct packed {
     seq_t first;

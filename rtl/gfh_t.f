@@ -12,6 +12,10 @@ rtl/gfh_arb_buffer.sv
 rtl/gfh_arb_line.sv
 rtl/gfh_arb_replay.sv
 rtl/gfh_arb.sv
+rtl/gfh_seq_table_entries.sv
+rtl/gfh_seq_table_compare.sv
+rtl/gfh_seq_table_steps.sv
+rtl/gfh_seq_table_query.sv
 rtl/gfh_seq_table.sv
 rtl/gfh_seq_offer.sv
 rtl/gfh_seq_lost.sv

@@ -65,19 +65,20 @@ module m23_check
       .events_o        ()
   );
 
-  // Step codes of gfh_seq_table
+  // Step codes of gfh_seq_table_steps
   localparam logic [4:0] StepRunApply = 5'd8;
   localparam logic [4:0] StepNearLow = 5'd9;
   localparam logic [4:0] StepNearApply = 5'd12;
 
-  // Follow the writes of near_has_below_q since reset, on the same terms as gfh_seq_table
+  // Follow the writes of near_has_below_q since reset, on the same terms as gfh_seq_table_steps
   logic near_write;
   logic near_written_q;
   logic near_step;
 
-  assign near_write = !init_i && !undo_i && (u_table.step_q == StepRunApply) &&
-      !((u_table.touching != '0) && u_table.more_touch) && (u_table.touching == '0) &&
-      (u_table.count_q == (GAP_INDEX_WIDTH + 1)'(GAP_ENTRIES));
+  assign near_write = !init_i && !undo_i && (u_table.u_steps.step_q == StepRunApply) &&
+      !((u_table.u_steps.touching != '0) && u_table.u_steps.more_touch) &&
+      (u_table.u_steps.touching == '0) &&
+      (u_table.u_steps.count_i == (GAP_INDEX_WIDTH + 1)'(GAP_ENTRIES));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -87,7 +88,8 @@ module m23_check
     end
   end
 
-  assign near_step = (u_table.step_q >= StepNearLow) && (u_table.step_q <= StepNearApply);
+  assign near_step = (u_table.u_steps.step_q >= StepNearLow) &&
+      (u_table.u_steps.step_q <= StepNearApply);
 
   // Check that the nearest-entry steps, where near_has_below_q is read, follow a write of it
   always_comb begin

@@ -8,6 +8,10 @@ rtl/gfh_arb_line.sv
 rtl/gfh_arb_replay.sv
 rtl/gfh_arb.sv
 rtl/common/gfh_lowest_index.sv
+rtl/gfh_seq_table_entries.sv
+rtl/gfh_seq_table_compare.sv
+rtl/gfh_seq_table_steps.sv
+rtl/gfh_seq_table_query.sv
 rtl/gfh_seq_table.sv
 rtl/gfh_seq.sv
 dv/unit/gfh_arb/tb_gfh_seq_stub.sv

@@ -1,5 +1,9 @@
 rtl/gfh_pkg.sv
 rtl/common/gfh_lowest_index.sv
+rtl/gfh_seq_table_entries.sv
+rtl/gfh_seq_table_compare.sv
+rtl/gfh_seq_table_steps.sv
+rtl/gfh_seq_table_query.sv
 rtl/gfh_seq_table.sv
 rtl/gfh_seq_offer.sv
 rtl/gfh_seq_lost.sv

@@ -1,0 +1,503 @@
+// Gap table sequencer
+
+module gfh_seq_table_steps
+  import gfh_pkg::*;
+(
+    input logic clk_i,
+    // Assertions sample rst_ni in disable iff
+    /* verilator lint_off SYNCASYNCNET */
+    input logic rst_ni,
+    /* verilator lint_on SYNCASYNCNET */
+
+    // Failed frame or relisted range
+    input logic                                undo_i,
+    input fill_run_t [          FILL_RUNS-1:0] undo_runs_i,
+    input logic      [$clog2(FILL_RUNS+1)-1:0] undo_run_count_i,
+    input logic                                undo_cut_i,
+    input logic                                undo_immediate_i,
+    input seq_t                                undo_bound_i,
+    input stamp_t                              undo_stamp_i,
+
+    // Join
+    input logic init_i,
+    input seq_t init_next_i,
+    input seq_t init_head_i,
+
+    input seq_t next_i,
+    input seq_t head_i,
+    input logic core_change_i,
+    input logic touch_i,
+
+    // Entries
+    input gap_t [  GAP_ENTRIES-1:0] entry_i,
+    input logic [  GAP_ENTRIES-1:0] speculative_i,
+    input logic [  GAP_ENTRIES-1:0] immediate_i,
+    input logic [GAP_INDEX_WIDTH:0] count_i,
+
+    // Query under way
+    input logic       ask_search_i,
+    input seq_range_t ask_range_i,
+    input seq_t       cursor_i,
+    input logic       edit_prev_i,
+
+    // Compares
+    output seq_t                   operand_a_o,
+    output seq_t                   operand_b_o,
+    output seq_t                   operand_c_o,
+    output seq_t                   operand_d_o,
+    output seq_t                   pair_value_o,
+    output seq_t                   pair_bound_o,
+    input  logic [GAP_ENTRIES-1:0] first_a_less_i,
+    input  logic [GAP_ENTRIES-1:0] first_b_at_most_i,
+    input  logic [GAP_ENTRIES-1:0] last_c_less_i,
+    input  logic [GAP_ENTRIES-1:0] last_c_same_i,
+    input  logic [GAP_ENTRIES-1:0] last_d_more_i,
+    input  logic                   pair_less_i,
+    input  logic                   pair_same_i,
+
+    // Edits
+    output table_edit_t edit_o,
+    output logic        change_o,
+    output logic        touch_valid_o,
+    output logic        touch_o,
+    output logic        opened_o,
+    output logic        merged_o,
+    output logic        busy_o,
+    output logic        query_apply_o
+);
+
+  `include "gfh_assert.svh"
+
+  localparam int unsigned Entries = GAP_ENTRIES;
+  localparam int unsigned Half = SEQ_WIDTH / 2;
+  localparam int unsigned RunCountWidth = $clog2(FILL_RUNS + 1);
+
+  typedef logic [GAP_INDEX_WIDTH:0] count_t;
+  typedef logic [RunCountWidth-1:0] run_count_t;
+
+  typedef enum logic [4:0] {
+    STEP_IDLE          = 5'd0,
+    STEP_TRIM_COMPARE  = 5'd1,
+    STEP_TRIM_APPLY    = 5'd2,
+    STEP_INIT_PREPARE  = 5'd3,
+    STEP_INIT_APPLY    = 5'd4,
+    STEP_RUN_PREPARE   = 5'd5,
+    STEP_RUN_WIDEN     = 5'd6,
+    STEP_RUN_COMPARE   = 5'd7,
+    STEP_RUN_APPLY     = 5'd8,
+    STEP_NEAR_LOW      = 5'd9,
+    STEP_NEAR_HIGH     = 5'd10,
+    STEP_NEAR_COMPARE  = 5'd11,
+    STEP_NEAR_APPLY    = 5'd12,
+    STEP_CUT_PREPARE   = 5'd13,
+    STEP_CUT_COMPARE   = 5'd14,
+    STEP_CUT_APPLY     = 5'd15,
+    STEP_TOUCH_PREPARE = 5'd16,
+    STEP_TOUCH_WIDEN   = 5'd17,
+    STEP_TOUCH_COMPARE = 5'd18,
+    STEP_TOUCH_APPLY   = 5'd19,
+    STEP_QUERY_PREPARE = 5'd20,
+    STEP_QUERY_COMPARE = 5'd21,
+    STEP_QUERY_APPLY   = 5'd22
+  } step_e;
+
+  step_e                      step_q;
+  fill_run_t  [FILL_RUNS-1:0] runs_q;
+  run_count_t                 runs_left_q;
+  run_count_t                 run_at_q;
+  logic                       cut_q;
+  logic                       run_immediate_q;
+  seq_t                       bound_q;
+  stamp_t                     stamp_q;
+  seq_t                       range_first_q;
+  seq_t                       range_last_q;
+  stamp_t                     range_stamp_q;
+  logic       [     Half-1:0] minus_low_q;
+  logic                       minus_borrow_q;
+  logic       [     Half-1:0] plus_low_q;
+  logic                       plus_carry_q;
+  seq_t                       operand_a_q;
+  seq_t                       operand_b_q;
+  seq_t                       operand_c_q;
+  seq_t                       operand_d_q;
+  logic                       dirty_q;
+  seq_t                       init_next_q;
+  seq_t                       near_below_q;
+  seq_t                       near_above_q;
+  logic       [     Half-1:0] near_below_low_q;
+  logic       [     Half-1:0] near_above_low_q;
+  logic                       near_below_borrow_q;
+  logic                       near_above_borrow_q;
+  gap_index_t                 near_index_q;
+  logic                       near_has_below_q;
+  logic                       near_has_above_q;
+  logic       [  Entries-1:0] valid;
+  logic       [  Entries-1:0] touching;
+  logic       [  Entries-1:0] below;
+  logic       [  Entries-1:0] keep;
+  gap_index_t                 lowest_touch;
+  logic                       second_touch;
+  logic                       more_touch;
+  count_t                     below_count;
+  count_t                     keep_count;
+  logic                       near_take_below;
+  gap_t                       merged_entry;
+  seq_t                       cut_last;
+
+  assign busy_o = step_q != STEP_IDLE && step_q != STEP_TRIM_COMPARE &&
+      step_q != STEP_TRIM_APPLY && step_q != STEP_QUERY_PREPARE &&
+      step_q != STEP_QUERY_COMPARE && step_q != STEP_QUERY_APPLY;
+  assign query_apply_o = step_q == STEP_QUERY_APPLY;
+
+  // Range against the entries
+  always_comb begin
+    below_count = '0;
+    keep_count  = '0;
+    for (int slot = 0; slot < Entries; slot++) begin
+      valid[slot] = count_t'(slot) < count_i;
+      touching[slot] = valid[slot] && first_b_at_most_i[slot] && !last_c_less_i[slot];
+      below[slot] = valid[slot] && last_c_less_i[slot];
+      keep[slot] = valid[slot] && first_a_less_i[slot];
+      below_count += count_t'(below[slot]);
+      keep_count += count_t'(keep[slot]);
+    end
+  end
+
+  gfh_lowest_index #(
+      .WIDTH(Entries)
+  ) u_lowest_touch (
+      .bits_i (touching),
+      .index_o(lowest_touch)
+  );
+
+  always_comb begin
+    second_touch = 1'b0;
+    more_touch   = 1'b0;
+    for (int slot = 0; slot < Entries; slot++) begin
+      if (touching[slot] && slot == int'(lowest_touch) + 1) second_touch = 1'b1;
+      if (touching[slot] && slot > int'(lowest_touch) + 1) more_touch = 1'b1;
+    end
+  end
+
+  // Union with the lowest touching entry and the one after it
+  always_comb begin
+    merged_entry          = entry_i[lowest_touch];
+    merged_entry.first    = range_first_q;
+    merged_entry.detected = range_stamp_q;
+    if (first_a_less_i[lowest_touch]) begin
+      merged_entry.first    = entry_i[lowest_touch].first;
+      merged_entry.detected = entry_i[lowest_touch].detected;
+    end
+    merged_entry.last = range_last_q;
+    if (second_touch) begin
+      if (last_d_more_i[lowest_touch+1]) merged_entry.last = entry_i[lowest_touch+1].last;
+    end else if (last_d_more_i[lowest_touch]) begin
+      merged_entry.last = entry_i[lowest_touch].last;
+    end
+    merged_entry.requested = 1'b0;
+  end
+
+  assign cut_last = {operand_a_q[SEQ_WIDTH-1:Half] - Half'(minus_borrow_q), minus_low_q};
+
+  // Edit of each step, in a cycle without a classified change
+  always_comb begin
+    edit_o          = '0;
+    change_o        = 1'b0;
+    touch_valid_o   = 1'b0;
+    touch_o         = 1'b0;
+    opened_o        = 1'b0;
+    merged_o        = 1'b0;
+    near_take_below = 1'b0;
+
+    if (!core_change_i) begin
+      unique case (step_q)
+        STEP_TRIM_APPLY: begin
+          if (!dirty_q && count_i != '0) begin
+            if (last_c_less_i[0]) begin
+              edit_o.remove = 1'b1;
+              change_o      = 1'b1;
+              touch_valid_o = 1'b1;
+              touch_o       = touch_i && count_i != count_t'(1);
+            end else if (first_a_less_i[0]) begin
+              edit_o.modify             = 1'b1;
+              edit_o.modify_local       = 1'b1;
+              edit_o.modify_first       = 1'b1;
+              edit_o.modify_entry.first = operand_a_q;
+              change_o                  = 1'b1;
+            end
+          end
+        end
+        STEP_INIT_APPLY: begin
+          edit_o.clear_all  = 1'b1;
+          edit_o.clear_tags = 1'b1;
+          edit_o.new_count  = pair_less_i ? count_t'(1) : '0;
+          change_o          = 1'b1;
+          touch_valid_o     = 1'b1;
+          touch_o           = pair_less_i;
+          if (pair_less_i) begin
+            opened_o                  = 1'b1;
+            edit_o.modify             = 1'b1;
+            edit_o.modify_entry.first = init_next_q;
+            edit_o.modify_entry.last  = cut_last;
+            edit_o.modify_immediate   = 1'b1;
+          end
+        end
+        STEP_RUN_APPLY: begin
+          change_o = 1'b1;
+          if (touching != '0) begin
+            edit_o.modify = 1'b1;
+            edit_o.modify_index = lowest_touch;
+            edit_o.modify_entry = merged_entry;
+            edit_o.modify_speculative = speculative_i[lowest_touch] ||
+                (second_touch && speculative_i[lowest_touch+1]);
+            edit_o.modify_immediate = immediate_i[lowest_touch] || run_immediate_q ||
+                (second_touch && immediate_i[lowest_touch+1]);
+            if (second_touch) begin
+              edit_o.remove       = 1'b1;
+              edit_o.remove_index = lowest_touch + 1'b1;
+            end
+          end else if (count_i != count_t'(Entries)) begin
+            opened_o                     = 1'b1;
+            edit_o.insert                = 1'b1;
+            edit_o.insert_index          = gap_index_t'(below_count);
+            edit_o.insert_entry.first    = range_first_q;
+            edit_o.insert_entry.last     = range_last_q;
+            edit_o.insert_entry.detected = range_stamp_q;
+            edit_o.insert_immediate      = run_immediate_q;
+          end else begin
+            change_o = 1'b0;
+          end
+        end
+        STEP_NEAR_APPLY: begin
+          merged_o = 1'b1;
+          change_o = 1'b1;
+          near_take_below = near_has_below_q && (!near_has_above_q || pair_less_i || pair_same_i);
+          edit_o.modify = 1'b1;
+          edit_o.modify_index = near_take_below ? near_index_q - 1'b1 : near_index_q;
+          edit_o.modify_local = 1'b1;
+          edit_o.modify_immediate = run_immediate_q;
+          // Offer the whole entry again, because its new part was never requested
+          edit_o.modify_unrequest = 1'b1;
+          edit_o.modify_entry.first = range_first_q;
+          edit_o.modify_entry.last = range_last_q;
+          edit_o.modify_entry.detected = range_stamp_q;
+          edit_o.modify_last = near_take_below;
+          edit_o.modify_first = !near_take_below;
+          edit_o.modify_detected = !near_take_below;
+        end
+        STEP_CUT_APPLY: begin
+          // Entries at or above the bound are the top ones, and the last kept may straddle it
+          edit_o.set_count = 1'b1;
+          edit_o.new_count = keep_count;
+          change_o         = 1'b1;
+          if (keep_count != '0 && !last_c_less_i[gap_index_t'(keep_count-1'b1)]) begin
+            edit_o.modify            = 1'b1;
+            edit_o.modify_index      = gap_index_t'(keep_count - 1'b1);
+            edit_o.modify_local      = 1'b1;
+            edit_o.modify_last       = 1'b1;
+            edit_o.modify_entry.last = cut_last;
+          end
+        end
+        STEP_TOUCH_APPLY: begin
+          touch_valid_o = 1'b1;
+          touch_o       = count_i != '0 && last_c_same_i[gap_index_t'(count_i-1'b1)];
+        end
+        default: begin
+        end
+      endcase
+    end
+  end
+
+  // Step through the work
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      step_q           <= STEP_IDLE;
+      runs_left_q      <= '0;
+      run_at_q         <= '0;
+      cut_q            <= 1'b0;
+      run_immediate_q  <= 1'b0;
+      dirty_q          <= 1'b0;
+      near_has_below_q <= 1'b0;
+      near_has_above_q <= 1'b0;
+    end else begin
+      dirty_q <= dirty_q || core_change_i;
+      if (init_i) begin
+        step_q <= STEP_INIT_PREPARE;
+      end else if (undo_i) begin
+        runs_left_q <= undo_run_count_i;
+        run_at_q <= '0;
+        cut_q <= undo_cut_i;
+        run_immediate_q <= undo_immediate_i;
+        step_q      <= undo_run_count_i != '0 ? STEP_RUN_PREPARE :
+            (undo_cut_i ? STEP_CUT_PREPARE : STEP_TOUCH_PREPARE);
+      end else begin
+        unique case (step_q)
+          STEP_IDLE: begin
+            if (ask_search_i) begin
+              step_q <= STEP_QUERY_PREPARE;
+            end else if (count_i != '0) begin
+              step_q  <= STEP_TRIM_COMPARE;
+              dirty_q <= 1'b0;
+            end
+          end
+          STEP_QUERY_PREPARE: step_q <= STEP_QUERY_COMPARE;
+          STEP_QUERY_COMPARE: step_q <= STEP_QUERY_APPLY;
+          STEP_QUERY_APPLY: begin
+            if (!edit_prev_i) step_q <= STEP_IDLE;
+          end
+          STEP_TRIM_COMPARE:  step_q <= STEP_TRIM_APPLY;
+          STEP_TRIM_APPLY: begin
+            if (!core_change_i) step_q <= STEP_IDLE;
+          end
+          STEP_INIT_PREPARE:  step_q <= STEP_INIT_APPLY;
+          STEP_INIT_APPLY:    step_q <= STEP_IDLE;
+          STEP_RUN_PREPARE:   step_q <= STEP_RUN_WIDEN;
+          STEP_RUN_WIDEN:     step_q <= STEP_RUN_COMPARE;
+          STEP_RUN_COMPARE:   step_q <= STEP_RUN_APPLY;
+          STEP_RUN_APPLY: begin
+            if (touching != '0 && more_touch) begin
+              // Merge again with the range this merge has grown
+              step_q <= STEP_RUN_PREPARE;
+            end else if (touching == '0 && count_i == count_t'(Entries)) begin
+              near_has_below_q <= below_count != '0;
+              near_has_above_q <= below_count != count_t'(Entries);
+              near_index_q     <= gap_index_t'(below_count);
+              step_q           <= STEP_NEAR_LOW;
+            end else if (runs_left_q > 1) begin
+              runs_left_q <= runs_left_q - 1'b1;
+              run_at_q    <= run_at_q + 1'b1;
+              step_q      <= STEP_RUN_PREPARE;
+            end else begin
+              step_q <= cut_q ? STEP_CUT_PREPARE : STEP_TOUCH_PREPARE;
+            end
+          end
+          STEP_NEAR_LOW:      step_q <= STEP_NEAR_HIGH;
+          STEP_NEAR_HIGH:     step_q <= STEP_NEAR_COMPARE;
+          STEP_NEAR_COMPARE:  step_q <= STEP_NEAR_APPLY;
+          STEP_NEAR_APPLY: begin
+            if (runs_left_q > 1) begin
+              runs_left_q <= runs_left_q - 1'b1;
+              run_at_q    <= run_at_q + 1'b1;
+              step_q      <= STEP_RUN_PREPARE;
+            end else begin
+              step_q <= cut_q ? STEP_CUT_PREPARE : STEP_TOUCH_PREPARE;
+            end
+          end
+          STEP_CUT_PREPARE:   step_q <= STEP_CUT_COMPARE;
+          STEP_CUT_COMPARE:   step_q <= STEP_CUT_APPLY;
+          STEP_CUT_APPLY:     step_q <= STEP_TOUCH_PREPARE;
+          STEP_TOUCH_PREPARE: step_q <= STEP_TOUCH_WIDEN;
+          STEP_TOUCH_WIDEN:   step_q <= STEP_TOUCH_COMPARE;
+          STEP_TOUCH_COMPARE: step_q <= STEP_TOUCH_APPLY;
+          STEP_TOUCH_APPLY:   step_q <= STEP_IDLE;
+          default:            step_q <= STEP_IDLE;
+        endcase
+      end
+    end
+  end
+
+  // Operands and partial results
+  always_ff @(posedge clk_i) begin
+    unique case (step_q)
+      STEP_IDLE: begin
+        operand_a_q <= next_i;
+        operand_c_q <= next_i;
+      end
+      STEP_QUERY_PREPARE: begin
+        operand_a_q <= ask_range_i.first;
+        operand_b_q <= ask_range_i.last;
+        operand_c_q <= cursor_i;
+        operand_d_q <= ask_range_i.last;
+      end
+      STEP_RUN_PREPARE: begin
+        {minus_borrow_q, minus_low_q} <= {1'b0, range_first_q[Half-1:0]} - 1'b1;
+        {plus_carry_q, plus_low_q}    <= {1'b0, range_last_q[Half-1:0]} + 1'b1;
+      end
+      STEP_RUN_WIDEN: begin
+        operand_a_q <= range_first_q;
+        operand_d_q <= range_last_q;
+        operand_b_q <= {range_last_q[SEQ_WIDTH-1:Half] + Half'(plus_carry_q), plus_low_q};
+        operand_c_q <= {range_first_q[SEQ_WIDTH-1:Half] - Half'(minus_borrow_q), minus_low_q};
+      end
+      STEP_RUN_APPLY: begin
+        if (touching != '0) begin
+          range_first_q <= merged_entry.first;
+          range_last_q  <= merged_entry.last;
+          range_stamp_q <= merged_entry.detected;
+        end
+      end
+      STEP_NEAR_LOW: begin
+        {near_below_borrow_q, near_below_low_q} <= {1'b0, range_first_q[Half-1:0]} -
+            {1'b0, entry_i[near_index_q-1'b1].last[Half-1:0]};
+        {near_above_borrow_q, near_above_low_q} <= {1'b0,
+            entry_i[near_index_q].first[Half-1:0]} - {1'b0, range_last_q[Half-1:0]};
+      end
+      STEP_NEAR_HIGH: begin
+        near_below_q <= {
+          range_first_q[SEQ_WIDTH-1:Half] - entry_i[near_index_q-1'b1].last[SEQ_WIDTH-1:Half] -
+              Half'(near_below_borrow_q),
+          near_below_low_q
+        };
+        near_above_q <= {
+          entry_i[near_index_q].first[SEQ_WIDTH-1:Half] - range_last_q[SEQ_WIDTH-1:Half] -
+              Half'(near_above_borrow_q),
+          near_above_low_q
+        };
+      end
+      STEP_CUT_PREPARE: begin
+        operand_a_q <= bound_q;
+        operand_c_q <= bound_q;
+        {minus_borrow_q, minus_low_q} <= {1'b0, bound_q[Half-1:0]} - 1'b1;
+      end
+      STEP_TOUCH_PREPARE: begin
+        {minus_borrow_q, minus_low_q} <= {1'b0, head_i[Half-1:0]} - 1'b1;
+      end
+      STEP_TOUCH_WIDEN: begin
+        operand_c_q <= {head_i[SEQ_WIDTH-1:Half] - Half'(minus_borrow_q), minus_low_q};
+      end
+      default: begin
+      end
+    endcase
+
+    // Start a join or an undo afresh, whatever step was under way
+    if (init_i) begin
+      operand_a_q <= init_head_i;
+      init_next_q <= init_next_i;
+      {minus_borrow_q, minus_low_q} <= {1'b0, init_head_i[Half-1:0]} - 1'b1;
+    end else if (undo_i) begin
+      runs_q  <= undo_runs_i;
+      bound_q <= undo_bound_i;
+      stamp_q <= undo_stamp_i;
+    end
+
+    // Load the next run
+    if (undo_i) begin
+      range_first_q <= undo_runs_i[0].first;
+      range_last_q  <= undo_runs_i[0].last;
+      range_stamp_q <= undo_stamp_i;
+    end else if ((step_q == STEP_RUN_APPLY && !(touching != '0 && more_touch) &&
+                  !(touching == '0 && count_i == count_t'(Entries))) ||
+                 step_q == STEP_NEAR_APPLY) begin
+      range_first_q <= runs_q[run_at_q+1'b1].first;
+      range_last_q  <= runs_q[run_at_q+1'b1].last;
+      range_stamp_q <= stamp_q;
+    end
+  end
+
+  // One pair compare serves the join and the nearest-entry choice, each read a step later
+  assign pair_value_o = step_q == STEP_INIT_PREPARE ? init_next_q : near_below_q;
+  assign pair_bound_o = step_q == STEP_INIT_PREPARE ? operand_a_q : near_above_q;
+
+  assign operand_a_o  = operand_a_q;
+  assign operand_b_o  = operand_b_q;
+  assign operand_c_o  = operand_c_q;
+  assign operand_d_o  = operand_d_q;
+
+  // Checks
+  `GFH_ASSERT(runs_within_limit, runs_left_q <= run_count_t'(FILL_RUNS))
+  `GFH_ASSERT(touching_packed,
+              step_q == STEP_RUN_APPLY && touching != '0 |-> count_t'(lowest_touch) == below_count)
+  `GFH_ASSERT(cut_keeps_prefix,
+              step_q == STEP_CUT_APPLY |-> keep == ~({Entries{1'b1}} << keep_count))
+
+endmodule
