@@ -44,7 +44,7 @@ module gfh_seq_lost
   logic                    take;
   logic                    hand;
 
-  // Compare each first sequence with next in halves
+  // Compare first sequences with next
   always_ff @(posedge clk_i) begin
     for (int slot = 0; slot < RANGES; slot++) begin
       high_less_q[slot]   <= range_q[slot].first[SEQ_WIDTH-1:Half] < next_i[SEQ_WIDTH-1:Half];

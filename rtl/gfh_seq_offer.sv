@@ -9,14 +9,14 @@ module gfh_seq_offer
     input logic rst_ni,
     /* verilator lint_on SYNCASYNCNET */
 
-    // Entries as the table holds them, and whether it edits them this cycle
+    // Entries and table edits
     input seq_gap_t [GAP_ENTRIES-1:0] gaps_i,
     input logic     [GAP_ENTRIES-1:0] past_i,
     input logic     [GAP_ENTRIES-1:0] near_i,
     input logic                       edit_i,
     input logic                       init_i,
 
-    // Age of a gap against the arrival stamps
+    // Gap age
     input stamp_t stamp_i,
     input stamp_t gap_wait_i,
     input logic   hurry_i,
@@ -91,7 +91,7 @@ module gfh_seq_offer
   assign mark_valid_o = !offer_valid_o && ready_q != '0 && !stale;
   assign mark_index_o = pick;
 
-  // Hold the offer until the recovery engine takes it
+  // Hold the offer
   logic       offer_valid_q;
   seq_range_t offer_q;
 

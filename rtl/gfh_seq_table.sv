@@ -9,10 +9,10 @@ module gfh_seq_table
     input logic rst_ni,
     /* verilator lint_on SYNCASYNCNET */
 
-    // Change made by a classified message, applied at the end of the cycle
+    // Classified change
     input table_change_t change_i,
 
-    // A failed frame: list its fill runs again, then cut everything at or above its restored head
+    // Failed frame or relisted range
     input logic                                undo_i,
     input logic                                undo_clear_i,
     input fill_run_t [          FILL_RUNS-1:0] undo_runs_i,
@@ -22,7 +22,7 @@ module gfh_seq_table
     input seq_t                                undo_bound_i,
     input stamp_t                              undo_stamp_i,
 
-    // Join: one gap from the first sequence wanted up to the live head
+    // Join
     input logic init_i,
     input seq_t init_next_i,
     input seq_t init_head_i,
@@ -32,12 +32,12 @@ module gfh_seq_table
     input seq_t head_i,
     input logic head_moved_i,
 
-    // Offer taken: mark the entry requested, in a cycle with no other edit
+    // Offer marks
     input  logic       mark_valid_i,
     input  gap_index_t mark_index_i,
     output logic       mark_taken_o,
 
-    // Listed parts of a range, lowest first, one answer beat per part
+    // Listed parts of a range
     input  logic       query_valid_i,
     output logic       query_ready_o,
     input  seq_range_t query_i,
@@ -74,6 +74,9 @@ module gfh_seq_table
   logic                      core_touch;
   seq_events_t               core_events;
   table_edit_t               step_edit;
+  logic                      step_edits;
+  logic                      core_edits;
+  logic                      edits;
   logic                      step_change;
   logic                      step_touch_valid;
   logic                      step_touch;
@@ -101,7 +104,7 @@ module gfh_seq_table
 
   assign core_change = change_i.op != TABLE_NONE;
 
-  // Edit of a classified message
+  // Decode the classified change
   always_comb begin
     core_edit   = '0;
     core_touch  = touch_q;
@@ -112,7 +115,7 @@ module gfh_seq_table
         core_events.opened = 1'b1;
         core_touch = change_i.touch;
         if (touch_q && count != '0 && !entry[gap_index_t'(count-1'b1)].requested) begin
-          // Extend the top entry, which ends right below the range
+          // Extend the touching top entry
           core_edit.modify             = 1'b1;
           core_edit.modify_index       = gap_index_t'(count - 1'b1);
           core_edit.modify_local       = 1'b1;
@@ -120,7 +123,7 @@ module gfh_seq_table
           core_edit.modify_entry.last  = change_i.last;
           core_edit.modify_speculative = change_i.speculative;
         end else if (count == count_t'(Entries)) begin
-          // Join the range to its nearest entry, the top one, when the table is full
+          // Merge into the top entry when full
           core_events.merged           = 1'b1;
           core_edit.modify             = 1'b1;
           core_edit.modify_index       = gap_index_t'(Entries - 1);
@@ -188,15 +191,25 @@ module gfh_seq_table
   // Pick the edit of the cycle
   always_comb begin
     edit = core_change ? core_edit : step_edit;
-    // Leave no entry marked as the frame's own once the frame has resolved
+    // Clear the tags of a resolved frame
     if (undo_i && undo_clear_i) edit.clear_tags = 1'b1;
   end
 
   assign touch_d = step_touch_valid ? step_touch : core_touch;
 
+  // Whether the cycle edits, from the operation alone so that it settles early
+  always_comb begin
+    unique case (change_i.op)
+      TABLE_APPEND, TABLE_FILL_REMOVE, TABLE_FILL_FIRST, TABLE_FILL_LAST: core_edits = 1'b1;
+      TABLE_FILL_SPLIT: core_edits = count != count_t'(Entries);
+      default: core_edits = 1'b0;
+    endcase
+  end
+
+  assign edits = core_change ? core_edits : step_edits;
+
   // Mark an offered entry only in a cycle that edits nothing else, so its index still holds
-  assign mark = mark_valid_i &&
-      !(edit.modify || edit.insert || edit.remove || edit.set_count || edit.clear_all);
+  assign mark  = mark_valid_i && !edits;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -278,6 +291,7 @@ module gfh_seq_table
       .pair_less_i      (pair_less),
       .pair_same_i      (pair_same),
       .edit_o           (step_edit),
+      .edits_o          (step_edits),
       .change_o         (step_change),
       .touch_valid_o    (step_touch_valid),
       .touch_o          (step_touch),
@@ -325,8 +339,7 @@ module gfh_seq_table
   end
 
   assign count_o = count;
-  assign edit_o = edit.modify || edit.insert || edit.remove || edit.set_count ||
-      edit.clear_all || mark;
+  assign edit_o = edits || mark;
   assign mark_taken_o = mark;
   assign grows_o = (touch_q && count != '0) || count == count_t'(Entries);
   assign changed_o = step_change;
@@ -339,6 +352,9 @@ module gfh_seq_table
 
   // Checks
   `GFH_ASSERT(one_edit_source, !(core_change && step_change))
+  `GFH_ASSERT(
+      edits_match,
+      edits == (edit.modify || edit.insert || edit.remove || edit.set_count || edit.clear_all))
   `GFH_ASSERT(no_core_change_while_busy, busy_o |-> !core_change)
   `GFH_ASSERT(mark_only_listed, mark_taken_o |-> count_t'(mark_index_i) < count)
 

@@ -31,8 +31,7 @@ module gfh_seq_table_compare
   localparam int unsigned Entries = GAP_ENTRIES;
   localparam int unsigned Half = SEQ_WIDTH / 2;
 
-  // Less and equal of one half come from a single tree over the bits, in place of a subtractor and
-  // a separate equality. Each step joins every window with the one above it.
+  // Less and equal of one half from one tree
   function automatic logic [1:0] compare_half(logic [Half-1:0] value, logic [Half-1:0] bound);
     logic [Half-1:0] less_bits;
     logic [Half-1:0] equal_bits;

@@ -9,7 +9,7 @@ module gfh_seq_table_query
     input logic rst_ni,
     /* verilator lint_on SYNCASYNCNET */
 
-    // Listed parts of a range, lowest first, one answer beat per part
+    // Listed parts of a range
     input  logic       query_valid_i,
     output logic       query_ready_o,
     input  seq_range_t query_i,
@@ -64,7 +64,7 @@ module gfh_seq_table_query
   seq_range_t               part;
   logic                     found;
 
-  // Entries past the cursor that reach into the range
+  // Find entries past the cursor
   always_comb begin
     for (int slot = 0; slot < Entries; slot++) begin
       hits[slot] = count_t'(slot) < count_i && !last_c_less_i[slot] &&
@@ -79,7 +79,7 @@ module gfh_seq_table_query
       .index_o(index)
   );
 
-  // Part of the lowest hit inside the range
+  // Clip the lowest hit to the range
   always_comb begin
     more = 1'b0;
     for (int slot = 0; slot < Entries; slot++) begin

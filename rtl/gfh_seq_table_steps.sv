@@ -57,6 +57,7 @@ module gfh_seq_table_steps
 
     // Edits
     output table_edit_t edit_o,
+    output logic        edits_o,
     output logic        change_o,
     output logic        touch_valid_o,
     output logic        touch_o,
@@ -82,8 +83,8 @@ module gfh_seq_table_steps
     STEP_INIT_PREPARE  = 5'd3,
     STEP_INIT_APPLY    = 5'd4,
     STEP_RUN_PREPARE   = 5'd5,
-    STEP_RUN_WIDEN     = 5'd6,
-    STEP_RUN_COMPARE   = 5'd7,
+    STEP_RUN_COMPARE   = 5'd6,
+    STEP_RUN_SELECT    = 5'd7,
     STEP_RUN_APPLY     = 5'd8,
     STEP_NEAR_LOW      = 5'd9,
     STEP_NEAR_HIGH     = 5'd10,
@@ -114,8 +115,6 @@ module gfh_seq_table_steps
   stamp_t                     range_stamp_q;
   logic       [     Half-1:0] minus_low_q;
   logic                       minus_borrow_q;
-  logic       [     Half-1:0] plus_low_q;
-  logic                       plus_carry_q;
   seq_t                       operand_a_q;
   seq_t                       operand_b_q;
   seq_t                       operand_c_q;
@@ -142,6 +141,21 @@ module gfh_seq_table_steps
   count_t                     keep_count;
   logic                       near_take_below;
   gap_t                       merged_entry;
+  logic       [  Entries-1:0] kept_top;
+  gap_index_t                 kept_index;
+  logic                       kept_straddles;
+  logic                       touch_any_q;
+  logic                       second_q;
+  logic                       more_q;
+  gap_index_t                 lowest_q;
+  count_t                     below_count_q;
+  gap_t                       merged_q;
+  logic       [     Half-1:0] last_plus_low;
+  logic                       last_plus_carry;
+  logic       [     Half-1:0] first_minus_low;
+  logic                       first_minus_borrow;
+  seq_t                       range_last_plus;
+  seq_t                       range_first_minus;
   seq_t                       cut_last;
 
   assign busy_o = step_q != STEP_IDLE && step_q != STEP_TRIM_COMPARE &&
@@ -149,7 +163,7 @@ module gfh_seq_table_steps
       step_q != STEP_QUERY_COMPARE && step_q != STEP_QUERY_APPLY;
   assign query_apply_o = step_q == STEP_QUERY_APPLY;
 
-  // Range against the entries
+  // Place the range
   always_comb begin
     below_count = '0;
     keep_count  = '0;
@@ -179,7 +193,7 @@ module gfh_seq_table_steps
     end
   end
 
-  // Union with the lowest touching entry and the one after it
+  // Merge with touching entries
   always_comb begin
     merged_entry          = entry_i[lowest_touch];
     merged_entry.first    = range_first_q;
@@ -197,9 +211,42 @@ module gfh_seq_table_steps
     merged_entry.requested = 1'b0;
   end
 
+  // Keep the union for the next step, so the edit starts at a flop
+  always_ff @(posedge clk_i) begin
+    touch_any_q   <= touching != '0;
+    second_q      <= second_touch;
+    more_q        <= more_touch;
+    lowest_q      <= lowest_touch;
+    below_count_q <= below_count;
+    merged_q      <= merged_entry;
+  end
+
+  // Widen the range by one
+  assign {last_plus_carry, last_plus_low} = {1'b0, range_last_q[Half-1:0]} + 1'b1;
+  assign {first_minus_borrow, first_minus_low} = {1'b0, range_first_q[Half-1:0]} - 1'b1;
+  assign range_last_plus = {
+    last_plus_carry ? Half'(range_last_q[SEQ_WIDTH-1:Half] + 1'b1) : range_last_q[SEQ_WIDTH-1:Half],
+    last_plus_low
+  };
+  assign range_first_minus = {
+    first_minus_borrow ? Half'(range_first_q[SEQ_WIDTH-1:Half] - 1'b1) :
+        range_first_q[SEQ_WIDTH-1:Half],
+    first_minus_low
+  };
+
+  // Find the top kept entry. The kept entries are always the lowest ones.
+  always_comb begin
+    kept_top   = keep & ~(keep >> 1);
+    kept_index = '0;
+    for (int slot = 0; slot < Entries; slot++) begin
+      if (kept_top[slot]) kept_index |= gap_index_t'(slot);
+    end
+    kept_straddles = |(kept_top & ~last_c_less_i);
+  end
+
   assign cut_last = {operand_a_q[SEQ_WIDTH-1:Half] - Half'(minus_borrow_q), minus_low_q};
 
-  // Edit of each step, in a cycle without a classified change
+  // Edit of each step
   always_comb begin
     edit_o          = '0;
     change_o        = 1'b0;
@@ -244,22 +291,22 @@ module gfh_seq_table_steps
         end
         STEP_RUN_APPLY: begin
           change_o = 1'b1;
-          if (touching != '0) begin
+          if (touch_any_q) begin
             edit_o.modify = 1'b1;
-            edit_o.modify_index = lowest_touch;
-            edit_o.modify_entry = merged_entry;
-            edit_o.modify_speculative = speculative_i[lowest_touch] ||
-                (second_touch && speculative_i[lowest_touch+1]);
-            edit_o.modify_immediate = immediate_i[lowest_touch] || run_immediate_q ||
-                (second_touch && immediate_i[lowest_touch+1]);
-            if (second_touch) begin
+            edit_o.modify_index = lowest_q;
+            edit_o.modify_entry = merged_q;
+            edit_o.modify_speculative = speculative_i[lowest_q] ||
+                (second_q && speculative_i[lowest_q+1]);
+            edit_o.modify_immediate = immediate_i[lowest_q] || run_immediate_q ||
+                (second_q && immediate_i[lowest_q+1]);
+            if (second_q) begin
               edit_o.remove       = 1'b1;
-              edit_o.remove_index = lowest_touch + 1'b1;
+              edit_o.remove_index = lowest_q + 1'b1;
             end
           end else if (count_i != count_t'(Entries)) begin
             opened_o                     = 1'b1;
             edit_o.insert                = 1'b1;
-            edit_o.insert_index          = gap_index_t'(below_count);
+            edit_o.insert_index          = gap_index_t'(below_count_q);
             edit_o.insert_entry.first    = range_first_q;
             edit_o.insert_entry.last     = range_last_q;
             edit_o.insert_entry.detected = range_stamp_q;
@@ -290,9 +337,9 @@ module gfh_seq_table_steps
           edit_o.set_count = 1'b1;
           edit_o.new_count = keep_count;
           change_o         = 1'b1;
-          if (keep_count != '0 && !last_c_less_i[gap_index_t'(keep_count-1'b1)]) begin
+          if (kept_straddles) begin
             edit_o.modify            = 1'b1;
-            edit_o.modify_index      = gap_index_t'(keep_count - 1'b1);
+            edit_o.modify_index      = kept_index;
             edit_o.modify_local      = 1'b1;
             edit_o.modify_last       = 1'b1;
             edit_o.modify_entry.last = cut_last;
@@ -351,17 +398,17 @@ module gfh_seq_table_steps
           end
           STEP_INIT_PREPARE:  step_q <= STEP_INIT_APPLY;
           STEP_INIT_APPLY:    step_q <= STEP_IDLE;
-          STEP_RUN_PREPARE:   step_q <= STEP_RUN_WIDEN;
-          STEP_RUN_WIDEN:     step_q <= STEP_RUN_COMPARE;
-          STEP_RUN_COMPARE:   step_q <= STEP_RUN_APPLY;
+          STEP_RUN_PREPARE:   step_q <= STEP_RUN_COMPARE;
+          STEP_RUN_COMPARE:   step_q <= STEP_RUN_SELECT;
+          STEP_RUN_SELECT:    step_q <= STEP_RUN_APPLY;
           STEP_RUN_APPLY: begin
-            if (touching != '0 && more_touch) begin
-              // Merge again with the range this merge has grown
+            if (touch_any_q && more_q) begin
+              // Merge again with the grown range
               step_q <= STEP_RUN_PREPARE;
-            end else if (touching == '0 && count_i == count_t'(Entries)) begin
-              near_has_below_q <= below_count != '0;
-              near_has_above_q <= below_count != count_t'(Entries);
-              near_index_q     <= gap_index_t'(below_count);
+            end else if (!touch_any_q && count_i == count_t'(Entries)) begin
+              near_has_below_q <= below_count_q != '0;
+              near_has_above_q <= below_count_q != count_t'(Entries);
+              near_index_q     <= gap_index_t'(below_count_q);
               step_q           <= STEP_NEAR_LOW;
             end else if (runs_left_q > 1) begin
               runs_left_q <= runs_left_q - 1'b1;
@@ -410,20 +457,16 @@ module gfh_seq_table_steps
         operand_d_q <= ask_range_i.last;
       end
       STEP_RUN_PREPARE: begin
-        {minus_borrow_q, minus_low_q} <= {1'b0, range_first_q[Half-1:0]} - 1'b1;
-        {plus_carry_q, plus_low_q}    <= {1'b0, range_last_q[Half-1:0]} + 1'b1;
-      end
-      STEP_RUN_WIDEN: begin
         operand_a_q <= range_first_q;
+        operand_b_q <= range_last_plus;
+        operand_c_q <= range_first_minus;
         operand_d_q <= range_last_q;
-        operand_b_q <= {range_last_q[SEQ_WIDTH-1:Half] + Half'(plus_carry_q), plus_low_q};
-        operand_c_q <= {range_first_q[SEQ_WIDTH-1:Half] - Half'(minus_borrow_q), minus_low_q};
       end
       STEP_RUN_APPLY: begin
-        if (touching != '0) begin
-          range_first_q <= merged_entry.first;
-          range_last_q  <= merged_entry.last;
-          range_stamp_q <= merged_entry.detected;
+        if (touch_any_q) begin
+          range_first_q <= merged_q.first;
+          range_last_q  <= merged_q.last;
+          range_stamp_q <= merged_q.detected;
         end
       end
       STEP_NEAR_LOW: begin
@@ -475,8 +518,8 @@ module gfh_seq_table_steps
       range_first_q <= undo_runs_i[0].first;
       range_last_q  <= undo_runs_i[0].last;
       range_stamp_q <= undo_stamp_i;
-    end else if ((step_q == STEP_RUN_APPLY && !(touching != '0 && more_touch) &&
-                  !(touching == '0 && count_i == count_t'(Entries))) ||
+    end else if ((step_q == STEP_RUN_APPLY && !(touch_any_q && more_q) &&
+                  !(!touch_any_q && count_i == count_t'(Entries))) ||
                  step_q == STEP_NEAR_APPLY) begin
       range_first_q <= runs_q[run_at_q+1'b1].first;
       range_last_q  <= runs_q[run_at_q+1'b1].last;
@@ -488,15 +531,20 @@ module gfh_seq_table_steps
   assign pair_value_o = step_q == STEP_INIT_PREPARE ? init_next_q : near_below_q;
   assign pair_bound_o = step_q == STEP_INIT_PREPARE ? operand_a_q : near_above_q;
 
-  assign operand_a_o  = operand_a_q;
-  assign operand_b_o  = operand_b_q;
-  assign operand_c_o  = operand_c_q;
-  assign operand_d_o  = operand_d_q;
+  assign operand_a_o = operand_a_q;
+  assign operand_b_o = operand_b_q;
+  assign operand_c_o = operand_c_q;
+  assign operand_d_o = operand_d_q;
+
+  assign edits_o = edit_o.modify || edit_o.insert || edit_o.remove || edit_o.set_count ||
+      edit_o.clear_all;
 
   // Checks
   `GFH_ASSERT(runs_within_limit, runs_left_q <= run_count_t'(FILL_RUNS))
   `GFH_ASSERT(touching_packed,
-              step_q == STEP_RUN_APPLY && touching != '0 |-> count_t'(lowest_touch) == below_count)
+              step_q == STEP_RUN_SELECT && touching != '0 |-> count_t'(lowest_touch) == below_count)
+  `GFH_ASSERT(kept_top_found,
+              step_q == STEP_CUT_APPLY && keep != '0 |-> count_t'(kept_index) == keep_count - 1'b1)
   `GFH_ASSERT(cut_keeps_prefix,
               step_q == STEP_CUT_APPLY |-> keep == ~({Entries{1'b1}} << keep_count))
 

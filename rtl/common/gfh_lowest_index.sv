@@ -13,7 +13,7 @@ module gfh_lowest_index #(
   logic   [WIDTH-1:0] found;
   index_t             index [WIDTH];
 
-  // Join pairs, then pairs of pairs, so the depth grows with log2 of the width
+  // Join pairs, then pairs of pairs
   always_comb begin
     for (int slot = 0; slot < WIDTH; slot++) begin
       found[slot] = bits_i[slot];
@@ -28,7 +28,7 @@ module gfh_lowest_index #(
     index_o = index[0];
 
 `ifndef SYNTHESIS
-    // Check the index names a set bit with none below it
+    // Check the lowest set bit
     if (bits_i != '0) begin
       lowest_set :
       assert (bits_i[index_o] && (bits_i & ~({WIDTH{1'b1}} << index_o)) == '0)

@@ -76,8 +76,7 @@ module m23_check
   logic near_step;
 
   assign near_write = !init_i && !undo_i && (u_table.u_steps.step_q == StepRunApply) &&
-      !((u_table.u_steps.touching != '0) && u_table.u_steps.more_touch) &&
-      (u_table.u_steps.touching == '0) &&
+      !(u_table.u_steps.touch_any_q && u_table.u_steps.more_q) && !u_table.u_steps.touch_any_q &&
       (u_table.u_steps.count_i == (GAP_INDEX_WIDTH + 1)'(GAP_ENTRIES));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
