@@ -75,6 +75,31 @@ module gfh_seq_table_steps
 
   typedef logic [GAP_INDEX_WIDTH:0] count_t;
   typedef logic [RunCountWidth-1:0] run_count_t;
+  typedef logic [Half-1:0] half_t;
+
+  // Add or take one in one half, written as bit logic so that synthesis can balance the chain.
+  // The top bit returned is the carry or borrow out.
+  function automatic logic [Half:0] plus_one(half_t value);
+    half_t result;
+    logic  ones_below;
+    ones_below = 1'b1;
+    for (int position = 0; position < Half; position++) begin
+      result[position] = value[position] ^ ones_below;
+      ones_below = ones_below && value[position];
+    end
+    return {ones_below, result};
+  endfunction
+
+  function automatic logic [Half:0] minus_one(half_t value);
+    half_t result;
+    logic  zeros_below;
+    zeros_below = 1'b1;
+    for (int position = 0; position < Half; position++) begin
+      result[position] = value[position] ^ zeros_below;
+      zeros_below = zeros_below && !value[position];
+    end
+    return {zeros_below, result};
+  endfunction
 
   typedef enum logic [4:0] {
     STEP_IDLE          = 5'd0,
@@ -128,6 +153,7 @@ module gfh_seq_table_steps
   logic                       near_below_borrow_q;
   logic                       near_above_borrow_q;
   gap_index_t                 near_index_q;
+  gap_index_t                 near_below_index_q;
   logic                       near_has_below_q;
   logic                       near_has_above_q;
   logic       [  Entries-1:0] valid;
@@ -150,13 +176,16 @@ module gfh_seq_table_steps
   gap_index_t                 lowest_q;
   count_t                     below_count_q;
   gap_t                       merged_q;
-  logic       [     Half-1:0] last_plus_low;
+  half_t                      last_plus_low;
   logic                       last_plus_carry;
-  logic       [     Half-1:0] first_minus_low;
+  half_t                      first_minus_low;
   logic                       first_minus_borrow;
+  half_t                      last_plus_high;
+  half_t                      first_minus_high;
   seq_t                       range_last_plus;
   seq_t                       range_first_minus;
-  seq_t                       cut_last;
+  seq_t                       cut_last_q;
+  half_t                      head_high_minus;
 
   assign busy_o = step_q != STEP_IDLE && step_q != STEP_TRIM_COMPARE &&
       step_q != STEP_TRIM_APPLY && step_q != STEP_QUERY_PREPARE &&
@@ -222,16 +251,15 @@ module gfh_seq_table_steps
   end
 
   // Widen the range by one
-  assign {last_plus_carry, last_plus_low} = {1'b0, range_last_q[Half-1:0]} + 1'b1;
-  assign {first_minus_borrow, first_minus_low} = {1'b0, range_first_q[Half-1:0]} - 1'b1;
+  assign {last_plus_carry, last_plus_low} = plus_one(range_last_q[Half-1:0]);
+  assign {first_minus_borrow, first_minus_low} = minus_one(range_first_q[Half-1:0]);
+  assign last_plus_high = Half'(plus_one(range_last_q[SEQ_WIDTH-1:Half]));
+  assign first_minus_high = Half'(minus_one(range_first_q[SEQ_WIDTH-1:Half]));
   assign range_last_plus = {
-    last_plus_carry ? Half'(range_last_q[SEQ_WIDTH-1:Half] + 1'b1) : range_last_q[SEQ_WIDTH-1:Half],
-    last_plus_low
+    last_plus_carry ? last_plus_high : range_last_q[SEQ_WIDTH-1:Half], last_plus_low
   };
   assign range_first_minus = {
-    first_minus_borrow ? Half'(range_first_q[SEQ_WIDTH-1:Half] - 1'b1) :
-        range_first_q[SEQ_WIDTH-1:Half],
-    first_minus_low
+    first_minus_borrow ? first_minus_high : range_first_q[SEQ_WIDTH-1:Half], first_minus_low
   };
 
   // Find the top kept entry. The kept entries are always the lowest ones.
@@ -244,7 +272,15 @@ module gfh_seq_table_steps
     kept_straddles = |(kept_top & ~last_c_less_i);
   end
 
-  assign cut_last = {operand_a_q[SEQ_WIDTH-1:Half] - Half'(minus_borrow_q), minus_low_q};
+  // Work out the new last of a cut or a join a step ahead, off the edit path
+  always_ff @(posedge clk_i) begin
+    cut_last_q <= {
+      minus_borrow_q ? Half'(minus_one(
+          operand_a_q[SEQ_WIDTH-1:Half]
+      )) : operand_a_q[SEQ_WIDTH-1:Half],
+      minus_low_q
+    };
+  end
 
   // Edit of each step
   always_comb begin
@@ -285,7 +321,7 @@ module gfh_seq_table_steps
             opened_o                  = 1'b1;
             edit_o.modify             = 1'b1;
             edit_o.modify_entry.first = init_next_q;
-            edit_o.modify_entry.last  = cut_last;
+            edit_o.modify_entry.last  = cut_last_q;
             edit_o.modify_immediate   = 1'b1;
           end
         end
@@ -320,7 +356,7 @@ module gfh_seq_table_steps
           change_o = 1'b1;
           near_take_below = near_has_below_q && (!near_has_above_q || pair_less_i || pair_same_i);
           edit_o.modify = 1'b1;
-          edit_o.modify_index = near_take_below ? near_index_q - 1'b1 : near_index_q;
+          edit_o.modify_index = near_take_below ? near_below_index_q : near_index_q;
           edit_o.modify_local = 1'b1;
           edit_o.modify_immediate = run_immediate_q;
           // Offer the whole entry again, because its new part was never requested
@@ -342,7 +378,7 @@ module gfh_seq_table_steps
             edit_o.modify_index      = kept_index;
             edit_o.modify_local      = 1'b1;
             edit_o.modify_last       = 1'b1;
-            edit_o.modify_entry.last = cut_last;
+            edit_o.modify_entry.last = cut_last_q;
           end
         end
         STEP_TOUCH_APPLY: begin
@@ -406,10 +442,11 @@ module gfh_seq_table_steps
               // Merge again with the grown range
               step_q <= STEP_RUN_PREPARE;
             end else if (!touch_any_q && count_i == count_t'(Entries)) begin
-              near_has_below_q <= below_count_q != '0;
-              near_has_above_q <= below_count_q != count_t'(Entries);
-              near_index_q     <= gap_index_t'(below_count_q);
-              step_q           <= STEP_NEAR_LOW;
+              near_has_below_q   <= below_count_q != '0;
+              near_has_above_q   <= below_count_q != count_t'(Entries);
+              near_index_q       <= gap_index_t'(below_count_q);
+              near_below_index_q <= gap_index_t'(below_count_q - 1'b1);
+              step_q             <= STEP_NEAR_LOW;
             end else if (runs_left_q > 1) begin
               runs_left_q <= runs_left_q - 1'b1;
               run_at_q    <= run_at_q + 1'b1;
@@ -471,13 +508,13 @@ module gfh_seq_table_steps
       end
       STEP_NEAR_LOW: begin
         {near_below_borrow_q, near_below_low_q} <= {1'b0, range_first_q[Half-1:0]} -
-            {1'b0, entry_i[near_index_q-1'b1].last[Half-1:0]};
+            {1'b0, entry_i[near_below_index_q].last[Half-1:0]};
         {near_above_borrow_q, near_above_low_q} <= {1'b0,
             entry_i[near_index_q].first[Half-1:0]} - {1'b0, range_last_q[Half-1:0]};
       end
       STEP_NEAR_HIGH: begin
         near_below_q <= {
-          range_first_q[SEQ_WIDTH-1:Half] - entry_i[near_index_q-1'b1].last[SEQ_WIDTH-1:Half] -
+          range_first_q[SEQ_WIDTH-1:Half] - entry_i[near_below_index_q].last[SEQ_WIDTH-1:Half] -
               Half'(near_below_borrow_q),
           near_below_low_q
         };
@@ -490,13 +527,13 @@ module gfh_seq_table_steps
       STEP_CUT_PREPARE: begin
         operand_a_q <= bound_q;
         operand_c_q <= bound_q;
-        {minus_borrow_q, minus_low_q} <= {1'b0, bound_q[Half-1:0]} - 1'b1;
+        {minus_borrow_q, minus_low_q} <= minus_one(bound_q[Half-1:0]);
       end
       STEP_TOUCH_PREPARE: begin
-        {minus_borrow_q, minus_low_q} <= {1'b0, head_i[Half-1:0]} - 1'b1;
+        {minus_borrow_q, minus_low_q} <= minus_one(head_i[Half-1:0]);
       end
       STEP_TOUCH_WIDEN: begin
-        operand_c_q <= {head_i[SEQ_WIDTH-1:Half] - Half'(minus_borrow_q), minus_low_q};
+        operand_c_q <= {minus_borrow_q ? head_high_minus : head_i[SEQ_WIDTH-1:Half], minus_low_q};
       end
       default: begin
       end
@@ -506,7 +543,7 @@ module gfh_seq_table_steps
     if (init_i) begin
       operand_a_q <= init_head_i;
       init_next_q <= init_next_i;
-      {minus_borrow_q, minus_low_q} <= {1'b0, init_head_i[Half-1:0]} - 1'b1;
+      {minus_borrow_q, minus_low_q} <= minus_one(init_head_i[Half-1:0]);
     end else if (undo_i) begin
       runs_q  <= undo_runs_i;
       bound_q <= undo_bound_i;
@@ -539,7 +576,13 @@ module gfh_seq_table_steps
   assign edits_o = edit_o.modify || edit_o.insert || edit_o.remove || edit_o.set_count ||
       edit_o.clear_all;
 
+  assign head_high_minus = Half'(minus_one(head_i[SEQ_WIDTH-1:Half]));
+
   // Checks
+  `GFH_ASSERT(widen_exact,
+              range_last_plus == range_last_q + 1'b1 && range_first_minus == range_first_q - 1'b1)
+  `GFH_ASSERT(cut_last_exact, $past(step_q == STEP_CUT_COMPARE || step_q == STEP_INIT_PREPARE)
+                              |-> cut_last_q == $past(operand_a_q) - 1'b1)
   `GFH_ASSERT(runs_within_limit, runs_left_q <= run_count_t'(FILL_RUNS))
   `GFH_ASSERT(touching_packed,
               step_q == STEP_RUN_SELECT && touching != '0 |-> count_t'(lowest_touch) == below_count)
