@@ -186,6 +186,7 @@ module gfh_seq_table_steps
   seq_t                       range_first_minus;
   seq_t                       cut_last_q;
   half_t                      head_high_minus;
+  half_t                      operand_high_minus;
 
   assign busy_o = step_q != STEP_IDLE && step_q != STEP_TRIM_COMPARE &&
       step_q != STEP_TRIM_APPLY && step_q != STEP_QUERY_PREPARE &&
@@ -273,12 +274,11 @@ module gfh_seq_table_steps
   end
 
   // Work out the new last of a cut or a join a step ahead, off the edit path
+  assign operand_high_minus = Half'(minus_one(operand_a_q[SEQ_WIDTH-1:Half]));
+
   always_ff @(posedge clk_i) begin
     cut_last_q <= {
-      minus_borrow_q ? Half'(minus_one(
-          operand_a_q[SEQ_WIDTH-1:Half]
-      )) : operand_a_q[SEQ_WIDTH-1:Half],
-      minus_low_q
+      minus_borrow_q ? operand_high_minus : operand_a_q[SEQ_WIDTH-1:Half], minus_low_q
     };
   end
 
