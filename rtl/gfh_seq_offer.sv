@@ -9,14 +9,14 @@ module gfh_seq_offer
     input logic rst_ni,
     /* verilator lint_on SYNCASYNCNET */
 
-    // Entries as the table holds them, and whether it edits them this cycle
+    // Entries and table edits
     input seq_gap_t [GAP_ENTRIES-1:0] gaps_i,
     input logic     [GAP_ENTRIES-1:0] past_i,
     input logic     [GAP_ENTRIES-1:0] near_i,
     input logic                       edit_i,
     input logic                       init_i,
 
-    // Age of a gap against the arrival stamps
+    // Gap age
     input stamp_t stamp_i,
     input stamp_t gap_wait_i,
     input logic   hurry_i,
@@ -35,23 +35,6 @@ module gfh_seq_offer
   `include "gfh_assert.svh"
 
   localparam int unsigned Entries = GAP_ENTRIES;
-
-  // Lowest set bit as an index, from a balanced tree of pairs
-  function automatic gap_index_t lowest_index(logic [Entries-1:0] bits);
-    logic       [Entries-1:0] found;
-    gap_index_t               index [Entries];
-    for (int slot = 0; slot < Entries; slot++) begin
-      found[slot] = bits[slot];
-      index[slot] = gap_index_t'(slot);
-    end
-    for (int width = 1; width < Entries; width *= 2) begin
-      for (int node = 0; node + width < Entries; node += 2 * width) begin
-        if (!found[node]) index[node] = index[node+width];
-        found[node] = found[node] || found[node+width];
-      end
-    end
-    return index[0];
-  endfunction
 
   // Age and state of every entry
   stamp_t [Entries-1:0] elapsed_q;
@@ -96,14 +79,19 @@ module gfh_seq_offer
   gap_index_t pick;
   logic       stale;
 
-  assign pick = lowest_index(ready_q);
+  gfh_lowest_index #(
+      .WIDTH(Entries)
+  ) u_pick (
+      .bits_i (ready_q),
+      .index_o(pick)
+  );
 
   // The past bits come a cycle later than the entries, so three quiet cycles are needed
   assign stale = edit_q || edit_qq || edit_qqq || init_i;
   assign mark_valid_o = !offer_valid_o && ready_q != '0 && !stale;
   assign mark_index_o = pick;
 
-  // Hold the offer until the recovery engine takes it
+  // Hold the offer
   logic       offer_valid_q;
   seq_range_t offer_q;
 

@@ -4,6 +4,7 @@ rtl/common/gfh_skid.sv
 rtl/common/gfh_ram_1p.sv
 rtl/common/gfh_ram_1r1w.sv
 rtl/common/gfh_fifo.sv
+rtl/common/gfh_lowest_index.sv
 rtl/gfh_rx.sv
 rtl/gfh_dgram_parse.sv
 rtl/gfh_dgram.sv
@@ -11,6 +12,10 @@ rtl/gfh_arb_buffer.sv
 rtl/gfh_arb_line.sv
 rtl/gfh_arb_replay.sv
 rtl/gfh_arb.sv
+rtl/gfh_seq_table_entries.sv
+rtl/gfh_seq_table_compare.sv
+rtl/gfh_seq_table_steps.sv
+rtl/gfh_seq_table_query.sv
 rtl/gfh_seq_table.sv
 rtl/gfh_seq_offer.sv
 rtl/gfh_seq_lost.sv
