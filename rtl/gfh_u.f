@@ -14,6 +14,9 @@ rtl/gfh_arb.sv
 rtl/gfh_seq_table.sv
 rtl/gfh_seq_offer.sv
 rtl/gfh_seq_lost.sv
+rtl/gfh_seq_pkg.sv
+rtl/gfh_seq_compare.sv
+rtl/gfh_seq_decide.sv
 rtl/gfh_seq.sv
 rtl/gfh_arb_seq.sv
 rtl/gfh_hold_banks.sv

@@ -8,6 +8,9 @@ rtl/gfh_arb_line.sv
 rtl/gfh_arb_replay.sv
 rtl/gfh_arb.sv
 rtl/gfh_seq_table.sv
+rtl/gfh_seq_pkg.sv
+rtl/gfh_seq_compare.sv
+rtl/gfh_seq_decide.sv
 rtl/gfh_seq.sv
 dv/unit/gfh_arb/tb_gfh_seq_stub.sv
 dv/unit/gfh_arb/tb_gfh_arb.sv

@@ -1,0 +1,207 @@
+// Sequencer compare stage
+
+module gfh_seq_compare
+  import gfh_pkg::*;
+  import gfh_seq_pkg::*;
+(
+    input logic clk_i,
+    // Assertions sample rst_ni in disable iff
+    /* verilator lint_off SYNCASYNCNET */
+    input logic rst_ni,
+    /* verilator lint_on SYNCASYNCNET */
+
+    // Messages arriving and the state they are compared with
+    input seq_query_t [    SEQ_PORTS-1:0] query_i,
+    input seq_t                           next_i,
+    input seq_t                           head_i,
+    input seq_t                           open_low_i,
+    input seq_t                           open_head_i,
+    input seq_t                           run_next_i,
+    input seq_gap_t   [  GAP_ENTRIES-1:0] gaps_i,
+    input logic       [GAP_INDEX_WIDTH:0] count_i,
+
+    // Messages deciding and their compares
+    output seq_query_t   [  SEQ_PORTS-1:0] query_o,
+    output seq_compare_t [  SEQ_PORTS-1:0] compare_o,
+    output seq_t         [  SEQ_PORTS-1:0] plus_o,
+    output seq_t         [  SEQ_PORTS-1:0] minus_o,
+    output logic         [GAP_ENTRIES-1:0] listed_o,
+    output logic                           first_below_o,
+    output gap_index_t                     top_o,
+    output logic                           next_stable_o,
+    output logic                           next_step_o,
+    output logic         [GAP_ENTRIES-1:0] near_o
+);
+
+  `include "gfh_assert.svh"
+
+  localparam int unsigned Ports = SEQ_PORTS;
+  localparam int unsigned Entries = GAP_ENTRIES;
+  localparam int unsigned Half = SEQ_HALF;
+  localparam int unsigned BlockBits = SEQ_BLOCK_BITS;
+  localparam int unsigned BlockHalf = SEQ_BLOCK_WIDTH / 2;
+
+  seq_query_t    [                    Ports-1:0]            query_q;
+  seq_compare_t  [                    Ports-1:0]            compare_q;
+  seq_order_t    [                    Ports-1:0][Ports-1:0] peer_order;
+  logic          [                  Entries-1:0]            listed_q;
+  logic          [                  Entries-1:0]            listed_first_below;
+  logic                                                     first_below_q;
+  gap_index_t                                               top_q;
+  window_place_t [                  Entries-1:0]            first_place;
+  window_place_t [                  Entries-1:0]            last_place;
+  window_place_t [                    Ports-1:0]            seq_place;
+  window_place_t [                    Ports-1:0]            range_place;
+
+  // Window of two aligned blocks from the block of next, as it stood a cycle earlier. Every
+  // bound is placed once and shared by the ports, which then compare offsets alone.
+  window_block_t                                            base_q;
+  window_block_t                                            base_next;
+  logic          [                BlockHalf-1:0]            base_low_plus_q;
+  logic                                                     base_carry_q;
+  logic          [SEQ_BLOCK_WIDTH-BlockHalf-1:0]            base_high_plus_q;
+
+  assign base_next = {
+    base_carry_q ? base_high_plus_q : base_q[SEQ_BLOCK_WIDTH-1:BlockHalf], base_low_plus_q
+  };
+
+  function automatic window_place_t place_of(seq_t value);
+    window_place_t place;
+    logic          lower;
+    logic          equal;
+    logic          next_equal;
+    {lower, equal} =
+        compare_bits(SEQ_COMPARE_WIDTH'(value[SEQ_WIDTH-1:BlockBits]), SEQ_COMPARE_WIDTH'(base_q));
+    next_equal = value[SEQ_WIDTH-1:BlockBits] == base_next;
+    place.below = lower;
+    place.above = !lower && !equal && !next_equal;
+    place.offset = {next_equal, value[BlockBits-1:0]};
+    return place;
+  endfunction
+
+  for (genvar slot = 0; slot < Entries; slot++) begin : g_place
+    assign first_place[slot] = place_of(gaps_i[slot].gap.first);
+    assign last_place[slot] = place_of(gaps_i[slot].gap.last);
+    assign listed_first_below[slot] = gaps_i[slot].valid && first_place[slot].below;
+  end
+
+  // Ports against each other, once a pair
+  for (genvar port = 0; port < Ports; port++) begin : g_port_place
+    assign seq_place[port]   = place_of(query_i[port].seq);
+    assign range_place[port] = place_of(query_i[port].last);
+    for (genvar other = 0; other < Ports; other++) begin : g_peer
+      if (other < port) begin : g_order
+        assign peer_order[port][other] = order_of(query_i[port].seq, query_i[other].seq);
+      end else if (other > port) begin : g_mirror
+        assign peer_order[port][other] = mirror(peer_order[other][port]);
+      end else begin : g_self
+        assign peer_order[port][other] = '0;
+      end
+    end
+  end
+
+  // Seq + 1 and seq - 1 in halves
+  seq_half_t [Ports-1:0] plus_low_q;
+  logic      [Ports-1:0] plus_carry_q;
+  seq_half_t [Ports-1:0] plus_high_q;
+  seq_half_t [Ports-1:0] minus_low_q;
+  logic      [Ports-1:0] minus_borrow_q;
+  seq_half_t [Ports-1:0] minus_high_q;
+
+  for (genvar port = 0; port < Ports; port++) begin : g_plus
+    assign plus_o[port] = {
+      plus_carry_q[port] ? plus_high_q[port] : query_q[port].seq[SEQ_WIDTH-1:Half], plus_low_q[port]
+    };
+    assign minus_o[port] = {
+      minus_borrow_q[port] ? minus_high_q[port] : query_q[port].seq[SEQ_WIDTH-1:Half],
+      minus_low_q[port]
+    };
+  end
+
+  // Next as held and as stepped by one, in halves
+  seq_t      next_held_q;
+  seq_half_t next_low_plus_q;
+  logic      next_carry_q;
+  seq_half_t next_high_plus_q;
+  seq_t      next_plus;
+
+  assign next_plus = {
+    next_carry_q ? next_high_plus_q : next_held_q[SEQ_WIDTH-1:Half], next_low_plus_q
+  };
+
+  // Compare every port
+  always_ff @(posedge clk_i) begin
+    for (int port = 0; port < Ports; port++) begin
+      query_q[port]                  <= query_i[port];
+      compare_q[port].head           <= order_of(query_i[port].seq, head_i);
+      compare_q[port].last_head      <= order_of(query_i[port].last, head_i);
+      compare_q[port].next           <= order_of(query_i[port].seq, next_i);
+      compare_q[port].low            <= order_of(query_i[port].seq, open_low_i);
+      compare_q[port].last_low       <= order_of(query_i[port].last, open_low_i);
+      compare_q[port].open_head      <= order_of(query_i[port].seq, open_head_i);
+      compare_q[port].run_next_equal <= query_i[port].seq == run_next_i;
+      for (int slot = 0; slot < Entries; slot++) begin
+        compare_q[port].first[slot] <= order_in_window(seq_place[port], first_place[slot]);
+        compare_q[port].last[slot]  <= order_in_window(seq_place[port], last_place[slot]);
+        compare_q[port].range[slot] <= order_in_window(range_place[port], first_place[slot]);
+      end
+      compare_q[port].outside       <= seq_place[port].below || seq_place[port].above;
+      compare_q[port].below_window  <= seq_place[port].below;
+      compare_q[port].range_outside <= range_place[port].below || range_place[port].above;
+      compare_q[port].range_below   <= range_place[port].below;
+      for (int older = 0; older < Ports; older++) begin
+        compare_q[port].older[older]      <= order_of(query_i[port].seq, query_q[older].seq);
+        compare_q[port].older_plus[older] <= query_i[port].seq == plus_o[older];
+        compare_q[port].peer[older]       <= peer_order[port][older];
+      end
+      {plus_carry_q[port], plus_low_q[port]} <= {1'b0, query_i[port].seq[Half-1:0]} + 1'b1;
+      plus_high_q[port] <= query_i[port].seq[SEQ_WIDTH-1:Half] + 1'b1;
+      {minus_borrow_q[port], minus_low_q[port]} <= {1'b0, query_i[port].seq[Half-1:0]} - 1'b1;
+      minus_high_q[port] <= query_i[port].seq[SEQ_WIDTH-1:Half] - 1'b1;
+    end
+    for (int slot = 0; slot < Entries; slot++) begin
+      listed_q[slot] <= gaps_i[slot].valid;
+    end
+    first_below_q <= |(listed_first_below);
+    top_q <= count_i == '0 ? '0 : gap_index_t'(count_i - 1'b1);
+    base_q <= next_i[SEQ_WIDTH-1:BlockBits];
+    {base_carry_q, base_low_plus_q} <= {1'b0, next_i[BlockBits+:BlockHalf]} + 1'b1;
+    base_high_plus_q <= next_i[SEQ_WIDTH-1:BlockBits+BlockHalf] + 1'b1;
+    next_held_q <= next_i;
+    {next_carry_q, next_low_plus_q} <= {1'b0, next_i[Half-1:0]} + 1'b1;
+    next_high_plus_q <= next_i[SEQ_WIDTH-1:Half] + 1'b1;
+  end
+
+  assign next_stable_o = next_i == next_held_q;
+  assign next_step_o   = next_i == next_plus;
+
+  // Entries that start inside the request window, from next + HOLD_WINDOW as an offset in the
+  // window. The window holds next and the HOLD_WINDOW sequences above it.
+  window_offset_t               window_end;
+  logic           [Entries-1:0] near_q;
+
+  assign window_end = {1'b0, next_held_q[BlockBits-1:0]} + window_offset_t'(HOLD_WINDOW);
+
+  always_ff @(posedge clk_i) begin
+    for (int slot = 0; slot < Entries; slot++) begin
+      near_q[slot] <= first_place[slot].below ||
+          (!first_place[slot].above && first_place[slot].offset < window_end);
+    end
+  end
+
+  assign query_o       = query_q;
+  assign compare_o     = compare_q;
+  assign listed_o      = listed_q;
+  assign first_below_o = first_below_q;
+  assign top_o         = top_q;
+  assign near_o        = near_q;
+
+  // Checks
+  if (HOLD_WINDOW > 2 ** BlockBits) begin : g_window_check
+    $error("the hold window must fit in one block of the sequence window");
+  end
+  `GFH_ASSERT(base_next_above_base, base_next == base_q + 1'b1)
+  `GFH_ASSERT(next_plus_above_next, next_plus == next_held_q + 1'b1)
+  `GFH_ASSERT(top_listed, count_i != '0 |=> listed_q[top_q])
+
+endmodule

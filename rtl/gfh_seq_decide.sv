@@ -1,0 +1,483 @@
+// Sequencer decision stage
+
+module gfh_seq_decide
+  import gfh_pkg::*;
+  import gfh_seq_pkg::*;
+(
+    input logic clk_i,
+    // Assertions sample rst_ni in disable iff
+    /* verilator lint_off SYNCASYNCNET */
+    input logic rst_ni,
+    /* verilator lint_on SYNCASYNCNET */
+
+    // Messages deciding, from the compare stage
+    input logic         [  SEQ_PORTS-1:0] active_i,
+    input seq_query_t   [  SEQ_PORTS-1:0] query_i,
+    input seq_compare_t [  SEQ_PORTS-1:0] compare_i,
+    input seq_t         [  SEQ_PORTS-1:0] plus_i,
+    input seq_t         [  SEQ_PORTS-1:0] minus_i,
+    input logic         [GAP_ENTRIES-1:0] listed_i,
+    input logic                           first_below_i,
+    input gap_index_t                     top_i,
+
+    // State and gap table
+    input seq_state_t                     state_i,
+    input logic       [GAP_INDEX_WIDTH:0] table_count_i,
+    input logic                           table_busy_i,
+    input logic                           table_grows_i,
+
+    // Output position: held, stepped by one, or stepped over a sequence nothing claims
+    input logic next_stable_i,
+    input logic next_step_i,
+    input logic next_skip_i,
+
+    output seq_result_t   [SEQ_PORTS-1:0] result_o,
+    output logic          [SEQ_PORTS-1:0] stop_o,
+    output logic          [          1:0] port_o,
+    output seq_decision_t                 decision_o
+);
+
+  `include "gfh_assert.svh"
+
+  localparam int unsigned Ports = SEQ_PORTS;
+  localparam int unsigned Replay = SEQ_REPLAY;
+  localparam int unsigned Entries = GAP_ENTRIES;
+
+  seq_view_t [Ports-1:0] views;
+
+  // Port views
+  always_comb begin
+    for (int port = 0; port < Ports; port++) begin
+      // The view reads some of the compares, the decision the rest
+      /* verilator lint_off UNUSEDSIGNAL */
+      seq_compare_t               compare;
+      /* verilator lint_on UNUSEDSIGNAL */
+      logic                       after_older;
+      logic                       older_less;
+      logic                       older_same;
+      logic                       older_more;
+      logic                       head_less;
+      logic                       head_same;
+      logic                       head_more;
+      logic                       copy;
+      logic                       pending;
+      logic                       low_reached;
+      logic                       below_next;
+      logic         [Entries-1:0] hits;
+      logic         [Entries-1:0] lowest;
+      logic         [Entries-1:0] first_same;
+      logic         [Entries-1:0] last_same;
+      logic         [Entries-1:0] top_side;
+      logic                       hit;
+      logic                       in_new;
+      logic                       unsure;
+      gap_index_t                 index;
+      gap_index_t                 moved_index;
+      logic                       at_first;
+      logic                       at_last;
+      logic                       top_past;
+      logic                       intersects;
+
+      // Every local starts afresh for each port
+      compare     = compare_i[port];
+      after_older = 1'b0;
+      older_less  = 1'b0;
+      older_same  = 1'b0;
+      older_more  = 1'b0;
+      head_less   = 1'b0;
+      head_same   = 1'b0;
+      head_more   = 1'b0;
+      copy        = 1'b0;
+      pending     = 1'b0;
+      low_reached = 1'b0;
+      below_next  = 1'b0;
+      hits        = '0;
+      lowest      = '0;
+      first_same  = '0;
+      last_same   = '0;
+      top_side    = '0;
+      hit         = 1'b0;
+      in_new      = 1'b0;
+      unsure      = 1'b0;
+      index       = '0;
+      moved_index = '0;
+      at_first    = 1'b0;
+      at_last     = 1'b0;
+      top_past    = 1'b0;
+      intersects  = 1'b0;
+      views[port] = '0;
+
+      if (active_i[port]) begin
+        // Change of the previous cycle
+        after_older = state_i.last_port_valid;
+        older_less  = less(compare.older[state_i.last_port]);
+        older_same  = same(compare.older[state_i.last_port]);
+        older_more  = !older_less && !older_same;
+        head_less   = less(compare.head);
+        head_same   = same(compare.head);
+        head_more   = !head_less && !head_same;
+        if (after_older && (state_i.last_kind == CHANGE_NEW ||
+                            state_i.last_kind == CHANGE_AHEAD)) begin
+          head_same = compare.older_plus[state_i.last_port];
+          head_less = !older_more;
+          head_more = older_more && !compare.older_plus[state_i.last_port];
+        end else if (after_older && state_i.last_kind == CHANGE_BEAT) begin
+          head_same = older_same;
+          head_less = older_less;
+          head_more = older_more;
+        end
+        // A fill that a full table refused leaves its sequence listed, so a copy fills again
+        copy = after_older && older_same && state_i.last_kind != CHANGE_BEAT &&
+            state_i.last_table != TABLE_FILL_REFUSED;
+
+        low_reached = state_i.last_opened ? !older_less : !less(compare.low);
+        pending = state_i.open_valid && (port == Replay || state_i.open_line != port[0]) &&
+            (low_reached || query_i[port].speculative);
+
+        below_next = less(compare.next);
+
+        // Listed entries, moved by the change of the previous cycle
+        for (int slot = 0; slot < Entries; slot++) begin
+          hits[slot] = listed_i[slot] && !less(compare.first[slot]) &&
+              (less(compare.last[slot]) || same(compare.last[slot]));
+          first_same[slot] = same(compare.first[slot]);
+          last_same[slot] = same(compare.last[slot]);
+          top_side[slot] = slot == Entries - 1 || !listed_i[(slot+1)%Entries];
+        end
+
+        // Hit entry through its one-hot select, or entry 0
+        lowest = lowest_of(hits);
+        index = index_of(lowest);
+        hit = hits != '0 && !copy;
+        at_first = hits == '0 ? first_same[0] : |(lowest & first_same);
+        at_last = hits == '0 ? last_same[0] : |(lowest & last_same);
+        in_new = after_older && (state_i.last_kind == CHANGE_AHEAD ||
+                                 state_i.last_kind == CHANGE_BEAT) &&
+            !less(compare.head) && older_less && !compare.outside;
+        unsure = in_new;
+        moved_index = index;
+        if (after_older && state_i.last_kind == CHANGE_FILL) begin
+          unique case (state_i.last_table)
+            TABLE_FILL_REMOVE: begin
+              if (index > state_i.last_index) moved_index = index - 1'b1;
+            end
+            TABLE_FILL_FIRST: begin
+              if (index == state_i.last_index) at_first = compare.older_plus[state_i.last_port];
+            end
+            TABLE_FILL_LAST: begin
+              if (index == state_i.last_index) unsure = hit;
+            end
+            TABLE_FILL_SPLIT: begin
+              if (index >= state_i.last_index) unsure = hit;
+            end
+            default: begin
+            end
+          endcase
+        end
+        // Top entry may have grown
+        if (after_older && (state_i.last_kind == CHANGE_AHEAD ||
+                            state_i.last_kind == CHANGE_BEAT) &&
+            (hits == '0 ? top_side[0] : |(lowest & top_side))) begin
+          unsure = unsure || hit;
+        end
+        // A full table grew its top entry over everything up to the new range
+        top_past = !(less(compare.last[top_i]) || same(compare.last[top_i]));
+        if (after_older && state_i.last_grew && listed_i[top_i] && older_less && top_past) begin
+          unsure = 1'b1;
+          hit = 1'b1;
+        end
+
+        // Range check for a frame whose rest may be skipped. Outside the window only a range
+        // below it with no entry reaching below it is known to be clear.
+        for (int slot = 0; slot < Entries; slot++) begin
+          intersects |= listed_i[slot] && !less(compare.range[slot]) &&
+              (less(compare.last[slot]) || same(compare.last[slot]));
+        end
+        if (compare.outside || compare.range_outside) begin
+          intersects = !compare.range_below || first_below_i;
+        end
+
+        views[port].active = 1'b1;
+        views[port].older_more = older_more;
+        views[port].head_less = head_less;
+        views[port].head_same = head_same;
+        views[port].head_more = head_more;
+        views[port].copy = copy;
+        views[port].pending = pending;
+        views[port].below_next = below_next;
+        views[port].at_next = same(compare.next);
+        views[port].hit = hit;
+        views[port].in_new = in_new;
+        views[port].unsure = unsure;
+        views[port].moved_index = moved_index;
+        views[port].at_first = at_first;
+        views[port].at_last = at_last;
+        views[port].top_past = top_past;
+        views[port].committed = less(compare.last_head) && !intersects &&
+            !(state_i.open_valid && !less(compare.last_low)) && !after_older;
+        views[port].early = compare.below_window && !below_next;
+      end
+    end
+  end
+
+  // Decide one port, given the change an earlier port made in this cycle
+  function automatic seq_decision_t decide(int port, seq_view_t view, seq_earlier_t earlier,
+                                           logic stepped);
+    seq_decision_t decision;
+    /* verilator lint_off UNUSEDSIGNAL */
+    seq_query_t    query;
+    seq_compare_t  compare;
+    /* verilator lint_on UNUSEDSIGNAL */
+    logic          line;
+    logic          pending;
+    logic          copy;
+    logic          unsure;
+    logic          peer_less;
+    logic          peer_same;
+    logic          peer_listed;
+    logic          wants_change;
+    logic          extend_here;
+    logic          start_here;
+    class_e        cls;
+
+    query                 = query_i[port];
+    compare               = compare_i[port];
+    decision              = '0;
+    decision.result.first = port == 0;
+    decision.result.retry = 1'b1;
+    decision.result.cls   = CLS_NONE;
+    decision.kind         = CHANGE_NONE;
+    decision.head         = state_i.head;
+    line                  = port != Replay;
+    pending               = view.pending;
+    copy                  = view.copy;
+    unsure                = view.unsure;
+    peer_less             = 1'b0;
+    peer_same             = 1'b0;
+    peer_listed           = 1'b0;
+    wants_change          = 1'b0;
+    extend_here           = 1'b0;
+    start_here            = 1'b0;
+    cls                   = CLS_NONE;
+
+    if (view.active) begin
+      // Earlier ports of this cycle; a commit closed the open frame
+      if (earlier.commit) begin
+        pending = 1'b0;
+      end
+      if (earlier.changed && earlier.port != port[1:0]) begin
+        peer_less = less(compare.peer[earlier.port]);
+        peer_same = same(compare.peer[earlier.port]);
+        if (earlier.opened && (port == Replay || earlier.port[0] != port[0]) &&
+            (!peer_less || query.speculative)) begin
+          pending = 1'b1;
+        end
+        if (peer_same && earlier.kind != CHANGE_BEAT && earlier.kind != CHANGE_RESIZE) begin
+          copy = !earlier.refused;
+          peer_listed = earlier.refused;
+        end
+        // Inside the range listed earlier in this cycle, or the top entry it grew
+        if ((earlier.kind == CHANGE_AHEAD || earlier.kind == CHANGE_BEAT) && peer_less &&
+            (!view.head_less || (table_grows_i && listed_i[top_i] && view.top_past))) begin
+          unsure = 1'b1;
+          peer_listed = 1'b1;
+        end
+      end
+
+      // Classify
+      cls = CLS_DUPLICATE;
+      if (query.op == SEQ_OP_MESSAGE || query.op == SEQ_OP_HEARTBEAT) begin
+        if (pending) begin
+          cls = CLS_PENDING;
+        end else if (query.op == SEQ_OP_HEARTBEAT) begin
+          cls = view.head_more ? CLS_AHEAD : CLS_DUPLICATE;
+        end else if (view.below_next || (stepped && view.at_next) || copy) begin
+          cls = CLS_DUPLICATE;
+        end else if (line && view.head_same) begin
+          cls = CLS_NEW;
+        end else if (line && view.head_more) begin
+          cls = CLS_AHEAD;
+        end else if (view.head_less && (view.hit || view.in_new)) begin
+          cls = CLS_FILL;
+        end
+      end
+
+      wants_change = cls == CLS_NEW || cls == CLS_AHEAD || cls == CLS_FILL ||
+          ((query.op == SEQ_OP_COMMIT || query.op == SEQ_OP_FAIL) && state_i.open_valid &&
+           state_i.open_line == port[0] && line);
+
+      // Fills of an open frame are kept as a few runs; one more waits for the frame
+      if (cls == CLS_FILL && query.speculative && line) begin
+        if (state_i.run_count != '0 && (state_i.last_run ?
+                                        compare.older_plus[state_i.last_port] :
+                                        compare.run_next_equal)) begin
+          extend_here = 1'b1;
+        end else begin
+          start_here = 1'b1;
+        end
+      end
+
+      if (state_i.barrier || table_busy_i || earlier.fail || view.early ||
+          (wants_change && earlier.changed) || (cls == CLS_FILL && unsure) || peer_listed ||
+          (start_here && state_i.run_count == run_count_t'(FILL_RUNS))) begin
+        decision.result.retry = 1'b1;
+        decision.stop = 1'b1;
+      end else begin
+        decision.result.retry = 1'b0;
+        decision.result.cls =
+            (query.op == SEQ_OP_MESSAGE || query.op == SEQ_OP_HEARTBEAT) ? cls : CLS_NONE;
+        decision.result.committed = cls == CLS_DUPLICATE && view.committed && !earlier.changed;
+        decision.stop = cls == CLS_PENDING;
+        if (wants_change) begin
+          decision.accepted   = 1'b1;
+          decision.index      = view.moved_index;
+          decision.run_extend = extend_here;
+          decision.run_start  = start_here;
+          unique case (query.op)
+            SEQ_OP_COMMIT: begin
+              decision.commit    = 1'b1;
+              decision.kind      = CHANGE_RESIZE;
+              decision.change.op = TABLE_CLEAR_TAGS;
+            end
+            SEQ_OP_FAIL: begin
+              decision.fail = 1'b1;
+              decision.kind = CHANGE_RESIZE;
+              if (state_i.open_top) begin
+                decision.head = state_i.open_head;
+              end
+            end
+            default: begin
+              if (query.speculative && line && !state_i.open_valid) decision.opened = 1'b1;
+              if (!(query.speculative && line) && state_i.open_valid) begin
+                decision.raised = state_i.last_opened ? !less(compare.head) :
+                    (state_i.last_raised ? view.older_more : !less(compare.open_head));
+              end
+              decision.change.first = state_i.head;
+              decision.change.last = minus_i[port];
+              decision.change.stamp = query.stamp;
+              decision.change.speculative = query.speculative && line;
+              decision.change.index = view.moved_index;
+              if (query.op == SEQ_OP_HEARTBEAT) begin
+                decision.kind = CHANGE_BEAT;
+                decision.change.op = TABLE_APPEND;
+                decision.change.touch = 1'b1;
+                decision.head = query.seq;
+                decision.head_moved = 1'b1;
+              end else if (cls == CLS_NEW) begin
+                decision.kind = CHANGE_NEW;
+                decision.head = plus_i[port];
+                decision.head_moved = 1'b1;
+              end else if (cls == CLS_AHEAD) begin
+                decision.kind = CHANGE_AHEAD;
+                decision.change.op = TABLE_APPEND;
+                decision.head = plus_i[port];
+                decision.head_moved = 1'b1;
+              end else begin
+                decision.kind = CHANGE_FILL;
+                decision.change.first = plus_i[port];
+                decision.change.last = minus_i[port];
+                if (view.at_first && view.at_last) begin
+                  decision.change.op = TABLE_FILL_REMOVE;
+                end else if (view.at_first) begin
+                  decision.change.op = TABLE_FILL_FIRST;
+                end else if (view.at_last) begin
+                  decision.change.op = TABLE_FILL_LAST;
+                end else if (table_count_i == (GAP_INDEX_WIDTH + 1)'(Entries)) begin
+                  decision.change.op = TABLE_FILL_REFUSED;
+                end else begin
+                  decision.change.op = TABLE_FILL_SPLIT;
+                end
+              end
+            end
+          endcase
+        end
+      end
+    end
+    return decision;
+  endfunction
+
+  // Only the fields a later port reads are passed on
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic seq_earlier_t earlier_of(logic [1:0] port, seq_decision_t decision);
+    seq_earlier_t earlier;
+    earlier.changed = decision.accepted;
+    earlier.port    = port;
+    earlier.kind    = decision.kind;
+    earlier.opened  = decision.opened;
+    earlier.commit  = decision.commit;
+    earlier.fail    = decision.fail;
+    earlier.refused = decision.change.op == TABLE_FILL_REFUSED;
+    return earlier;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // Every port is decided for each change an earlier port may make, then picked by the ports
+  // before it. Only one port changes the state in a cycle.
+  typedef struct packed {
+    seq_result_t [Ports-1:0] results;
+    logic [Ports-1:0]        stops;
+    logic [1:0]              port;
+    seq_decision_t           chosen;
+  } outcome_t;
+
+  function automatic outcome_t decide_all(logic stepped);
+    outcome_t      outcome;
+    seq_decision_t first_port;
+    seq_decision_t second_alone;
+    seq_decision_t second_port;
+    seq_decision_t third_port;
+    first_port = decide(0, views[0], '0, stepped);
+    second_alone = decide(1, views[1], '0, stepped);
+    second_port = first_port.accepted ? decide(1, views[1], earlier_of(2'd0, first_port), stepped) :
+        second_alone;
+    if (first_port.accepted) begin
+      third_port = decide(2, views[2], earlier_of(2'd0, first_port), stepped);
+    end else if (second_alone.accepted) begin
+      third_port = decide(2, views[2], earlier_of(2'd1, second_alone), stepped);
+    end else begin
+      third_port = decide(2, views[2], '0, stepped);
+    end
+    outcome.chosen = first_port.accepted ? first_port :
+        (second_port.accepted ? second_port : third_port);
+    outcome.results = {third_port.result, second_port.result, first_port.result};
+    outcome.stops = {third_port.stop, second_port.stop, first_port.stop};
+    outcome.port = second_port.accepted ? 2'd1 : (third_port.accepted ? 2'd2 : 2'd0);
+    return outcome;
+  endfunction
+
+  // Both readings of next are worked out, as held and as stepped by one, so next_i, which arrives
+  // late, only picks one. A next that moved further holds every port.
+  outcome_t still;
+  outcome_t stepped;
+  outcome_t outcome;
+
+  always_comb begin
+    still   = decide_all(1'b0);
+    stepped = decide_all(1'b1);
+    outcome = (next_step_i || (next_skip_i && next_stable_i)) ? stepped : still;
+    if (!(next_stable_i || next_step_i)) begin
+      for (int port = 0; port < Ports; port++) begin
+        outcome.results[port]       = '0;
+        outcome.results[port].first = port == 0;
+        outcome.results[port].retry = 1'b1;
+        outcome.results[port].cls   = CLS_NONE;
+        outcome.stops[port]         = views[port].active;
+      end
+      outcome.port        = '0;
+      outcome.chosen      = '0;
+      outcome.chosen.head = state_i.head;
+    end
+  end
+
+  assign result_o   = outcome.results;
+  assign stop_o     = outcome.stops;
+  assign port_o     = outcome.port;
+  assign decision_o = outcome.chosen;
+
+  // Checks
+  `GFH_ASSERT(one_change, $onehot0({decision_o.commit, decision_o.fail,
+                                    decision_o.accepted && !decision_o.commit && !decision_o.fail}))
+  `GFH_ASSERT(change_only_accepted, !decision_o.accepted |-> decision_o.change.op == TABLE_NONE)
+  `GFH_ASSERT(retry_unclassified, result_o[0].retry |-> result_o[0].cls == CLS_NONE)
+
+endmodule
