@@ -101,13 +101,14 @@ module gfh_seq
   seq_compare_t  [            Ports-1:0] compare;
   seq_t          [            Ports-1:0] plus;
   seq_t          [            Ports-1:0] minus;
-  logic          [          Entries-1:0] listed;
-  logic                                  first_below;
-  gap_index_t                            top;
+  logic                                  top_listed;
   logic                                  next_stable;
   logic                                  next_step;
 
   // Decision stage
+  seq_outcome_t                          still;
+  seq_outcome_t                          stepped;
+  seq_outcome_t                          outcome;
   seq_result_t   [            Ports-1:0] result;
   logic          [            Ports-1:0] stops;
   logic          [                  1:0] decide_port;
@@ -138,9 +139,7 @@ module gfh_seq
       .compare_o    (compare),
       .plus_o       (plus),
       .minus_o      (minus),
-      .listed_o     (listed),
-      .first_below_o(first_below),
-      .top_o        (top),
+      .top_listed_o (top_listed),
       .next_stable_o(next_stable),
       .next_step_o  (next_step),
       .near_o       (near_o)
@@ -174,28 +173,43 @@ module gfh_seq
       .compare_i    (compare),
       .plus_i       (plus),
       .minus_i      (minus),
-      .listed_i     (listed),
-      .first_below_i(first_below),
-      .top_i        (top),
+      .top_listed_i (top_listed),
       .state_i      (state),
       .table_count_i(table_count),
       .table_busy_i (table_busy),
       .table_grows_i(table_grows),
-      .next_stable_i(next_stable),
-      .next_step_i  (next_step),
-      .next_skip_i  (next_skip_i),
-      .result_o     (result),
-      .stop_o       (stops),
-      .port_o       (decide_port),
-      .decision_o   (chosen)
+      .still_o      (still),
+      .stepped_o    (stepped)
   );
 
+  // Pick the reading of next, or hold every port when next moved further. The pick sits in this
+  // module, apart from the decisions, so that synthesis keeps it last on the late next.
+  always_comb begin
+    outcome = (next_step || (next_skip_i && next_stable)) ? stepped : still;
+    if (!(next_stable || next_step)) begin
+      for (int port = 0; port < Ports; port++) begin
+        outcome.results[port]       = '0;
+        outcome.results[port].first = port == 0;
+        outcome.results[port].retry = 1'b1;
+        outcome.results[port].cls   = CLS_NONE;
+        outcome.stops[port]         = held_q[port] && !kill_q[port];
+      end
+      outcome.port        = '0;
+      outcome.chosen      = '0;
+      outcome.chosen.head = head_q;
+    end
+  end
+
+  assign result           = outcome.results;
+  assign stops            = outcome.stops;
+  assign decide_port      = outcome.port;
+  assign chosen           = outcome.chosen;
   assign result_o         = result;
   assign changed          = chosen.accepted;
   assign commit           = chosen.commit;
   assign fail             = chosen.fail;
 
-  // Relist runs like a failed frame with one run and no cut
+  // List a range again like a failed frame with one run
   assign relist_ready_o   = !table_busy && !fail && !init_valid_i;
   assign relist           = relist_valid_i && relist_ready_o;
   assign undo             = fail || relist;
@@ -203,7 +217,7 @@ module gfh_seq
   assign relist_run.last  = relist_i.last;
   assign run_slot         = chosen.opened ? '0 : run_count_q[$clog2(FILL_RUNS)-1:0];
 
-  // Cycle count, in step with the arrival stamps
+  // Count cycles in step with the arrival stamps
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       stamp_q <= '0;
@@ -242,7 +256,7 @@ module gfh_seq
       end
       head_q <= chosen.head;
 
-      // Change for the messages deciding next cycle
+      // Remember the change for the next cycle
       last_port_valid_q <= changed && (chosen.kind == CHANGE_NEW ||
                                        chosen.kind == CHANGE_AHEAD ||
                                        chosen.kind == CHANGE_BEAT ||
@@ -257,7 +271,7 @@ module gfh_seq
       last_grew_q <= changed && chosen.change.op == TABLE_APPEND && table_grows;
       barrier_q <= table_changed || init_valid_i || fail;
 
-      // Open frame
+      // Track the open frame and its runs
       if (changed && chosen.opened) begin
         open_valid_q <= 1'b1;
         open_line_q  <= decide_port[0];
@@ -335,7 +349,7 @@ module gfh_seq
       .events_o        (events_o)
   );
 
-  // The frame that listed an entry is the open frame
+  // Name the open frame in its entries
   for (genvar slot = 0; slot < Entries; slot++) begin : g_gaps
     always_comb begin
       gaps_o[slot] = table_gaps[slot];
@@ -351,7 +365,7 @@ module gfh_seq
   assign edit_o       = table_edit;
   assign stamp_o      = stamp_q;
 
-  // Last sequence each line has shown, committed or not
+  // Track the last sequence each line has shown
   seq_t       [1:0]              seen_q;
   seq_order_t [1:0][Entries-1:0] seen_order_q;
 
@@ -378,13 +392,13 @@ module gfh_seq
     end
   end
 
-  // Both lines are past an entry, so waiting for either cannot fill it
+  // Mark entries both lines are past
   for (genvar slot = 0; slot < Entries; slot++) begin : g_past
     assign past_o[slot] = less(seen_order_q[0][slot]) && less(seen_order_q[1][slot]);
   end
 
   // Checks
-  // Head stays at or above next once joined, but for the cycles a retract takes to bring next back
+  // A retract may hold head below next for a few cycles
   logic [7:0] since_fail_q;
   logic       joined_q;
   always_ff @(posedge clk_i or negedge rst_ni) begin

@@ -25,9 +25,7 @@ module gfh_seq_compare
     output seq_compare_t [  SEQ_PORTS-1:0] compare_o,
     output seq_t         [  SEQ_PORTS-1:0] plus_o,
     output seq_t         [  SEQ_PORTS-1:0] minus_o,
-    output logic         [GAP_ENTRIES-1:0] listed_o,
-    output logic                           first_below_o,
-    output gap_index_t                     top_o,
+    output logic                           top_listed_o,
     output logic                           next_stable_o,
     output logic                           next_step_o,
     output logic         [GAP_ENTRIES-1:0] near_o
@@ -44,17 +42,18 @@ module gfh_seq_compare
   seq_query_t    [                    Ports-1:0]            query_q;
   seq_compare_t  [                    Ports-1:0]            compare_q;
   seq_order_t    [                    Ports-1:0][Ports-1:0] peer_order;
-  logic          [                  Entries-1:0]            listed_q;
   logic          [                  Entries-1:0]            listed_first_below;
-  logic                                                     first_below_q;
-  gap_index_t                                               top_q;
+  logic                                                     first_below;
+  gap_index_t                                               top;
+  logic                                                     top_listed_q;
+  seq_compare_t  [                    Ports-1:0]            found;
   window_place_t [                  Entries-1:0]            first_place;
   window_place_t [                  Entries-1:0]            last_place;
   window_place_t [                    Ports-1:0]            seq_place;
   window_place_t [                    Ports-1:0]            range_place;
 
-  // Window of two aligned blocks from the block of next, as it stood a cycle earlier. Every
-  // bound is placed once and shared by the ports, which then compare offsets alone.
+  // Place every bound once in the window of two blocks from next of a cycle earlier, so the
+  // ports compare offsets alone
   window_block_t                                            base_q;
   window_block_t                                            base_next;
   logic          [                BlockHalf-1:0]            base_low_plus_q;
@@ -85,7 +84,7 @@ module gfh_seq_compare
     assign listed_first_below[slot] = gaps_i[slot].valid && first_place[slot].below;
   end
 
-  // Ports against each other, once a pair
+  // Compare the ports once a pair
   for (genvar port = 0; port < Ports; port++) begin : g_port_place
     assign seq_place[port]   = place_of(query_i[port].seq);
     assign range_place[port] = place_of(query_i[port].last);
@@ -100,7 +99,7 @@ module gfh_seq_compare
     end
   end
 
-  // Seq + 1 and seq - 1 in halves
+  // Step each seq up and down in halves
   seq_half_t [Ports-1:0] plus_low_q;
   logic      [Ports-1:0] plus_carry_q;
   seq_half_t [Ports-1:0] plus_high_q;
@@ -118,7 +117,7 @@ module gfh_seq_compare
     };
   end
 
-  // Next as held and as stepped by one, in halves
+  // Hold next and step it in halves
   seq_t      next_held_q;
   seq_half_t next_low_plus_q;
   logic      next_carry_q;
@@ -128,6 +127,51 @@ module gfh_seq_compare
   assign next_plus = {
     next_carry_q ? next_high_plus_q : next_held_q[SEQ_WIDTH-1:Half], next_low_plus_q
   };
+
+  assign first_below = |(listed_first_below);
+  assign top = count_i == '0 ? '0 : gap_index_t'(count_i - 1'b1);
+
+  // Find the entry each port hits, over balanced trees of the entries
+  always_comb begin
+    for (int port = 0; port < Ports; port++) begin
+      logic [Entries-1:0] hits;
+      logic [Entries-1:0] lowest;
+      logic [Entries-1:0] first_same;
+      logic [Entries-1:0] last_same;
+      logic [Entries-1:0] last_within;
+      logic [Entries-1:0] top_side;
+      logic [Entries-1:0] crossed;
+      logic               range_outside;
+      found[port] = '0;
+      for (int slot = 0; slot < Entries; slot++) begin
+        seq_order_t first_order;
+        seq_order_t last_order;
+        seq_order_t range_order;
+        first_order = order_in_window(seq_place[port], first_place[slot]);
+        last_order = order_in_window(seq_place[port], last_place[slot]);
+        range_order = order_in_window(range_place[port], first_place[slot]);
+        first_same[slot] = same(first_order);
+        last_same[slot] = same(last_order);
+        last_within[slot] = less(last_order) || same(last_order);
+        hits[slot] = gaps_i[slot].valid && !less(first_order) && last_within[slot];
+        crossed[slot] = gaps_i[slot].valid && !less(range_order) && last_within[slot];
+        top_side[slot] = slot == Entries - 1 || !gaps_i[(slot+1)%Entries].valid;
+      end
+      lowest = lowest_of(hits);
+      range_outside = range_place[port].below || range_place[port].above;
+      found[port].outside = seq_place[port].below || seq_place[port].above;
+      found[port].below_window = seq_place[port].below;
+      found[port].hit = hits != '0;
+      found[port].index = index_of(lowest);
+      found[port].at_first = hits == '0 ? first_same[0] : |(lowest & first_same);
+      found[port].at_last = hits == '0 ? last_same[0] : |(lowest & last_same);
+      found[port].at_top = hits == '0 ? top_side[0] : |(lowest & top_side);
+      found[port].top_past = !last_within[top];
+      // Outside the window, only a range below it with no entry reaching below it is clear
+      found[port].intersects = (found[port].outside || range_outside) ?
+          (!range_place[port].below || first_below) : crossed != '0;
+    end
+  end
 
   // Compare every port
   always_ff @(posedge clk_i) begin
@@ -140,15 +184,15 @@ module gfh_seq_compare
       compare_q[port].last_low       <= order_of(query_i[port].last, open_low_i);
       compare_q[port].open_head      <= order_of(query_i[port].seq, open_head_i);
       compare_q[port].run_next_equal <= query_i[port].seq == run_next_i;
-      for (int slot = 0; slot < Entries; slot++) begin
-        compare_q[port].first[slot] <= order_in_window(seq_place[port], first_place[slot]);
-        compare_q[port].last[slot]  <= order_in_window(seq_place[port], last_place[slot]);
-        compare_q[port].range[slot] <= order_in_window(range_place[port], first_place[slot]);
-      end
-      compare_q[port].outside       <= seq_place[port].below || seq_place[port].above;
-      compare_q[port].below_window  <= seq_place[port].below;
-      compare_q[port].range_outside <= range_place[port].below || range_place[port].above;
-      compare_q[port].range_below   <= range_place[port].below;
+      compare_q[port].outside        <= found[port].outside;
+      compare_q[port].below_window   <= found[port].below_window;
+      compare_q[port].hit            <= found[port].hit;
+      compare_q[port].index          <= found[port].index;
+      compare_q[port].at_first       <= found[port].at_first;
+      compare_q[port].at_last        <= found[port].at_last;
+      compare_q[port].at_top         <= found[port].at_top;
+      compare_q[port].top_past       <= found[port].top_past;
+      compare_q[port].intersects     <= found[port].intersects;
       for (int older = 0; older < Ports; older++) begin
         compare_q[port].older[older]      <= order_of(query_i[port].seq, query_q[older].seq);
         compare_q[port].older_plus[older] <= query_i[port].seq == plus_o[older];
@@ -159,11 +203,7 @@ module gfh_seq_compare
       {minus_borrow_q[port], minus_low_q[port]} <= {1'b0, query_i[port].seq[Half-1:0]} - 1'b1;
       minus_high_q[port] <= query_i[port].seq[SEQ_WIDTH-1:Half] - 1'b1;
     end
-    for (int slot = 0; slot < Entries; slot++) begin
-      listed_q[slot] <= gaps_i[slot].valid;
-    end
-    first_below_q <= |(listed_first_below);
-    top_q <= count_i == '0 ? '0 : gap_index_t'(count_i - 1'b1);
+    top_listed_q <= gaps_i[top].valid;
     base_q <= next_i[SEQ_WIDTH-1:BlockBits];
     {base_carry_q, base_low_plus_q} <= {1'b0, next_i[BlockBits+:BlockHalf]} + 1'b1;
     base_high_plus_q <= next_i[SEQ_WIDTH-1:BlockBits+BlockHalf] + 1'b1;
@@ -175,8 +215,7 @@ module gfh_seq_compare
   assign next_stable_o = next_i == next_held_q;
   assign next_step_o   = next_i == next_plus;
 
-  // Entries that start inside the request window, from next + HOLD_WINDOW as an offset in the
-  // window. The window holds next and the HOLD_WINDOW sequences above it.
+  // Find entries that start within HOLD_WINDOW above next
   window_offset_t               window_end;
   logic           [Entries-1:0] near_q;
 
@@ -189,12 +228,10 @@ module gfh_seq_compare
     end
   end
 
-  assign query_o       = query_q;
-  assign compare_o     = compare_q;
-  assign listed_o      = listed_q;
-  assign first_below_o = first_below_q;
-  assign top_o         = top_q;
-  assign near_o        = near_q;
+  assign query_o      = query_q;
+  assign compare_o    = compare_q;
+  assign top_listed_o = top_listed_q;
+  assign near_o       = near_q;
 
   // Checks
   if (HOLD_WINDOW > 2 ** BlockBits) begin : g_window_check
@@ -202,6 +239,10 @@ module gfh_seq_compare
   end
   `GFH_ASSERT(base_next_above_base, base_next == base_q + 1'b1)
   `GFH_ASSERT(next_plus_above_next, next_plus == next_held_q + 1'b1)
-  `GFH_ASSERT(top_listed, count_i != '0 |=> listed_q[top_q])
+  `GFH_ASSERT(top_listed, top_listed_q == $past(count_i != '0))
+  for (genvar port = 0; port < Ports; port++) begin : g_check
+    `GFH_ASSERT(hit_listed, found[port].hit |-> gaps_i[found[port].index].valid)
+    `GFH_ASSERT(hit_inside, found[port].hit |-> !found[port].outside)
+  end
 
 endmodule

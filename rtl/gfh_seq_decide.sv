@@ -11,14 +11,12 @@ module gfh_seq_decide
     /* verilator lint_on SYNCASYNCNET */
 
     // Messages deciding, from the compare stage
-    input logic         [  SEQ_PORTS-1:0] active_i,
-    input seq_query_t   [  SEQ_PORTS-1:0] query_i,
-    input seq_compare_t [  SEQ_PORTS-1:0] compare_i,
-    input seq_t         [  SEQ_PORTS-1:0] plus_i,
-    input seq_t         [  SEQ_PORTS-1:0] minus_i,
-    input logic         [GAP_ENTRIES-1:0] listed_i,
-    input logic                           first_below_i,
-    input gap_index_t                     top_i,
+    input logic         [SEQ_PORTS-1:0] active_i,
+    input seq_query_t   [SEQ_PORTS-1:0] query_i,
+    input seq_compare_t [SEQ_PORTS-1:0] compare_i,
+    input seq_t         [SEQ_PORTS-1:0] plus_i,
+    input seq_t         [SEQ_PORTS-1:0] minus_i,
+    input logic                         top_listed_i,
 
     // State and gap table
     input seq_state_t                     state_i,
@@ -26,15 +24,9 @@ module gfh_seq_decide
     input logic                           table_busy_i,
     input logic                           table_grows_i,
 
-    // Output position: held, stepped by one, or stepped over a sequence nothing claims
-    input logic next_stable_i,
-    input logic next_step_i,
-    input logic next_skip_i,
-
-    output seq_result_t   [SEQ_PORTS-1:0] result_o,
-    output logic          [SEQ_PORTS-1:0] stop_o,
-    output logic          [          1:0] port_o,
-    output seq_decision_t                 decision_o
+    // Both readings of next: held, and stepped by one
+    output seq_outcome_t still_o,
+    output seq_outcome_t stepped_o
 );
 
   `include "gfh_assert.svh"
@@ -45,38 +37,31 @@ module gfh_seq_decide
 
   seq_view_t [Ports-1:0] views;
 
-  // Port views
+  // Read the state for each port
   always_comb begin
     for (int port = 0; port < Ports; port++) begin
       // The view reads some of the compares, the decision the rest
       /* verilator lint_off UNUSEDSIGNAL */
-      seq_compare_t               compare;
+      seq_compare_t compare;
       /* verilator lint_on UNUSEDSIGNAL */
-      logic                       after_older;
-      logic                       older_less;
-      logic                       older_same;
-      logic                       older_more;
-      logic                       head_less;
-      logic                       head_same;
-      logic                       head_more;
-      logic                       copy;
-      logic                       pending;
-      logic                       low_reached;
-      logic                       below_next;
-      logic         [Entries-1:0] hits;
-      logic         [Entries-1:0] lowest;
-      logic         [Entries-1:0] first_same;
-      logic         [Entries-1:0] last_same;
-      logic         [Entries-1:0] top_side;
-      logic                       hit;
-      logic                       in_new;
-      logic                       unsure;
-      gap_index_t                 index;
-      gap_index_t                 moved_index;
-      logic                       at_first;
-      logic                       at_last;
-      logic                       top_past;
-      logic                       intersects;
+      logic         after_older;
+      logic         older_less;
+      logic         older_same;
+      logic         older_more;
+      logic         head_less;
+      logic         head_same;
+      logic         head_more;
+      logic         copy;
+      logic         pending;
+      logic         low_reached;
+      logic         below_next;
+      logic         hit;
+      logic         in_new;
+      logic         unsure;
+      gap_index_t   moved_index;
+      logic         at_first;
+      logic         at_last;
+      logic         top_past;
 
       // Every local starts afresh for each port
       compare     = compare_i[port];
@@ -91,24 +76,17 @@ module gfh_seq_decide
       pending     = 1'b0;
       low_reached = 1'b0;
       below_next  = 1'b0;
-      hits        = '0;
-      lowest      = '0;
-      first_same  = '0;
-      last_same   = '0;
-      top_side    = '0;
       hit         = 1'b0;
       in_new      = 1'b0;
       unsure      = 1'b0;
-      index       = '0;
       moved_index = '0;
       at_first    = 1'b0;
       at_last     = 1'b0;
       top_past    = 1'b0;
-      intersects  = 1'b0;
       views[port] = '0;
 
       if (active_i[port]) begin
-        // Change of the previous cycle
+        // Apply the change of the previous cycle
         after_older = state_i.last_port_valid;
         older_less  = less(compare.older[state_i.last_port]);
         older_same  = same(compare.older[state_i.last_port]);
@@ -136,65 +114,45 @@ module gfh_seq_decide
 
         below_next = less(compare.next);
 
-        // Listed entries, moved by the change of the previous cycle
-        for (int slot = 0; slot < Entries; slot++) begin
-          hits[slot] = listed_i[slot] && !less(compare.first[slot]) &&
-              (less(compare.last[slot]) || same(compare.last[slot]));
-          first_same[slot] = same(compare.first[slot]);
-          last_same[slot] = same(compare.last[slot]);
-          top_side[slot] = slot == Entries - 1 || !listed_i[(slot+1)%Entries];
-        end
-
-        // Hit entry through its one-hot select, or entry 0
-        lowest = lowest_of(hits);
-        index = index_of(lowest);
-        hit = hits != '0 && !copy;
-        at_first = hits == '0 ? first_same[0] : |(lowest & first_same);
-        at_last = hits == '0 ? last_same[0] : |(lowest & last_same);
+        // Read the hit entry, or entry 0
+        hit = compare.hit && !copy;
+        at_first = compare.at_first;
+        at_last = compare.at_last;
         in_new = after_older && (state_i.last_kind == CHANGE_AHEAD ||
                                  state_i.last_kind == CHANGE_BEAT) &&
             !less(compare.head) && older_less && !compare.outside;
         unsure = in_new;
-        moved_index = index;
+        moved_index = compare.index;
         if (after_older && state_i.last_kind == CHANGE_FILL) begin
           unique case (state_i.last_table)
             TABLE_FILL_REMOVE: begin
-              if (index > state_i.last_index) moved_index = index - 1'b1;
+              if (compare.index > state_i.last_index) moved_index = compare.index - 1'b1;
             end
             TABLE_FILL_FIRST: begin
-              if (index == state_i.last_index) at_first = compare.older_plus[state_i.last_port];
+              if (compare.index == state_i.last_index)
+                at_first = compare.older_plus[state_i.last_port];
             end
             TABLE_FILL_LAST: begin
-              if (index == state_i.last_index) unsure = hit;
+              if (compare.index == state_i.last_index) unsure = hit;
             end
             TABLE_FILL_SPLIT: begin
-              if (index >= state_i.last_index) unsure = hit;
+              if (compare.index >= state_i.last_index) unsure = hit;
             end
             default: begin
             end
           endcase
         end
-        // Top entry may have grown
+        // Doubt a top entry that may have grown
         if (after_older && (state_i.last_kind == CHANGE_AHEAD ||
                             state_i.last_kind == CHANGE_BEAT) &&
-            (hits == '0 ? top_side[0] : |(lowest & top_side))) begin
+            compare.at_top) begin
           unsure = unsure || hit;
         end
         // A full table grew its top entry over everything up to the new range
-        top_past = !(less(compare.last[top_i]) || same(compare.last[top_i]));
-        if (after_older && state_i.last_grew && listed_i[top_i] && older_less && top_past) begin
+        top_past = compare.top_past;
+        if (after_older && state_i.last_grew && top_listed_i && older_less && top_past) begin
           unsure = 1'b1;
           hit = 1'b1;
-        end
-
-        // Range check for a frame whose rest may be skipped. Outside the window only a range
-        // below it with no entry reaching below it is known to be clear.
-        for (int slot = 0; slot < Entries; slot++) begin
-          intersects |= listed_i[slot] && !less(compare.range[slot]) &&
-              (less(compare.last[slot]) || same(compare.last[slot]));
-        end
-        if (compare.outside || compare.range_outside) begin
-          intersects = !compare.range_below || first_below_i;
         end
 
         views[port].active = 1'b1;
@@ -213,7 +171,7 @@ module gfh_seq_decide
         views[port].at_first = at_first;
         views[port].at_last = at_last;
         views[port].top_past = top_past;
-        views[port].committed = less(compare.last_head) && !intersects &&
+        views[port].committed = less(compare.last_head) && !compare.intersects &&
             !(state_i.open_valid && !less(compare.last_low)) && !after_older;
         views[port].early = compare.below_window && !below_next;
       end
@@ -261,7 +219,7 @@ module gfh_seq_decide
     cls                   = CLS_NONE;
 
     if (view.active) begin
-      // Earlier ports of this cycle; a commit closed the open frame
+      // Apply the earlier ports of this cycle
       if (earlier.commit) begin
         pending = 1'b0;
       end
@@ -276,9 +234,9 @@ module gfh_seq_decide
           copy = !earlier.refused;
           peer_listed = earlier.refused;
         end
-        // Inside the range listed earlier in this cycle, or the top entry it grew
+        // Doubt the range listed earlier in this cycle, or the top entry it grew
         if ((earlier.kind == CHANGE_AHEAD || earlier.kind == CHANGE_BEAT) && peer_less &&
-            (!view.head_less || (table_grows_i && listed_i[top_i] && view.top_past))) begin
+            (!view.head_less || (table_grows_i && top_listed_i && view.top_past))) begin
           unsure = 1'b1;
           peer_listed = 1'b1;
         end
@@ -306,7 +264,7 @@ module gfh_seq_decide
           ((query.op == SEQ_OP_COMMIT || query.op == SEQ_OP_FAIL) && state_i.open_valid &&
            state_i.open_line == port[0] && line);
 
-      // Fills of an open frame are kept as a few runs; one more waits for the frame
+      // Keep fills of an open frame as a few runs, and hold one more until the frame resolves
       if (cls == CLS_FILL && query.speculative && line) begin
         if (state_i.run_count != '0 && (state_i.last_run ?
                                         compare.older_plus[state_i.last_port] :
@@ -396,7 +354,7 @@ module gfh_seq_decide
     return decision;
   endfunction
 
-  // Only the fields a later port reads are passed on
+  // Pass on what a later port reads
   /* verilator lint_off UNUSEDSIGNAL */
   function automatic seq_earlier_t earlier_of(logic [1:0] port, seq_decision_t decision);
     seq_earlier_t earlier;
@@ -411,17 +369,10 @@ module gfh_seq_decide
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
-  // Every port is decided for each change an earlier port may make, then picked by the ports
-  // before it. Only one port changes the state in a cycle.
-  typedef struct packed {
-    seq_result_t [Ports-1:0] results;
-    logic [Ports-1:0]        stops;
-    logic [1:0]              port;
-    seq_decision_t           chosen;
-  } outcome_t;
-
-  function automatic outcome_t decide_all(logic stepped);
-    outcome_t      outcome;
+  // Decide every port for each change an earlier port may make, then pick by the ports before
+  // it. Only one port changes the state in a cycle.
+  function automatic seq_outcome_t decide_all(logic stepped);
+    seq_outcome_t  outcome;
     seq_decision_t first_port;
     seq_decision_t second_alone;
     seq_decision_t second_port;
@@ -445,39 +396,21 @@ module gfh_seq_decide
     return outcome;
   endfunction
 
-  // Both readings of next are worked out, as held and as stepped by one, so next_i, which arrives
-  // late, only picks one. A next that moved further holds every port.
-  outcome_t still;
-  outcome_t stepped;
-  outcome_t outcome;
-
-  always_comb begin
-    still   = decide_all(1'b0);
-    stepped = decide_all(1'b1);
-    outcome = (next_step_i || (next_skip_i && next_stable_i)) ? stepped : still;
-    if (!(next_stable_i || next_step_i)) begin
-      for (int port = 0; port < Ports; port++) begin
-        outcome.results[port]       = '0;
-        outcome.results[port].first = port == 0;
-        outcome.results[port].retry = 1'b1;
-        outcome.results[port].cls   = CLS_NONE;
-        outcome.stops[port]         = views[port].active;
-      end
-      outcome.port        = '0;
-      outcome.chosen      = '0;
-      outcome.chosen.head = state_i.head;
-    end
-  end
-
-  assign result_o   = outcome.results;
-  assign stop_o     = outcome.stops;
-  assign port_o     = outcome.port;
-  assign decision_o = outcome.chosen;
+  // Work out both readings of next, so the late next only picks one
+  assign still_o   = decide_all(1'b0);
+  assign stepped_o = decide_all(1'b1);
 
   // Checks
-  `GFH_ASSERT(one_change, $onehot0({decision_o.commit, decision_o.fail,
-                                    decision_o.accepted && !decision_o.commit && !decision_o.fail}))
-  `GFH_ASSERT(change_only_accepted, !decision_o.accepted |-> decision_o.change.op == TABLE_NONE)
-  `GFH_ASSERT(retry_unclassified, result_o[0].retry |-> result_o[0].cls == CLS_NONE)
+  `GFH_ASSERT(one_change,
+              $onehot0({still_o.chosen.commit, still_o.chosen.fail,
+                        still_o.chosen.accepted && !still_o.chosen.commit && !still_o.chosen.fail}))
+  `GFH_ASSERT(change_only_accepted,
+              !still_o.chosen.accepted |-> still_o.chosen.change.op == TABLE_NONE)
+  `GFH_ASSERT(stepped_same_unless_at_next,
+              !(views[0].at_next || views[1].at_next || views[2].at_next) |-> stepped_o == still_o)
+  for (genvar port = 0; port < Ports; port++) begin : g_check
+    `GFH_ASSERT(retry_unclassified,
+                still_o.results[port].retry |-> still_o.results[port].cls == CLS_NONE)
+  end
 
 endmodule

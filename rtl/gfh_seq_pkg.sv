@@ -32,25 +32,28 @@ package gfh_seq_pkg;
     CHANGE_RESIZE = 3'd5
   } seq_change_e;
 
-  // First stage of one port: its halves compared with the state, the entries and the other ports
+  // First stage of one port: its halves compared with the state and the other ports, and the
+  // entry it hits
   typedef struct packed {
-    seq_order_t                   head;
-    seq_order_t                   last_head;
-    seq_order_t                   next;
-    seq_order_t                   low;
-    seq_order_t                   last_low;
-    seq_order_t                   open_head;
-    logic                         run_next_equal;
-    seq_order_t [GAP_ENTRIES-1:0] first;
-    seq_order_t [GAP_ENTRIES-1:0] last;
-    seq_order_t [GAP_ENTRIES-1:0] range;
-    seq_order_t [SEQ_PORTS-1:0]   older;
-    logic [SEQ_PORTS-1:0]         older_plus;
-    seq_order_t [SEQ_PORTS-1:0]   peer;
-    logic                         outside;
-    logic                         below_window;
-    logic                         range_outside;
-    logic                         range_below;
+    seq_order_t                 head;
+    seq_order_t                 last_head;
+    seq_order_t                 next;
+    seq_order_t                 low;
+    seq_order_t                 last_low;
+    seq_order_t                 open_head;
+    logic                       run_next_equal;
+    seq_order_t [SEQ_PORTS-1:0] older;
+    logic [SEQ_PORTS-1:0]       older_plus;
+    seq_order_t [SEQ_PORTS-1:0] peer;
+    logic                       outside;
+    logic                       below_window;
+    logic                       hit;
+    gap_index_t                 index;
+    logic                       at_first;
+    logic                       at_last;
+    logic                       at_top;
+    logic                       top_past;
+    logic                       intersects;
   } seq_compare_t;
 
   // State seen by the deciding ports
@@ -122,6 +125,14 @@ package gfh_seq_pkg;
     gap_index_t    index;
     logic          head_moved;
   } seq_decision_t;
+
+  // Every port decided, with the change of the port that makes it
+  typedef struct packed {
+    seq_result_t [SEQ_PORTS-1:0] results;
+    logic [SEQ_PORTS-1:0]        stops;
+    logic [1:0]                  port;
+    seq_decision_t               chosen;
+  } seq_outcome_t;
 
   // Less and equal from one tree over the bits, in place of a subtractor and a separate equality.
   // Narrower operands are zero-extended, and the constant bits fall away in synthesis.
