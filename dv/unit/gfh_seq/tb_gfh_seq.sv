@@ -28,6 +28,7 @@ module tb_gfh_seq;
   seq_t                          init_next;
   seq_t                          init_head;
   seq_t                          next;
+  logic                          next_skip;
   seq_t                          head;
   logic                          gaps_empty;
   seq_gap_t    [GAP_ENTRIES-1:0] gaps;
@@ -67,7 +68,7 @@ module tb_gfh_seq;
       .init_next_i  (init_next),
       .init_head_i  (init_head),
       .next_i       (next),
-      .next_skip_i  (1'b0),
+      .next_skip_i  (next_skip),
       .head_o       (head),
       .gaps_empty_o (gaps_empty),
       .relist_valid_i(relist_valid),
@@ -695,6 +696,7 @@ module tb_gfh_seq;
     rst_n = 1'b0;
     init_valid = 1'b0;
     next = 64'd1;
+    next_skip = 1'b0;
     last_next = 64'd1;
     for (int port = 0; port < 3; port++) begin
       frames[port].delete();
@@ -1038,6 +1040,28 @@ module tb_gfh_seq;
           $sformatf("beyond window: copies fill once next brings them in, %s", model.show()));
   endtask
 
+  // A copy of the sequence the merge announces it will step over is taken as below next
+  task automatic test_skip();
+    int index;
+    $display("test skip");
+    reset_all();
+    start_cycle[0] = cycle;
+    add_frame(0, 1, 2);
+    add_frame(0, 10, 2);
+    wait_idle();
+    next = 64'd3;
+    repeat (SettleCycles) @(posedge clk);
+    next_skip = 1'b1;
+    model.skip = 1;
+    replay_seqs.push_back(64'd3);
+    replay_seqs.push_back(64'd4);
+    wait_idle();
+    next_skip = 1'b0;
+    model.skip = 0;
+    check(model.listed(3, index) && !model.listed(4, index) && replay_taken == 2, $sformatf(
+          "skip: the copy at next is dropped and the one above it fills, %s", model.show()));
+  endtask
+
   // Answers: exactly the listed parts of the range, clipped, lowest first
   task automatic test_answers();
     $display("test answers");
@@ -1141,6 +1165,7 @@ module tb_gfh_seq;
     test_answers();
     test_losses();
     for (int seed = first_seed; seed < first_seed + random_seeds; seed++) test_random(seed);
+    test_skip();
     $display("gfh_seq: %0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "gfh_seq failed");
     $finish;
