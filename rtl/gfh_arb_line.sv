@@ -1,4 +1,4 @@
-// Classification feed and output of one line
+// One line of the arbiter
 
 module gfh_arb_line
   import gfh_pkg::*;
@@ -21,7 +21,7 @@ module gfh_arb_line
     input logic          header_valid_i,
     input dgram_header_t header_i,
     input logic          done_valid_i,
-    // The error causes are counted elsewhere; only ok and the frame are used here
+    // Only ok and the frame are read here
     /* verilator lint_off UNUSEDSIGNAL */
     input frame_done_t   done_i,
     /* verilator lint_on UNUSEDSIGNAL */
@@ -43,13 +43,13 @@ module gfh_arb_line
     input logic other_up_i,
     input seq_t other_progress_i,
 
-    // Next entries held back by their own frame's resolution, low stamp bits
+    // Entries held back by a frame
     input  logic                      other_wait_i,
     input  logic [WaitStampWidth-1:0] other_stamp_i,
     output logic                      wait_o,
     output logic [WaitStampWidth-1:0] wait_stamp_o,
 
-    // Presentation of an arriving message in its own cycle, against the other line
+    // Direct presentation
     input  logic other_may_wait_i,
     input  logic other_slow_arrival_i,
     output logic may_wait_o,
@@ -110,25 +110,18 @@ module gfh_arb_line
   localparam int unsigned BeatPtrWidth = LINE_ADDR_WIDTH + 1;
   localparam int unsigned QueueDepth = 4;
   localparam int unsigned ClaimDepth = 4;
-  localparam int unsigned Half = SEQ_WIDTH / 2;
 
   typedef logic [BeatPtrWidth-1:0] beat_ptr_t;
   typedef logic [2:0] ring_t;
 
-  // Entry waiting for classification, with the epoch it was accepted in
+  // Queued entry and its epoch
   typedef struct packed {
     line_entry_t entry;
     epoch_t      epoch;
     logic        dead;
   } queued_t;
 
-  // Beat held near the output with its buffer address
-  typedef struct packed {
-    beat_addr_t addr;
-    line_beat_t beat;
-  } held_beat_t;
-
-  // Operation on the classification port and what the line remembers of it
+  // Classification port operation
   typedef enum logic [1:0] {
     PORT_IDLE    = 2'd0,
     PORT_ENTRY   = 2'd1,
@@ -141,19 +134,15 @@ module gfh_arb_line
     return !distance[ENTRY_ID_WIDTH-1];
   endfunction
 
-  // Used across sections
+  // Shared signals
   queued_t                       queue_head;
   ring_t                         queue_count;
   logic                          beat_read;
-  beat_addr_t                    fetch_addr_q;
-  // Copy of the fetch address for the RAM pins alone, which load it heavily
-  beat_addr_t                    fetch_raddr_q;
+  beat_addr_t                    beat_raddr;
   line_beat_t                    beat_rdata;
   claim_t                        claim_head;
-  logic        [            2:0] claim_count_q;
-  logic                          claim_any_q;
-  claim_t                        claim_q          [ClaimDepth];
-  logic        [            2:0] claim_head_q;
+  logic        [            2:0] claim_count;
+  beat_addr_t                    claim_oldest_start;
   logic                          skip_start;
   frame_slot_t                   skip_start_slot;
   logic                          slot_retire;
@@ -184,8 +173,8 @@ module gfh_arb_line
   beat_ptr_t                     beats_used;
   logic                          high_water;
 
-  // Queue of entries waiting for classification
-  queued_t                       queue_q          [QueueDepth];
+  // Classification queue
+  queued_t                       queue_q            [QueueDepth];
   ring_t                         queue_head_q;
   ring_t                         queue_next_q;
   ring_t                         queue_tail_q;
@@ -249,7 +238,7 @@ module gfh_arb_line
       .head_frame_o     (head_frame),
       .head_end_id_o    (head_end_id),
       .beat_read_i      (beat_read),
-      .beat_raddr_i     (fetch_raddr_q),
+      .beat_raddr_i     (beat_raddr),
       .beat_rdata_o     (beat_rdata),
       .written_o        (written),
       .written_addr_o   (written_addr),
@@ -257,8 +246,8 @@ module gfh_arb_line
       .write_addr_o     (write_addr),
       .beats_used_o     (beats_used),
       .high_water_o     (high_water),
-      .claim_held_i     (claim_count_q != '0),
-      .claim_start_i    (claim_q[2'(claim_head_q)].start),
+      .claim_held_i     (claim_count != '0),
+      .claim_start_i    (claim_oldest_start),
       .queue_held_i     (queue_count != '0),
       .queue_start_i    (queue_head.entry.start),
       .good_frame_o     (good_frame_o),
@@ -269,7 +258,6 @@ module gfh_arb_line
       .overflow_o       (overflow_o)
   );
 
-  // ---------------------------------------------------------------------------------------------
   // Classification
 
   port_e                            port_q;
@@ -315,8 +303,10 @@ module gfh_arb_line
   logic                             fast_go;
   seq_query_t                       fast_query;
 
+  // Choose the query on the port register, since a direct presentation needs an idle port. This
+  // keeps the decoder inputs off the select of the query.
   assign query_valid_o = port_q != PORT_IDLE || fast_go;
-  assign query_o = fast_go ? fast_query : port_query_q;
+  assign query_o = port_q != PORT_IDLE ? port_query_q : fast_query;
 
   // Answers arrive for the operation presented in the cycle before
   assign answer_entry = shadow_q == PORT_ENTRY && !shadow_void_q;
@@ -344,16 +334,16 @@ module gfh_arb_line
   // A frame with open claims resolves before any later entry of the line is classified
   assign resolve_due = open_valid_q && slot_resolved[open_slot_q];
 
-  // Entry to present next: the queue entry after those in flight, or the one entering now
+  // Next entry to present
   assign queue_next_after = rewind ? queue_head_q : queue_next_q;
   assign present_from_push = queue_next_after == queue_tail_q;
   assign present_entry = present_from_push ? queue_push_entry : queue_q[2'(queue_next_after)];
   assign present_valid = present_from_push ? queue_push : 1'b1;
 
-  // Claims that may still come back
+  // Claims in flight
   assign in_flight = 2'(answer_entry && !rewind && !answer_drop) +
       2'(port_q == PORT_ENTRY && !rewind);
-  assign claims_pending = claim_count_q + 3'(in_flight);
+  assign claims_pending = claim_count + 3'(in_flight);
 
   // Present an arriving message in its own cycle
   // This wins back the cycle that registered claims cost on the live path. The conditions are
@@ -364,7 +354,7 @@ module gfh_arb_line
       !(open_valid_q && open_slot_q != direct_entry.slot) &&
       !(answer_entry && shadow_entry_q.entry.slot != direct_entry.slot) &&
       !(slot_resolved[direct_entry.slot] && !slot_ok[direct_entry.slot]) &&
-      claim_count_q + 3'(answer_entry) < 3'(ClaimDepth) &&
+      claim_count + 3'(answer_entry) < 3'(ClaimDepth) &&
       !other_may_wait_i && !other_slow_arrival_i;
   assign fast_go = direct && fast_ok;
 
@@ -389,7 +379,7 @@ module gfh_arb_line
 
   assign present_droppable = entry_dead(present_entry);
   // A copy never overtakes an earlier one of the other line that waits only for its own frame
-  // to resolve; equal stamps go to line A
+  // to resolve. Equal stamps go to line A.
   assign held_back = present_valid && !present_droppable &&
       (resolve_due || (open_valid_q && open_slot_q != present_entry.entry.slot));
   assign wait_o = held_back;
@@ -547,18 +537,16 @@ module gfh_arb_line
     end
   end
 
-  // ---------------------------------------------------------------------------------------------
-  // Claims waiting to leave
+  // Claims and beats
 
-  claim_t claim_push_entry;
-  logic   claim_push;
-  logic   claim_pop;
-  logic   claim_head_valid;
-  logic   claim_through;
-  logic   claim_head_dead;
-  logic   claim_drop;
-
-  assign claim_push = answer_claim;
+  claim_t     claim_push_entry;
+  logic       claim_pop;
+  logic       claim_head_valid;
+  logic       claim_through;
+  beat_addr_t claim_next_start;
+  logic       ahead_released;
+  logic       start_taken;
+  logic       read_claimed;
 
   always_comb begin
     claim_push_entry              = '0;
@@ -575,294 +563,80 @@ module gfh_arb_line
     claim_push_entry.start        = shadow_entry_q.entry.start;
   end
 
-  // Beats leave from registered claims, except a fill claimed into an empty queue
-  // Such a fill starts in its answer cycle, because the merge sees a claim only on the live stream
-  // and would otherwise step over a lost sequence the fill has just taken. The answer only gates
-  // the start, so it stays out of the fetch and of the order between the lines.
-  assign claim_head_valid = claim_count_q != '0;
-  assign claim_through = claim_push && !claim_head_valid && result_i.cls == CLS_FILL;
+  gfh_arb_claims #(
+      .ClaimDepth(ClaimDepth)
+  ) u_claims (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .push_i        (answer_claim),
+      .push_entry_i  (claim_push_entry),
+      .pop_i         (claim_pop),
+      .head_o        (claim_head),
+      .head_valid_o  (claim_head_valid),
+      .through_o     (claim_through),
+      .count_o       (claim_count),
+      .next_start_o  (claim_next_start),
+      .oldest_start_o(claim_oldest_start),
+      .top_valid_o   (top_valid_o),
+      .top_ticket_o  (top_ticket_o),
+      .fill_queued_o (fill_queued_o),
+      .slot_read_i   (slot_read),
+      .read_claimed_o(read_claimed)
+  );
 
-  always_comb begin
-    claim_head = claim_q[2'(claim_head_q)];
-    if (!claim_head_valid) begin
-      claim_head        = claim_push_entry;
-      claim_head.cls    = CLS_FILL;
-      claim_head.ticket = '0;
-    end
-  end
+  gfh_arb_release u_release (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .skew_window_i   (skew_window_i),
+      .stamp_i         (stamp_i),
+      .high_water_i    (high_water),
+      .other_up_i      (other_up_i),
+      .other_progress_i(other_progress_i),
+      .head_valid_i    (claim_head_valid),
+      .head_id_i       (claim_head.id),
+      .head_seq_i      (claim_head.seq),
+      .head_stamp_i    (claim_head.stamp),
+      .released_o      (ahead_released)
+  );
 
-  // Keep a copy of the non-empty claim queue for the frame event alone
-  // The count fans out to every claim mux, and its buffer tree would sit on the path into the merge.
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      claim_head_q  <= '0;
-      claim_count_q <= '0;
-      claim_any_q   <= 1'b0;
-    end else begin
-      claim_head_q  <= claim_head_q + 3'(claim_pop);
-      claim_count_q <= claim_count_q + 3'(claim_push) - 3'(claim_pop);
-      claim_any_q   <= (claim_count_q + 3'(claim_push) - 3'(claim_pop)) != '0;
-    end
-  end
+  gfh_arb_beats #(
+      .SOURCE(SOURCE)
+  ) u_beats (
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .epoch_i           (epoch_i),
+      .slot_resolved_i   (slot_resolved),
+      .slot_ok_i         (slot_ok),
+      .slot_spec_sent_i  (slot_spec_sent),
+      .claim_head_i      (claim_head),
+      .claim_head_valid_i(claim_head_valid),
+      .claim_through_i   (claim_through),
+      .claim_count_i     (claim_count),
+      .claim_next_start_i(claim_next_start),
+      .claim_push_i      (answer_claim),
+      .claim_push_start_i(claim_push_entry.start),
+      .ahead_released_i  (ahead_released),
+      .claim_pop_o       (claim_pop),
+      .beat_read_o       (beat_read),
+      .beat_raddr_o      (beat_raddr),
+      .beat_rdata_i      (beat_rdata),
+      .written_i         (written),
+      .written_addr_i    (written_addr),
+      .written_beat_i    (written_beat),
+      .write_addr_i      (write_addr),
+      .beats_used_i      (beats_used),
+      .beat_valid_o      (beat_valid_o),
+      .beat_o            (beat_o),
+      .beat_start_o      (beat_start_o),
+      .beat_top_o        (beat_top_o),
+      .beat_ticket_o     (beat_ticket_o),
+      .beat_owner_o      (beat_owner_o),
+      .grant_i           (grant_i),
+      .start_taken_o     (start_taken),
+      .spec_mark_o       (spec_mark)
+  );
 
-  always_ff @(posedge clk_i) begin
-    if (claim_push) begin
-      claim_q[2'(claim_head_q+claim_count_q)] <= claim_push_entry;
-    end
-  end
-
-  // Oldest claim that continues the head, for the order between the lines
-  always_comb begin
-    top_valid_o  = 1'b0;
-    top_ticket_o = '0;
-    for (int index = ClaimDepth - 1; index >= 0; index--) begin
-      if (3'(index) < claim_count_q && claim_q[2'(claim_head_q+3'(index))].cls != CLS_FILL) begin
-        top_valid_o  = 1'b1;
-        top_ticket_o = claim_q[2'(claim_head_q+3'(index))].ticket;
-      end
-    end
-  end
-
-  // Any fill among the claims, whatever its place in the queue
-  always_comb begin
-    fill_queued_o = 1'b0;
-    for (int index = 0; index < ClaimDepth; index++) begin
-      if (3'(index) < claim_count_q && claim_q[2'(claim_head_q+3'(index))].cls == CLS_FILL) begin
-        fill_queued_o = 1'b1;
-      end
-    end
-  end
-
-  // ---------------------------------------------------------------------------------------------
-  // Beats out
-
-  logic             streaming_q;
-  beat_addr_t       want_q;
-  beat_addr_t       want;
-  beat_addr_t       want_next;
-  logic             want_valid;
-  logic             current_speculative_q;
-  held_beat_t       recent_q;
-  logic             recent_valid_q;
-  held_beat_t       middle_q;
-  logic             middle_valid_q;
-  held_beat_t       older_q;
-  logic             older_valid_q;
-  held_beat_t       fetched_q             [2];
-  logic       [1:0] fetched_count_q;
-  logic             fetch_inflight_q;
-  beat_addr_t       fetch_inflight_addr_q;
-  beat_ptr_t        fetch_distance;
-  logic             fetch_in_sync;
-  logic             from_fetched;
-  logic             from_landing;
-  logic             from_middle;
-  logic             from_older;
-  logic             from_recent;
-  logic             candidate_valid;
-  line_beat_t       candidate;
-  logic             start_ready;
-  logic             ahead_wait;
-  logic             beat_take;
-  logic             speculative_now;
-
-  assign want = streaming_q ? want_q : claim_head.start;
-  assign want_valid = streaming_q || claim_head_valid;
-
-  // Head claims that will never leave are dropped before they start
-  assign claim_head_dead = claim_head.epoch != epoch_i ||
-      (slot_resolved[claim_head.slot] && !slot_ok[claim_head.slot]);
-  assign claim_drop = !streaming_q && claim_head_valid && claim_head_dead;
-
-  // Find the wanted beat among fetched, landing and just-written beats
-  assign fetch_in_sync = fetched_count_q != '0 ? fetched_q[0].addr == want :
-      (fetch_inflight_q ? fetch_inflight_addr_q == want :
-      (fetch_addr_q == want || (middle_valid_q && middle_q.addr == want) ||
-      (older_valid_q && older_q.addr == want) || (recent_valid_q && recent_q.addr == want)));
-  assign from_fetched = fetched_count_q != '0 && fetched_q[0].addr == want;
-  assign from_landing = fetched_count_q == '0 && fetch_inflight_q && fetch_inflight_addr_q == want;
-  assign from_middle = !from_fetched && !from_landing && middle_valid_q && middle_q.addr == want;
-  assign from_older = !from_fetched && !from_landing && !from_middle && older_valid_q &&
-      older_q.addr == want;
-  assign from_recent = !from_fetched && !from_landing && !from_middle && !from_older &&
-      recent_valid_q && recent_q.addr == want;
-  assign candidate_valid = (want_valid || claim_through) &&
-      (from_fetched || from_landing || from_middle || from_older || from_recent);
-  assign candidate = from_fetched ? fetched_q[0].beat : (from_landing ? beat_rdata :
-      (from_middle ? middle_q.beat : (from_older ? older_q.beat : recent_q.beat)));
-
-  // A message beyond a gap waits for the other line, the skew window or the high-water mark
-  logic ahead_released;
-  assign ahead_wait = claim_head.cls == CLS_AHEAD && !ahead_released;
-
-  assign start_ready = !streaming_q && (claim_head_valid || claim_through) && !claim_head_dead &&
-      !ahead_wait;
-  assign speculative_now = !slot_resolved[claim_head.slot] || slot_spec_sent[claim_head.slot];
-
-  assign beat_valid_o = candidate_valid && (streaming_q || start_ready);
-  assign beat_start_o = !streaming_q;
-  assign beat_top_o = claim_head.cls != CLS_FILL;
-  assign beat_ticket_o = claim_head.ticket;
-  assign beat_owner_o = slot_spec_sent[claim_head.slot];
-  assign beat_take = beat_valid_o && grant_i;
-  assign spec_mark = beat_take && beat_start_o && speculative_now;
-
-  always_comb begin
-    beat_o                        = '0;
-    beat_o.first                  = candidate.first;
-    beat_o.last                   = candidate.last;
-    beat_o.data                   = candidate.data;
-    beat_o.desc.seq               = claim_head.seq;
-    beat_o.desc.ingress_time      = claim_head.ingress_time;
-    beat_o.desc.source            = SOURCE;
-    beat_o.desc.len               = claim_head.len;
-    beat_o.desc.frame             = claim_head.frame;
-    beat_o.desc.epoch             = claim_head.epoch;
-    beat_o.desc.cls               = claim_head.cls;
-    beat_o.desc.flags.speculative = streaming_q ? current_speculative_q : speculative_now;
-    beat_o.desc.flags.aborted     = candidate.aborted;
-  end
-
-  assign claim_pop = (beat_take && candidate.last) || claim_drop;
-
-  // Next wanted beat once this cycle is over
-  always_comb begin
-    want_next = want;
-    if (beat_take) begin
-      want_next = want + 1'b1;
-      if (candidate.last) begin
-        want_next = claim_count_q >= 3'd2 ? claim_q[2'(claim_head_q+3'd1)].start :
-            (claim_count_q == 3'd1 && claim_push ? claim_push_entry.start : want + 1'b1);
-      end
-    end else if (claim_drop) begin
-      want_next = claim_count_q >= 3'd2 ? claim_q[2'(claim_head_q+3'd1)].start :
-          claim_push_entry.start;
-    end
-  end
-
-  // Fetch ahead from the beat buffer, skipping the beat that the just-written path will offer
-  assign fetch_distance = {1'b0, write_addr - fetch_addr_q};
-  assign beat_read = want_valid && fetch_in_sync && !from_middle && !from_older && !from_recent &&
-      (32'(fetched_count_q) + 32'(fetch_inflight_q)) < 2 &&
-      fetch_distance != '0 && fetch_distance <= beats_used &&
-      !(recent_valid_q && recent_q.addr == fetch_addr_q) &&
-      !(middle_valid_q && middle_q.addr == fetch_addr_q) &&
-      !(older_valid_q && older_q.addr == fetch_addr_q);
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      streaming_q           <= 1'b0;
-      want_q                <= '0;
-      current_speculative_q <= 1'b0;
-      recent_valid_q        <= 1'b0;
-      middle_valid_q        <= 1'b0;
-      older_valid_q         <= 1'b0;
-      fetched_count_q       <= '0;
-      fetch_inflight_q      <= 1'b0;
-      fetch_inflight_addr_q <= '0;
-      fetch_addr_q          <= '0;
-      fetch_raddr_q         <= '0;
-    end else begin
-      if (beat_take) begin
-        streaming_q <= !candidate.last;
-        if (beat_start_o) begin
-          current_speculative_q <= speculative_now;
-        end
-      end
-      want_q <= want_next;
-
-      // Keep the three newest written beats next to the output
-      recent_valid_q <= written;
-      middle_valid_q <= recent_valid_q;
-      older_valid_q <= middle_valid_q;
-
-      if (!fetch_in_sync || !want_valid) begin
-        fetched_count_q  <= '0;
-        fetch_inflight_q <= 1'b0;
-        fetch_addr_q     <= want_next;
-        fetch_raddr_q    <= want_next;
-      end else begin
-        fetch_inflight_q <= beat_read;
-        fetch_inflight_addr_q <= fetch_addr_q;
-        if (beat_read) begin
-          fetch_addr_q  <= fetch_addr_q + 1'b1;
-          fetch_raddr_q <= fetch_raddr_q + 1'b1;
-        end else if ((from_middle || from_older || from_recent) && beat_take) begin
-          fetch_addr_q  <= want_next;
-          fetch_raddr_q <= want_next;
-        end
-        fetched_count_q <= fetched_count_q + 2'(fetch_inflight_q && !(from_landing && beat_take)) -
-            2'(from_fetched && beat_take);
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    recent_q.addr <= written_addr;
-    recent_q.beat <= written_beat;
-    middle_q      <= recent_q;
-    older_q       <= middle_q;
-    if (fetch_in_sync && want_valid) begin
-      if (from_fetched && beat_take) begin
-        fetched_q[0] <= fetched_q[1];
-        if (fetch_inflight_q) begin
-          fetched_q[fetched_count_q[1]].addr <= fetch_inflight_addr_q;
-          fetched_q[fetched_count_q[1]].beat <= beat_rdata;
-        end
-      end else if (fetch_inflight_q && !(from_landing && beat_take)) begin
-        fetched_q[fetched_count_q[0]].addr <= fetch_inflight_addr_q;
-        fetched_q[fetched_count_q[0]].beat <= beat_rdata;
-      end
-    end
-  end
-
-  // ---------------------------------------------------------------------------------------------
-  // Release of a message beyond a gap
-
-  entry_id_t            release_id_q;
-  logic                 window_over_q;
-  logic      [Half-1:0] minus_low_q;
-  logic                 minus_borrow_q;
-  seq_t                 minus_q;
-  logic      [     2:0] minus_stage_q;
-  logic                 passed_high_greater_q;
-  logic                 passed_high_equal_q;
-  logic                 passed_low_q;
-  stamp_t               elapsed;
-
-  assign elapsed = stamp_i - claim_head.stamp;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      release_id_q  <= '0;
-      window_over_q <= 1'b0;
-      minus_stage_q <= '0;
-    end else begin
-      release_id_q  <= claim_head.id;
-      window_over_q <= claim_head_valid && elapsed >= stamp_t'(skew_window_i);
-      if (!claim_head_valid || claim_head.id != release_id_q) begin
-        minus_stage_q <= '0;
-      end else if (minus_stage_q != 3'd4) begin
-        minus_stage_q <= minus_stage_q + 1'b1;
-      end
-    end
-  end
-
-  // Work out the sequence below the head and compare it with the other line in two stages each
-  always_ff @(posedge clk_i) begin
-    {minus_borrow_q, minus_low_q} <= {1'b0, claim_head.seq[Half-1:0]} - 1'b1;
-    minus_q <= {claim_head.seq[SEQ_WIDTH-1:Half] - Half'(minus_borrow_q), minus_low_q};
-    passed_high_greater_q <= other_progress_i[SEQ_WIDTH-1:Half] > minus_q[SEQ_WIDTH-1:Half];
-    passed_high_equal_q <= other_progress_i[SEQ_WIDTH-1:Half] == minus_q[SEQ_WIDTH-1:Half];
-    passed_low_q <= other_progress_i[Half-1:0] >= minus_q[Half-1:0];
-  end
-
-  assign ahead_released = (claim_head.id == release_id_q && (window_over_q || high_water)) ||
-      !other_up_i || (claim_head.id == release_id_q && minus_stage_q == 3'd4 &&
-      (passed_high_greater_q || (passed_high_equal_q && passed_low_q)));
-
-  // ---------------------------------------------------------------------------------------------
-  // Frame retirement and resolution events
+  // Frame retirement
 
   logic [QueueDepth-1:0] queued_past_end;
   logic                  intake_past_end;
@@ -877,15 +651,6 @@ module gfh_arb_line
   assign oldest_past_end = queue_tail_q != queue_head_q ? queued_past_end[2'(queue_head_q)] :
       intake_past_end;
 
-  // Find a claim on the oldest slot in the same way
-  logic [ClaimDepth-1:0] claim_on_read;
-  logic                  read_claimed;
-
-  for (genvar index = 0; index < ClaimDepth; index++) begin : g_claim_on_read
-    assign claim_on_read[index] = claim_q[index].slot == slot_read;
-  end
-  assign read_claimed = claim_any_q && claim_on_read[2'(claim_head_q)];
-
   assign frame_valid_o = slot_any && head_resolved && oldest_past_end && !read_claimed &&
       head_spec_sent && !(open_valid_q && open_slot_q == slot_read);
   assign frame_o.source = SOURCE;
@@ -897,8 +662,7 @@ module gfh_arb_line
       (!head_spec_sent || frame_ready_i);
   assign frame_failed_o = slot_retire && head_spec_sent && !head_ok;
 
-  // ---------------------------------------------------------------------------------------------
-  // Progress and the free point of the beat buffer
+  // Progress of the line
 
   seq_t progress_q;
 
@@ -909,31 +673,23 @@ module gfh_arb_line
       progress_q <= slot_last[shadow_entry_q.entry.slot];
     end else if (answer_drop) begin
       progress_q <= shadow_entry_q.entry.seq;
-    end else if (beat_take && beat_start_o) begin
+    end else if (start_taken) begin
       progress_q <= claim_head.seq;
     end
   end
 
   assign progress_o = progress_q;
 
-  // ---------------------------------------------------------------------------------------------
   // Checks
 
   `GFH_ASSERT(queue_within_depth, queue_count <= 3'(QueueDepth))
-  `GFH_ASSERT(claims_within_depth, claim_count_q <= 3'(ClaimDepth))
-  `GFH_ASSERT(claim_copy_matches, claim_any_q == (claim_count_q != '0))
-  `GFH_ASSERT(claim_push_has_room, claim_push |-> claim_count_q != 3'(ClaimDepth) || claim_pop)
   `GFH_ASSERT(next_within_queue, 3'(queue_next_q - queue_head_q) <= queue_count)
   `GFH_ASSERT(answer_matches_head, answer_entry |-> queue_count != '0)
-  `GFH_ASSERT(grant_only_when_offered, grant_i |-> beat_valid_o)
-  `GFH_ASSERT(message_beats_in_order, beat_take && streaming_q |-> !candidate.first)
-  `GFH_ASSERT(message_starts_first, beat_take && !streaming_q |-> candidate.first)
   `GFH_ASSERT(one_open_frame, open_valid_q |-> slot_any)
-  `GFH_ASSERT(fetch_copy_matches, fetch_raddr_q == fetch_addr_q)
   `GFH_ASSERT(fast_is_pushed, fast_go |-> queue_push && (present_from_push || rewind))
   `GFH_ASSERT(fast_port_free, fast_go |-> port_q == PORT_IDLE && port_d != PORT_ENTRY || rewind)
   `GFH_ASSERT_HANDSHAKE(frame_handshake, frame_valid_o, frame_ready_i, frame_o)
   `GFH_ASSERT_KNOWN(query_known, query_valid_o)
-  `GFH_ASSERT_KNOWN(beat_valid_known, beat_valid_o)
+  `GFH_ASSERT(direct_on_idle_port, fast_go |-> port_q == PORT_IDLE)
 
 endmodule

@@ -7,7 +7,12 @@ rtl/common/gfh_fifo.sv
 rtl/gfh_rx.sv
 rtl/gfh_dgram_parse.sv
 rtl/gfh_dgram.sv
+rtl/gfh_arb_slots.sv
+rtl/gfh_arb_intake.sv
 rtl/gfh_arb_buffer.sv
+rtl/gfh_arb_claims.sv
+rtl/gfh_arb_release.sv
+rtl/gfh_arb_beats.sv
 rtl/gfh_arb_line.sv
 rtl/gfh_arb_replay.sv
 rtl/gfh_arb.sv

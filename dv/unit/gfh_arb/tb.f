@@ -3,7 +3,12 @@ rtl/common/gfh_ram_1r1w.sv
 rtl/common/gfh_ram_1p.sv
 rtl/common/gfh_fifo.sv
 rtl/common/gfh_skid.sv
+rtl/gfh_arb_slots.sv
+rtl/gfh_arb_intake.sv
 rtl/gfh_arb_buffer.sv
+rtl/gfh_arb_claims.sv
+rtl/gfh_arb_release.sv
+rtl/gfh_arb_beats.sv
 rtl/gfh_arb_line.sv
 rtl/gfh_arb_replay.sv
 rtl/gfh_arb.sv

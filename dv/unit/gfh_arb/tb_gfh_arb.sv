@@ -656,7 +656,7 @@ module tb_gfh_arb;
           cycle, dut.report_valid, learn_valid, init_valid, learning, state, dut.hold_q,
           dut.g_line[0].u_line.u_buffer.intake_valid, dut.g_line[0].u_line.u_buffer.intake.kind,
           dut.g_line[0].u_line.u_buffer.intake.seq, dut.g_line[0].u_line.u_buffer.intake.slot,
-          dut.g_line[0].u_line.u_buffer.slot_resolved_q);
+          dut.g_line[0].u_line.u_buffer.u_slots.slot_resolved_q);
     end
     dut_report_q <= dut.report_valid;
     if (cycle >= trace_from && cycle <= trace_to && $test$plusargs("trace_grant")) begin
@@ -673,9 +673,10 @@ module tb_gfh_arb;
           "%0d: line A header %b frame %0d seq %0d take %b | done %b frame %0d ok %b take %b waiting %0d doneslot %0d frameid %0d",
           cycle, header_valid[0], header[0].frame, header[0].seq,
           dut.g_line[0].u_line.u_buffer.header_take, done_valid[0], done[0].frame, done[0].ok,
-          dut.g_line[0].u_line.u_buffer.done_take, dut.g_line[0].u_line.u_buffer.slot_waiting_q,
-          dut.g_line[0].u_line.u_buffer.slot_done_q,
-          dut.g_line[0].u_line.u_buffer.slot_frame_q[dut.g_line[0].u_line.u_buffer.slot_done_q]);
+          dut.g_line[0].u_line.u_buffer.u_slots.done_take,
+          dut.g_line[0].u_line.u_buffer.u_slots.slot_waiting_q,
+          dut.g_line[0].u_line.u_buffer.u_slots.slot_done_q,
+          dut.g_line[0].u_line.u_buffer.u_slots.slot_frame_q[dut.g_line[0].u_line.u_buffer.u_slots.slot_done_q]);
     end
     if (cycle >= trace_from && cycle <= trace_to && frame_valid && frame_ready) begin
       $display("%0d: frame event source %0d frame %0d commit %0d", cycle, frame.source,
@@ -695,8 +696,8 @@ module tb_gfh_arb;
           done_valid[0], query_valid[0], query[0].op, query[0].seq, result[0].cls, result[0].retry,
           dut.g_line[0].u_line.beat_valid_o, dut.g_line[0].u_line.beat_start_o, dut.grant[0],
           live_valid, live.desc.seq, dut.g_line[0].u_line.queue_count,
-          dut.g_line[0].u_line.present_ready, dut.g_line[0].u_line.claim_count_q,
-          dut.g_line[0].u_line.streaming_q, dut.g_line[0].u_line.want);
+          dut.g_line[0].u_line.present_ready, dut.g_line[0].u_line.claim_count,
+          dut.g_line[0].u_line.u_beats.streaming_q, dut.g_line[0].u_line.u_beats.want);
     end
   end
 

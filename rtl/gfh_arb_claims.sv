@@ -1,0 +1,125 @@
+// Claims waiting to leave
+
+module gfh_arb_claims
+  import gfh_pkg::*;
+#(
+    parameter int unsigned ClaimDepth = 4
+) (
+    input logic clk_i,
+    // Assertions sample rst_ni in disable iff
+    /* verilator lint_off SYNCASYNCNET */
+    input logic rst_ni,
+    /* verilator lint_on SYNCASYNCNET */
+
+    // New claim from the classification answer
+    input logic   push_i,
+    input claim_t push_entry_i,
+    input logic   pop_i,
+
+    // Head of the queue
+    output claim_t           head_o,
+    output logic             head_valid_o,
+    output logic             through_o,
+    output logic       [2:0] count_o,
+    output beat_addr_t       next_start_o,
+    output beat_addr_t       oldest_start_o,
+
+    // Order between the lines and fills in waiting
+    output logic    top_valid_o,
+    output ticket_t top_ticket_o,
+    output logic    fill_queued_o,
+
+    // Claims on the oldest frame slot
+    input  frame_slot_t slot_read_i,
+    output logic        read_claimed_o
+);
+
+  `include "gfh_assert.svh"
+
+  claim_t                  claim_q          [ClaimDepth];
+  logic   [           2:0] claim_head_q;
+  logic   [           2:0] claim_count_q;
+  logic                    claim_any_q;
+  logic                    claim_head_valid;
+  logic   [           2:0] claim_count_d;
+  logic   [ClaimDepth-1:0] claim_on_read;
+
+  assign claim_count_d = claim_count_q + 3'(push_i) - 3'(pop_i);
+
+  // Beats leave from registered claims, except a fill claimed into an empty queue
+  // Such a fill starts in its answer cycle, because the merge sees a claim only on the live stream
+  // and would otherwise step over a lost sequence the fill has just taken. The answer only gates
+  // the start, so it stays out of the fetch and of the order between the lines.
+  assign claim_head_valid = claim_count_q != '0;
+  assign through_o = push_i && !claim_head_valid && push_entry_i.cls == CLS_FILL;
+
+  always_comb begin
+    head_o = claim_q[2'(claim_head_q)];
+    if (!claim_head_valid) begin
+      head_o        = push_entry_i;
+      head_o.cls    = CLS_FILL;
+      head_o.ticket = '0;
+    end
+  end
+
+  assign head_valid_o   = claim_head_valid;
+  assign count_o        = claim_count_q;
+  assign next_start_o   = claim_q[2'(claim_head_q+3'd1)].start;
+  assign oldest_start_o = claim_q[2'(claim_head_q)].start;
+
+  // Keep a copy of the non-empty flag for the frame event
+  // The count fans out to every claim mux, so its buffer tree stays off the frame event path.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      claim_head_q  <= '0;
+      claim_count_q <= '0;
+      claim_any_q   <= 1'b0;
+    end else begin
+      claim_head_q  <= claim_head_q + 3'(pop_i);
+      claim_count_q <= claim_count_d;
+      claim_any_q   <= claim_count_d != '0;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (push_i) begin
+      claim_q[2'(claim_head_q+claim_count_q)] <= push_entry_i;
+    end
+  end
+
+  // Oldest claim that continues the head
+  always_comb begin
+    top_valid_o  = 1'b0;
+    top_ticket_o = '0;
+    for (int index = ClaimDepth - 1; index >= 0; index--) begin
+      if (3'(index) < claim_count_q && claim_q[2'(claim_head_q+3'(index))].cls != CLS_FILL) begin
+        top_valid_o  = 1'b1;
+        top_ticket_o = claim_q[2'(claim_head_q+3'(index))].ticket;
+      end
+    end
+  end
+
+  // Any fill in the queue
+  always_comb begin
+    fill_queued_o = 1'b0;
+    for (int index = 0; index < ClaimDepth; index++) begin
+      if (3'(index) < claim_count_q && claim_q[2'(claim_head_q+3'(index))].cls == CLS_FILL) begin
+        fill_queued_o = 1'b1;
+      end
+    end
+  end
+
+  // Claims on the oldest slot
+  for (genvar index = 0; index < ClaimDepth; index++) begin : g_claim_on_read
+    assign claim_on_read[index] = claim_q[index].slot == slot_read_i;
+  end
+  assign read_claimed_o = claim_any_q && claim_on_read[2'(claim_head_q)];
+
+  // Checks
+  `GFH_ASSERT(claims_within_depth, claim_count_q <= 3'(ClaimDepth))
+  `GFH_ASSERT(claim_copy_matches, claim_any_q == (claim_count_q != '0))
+  `GFH_ASSERT(claim_push_has_room, push_i |-> claim_count_q != 3'(ClaimDepth) || pop_i)
+  `GFH_ASSERT(claim_pop_has_claim, pop_i && !through_o |-> claim_head_valid)
+  `GFH_ASSERT(through_only_for_fills, through_o |-> push_entry_i.cls == CLS_FILL)
+
+endmodule
