@@ -176,7 +176,6 @@ module gfh_arb
     end
   end
 
-  // ---------------------------------------------------------------------------------------------
   // Sessions
 
   logic                 previous_valid_q;
@@ -271,7 +270,6 @@ module gfh_arb
     end
   end
 
-  // ---------------------------------------------------------------------------------------------
   // Lines
 
   for (genvar line = 0; line < Lines; line++) begin : g_line
@@ -387,11 +385,11 @@ module gfh_arb
     end
   end
 
-  // ---------------------------------------------------------------------------------------------
   // Live output
 
   msg_beat_t             out_q         [2];
   logic      [      1:0] out_count_q;
+  logic      [      1:0] out_count_d;
   logic                  out_head_q;
   logic                  out_room;
   logic                  out_pop;
@@ -442,7 +440,7 @@ module gfh_arb
       owner_line_q  <= 1'b0;
       prefer_b_q    <= 1'b0;
     end else begin
-      out_count_q <= out_count_q + 2'(|grant) - 2'(out_pop);
+      out_count_q <= out_count_d;
       out_head_q  <= out_head_q ^ out_pop;
       if (|grant && granted_beat.first) begin
         prefer_b_q <= !grant[1];
@@ -493,14 +491,44 @@ module gfh_arb
   assign query_busy_o = query_busy_q;
 
   // Resolve the owning frame once its last beat has left
-  assign frame_valid_o = owner_valid_q && line_frame_valid[owner_line_q] && out_count_q == '0;
-  assign frame_o = line_frame[owner_line_q];
-  for (genvar line = 0; line < Lines; line++) begin : g_frame_ready
-    assign line_frame_ready[line] = owner_valid_q && owner_line_q == 1'(line) &&
-        frame_ready_i && out_count_q == '0;
+  // The event is taken from the line into a register as soon as the line offers it, and shown
+  // to the merge once the output has drained, so that no path runs from the claim queues of a
+  // line into the merge. The output count is followed a cycle ahead to keep the resolution in
+  // the cycle it had without the register.
+  logic         frame_held_q;
+  logic         frame_held_d;
+  logic         frame_valid_q;
+  frame_event_t frame_q;
+  logic         frame_load;
+  logic         frame_taken;
+
+  assign out_count_d  = out_count_q + 2'(|grant) - 2'(out_pop);
+  assign frame_taken  = frame_valid_q && frame_ready_i;
+  assign frame_load   = owner_valid_q && !frame_held_q && line_frame_valid[owner_line_q];
+  assign frame_held_d = frame_load || (frame_held_q && !frame_taken);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      frame_held_q  <= 1'b0;
+      frame_valid_q <= 1'b0;
+    end else begin
+      frame_held_q  <= frame_held_d;
+      frame_valid_q <= frame_held_d && out_count_d == '0;
+    end
   end
 
-  // ---------------------------------------------------------------------------------------------
+  always_ff @(posedge clk_i) begin
+    if (frame_load) begin
+      frame_q <= line_frame[owner_line_q];
+    end
+  end
+
+  assign frame_valid_o = frame_valid_q;
+  assign frame_o = frame_q;
+  for (genvar line = 0; line < Lines; line++) begin : g_frame_ready
+    assign line_frame_ready[line] = frame_load && owner_line_q == 1'(line);
+  end
+
   // Replay
 
   gfh_arb_replay u_replay (
@@ -526,73 +554,22 @@ module gfh_arb
       .fill_seq_o           (replay_fill_seq_o)
   );
 
-  // ---------------------------------------------------------------------------------------------
-  // Skew between the lines, measured on a first copy and its copy on the other line
+  // Skew between the lines, on a first copy and its copy on the other line
+  gfh_arb_skew #(
+      .ProbeTimeout(ProbeTimeout)
+  ) u_skew (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .stamp_i       (stamp_q),
+      .claim_i       (claim_sample),
+      .copy_i        (copy_sample),
+      .seq_i         (sample_seq),
+      .stamp_sample_i(sample_stamp),
+      .skew_valid_o  (skew_valid_o),
+      .skew_line_o   (skew_line_o),
+      .skew_o        (skew_o)
+  );
 
-  logic         probe_valid_q;
-  logic         probe_line_q;
-  seq_t         probe_seq_q;
-  stamp_t       probe_stamp_q;
-  logic         probe_hit_q;
-  stamp_t       probe_late_stamp_q;
-  logic         probe_late_line_q;
-  logic         copy_valid_q;
-  logic   [1:0] copy_half_equal_q;
-  stamp_t       copy_stamp_q;
-  logic         copy_match;
-
-  // Compare a copy with the probe in halves, then take the match a cycle later
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      copy_valid_q <= 1'b0;
-    end else begin
-      copy_valid_q <= probe_valid_q && copy_sample[!probe_line_q];
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    copy_half_equal_q[0] <= sample_seq[!probe_line_q][SEQ_HALF-1:0] == probe_seq_q[SEQ_HALF-1:0];
-    copy_half_equal_q[1] <= sample_seq[!probe_line_q][SEQ_WIDTH-1:SEQ_HALF] ==
-        probe_seq_q[SEQ_WIDTH-1:SEQ_HALF];
-    copy_stamp_q <= sample_stamp[!probe_line_q];
-  end
-
-  assign copy_match = copy_valid_q && copy_half_equal_q == 2'b11;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      probe_valid_q      <= 1'b0;
-      probe_line_q       <= 1'b0;
-      probe_seq_q        <= '0;
-      probe_stamp_q      <= '0;
-      probe_hit_q        <= 1'b0;
-      probe_late_stamp_q <= '0;
-      probe_late_line_q  <= 1'b0;
-    end else begin
-      probe_hit_q <= 1'b0;
-      if (!probe_valid_q) begin
-        if (|claim_sample) begin
-          probe_valid_q <= 1'b1;
-          probe_line_q  <= !claim_sample[0];
-          probe_seq_q   <= claim_sample[0] ? sample_seq[0] : sample_seq[1];
-          probe_stamp_q <= claim_sample[0] ? sample_stamp[0] : sample_stamp[1];
-        end
-      end else if (copy_match) begin
-        probe_valid_q      <= 1'b0;
-        probe_hit_q        <= 1'b1;
-        probe_late_stamp_q <= copy_stamp_q;
-        probe_late_line_q  <= !probe_line_q;
-      end else if ((stamp_q - probe_stamp_q) > stamp_t'(ProbeTimeout)) begin
-        probe_valid_q <= 1'b0;
-      end
-    end
-  end
-
-  assign skew_valid_o = probe_hit_q;
-  assign skew_line_o = probe_late_line_q ? SRC_LINE_B : SRC_LINE_A;
-  assign skew_o = probe_late_stamp_q - probe_stamp_q;
-
-  // ---------------------------------------------------------------------------------------------
   // Events
 
   logic [Lines-1:0] was_up_q;
@@ -622,18 +599,33 @@ module gfh_arb
     end_source_o <= end_valid[0] ? SRC_LINE_A : SRC_LINE_B;
   end
 
-  assign events_o.duplicate        = duplicate;
-  assign events_o.frame_skipped    = frame_skipped;
-  assign events_o.skipped          = skipped;
-  assign events_o.other_session    = other_session;
-  assign events_o.overflow         = overflow;
-  assign events_o.went_down        = was_up_q & ~up_q;
-  assign events_o.frame_failed     = |frame_failed;
-  assign events_o.replay_drop      = replay_drop;
-  assign events_o.replay_duplicate = replay_duplicate;
-  assign events_o.session_change   = adopt_now;
+  // Register the events, all but the replay drops
+  // The core merges a replay drop with the replay unit's own drop of the same cycle into one
+  // count, so that event keeps its cycle.
+  arb_events_t events_q;
 
-  // ---------------------------------------------------------------------------------------------
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      events_q <= '0;
+    end else begin
+      events_q.duplicate        <= duplicate;
+      events_q.frame_skipped    <= frame_skipped;
+      events_q.skipped          <= skipped;
+      events_q.other_session    <= other_session;
+      events_q.overflow         <= overflow;
+      events_q.went_down        <= was_up_q & ~up_q;
+      events_q.frame_failed     <= |frame_failed;
+      events_q.replay_drop      <= 1'b0;
+      events_q.replay_duplicate <= replay_duplicate;
+      events_q.session_change   <= adopt_now;
+    end
+  end
+
+  always_comb begin
+    events_o             = events_q;
+    events_o.replay_drop = replay_drop;
+  end
+
   // Checks
 
   `GFH_ASSERT_HANDSHAKE(live_handshake, live_valid_o, live_ready_i, live_o)
@@ -641,6 +633,8 @@ module gfh_arb
   `GFH_ASSERT(output_within_depth, out_count_q <= 2'd2)
   `GFH_ASSERT(one_grant, $onehot0(grant))
   `GFH_ASSERT(one_line_resolving, $onehot0(line_frame_valid))
+  `GFH_ASSERT(resolution_after_output, frame_valid_o |-> out_count_q == '0)
+  `GFH_ASSERT(resolution_held_for_owner, frame_held_q |-> owner_valid_q)
   `GFH_ASSERT(resolution_from_owner,
               |line_frame_valid |-> owner_valid_q && line_frame_valid[owner_line_q])
   // Rule 2: while a frame owns the output, only that frame's messages start on it
