@@ -316,6 +316,13 @@ package gfh_pkg;
     logic loss;
   } rcv_events_t;
 
+  // Server, attempts on it and servers used up, shared by a request and its retry ranges
+  typedef struct packed {
+    server_t            server;
+    logic [3:0]         attempts;
+    logic [SERVERS-1:0] tried;
+  } rcv_meta_t;
+
   // gfh_arb and gfh_seq
 
   localparam int unsigned LINE_BEATS = 1024;

@@ -27,8 +27,7 @@ module gfh_rcv
     output session_t session_o,
     output epoch_t   epoch_o,
 
-    // END_OF_SESSION taken by the output, which ends recovery. It is tied low by default until the
-    // output side reports it.
+    // End of session at the output, low by default
     input logic session_end_i = 1'b0,
 
     // Sequence state
@@ -90,26 +89,15 @@ module gfh_rcv
   `include "gfh_assert.svh"
 
   localparam int unsigned EntryWidth = $clog2(ENTRIES);
-  localparam int unsigned AttemptWidth = 4;
   localparam int unsigned TokenWidth = COUNT_WIDTH + 1;
   localparam int unsigned ReserveWidth = COUNT_WIDTH + EntryWidth + 1;
-  // Requests and fills lie within a window and a burst of next, so 24-bit offsets from next
-  // cannot alias
-  localparam int unsigned OffsetWidth = 24;
-
-  // Server, attempts on it and servers used up, shared by a request and its retry ranges
-  typedef struct packed {
-    server_t                 server;
-    logic [AttemptWidth-1:0] attempts;
-    logic [SERVERS-1:0]      tried;
-  } meta_t;
 
   typedef struct packed {
     session_t session;
     seq_t     seq;
   } learned_t;
 
-  // Pacing and timer registers, sampled once a cycle
+  // Pacing and timer registers
   typedef struct packed {
     logic [15:0]        tick_cycles;
     logic [15:0]        pace_rate;
@@ -121,41 +109,7 @@ module gfh_rcv
     logic [SERVERS-1:0] enabled;
   } pacing_t;
 
-  typedef enum logic [3:0] {
-    ISSUE_IDLE     = 4'd0,
-    ISSUE_QUERY    = 4'd1,
-    ISSUE_OFFSET   = 4'd2,
-    ISSUE_LENGTH   = 4'd3,
-    ISSUE_COUNT    = 4'd4,
-    ISSUE_CLAMP    = 4'd5,
-    ISSUE_TOP_LOW  = 4'd6,
-    ISSUE_TOP_HIGH = 4'd7,
-    ISSUE_SEND     = 4'd8,
-    ISSUE_LOW      = 4'd9,
-    ISSUE_HIGH     = 4'd10
-  } issue_e;
-
-  // A retry range sends its lowest part from its own entry, and its highest part from a free one
-  typedef enum logic [1:0] {
-    SOURCE_FRESH  = 2'd0,
-    SOURCE_BOTTOM = 2'd1,
-    SOURCE_TOP    = 2'd2
-  } source_e;
-
-  typedef enum logic [2:0] {
-    QUERY_IDLE   = 3'd0,
-    QUERY_SETUP  = 3'd1,
-    QUERY_SEND   = 3'd2,
-    QUERY_ANSWER = 3'd3
-  } query_e;
-
-  typedef enum logic [1:0] {
-    ASK_DIRTY  = 2'd0,
-    ASK_LOST   = 2'd1,
-    ASK_EXPAND = 2'd2
-  } ask_e;
-
-  // Register the commands and the pacing registers, which fan out widely
+  // Register commands and pacing
   gfh_cmd_t cmd_q;
   pacing_t  pacing_q;
 
@@ -179,6 +133,16 @@ module gfh_rcv
     end
   end
 
+  // Register next as it enters the unit. Its offsets from each request then reach the compare
+  // in the same cycle as a replay fill's, so a request that next passes still takes its own
+  // last fill and pushes the requests behind it.
+  seq_t next_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) next_q <= '0;
+    else next_q <= next_i;
+  end
+
   // Recovery state and session
   rcv_state_e               state_q;
   session_t                 session_q;
@@ -198,7 +162,7 @@ module gfh_rcv
   logic                     adopt_take;
   logic                     session_end;
   logic       [SERVERS-1:0] usable_servers;
-  server_t                  current_server_q;
+  server_t                  current_server;
   logic                     recovering;
   logic                     table_empty;
   logic                     issue_idle;
@@ -212,36 +176,6 @@ module gfh_rcv
   assign cancel = cmd_q.join_session || cmd_q.leave_session || learn_take || adopt_take ||
       session_end;
 
-  // Lowest server in a set
-  function automatic server_t lowest_server(logic [SERVERS-1:0] set);
-    server_t found;
-    found = '0;
-    for (int server = SERVERS - 1; server >= 0; server--) begin
-      if (set[server]) found = server_t'(server);
-    end
-    return found;
-  endfunction
-
-  // Next server after a given one in index order, wrapping around
-  function automatic server_t server_after(server_t current, logic [SERVERS-1:0] set);
-    server_t found;
-    found = current;
-    for (int step = SERVERS - 1; step >= 1; step--) begin
-      if (set[(32'(current)+step)%SERVERS]) found = server_t'((32'(current) + step) % SERVERS);
-    end
-    return found;
-  endfunction
-
-  // Double the backoff for each attempt already made, saturating at 32 bits
-  function automatic logic [31:0] scaled_backoff(logic [31:0] base,
-                                                 logic [AttemptWidth-1:0] attempts);
-    logic [AttemptWidth-1:0] shift;
-    logic [47:0] wide;
-    shift = (attempts > AttemptWidth'(1)) ? attempts - AttemptWidth'(1) : '0;
-    wide  = 48'(base) << shift;
-    return (wide[47:32] != '0) ? '1 : wide[31:0];
-  endfunction
-
   // The merge takes an init a cycle late, so its mode is read only once the init has settled
   logic [1:0] settle_q;
 
@@ -251,7 +185,7 @@ module gfh_rcv
     else if (settle_q != '0) settle_q <= settle_q - 2'd1;
   end
 
-  // Follow join, learn, leave and the end of session
+  // Follow join, learn and leave
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       state_q             <= RCV_IDLE;
@@ -297,7 +231,7 @@ module gfh_rcv
         if (adopt_take) epoch_q <= epoch_q + 1'b1;
         init_step_q <= 2'd1;
       end else if (init_step_q == 2'd1) begin
-        // Compare the first sequence with the live head in two halves
+        // Compare first and head in halves
         if (init_first_q == '0) init_first_q <= learned_q.seq;
         head_high_greater_q <= learned_q.seq[SEQ_WIDTH-1:SEQ_WIDTH/2] >
             init_first_q[SEQ_WIDTH-1:SEQ_WIDTH/2];
@@ -330,1110 +264,352 @@ module gfh_rcv
   assign state_o = state_q;
   assign usable_servers_o = usable_servers;
 
-  // Microsecond tick and token bucket
-  logic   [          15:0] tick_count_q;
-  logic   [          15:0] tick_count_d;
+  // Tick and token bucket
   logic                    tick_q;
-  logic   [TokenWidth-1:0] tokens_q;
-  logic   [TokenWidth-1:0] tokens_d;
-  count_t                  debit_q;
+  logic   [TokenWidth-1:0] tokens;
   logic                    allocate;
-  count_t                  count_q;
+  count_t                  count;
 
-  // The debit lands a cycle after the request is taken, before the next count is decided
-  always_comb begin
-    tokens_d = tokens_q - TokenWidth'(debit_q) + (tick_q ? TokenWidth'(pacing_q.pace_rate) : '0);
-    if (tokens_d > TokenWidth'(pacing_q.pace_burst)) tokens_d = TokenWidth'(pacing_q.pace_burst);
-  end
+  gfh_rcv_tokens #(
+      .TOKEN_WIDTH(TokenWidth)
+  ) u_tokens (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .tick_cycles_i(pacing_q.tick_cycles),
+      .pace_rate_i  (pacing_q.pace_rate),
+      .pace_burst_i (pacing_q.pace_burst),
+      .debit_valid_i(allocate),
+      .debit_count_i(count),
+      .tick_o       (tick_q),
+      .tokens_o     (tokens)
+  );
 
-  // Register the tick, so it is high in the last cycle of each period. A length of zero stops it.
-  assign tick_count_d = (pacing_q.tick_cycles == '0 || tick_q) ? '0 : tick_count_q + 16'd1;
+  // Request table
+  logic       [     ENTRIES-1:0]       valid;
+  logic       [     ENTRIES-1:0]       in_flight;
+  logic       [     ENTRIES-1:0]       req_tag;
+  logic       [     ENTRIES-1:0]       dirty;
+  seq_t       [     ENTRIES-1:0]       req_first;
+  seq_t       [     ENTRIES-1:0]       req_last;
+  count_t     [     ENTRIES-1:0]       req_count;
+  rcv_meta_t  [     ENTRIES-1:0]       req_meta;
+  count_t     [     ENTRIES-1:0]       pending;
+  logic       [     ENTRIES-1:0]       req_end;
+  logic       [     ENTRIES-1:0]       low_valid;
+  seq_t       [     ENTRIES-1:0]       low_first;
+  seq_t       [     ENTRIES-1:0]       low_last;
+  rcv_meta_t  [     ENTRIES-1:0]       meta;
+  logic       [     ENTRIES-1:0]       lost_pending;
+  logic       [     ENTRIES-1:0]       merge_valid;
+  seq_t       [     ENTRIES-1:0]       merge_last;
+  rcv_meta_t  [     ENTRIES-1:0]       merge_meta;
+  logic       [     ENTRIES-1:0]       level_start;
+  logic                                split;
+  logic       [    EntryWidth:0]       in_flight_count;
+  logic       [    EntryWidth:0]       free_count;
+  logic                                free_exists;
+  logic       [  EntryWidth-1:0]       free_index;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      tick_count_q <= '0;
-      tick_q       <= 1'b0;
-      tokens_q     <= '0;
-      debit_q      <= '0;
-    end else begin
-      tick_count_q <= tick_count_d;
-      tick_q <= pacing_q.tick_cycles != '0 && tick_count_d >= pacing_q.tick_cycles - 16'd1;
-      debit_q <= allocate ? count_q : '0;
-      tokens_q <= tokens_d;
-    end
-  end
+  // Deadlines and timeouts
+  logic       [     ENTRIES-1:0]       covers_next;
+  logic       [     ENTRIES-1:0]       passed;
+  logic       [     ENTRIES-1:0]       fill_hit;
+  logic       [     ENTRIES-1:0]       due;
+  logic       [     ENTRIES-1:0]       timeout;
+  logic       [     ENTRIES-1:0]       timeout_lost;
+  rcv_meta_t  [     ENTRIES-1:0]       timeout_meta;
+  logic       [     ENTRIES-1:0][31:0] timeout_backoff;
+  logic                                timeout_event;
+  logic                                failover;
 
-  // Request table: one request in flight per entry, a range whose parts wait for a retry at the
-  // entry's level (low), and a range that timed out at that level and waits for the next (high)
-  logic   [   ENTRIES-1:0] valid_q;
-  logic   [   ENTRIES-1:0] req_valid_q;
-  logic   [   ENTRIES-1:0] req_tag_q;
-  logic   [   ENTRIES-1:0] dirty_q;
-  seq_t                    req_first_q    [ENTRIES];
-  seq_t                    req_last_q     [ENTRIES];
-  count_t                  req_count_q    [ENTRIES];
-  meta_t                   meta_q         [ENTRIES];
-  logic   [          31:0] remaining_q    [ENTRIES];
-  count_t                  pending_q      [ENTRIES];
-  logic   [   ENTRIES-1:0] low_valid_q;
-  logic   [   ENTRIES-1:0] low_blocked_q;
-  seq_t                    low_first_q    [ENTRIES];
-  seq_t                    low_last_q     [ENTRIES];
-  logic   [   ENTRIES-1:0] high_valid_q;
-  seq_t                    high_first_q   [ENTRIES];
-  seq_t                    high_last_q    [ENTRIES];
-  meta_t                   high_meta_q    [ENTRIES];
-  meta_t                   req_meta_q     [ENTRIES];
-  logic   [   ENTRIES-1:0] merge_valid_q;
-  seq_t                    merge_last_q   [ENTRIES];
-  meta_t                   merge_meta_q   [ENTRIES];
-  logic   [          31:0] backoff_q      [ENTRIES];
-  logic   [   ENTRIES-1:0] lost_pending_q;
-  logic   [   ENTRIES-1:0] level_start;
-  logic                    split;
-  logic   [EntryWidth-1:0] split_from;
-  logic                    park;
-
-  // Hold a refusal by the stores until hold frees a cell, while a request in flight covers next.
-  // A refused message is not sent again, so deadlines would otherwise run on while hold stays
-  // full. With no request at next, hold frees no cell, so the deadlines run to free an entry.
-  logic                    refused_q;
-  logic   [CELL_WIDTH-1:0] refused_free_q;
-  logic                    refusing;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      refused_q      <= 1'b0;
-      refused_free_q <= '0;
-    end else if (cancel) begin
-      refused_q <= 1'b0;
-    end else if (replay_refused_i) begin
-      refused_q      <= 1'b1;
-      refused_free_q <= hold_free_cells_i;
-    end else if (hold_free_cells_i > refused_free_q) begin
-      refused_q <= 1'b0;
-    end
-  end
-
-  // Place each request against next and the latest fill, as 32-bit offsets inside the window
-  logic                   fill_valid_q;
-  logic                   fill_valid_qq;
-  logic [OffsetWidth-1:0] fill_low_q;
-  logic [OffsetWidth-1:0] next_offset_q [ENTRIES];
-  logic [OffsetWidth-1:0] fill_offset_q [ENTRIES];
-  logic [    ENTRIES-1:0] settled_q;
-  logic [    ENTRIES-1:0] covers_next;
-  logic [    ENTRIES-1:0] passed;
-  logic [    ENTRIES-1:0] fill_hit;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      fill_valid_q  <= 1'b0;
-      fill_valid_qq <= 1'b0;
-    end else begin
-      fill_valid_q  <= replay_fill_valid_i;
-      fill_valid_qq <= fill_valid_q;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    fill_low_q <= replay_fill_seq_i[OffsetWidth-1:0];
-    for (int entry = 0; entry < ENTRIES; entry++) begin
-      next_offset_q[entry] <= next_i[OffsetWidth-1:0] - req_first_q[entry][OffsetWidth-1:0];
-      fill_offset_q[entry] <= fill_low_q - req_first_q[entry][OffsetWidth-1:0];
-    end
-  end
-
-  // The offsets of a request are stale in the cycle after it is written
-  logic                  issue_writes;
-  logic [EntryWidth-1:0] issue_slot_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      settled_q <= '0;
-    end else begin
-      for (int entry = 0; entry < ENTRIES; entry++) begin
-        settled_q[entry] <= !(issue_writes && issue_slot_q == EntryWidth'(entry));
-      end
-    end
-  end
-
-  // Compare the offsets with the count a cycle later. A request written in this cycle takes
-  // no result from the request it replaces.
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      covers_next <= '0;
-      passed      <= '0;
-      fill_hit    <= '0;
-    end else begin
-      for (int entry = 0; entry < ENTRIES; entry++) begin
-        logic fresh;
-        logic covers;
-        fresh  = settled_q[entry] && !(issue_writes && issue_slot_q == EntryWidth'(entry));
-        covers = next_offset_q[entry] < OffsetWidth'(req_count_q[entry]);
-        covers_next[entry] <= fresh && covers;
-        passed[entry] <= fresh && !next_offset_q[entry][OffsetWidth-1] && !covers;
-        fill_hit[entry] <= fresh && fill_valid_qq &&
-            fill_offset_q[entry] < OffsetWidth'(req_count_q[entry]);
-      end
-    end
-  end
-
-  // Requests sent earlier to the same server. A server answers in order, so a replay fill inside
-  // one of them shows that the server has reached it and pushes the deadlines of those behind it.
-  // The push lands a cycle after the fill, which keeps the compare off the timeout path.
-  logic [ENTRIES-1:0] earlier_q[ENTRIES];
-  logic [ENTRIES-1:0] pushed_q;
-
-  assign refusing = refusing_i ||
-      ((replay_refused_i || refused_q) && (covers_next & valid_q & req_valid_q) != '0);
-
-  // Decide what a timeout does: another attempt on the server, a failover, or a loss
-  logic  [ENTRIES-1:0] timeout_due;
-  logic  [ENTRIES-1:0] expired_q;
-  logic  [ENTRIES-1:0] abandoned_q;
-  logic  [ENTRIES-1:0] timeout;
-  logic  [ENTRIES-1:0] timeout_failover;
-  logic  [ENTRIES-1:0] timeout_lost;
-  meta_t               timeout_meta     [ENTRIES];
-  logic  [       31:0] timeout_backoff  [ENTRIES];
-
-  always_comb begin
-    for (int entry = 0; entry < ENTRIES; entry++) begin
-      logic [SERVERS-1:0] untried;
-      logic               again;
-      untried = usable_servers & ~req_meta_q[entry].tried;
-      again = req_meta_q[entry].attempts < AttemptWidth'(pacing_q.attempts);
-      timeout_due[entry] = valid_q[entry] && req_valid_q[entry] && (expired_q[entry] ||
-          (settled_q[entry] && !fill_hit[entry] && !pushed_q[entry] && remaining_q[entry] == '0));
-      timeout_failover[entry] = !again && untried != '0 && !abandoned_q[entry];
-      timeout_lost[entry] = (!again && untried == '0) || abandoned_q[entry];
-      timeout_meta[entry] = req_meta_q[entry];
-      timeout_backoff[entry] = '0;
-      if (again) begin
-        timeout_meta[entry].attempts = req_meta_q[entry].attempts + AttemptWidth'(1);
-        timeout_backoff[entry] = scaled_backoff(pacing_q.backoff, req_meta_q[entry].attempts);
-      end else begin
-        // The last attempt on a server fails over at once, without a backoff
-        timeout_meta[entry].server = server_after(req_meta_q[entry].server, untried);
-        timeout_meta[entry].attempts = AttemptWidth'(1);
-        timeout_meta[entry].tried = req_meta_q[entry].tried |
-            (SERVERS'(1) << server_after(req_meta_q[entry].server, untried));
-      end
-    end
-  end
-
-  // Take one timeout a cycle, so each is counted. The others wait at zero.
-  assign timeout = timeout_due & (~timeout_due + ENTRIES'(1));
-
-  // Requests sent before the connection moved stay on the old one and keep their deadlines
-  logic [ENTRIES-1:0] old_connection_q;
-  logic [ENTRIES-1:0] failed_q;
-  logic [ENTRIES-1:0] on_connection;
-
-  assign on_connection = valid_q & req_valid_q & ~old_connection_q & ~expired_q & ~timeout;
-
-  // A failed connection times out every request in flight on it, counted at once, and
-  // REPLAY_DOWN declares the ranges of all requests in flight lost. Both wait here for their turn
-  // at the timeout.
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      expired_q        <= '0;
-      abandoned_q      <= '0;
-      failed_q         <= '0;
-      old_connection_q <= '0;
-    end else begin
-      for (int entry = 0; entry < ENTRIES; entry++) begin
-        if (cancel || timeout[entry] || !(valid_q[entry] && req_valid_q[entry])) begin
-          expired_q[entry]   <= 1'b0;
-          abandoned_q[entry] <= 1'b0;
-          failed_q[entry]    <= 1'b0;
-        end
-        if (!cancel && on_connection[entry] && connection_failed_i) begin
-          expired_q[entry] <= 1'b1;
-          failed_q[entry]  <= 1'b1;
-        end
-        if (!cancel && valid_q[entry] && req_valid_q[entry] && !timeout[entry] && replay_down_i) begin
-          expired_q[entry]   <= 1'b1;
-          abandoned_q[entry] <= 1'b1;
-        end
-        if (connection_moved_i && valid_q[entry] && req_valid_q[entry]) begin
-          old_connection_q[entry] <= 1'b1;
-        end
-      end
-      if (allocate) old_connection_q[issue_slot_q] <= 1'b0;
-      if (cancel) old_connection_q <= '0;
-    end
-  end
-
-  logic [EntryWidth:0] failed_count;
-
-  always_comb begin
-    failed_count = '0;
-    for (int entry = 0; entry < ENTRIES; entry++) begin
-      failed_count += (EntryWidth + 1)'(on_connection[entry]);
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) connection_timeouts_o <= '0;
-    else connection_timeouts_o <= (connection_failed_i && !cancel) ? failed_count : '0;
-  end
-
-  `GFH_ASSERT(AbandonedExpires, (abandoned_q & ~expired_q) == '0)
-
-  // In-flight count, free entries and the work that waits for a request
-  logic [  EntryWidth:0] in_flight;
-  logic [  EntryWidth:0] free_count;
-  logic                  free_exists;
-  logic [EntryWidth-1:0] free_index;
-  logic [   ENTRIES-1:0] bottom_ready;
-  logic [   ENTRIES-1:0] top_ready;
-  logic                  below_limit;
-  logic [   ENTRIES-1:0] issue_owns;
-
-  // A request that timed out is no longer in flight, although its range waits for the retry
-  always_comb begin
-    in_flight  = '0;
-    free_count = '0;
-    free_index = '0;
-    for (int entry = 0; entry < ENTRIES; entry++) begin
-      in_flight += (EntryWidth + 1)'(valid_q[entry] && req_valid_q[entry]);
-      free_count += (EntryWidth + 1)'(!valid_q[entry]);
-    end
-    for (int entry = ENTRIES - 1; entry >= 0; entry--) begin
-      if (!valid_q[entry]) free_index = EntryWidth'(entry);
-    end
-    free_exists = valid_q != '1;
-  end
-
-  assign table_empty = valid_q == '0;
-
-  // Register what the issue pipeline picks from. Only the pipeline itself allocates, at least
-  // three cycles before it picks again, so a stale view errs on the safe side.
-  logic                  free_exists_q;
-  logic                  free_spare_q;
-  logic [EntryWidth-1:0] free_index_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      below_limit   <= 1'b0;
-      free_exists_q <= 1'b0;
-      free_spare_q  <= 1'b0;
-      free_index_q  <= '0;
-      bottom_ready  <= '0;
-      top_ready     <= '0;
-    end else begin
-      below_limit   <= in_flight < (EntryWidth + 1)'(pacing_q.pace_outstanding) && !allocate;
-      free_exists_q <= free_exists && !allocate && !split && !park;
-      free_spare_q  <= free_count > (EntryWidth + 1)'(1) && !allocate && !split && !park;
-      free_index_q  <= free_index;
-      for (int entry = 0; entry < ENTRIES; entry++) begin
-        bottom_ready[entry] <= valid_q[entry] && low_valid_q[entry] && !req_valid_q[entry] &&
-            !lost_pending_q[entry] && !issue_owns[entry];
-        top_ready[entry] <= valid_q[entry] && low_valid_q[entry] && req_valid_q[entry] &&
-            !issue_owns[entry];
-      end
-    end
-  end
+  // Queries
+  logic                                expand;
+  logic                                result_valid;
+  logic                                result_any;
+  logic                                result_multi;
+  seq_range_t                          result_first;
+  seq_range_t                          result_last;
+  logic                                query_busy;
+  logic       [  EntryWidth-1:0]       query_slot;
+  logic                                query_tag;
+  logic                                query_clean;
+  logic                                lost_done;
+  logic                                dirty_take;
+  logic       [  EntryWidth-1:0]       dirty_slot;
 
   // Issue pipeline
-  issue_e                        issue_q;
-  source_e                       source_q;
-  logic       [  EntryWidth-1:0] hold_slot_q;
-  logic       [  EntryWidth-1:0] rotate_q;
-  logic                          hold_blocked_q;
-  logic                          fresh_blocked_q;
-  seq_range_t                    fresh_q;
-  logic                          fresh_valid_q;
-  logic                          fresh_available;
-  seq_range_t                    part_q;
-  logic                          part_single_q;
-  meta_t                         issue_meta_q;
-  seq_t                          issue_next_q;
-  logic       [            31:0] first_offset_q;
-  logic       [            31:0] last_offset_q;
-  seq_t                          issue_first_q;
-  logic       [            31:0] span_q;
-  logic                          count_zero_q;
-  logic       [            31:0] window_room_q;
-  logic                          covers_next_q;
-  count_t                        limit_part_q;
-  count_t                        limit_pace_q;
-  count_t                        limit_cells_q;
-  logic                          cells_bind_q;
-  logic       [            31:0] merge_offset_q;
-  logic       [            31:0] merge_first_q;
-  logic                          merge_beyond_q;
-  logic                          merge_hit;
-  logic                          clamped_q;
-  logic                          room_bind_q;
-  logic       [            32:0] last_low_q;
-  logic       [            32:0] after_low_q;
-  logic       [            32:0] before_low_q;
-  logic                          consumed_q;
-  logic       [ReserveWidth-1:0] reserved_q;
-  logic       [ReserveWidth-1:0] admission_q;
-  logic       [    EntryWidth:0] issue_limit_q;
-  logic                          hold_pick;
-  logic       [  EntryWidth-1:0] hold_pick_slot;
-  logic                          hold_pick_top;
-  logic                          select_hold;
-  logic                          select_fresh;
-  logic                          result_valid;
-  logic                          result_any;
-  logic                          result_multi;
-  seq_range_t                    result_first;
-  seq_range_t                    result_last;
-  count_t                        count_limit;
+  logic       [ReserveWidth-1:0]       admission;
+  logic       [  EntryWidth-1:0]       write_slot;
+  logic                                from_fresh;
+  logic                                from_bottom;
+  seq_t                                write_first;
+  rcv_meta_t                           write_meta;
+  logic                                finish;
+  seq_t                                finish_last;
+  logic                                finish_spent;
+  seq_t                                rest_first;
+  seq_t                                rest_last;
+  logic                                no_parts;
+  logic                                blocked;
+  logic                                park;
+  seq_range_t                          park_range;
+  rcv_meta_t                           park_meta;
+  logic       [     ENTRIES-1:0]       issue_owns;
+  logic                                issue_bottom;
+  logic       [  EntryWidth-1:0]       hold_slot;
 
-  assign fresh_available = fresh_valid_q || offer_valid_i;
-  assign issue_idle = issue_q == ISSUE_IDLE && !fresh_valid_q;
+  gfh_rcv_deadline #(
+      .ENTRIES   (ENTRIES),
+      .CELL_WIDTH(CELL_WIDTH)
+  ) u_deadline (
+      .clk_i              (clk_i),
+      .rst_ni             (rst_ni),
+      .cancel_i           (cancel),
+      .request_timeout_i  (pacing_q.request_timeout),
+      .next_i             (next_q),
+      .hold_free_cells_i  (hold_free_cells_i),
+      .refusing_i         (refusing_i),
+      .replay_refused_i   (replay_refused_i),
+      .output_stalled_i   (output_stalled_i),
+      .replay_fill_valid_i(replay_fill_valid_i),
+      .replay_fill_seq_i  (replay_fill_seq_i),
+      .in_flight_i        (in_flight),
+      .req_first_i        (req_first),
+      .req_count_i        (req_count),
+      .req_meta_i         (req_meta),
+      .write_i            (allocate),
+      .write_slot_i       (write_slot),
+      .write_server_i     (write_meta.server),
+      .covers_next_o      (covers_next),
+      .passed_o           (passed),
+      .fill_hit_o         (fill_hit),
+      .due_o              (due)
+  );
 
-  // Age of the retry work of each entry, in units of 16 cycles
-  logic [15:0] age_clock_q;
-  logic [ 3:0] age_divider_q;
-  logic [15:0] stamp_q       [ENTRIES];
-  logic [15:0] age_q         [ENTRIES];
+  gfh_rcv_timeout #(
+      .ENTRIES(ENTRIES)
+  ) u_timeout (
+      .clk_i                (clk_i),
+      .rst_ni               (rst_ni),
+      .cancel_i             (cancel),
+      .join_i               (cmd_q.join_session),
+      .join_servers_i       (cmd_q.servers),
+      .enabled_i            (pacing_q.enabled),
+      .usable_servers_i     (usable_servers),
+      .attempts_i           (pacing_q.attempts),
+      .backoff_i            (pacing_q.backoff),
+      .in_flight_i          (in_flight),
+      .due_i                (due),
+      .req_meta_i           (req_meta),
+      .write_i              (allocate),
+      .write_slot_i         (write_slot),
+      .connection_failed_i  (connection_failed_i),
+      .connection_moved_i   (connection_moved_i),
+      .server_exhausted_i   (server_exhausted_i),
+      .connection_server_i  (connection_server_i),
+      .replay_down_i        (replay_down_i),
+      .timeout_o            (timeout),
+      .timeout_lost_o       (timeout_lost),
+      .timeout_meta_o       (timeout_meta),
+      .timeout_backoff_o    (timeout_backoff),
+      .timeout_event_o      (timeout_event),
+      .failover_o           (failover),
+      .connection_timeouts_o(connection_timeouts_o),
+      .server_o             (current_server)
+  );
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      age_clock_q   <= '0;
-      age_divider_q <= '0;
-    end else begin
-      age_divider_q <= age_divider_q + 4'd1;
-      if (age_divider_q == '1) age_clock_q <= age_clock_q + 16'd1;
-    end
-  end
+  gfh_rcv_table #(
+      .ENTRIES(ENTRIES)
+  ) u_table (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .cancel_i         (cancel),
+      .fill_hit_i       (fill_hit),
+      .passed_i         (passed),
+      .timeout_i        (timeout),
+      .timeout_lost_i   (timeout_lost),
+      .timeout_meta_i   (timeout_meta),
+      .timeout_backoff_i(timeout_backoff),
+      .query_busy_i     (query_busy),
+      .query_slot_i     (query_slot),
+      .query_tag_i      (query_tag),
+      .query_clean_i    (query_clean),
+      .lost_done_i      (lost_done),
+      .dirty_take_i     (dirty_take),
+      .dirty_slot_i     (dirty_slot),
+      .issue_owns_i     (issue_owns),
+      .issue_bottom_i   (issue_bottom),
+      .hold_slot_i      (hold_slot),
+      .write_i          (allocate),
+      .write_slot_i     (write_slot),
+      .from_fresh_i     (from_fresh),
+      .from_bottom_i    (from_bottom),
+      .write_first_i    (write_first),
+      .write_count_i    (count),
+      .write_meta_i     (write_meta),
+      .finish_i         (finish),
+      .finish_last_i    (finish_last),
+      .finish_spent_i   (finish_spent),
+      .rest_first_i     (rest_first),
+      .rest_last_i      (rest_last),
+      .no_parts_i       (no_parts),
+      .blocked_i        (blocked),
+      .park_i           (park),
+      .park_range_i     (park_range),
+      .park_meta_i      (park_meta),
+      .valid_o          (valid),
+      .in_flight_o      (in_flight),
+      .req_tag_o        (req_tag),
+      .dirty_o          (dirty),
+      .req_first_o      (req_first),
+      .req_last_o       (req_last),
+      .req_count_o      (req_count),
+      .req_meta_o       (req_meta),
+      .pending_o        (pending),
+      .req_end_o        (req_end),
+      .low_valid_o      (low_valid),
+      .low_first_o      (low_first),
+      .low_last_o       (low_last),
+      .meta_o           (meta),
+      .lost_pending_o   (lost_pending),
+      .merge_valid_o    (merge_valid),
+      .merge_last_o     (merge_last),
+      .merge_meta_o     (merge_meta),
+      .level_start_o    (level_start),
+      .split_o          (split),
+      .in_flight_count_o(in_flight_count),
+      .free_count_o     (free_count),
+      .free_exists_o    (free_exists),
+      .free_index_o     (free_index),
+      .empty_o          (table_empty)
+  );
 
-  always_ff @(posedge clk_i) begin
-    for (int entry = 0; entry < ENTRIES; entry++) begin
-      if (level_start[entry] || ((split || park) && free_index == EntryWidth'(entry))) begin
-        stamp_q[entry] <= age_clock_q;
-      end
-      age_q[entry] <= age_clock_q - stamp_q[entry];
-    end
-  end
+  gfh_rcv_reserve #(
+      .ENTRIES   (ENTRIES),
+      .CELL_WIDTH(CELL_WIDTH)
+  ) u_reserve (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .cancel_i         (cancel),
+      .hold_free_cells_i(hold_free_cells_i),
+      .in_flight_i      (in_flight),
+      .fill_hit_i       (fill_hit),
+      .req_end_i        (req_end),
+      .pending_i        (pending),
+      .reserve_valid_i  (allocate),
+      .reserve_count_i  (count),
+      .admission_o      (admission)
+  );
 
-  // Find the oldest retry work with a tree of compares
-  logic [ENTRIES-1:0] hold_ready;
-  logic [EntryWidth-1:0] oldest_slot;
+  gfh_rcv_query #(
+      .ENTRIES(ENTRIES)
+  ) u_query (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .cancel_i      (cancel),
+      .valid_i       (valid),
+      .in_flight_i   (in_flight),
+      .dirty_i       (dirty),
+      .lost_pending_i(lost_pending),
+      .req_tag_i     (req_tag),
+      .req_first_i   (req_first),
+      .req_last_i    (req_last),
+      .low_first_i   (low_first),
+      .low_last_i    (low_last),
+      .expand_i      (expand),
+      .expand_slot_i (hold_slot),
+      .query_valid_o (query_valid_o),
+      .query_ready_i (query_ready_i),
+      .query_o       (query_o),
+      .answer_valid_i(answer_valid_i),
+      .answer_ready_o(answer_ready_o),
+      .answer_part_i (answer_part_i),
+      .answer_i      (answer_i),
+      .answer_end_i  (answer_end_i),
+      .lost_valid_o  (lost_valid_o),
+      .lost_ready_i  (lost_ready_i),
+      .lost_o        (lost_o),
+      .result_valid_o(result_valid),
+      .result_any_o  (result_any),
+      .result_multi_o(result_multi),
+      .result_first_o(result_first),
+      .result_last_o (result_last),
+      .busy_o        (query_busy),
+      .slot_o        (query_slot),
+      .tag_o         (query_tag),
+      .clean_o       (query_clean),
+      .lost_done_o   (lost_done),
+      .dirty_take_o  (dirty_take),
+      .dirty_slot_o  (dirty_slot)
+  );
 
-  // A top part never lies at next, so it leaves the last free entry to a fresh part, which may.
-  // A table filled with retry work that hold cells hold back would otherwise leave a gap listed
-  // again at next with no entry to send it from.
-  assign hold_ready = below_limit ? (bottom_ready | (free_spare_q ? top_ready : '0)) : '0;
-
-  always_comb begin
-    logic                  level_valid[2*ENTRIES];
-    logic [          15:0] level_age  [2*ENTRIES];
-    logic [EntryWidth-1:0] level_slot [2*ENTRIES];
-    for (int entry = 0; entry < ENTRIES; entry++) begin
-      level_valid[ENTRIES+entry] = hold_ready[entry];
-      level_age[ENTRIES+entry]   = age_q[entry];
-      level_slot[ENTRIES+entry]  = EntryWidth'(entry);
-    end
-    for (int node = ENTRIES - 1; node >= 1; node--) begin
-      if (level_valid[2*node] && (!level_valid[2*node+1] ||
-                                  level_age[2*node] >= level_age[2*node+1])) begin
-        level_valid[node] = 1'b1;
-        level_age[node]   = level_age[2*node];
-        level_slot[node]  = level_slot[2*node];
-      end else begin
-        level_valid[node] = level_valid[2*node+1];
-        level_age[node]   = level_age[2*node+1];
-        level_slot[node]  = level_slot[2*node+1];
-      end
-    end
-    level_valid[0] = 1'b0;
-    level_age[0]   = '0;
-    level_slot[0]  = '0;
-    oldest_slot    = level_slot[1];
-  end
-
-  // Pick the oldest retry work. Once retry work finds no count, take the entries in turn until
-  // one is sent, so the entry whose part lies at next and needs no cells is reached.
-  logic turn_mode_q;
-
-  always_comb begin
-    logic [EntryWidth-1:0] turn_slot;
-    hold_pick = hold_ready != '0;
-    turn_slot = '0;
-    for (int entry = ENTRIES - 1; entry >= 0; entry--) begin
-      if (hold_ready[entry]) turn_slot = EntryWidth'(entry);
-    end
-    for (int entry = ENTRIES - 1; entry >= 0; entry--) begin
-      if (hold_ready[entry] && EntryWidth'(entry) > rotate_q) turn_slot = EntryWidth'(entry);
-    end
-    hold_pick_slot = turn_mode_q ? turn_slot : oldest_slot;
-    hold_pick_top  = !bottom_ready[hold_pick_slot];
-  end
-
-  // Retry work goes before fresh parts. Work that found no count gives one turn to the fresh
-  // part, which may lie at next and need no cells.
-  assign select_hold = issue_q == ISSUE_IDLE && recovering && !cancel && !park && hold_pick &&
-      !(hold_blocked_q && fresh_available && free_exists_q && below_limit);
-  assign select_fresh = issue_q == ISSUE_IDLE && recovering && !cancel && !park &&
-      fresh_available && free_exists_q && below_limit && (!hold_pick || hold_blocked_q);
-
-  // Park a fresh part that hold cells or the window hold back in a free entry as retry work, so
-  // the offer behind it is taken. That offer may be a gap listed again at next, which needs no
-  // cells, and hold frees no cell before next moves. One free entry is kept for the offer.
-  assign park = issue_q == ISSUE_IDLE && recovering && !cancel && fresh_valid_q &&
-      fresh_blocked_q && offer_valid_i && free_spare_q;
-  assign offer_ready_o = !fresh_valid_q && offer_valid_i && !cancel &&
-      (state_q == RCV_CATCHUP || state_q == RCV_LIVE);
-
-  // Limit the count by part, burst, tokens, window and free hold cells
-  always_comb begin
-    if (limit_part_q <= limit_pace_q && limit_part_q <= limit_cells_q) count_limit = limit_part_q;
-    else if (limit_pace_q <= limit_cells_q) count_limit = limit_pace_q;
-    else count_limit = limit_cells_q;
-  end
-
-  assign allocate = issue_q == ISSUE_SEND && req_ready_i;
-  assign issue_writes = allocate;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      issue_q         <= ISSUE_IDLE;
-      source_q        <= SOURCE_FRESH;
-      fresh_valid_q   <= 1'b0;
-      hold_slot_q     <= '0;
-      issue_slot_q    <= '0;
-      rotate_q        <= '0;
-      hold_blocked_q  <= 1'b0;
-      fresh_blocked_q <= 1'b0;
-      turn_mode_q     <= 1'b0;
-      issue_limit_q   <= '0;
-    end else begin
-      if (offer_ready_o) begin
-        fresh_valid_q   <= 1'b1;
-        fresh_blocked_q <= 1'b0;
-      end
-      if (park) fresh_valid_q <= 1'b0;
-
-      unique case (issue_q)
-        ISSUE_IDLE: begin
-          issue_limit_q <= (EntryWidth + 1)'(pacing_q.pace_outstanding);
-          if (select_hold) begin
-            issue_q      <= ISSUE_QUERY;
-            source_q     <= hold_pick_top ? SOURCE_TOP : SOURCE_BOTTOM;
-            hold_slot_q  <= hold_pick_slot;
-            rotate_q     <= hold_pick_slot;
-            issue_slot_q <= hold_pick_top ? free_index_q : hold_pick_slot;
-          end else if (select_fresh) begin
-            issue_q      <= ISSUE_OFFSET;
-            source_q     <= SOURCE_FRESH;
-            issue_slot_q <= free_index_q;
-          end
-        end
-        ISSUE_QUERY: begin
-          if (result_valid) issue_q <= result_any ? ISSUE_OFFSET : ISSUE_IDLE;
-        end
-        ISSUE_OFFSET: issue_q <= ISSUE_LENGTH;
-        ISSUE_LENGTH: begin
-          // A part wholly below next is already delivered
-          if (last_offset_q[31]) begin
-            issue_q <= ISSUE_IDLE;
-            if (source_q == SOURCE_FRESH) fresh_valid_q <= 1'b0;
-          end else begin
-            issue_q <= ISSUE_COUNT;
-          end
-        end
-        ISSUE_COUNT: issue_q <= ISSUE_CLAMP;
-        ISSUE_CLAMP: begin
-          if (count_zero_q) issue_q <= ISSUE_IDLE;
-          else if (source_q == SOURCE_TOP) issue_q <= ISSUE_TOP_LOW;
-          else issue_q <= ISSUE_SEND;
-          hold_blocked_q <= source_q != SOURCE_FRESH && count_zero_q;
-          if (source_q == SOURCE_FRESH) fresh_blocked_q <= count_zero_q && room_bind_q;
-          if (source_q != SOURCE_FRESH) turn_mode_q <= count_zero_q;
-        end
-        ISSUE_TOP_LOW: issue_q <= ISSUE_TOP_HIGH;
-        ISSUE_TOP_HIGH: issue_q <= ISSUE_SEND;
-        ISSUE_SEND: if (req_ready_i) issue_q <= ISSUE_LOW;
-        ISSUE_LOW: issue_q <= ISSUE_HIGH;
-        ISSUE_HIGH: begin
-          issue_q <= ISSUE_IDLE;
-          if (source_q == SOURCE_FRESH && consumed_q) fresh_valid_q <= 1'b0;
-        end
-        default: issue_q <= ISSUE_IDLE;
-      endcase
-
-      if (cancel) begin
-        issue_q         <= ISSUE_IDLE;
-        fresh_valid_q   <= 1'b0;
-        hold_blocked_q  <= 1'b0;
-        fresh_blocked_q <= 1'b0;
-      end
-    end
-  end
-
-  // Datapath of the issue pipeline
-  always_ff @(posedge clk_i) begin
-    if (offer_ready_o) fresh_q <= offer_i;
-
-    unique case (issue_q)
-      ISSUE_IDLE: begin
-        part_q <= fresh_valid_q ? fresh_q : offer_i;
-        part_single_q <= 1'b1;
-        issue_meta_q <= select_hold ? meta_q[hold_pick_slot] : '{
-            server: current_server_q,
-            attempts: AttemptWidth'(1),
-            tried: SERVERS'(1) << current_server_q
-        };
-        issue_next_q <= next_i;
-      end
-      ISSUE_QUERY: begin
-        part_q        <= (source_q == SOURCE_TOP) ? result_last : result_first;
-        part_single_q <= !result_multi;
-        issue_next_q  <= next_i;
-      end
-      ISSUE_OFFSET: begin
-        first_offset_q <= part_q.first[31:0] - issue_next_q[31:0];
-        last_offset_q  <= part_q.last[31:0] - issue_next_q[31:0];
-        merge_offset_q <= merge_last_q[hold_slot_q][31:0] - issue_next_q[31:0];
-        merge_first_q  <= part_q.first[31:0] - merge_last_q[hold_slot_q][31:0];
-        merge_beyond_q <= $signed(merge_last_q[hold_slot_q][31:0] - part_q.last[31:0]) < 0;
-      end
-      ISSUE_LENGTH: begin
-        // Start no lower than next
-        issue_first_q <= first_offset_q[31] ? issue_next_q : part_q.first;
-        covers_next_q <= source_q != SOURCE_TOP && (first_offset_q[31] || first_offset_q == '0);
-        clamped_q <= merge_hit && merge_beyond_q;
-        if (merge_hit) issue_meta_q <= merge_meta_q[hold_slot_q];
-        span_q <= ((merge_hit && merge_beyond_q) ? merge_offset_q : last_offset_q) -
-            (first_offset_q[31] ? '0 : first_offset_q);
-        if (source_q == SOURCE_TOP) begin
-          window_room_q <= (last_offset_q >= 32'(WINDOW)) ? '0 : '1;
-        end else begin
-          window_room_q <= first_offset_q[31] ? 32'(WINDOW) :
-              (first_offset_q >= 32'(WINDOW) ? '0 : 32'(WINDOW) - first_offset_q);
-        end
-      end
-      ISSUE_COUNT: begin
-        limit_part_q <= (span_q < 32'(pacing_q.pace_burst)) ? count_t'(span_q) + count_t'(1) :
-            pacing_q.pace_burst;
-        limit_pace_q <= (32'(tokens_q) < window_room_q) ? count_t'(tokens_q) :
-            count_t'(window_room_q);
-        limit_cells_q <= (covers_next_q || admission_q > ReserveWidth'(count_t'('1))) ? '1 :
-            count_t'(admission_q);
-      end
-      ISSUE_CLAMP: count_q <= count_limit;
-      ISSUE_TOP_LOW: begin
-        // A part sent from the top ends where the listed part ends
-        before_low_q <= 33'(part_q.last[31:0]) - 33'(count_q) + 33'd1;
-      end
-      ISSUE_TOP_HIGH: begin
-        issue_first_q <= {
-          part_q.last[SEQ_WIDTH-1:32] - (SEQ_WIDTH - 32)'(before_low_q[32]), before_low_q[31:0]
-        };
-      end
-      ISSUE_SEND: begin
-        last_low_q   <= 33'(issue_first_q[31:0]) + 33'(count_q) - 33'd1;
-        after_low_q  <= 33'(issue_first_q[31:0]) + 33'(count_q);
-        before_low_q <= 33'(issue_first_q[31:0]) - 33'd1;
-        consumed_q   <= 32'(count_q) == span_q + 32'd1 && !clamped_q;
-      end
-      ISSUE_LOW: begin
-        // The part left over starts after the request
-        if (source_q == SOURCE_FRESH && !consumed_q) begin
-          fresh_q.first <= {
-            issue_first_q[SEQ_WIDTH-1:32] + (SEQ_WIDTH - 32)'(after_low_q[32]), after_low_q[31:0]
-          };
-        end
-      end
-      default: ;
-    endcase
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (issue_q == ISSUE_COUNT) begin
-      cells_bind_q <= !covers_next_q && admission_q == '0;
-      room_bind_q <= window_room_q == '0 || (!covers_next_q && admission_q == '0);
-      count_zero_q <= pacing_q.pace_burst == '0 || tokens_q == '0 || window_room_q == '0 ||
-          (!covers_next_q && admission_q == '0);
-    end
-  end
-
-  // A part that starts in the range of a joined level goes with that level's attempts, and
-  // stops where that range ends
-  assign merge_hit = source_q == SOURCE_BOTTOM && merge_valid_q[hold_slot_q] &&
-      !merge_offset_q[31] && (merge_first_q[31] || merge_first_q == '0);
-
-  assign req_valid_o = issue_q == ISSUE_SEND;
-  assign req_o = '{
-          session: session_q,
-          first: issue_first_q,
-          count: count_q,
-          server: issue_meta_q.server,
-          epoch: epoch_q
-      };
-
-  // Order requests by server as they are sent, and push the later ones a cycle after a fill
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      pushed_q <= '0;
-      for (int entry = 0; entry < ENTRIES; entry++) earlier_q[entry] <= '0;
-    end else begin
-      for (int entry = 0; entry < ENTRIES; entry++) begin
-        pushed_q[entry] <= (earlier_q[entry] & fill_hit & valid_q & req_valid_q) != '0;
-      end
-      if (allocate) begin
-        for (int entry = 0; entry < ENTRIES; entry++) begin
-          earlier_q[entry][issue_slot_q] <= 1'b0;
-          earlier_q[issue_slot_q][entry] <= valid_q[entry] && req_valid_q[entry] &&
-              EntryWidth'(entry) != issue_slot_q &&
-              req_meta_q[entry].server == issue_meta_q.server;
-        end
-      end
-    end
-  end
-
-  // Hold cells reserved for the messages still owed by requests in flight. Releases are summed
-  // over two stages, so the reservation errs high for a few cycles.
-  count_t                    entry_release_q[ENTRIES];
-  logic   [ReserveWidth-1:0] release_q;
-  count_t                    reserve_q;
-  logic   [  ReserveWidth:0] reserved_sum;
-  logic   [     ENTRIES-1:0] req_end;
-
-  assign reserved_sum = {1'b0, reserved_q} + (ReserveWidth + 1)'(reserve_q) - {1'b0, release_q};
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      release_q   <= '0;
-      reserve_q   <= '0;
-      reserved_q  <= '0;
-      admission_q <= '0;
-      for (int entry = 0; entry < ENTRIES; entry++) entry_release_q[entry] <= '0;
-    end else begin
-      logic [ReserveWidth-1:0] released;
-      for (int entry = 0; entry < ENTRIES; entry++) begin
-        entry_release_q[entry] <= '0;
-        if (req_end[entry]) begin
-          entry_release_q[entry] <= pending_q[entry];
-        end else if (valid_q[entry] && req_valid_q[entry] && fill_hit[entry] &&
-                     pending_q[entry] != '0) begin
-          entry_release_q[entry] <= count_t'(1);
-        end
-      end
-      released = '0;
-      for (int entry = 0; entry < ENTRIES; entry++) begin
-        released += ReserveWidth'(entry_release_q[entry]);
-      end
-      release_q <= released;
-      reserve_q <= allocate ? count_q : '0;
-      reserved_q <= reserved_sum[ReserveWidth] ? '0 : reserved_sum[ReserveWidth-1:0];
-      admission_q <= (ReserveWidth'(hold_free_cells_i) > reserved_q) ?
-          ReserveWidth'(hold_free_cells_i) - reserved_q : '0;
-      if (cancel) begin
-        release_q  <= '0;
-        reserve_q  <= '0;
-        reserved_q <= '0;
-        for (int entry = 0; entry < ENTRIES; entry++) entry_release_q[entry] <= '0;
-      end
-    end
-  end
-
-  // Query pipeline: retire checks, losses and the parts of retry ranges
-  query_e                      query_q;
-  ask_e                        ask_q;
-  logic       [EntryWidth-1:0] query_slot_q;
-  logic                        query_tag_q;
-  logic                        query_stale_q;
-  logic                        query_found_q;
-  seq_range_t                  query_range_q;
-  logic                        answer_take;
-  logic                        query_done;
-  logic                        lost_valid_q;
-  seq_range_t                  lost_q;
-  logic                        ask_lost;
-  logic                        ask_expand;
-  logic                        ask_dirty;
-  logic       [EntryWidth-1:0] lost_slot;
-  logic       [EntryWidth-1:0] dirty_slot;
-  logic                        result_valid_q;
-  logic                        result_any_q;
-  logic                        result_multi_q;
-  seq_range_t                  result_first_q;
-  seq_range_t                  result_last_q;
-  logic                        expand_asked_q;
-  logic       [   ENTRIES-1:0] dirty_mask;
-
-  always_comb begin
-    for (int entry = 0; entry < ENTRIES; entry++) begin
-      dirty_mask[entry] = valid_q[entry] && req_valid_q[entry] && dirty_q[entry];
-    end
-    lost_slot  = '0;
-    dirty_slot = '0;
-    for (int entry = ENTRIES - 1; entry >= 0; entry--) begin
-      if (valid_q[entry] && lost_pending_q[entry]) lost_slot = EntryWidth'(entry);
-      if (dirty_mask[entry]) dirty_slot = EntryWidth'(entry);
-    end
-    ask_lost   = (valid_q & lost_pending_q) != '0;
-    ask_expand = issue_q == ISSUE_QUERY && !expand_asked_q;
-    ask_dirty  = dirty_mask != '0;
-  end
-
-  assign answer_ready_o = query_q == QUERY_ANSWER && !lost_valid_q;
-  assign answer_take = answer_valid_i && answer_ready_o;
-  assign query_done = answer_take && answer_end_i;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      query_q        <= QUERY_IDLE;
-      ask_q          <= ASK_DIRTY;
-      query_slot_q   <= '0;
-      query_tag_q    <= 1'b0;
-      query_stale_q  <= 1'b0;
-      query_found_q  <= 1'b0;
-      lost_valid_q   <= 1'b0;
-      result_valid_q <= 1'b0;
-      expand_asked_q <= 1'b0;
-    end else begin
-      result_valid_q <= 1'b0;
-      if (lost_valid_q && lost_ready_i) lost_valid_q <= 1'b0;
-      if (issue_q != ISSUE_QUERY) expand_asked_q <= 1'b0;
-
-      // Answers to a query that a cancel overtook are taken and dropped
-      if (cancel && query_q != QUERY_IDLE) query_stale_q <= 1'b1;
-
-      unique case (query_q)
-        QUERY_IDLE: begin
-          if (!cancel && !lost_valid_q && (ask_lost || ask_expand || ask_dirty)) begin
-            query_q       <= QUERY_SETUP;
-            query_stale_q <= 1'b0;
-            if (ask_lost) begin
-              ask_q        <= ASK_LOST;
-              query_slot_q <= lost_slot;
-            end else if (ask_expand) begin
-              ask_q          <= ASK_EXPAND;
-              query_slot_q   <= hold_slot_q;
-              expand_asked_q <= 1'b1;
-            end else begin
-              ask_q        <= ASK_DIRTY;
-              query_slot_q <= dirty_slot;
-              query_tag_q  <= req_tag_q[dirty_slot];
-            end
-          end
-        end
-        QUERY_SETUP: query_q <= QUERY_SEND;
-        QUERY_SEND: begin
-          if (query_ready_i) begin
-            query_q       <= QUERY_ANSWER;
-            query_found_q <= 1'b0;
-          end
-        end
-        QUERY_ANSWER: begin
-          if (answer_take && answer_part_i) begin
-            query_found_q <= 1'b1;
-            if (ask_q == ASK_LOST && !query_stale_q) lost_valid_q <= 1'b1;
-          end
-          if (query_done) begin
-            query_q <= QUERY_IDLE;
-            if (ask_q == ASK_EXPAND && !query_stale_q) result_valid_q <= 1'b1;
-          end
-        end
-        default:     query_q <= QUERY_IDLE;
-      endcase
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (query_q == QUERY_SETUP) begin
-      unique case (ask_q)
-        ASK_EXPAND: query_range_q <= '{low_first_q[query_slot_q], low_last_q[query_slot_q]};
-        default:    query_range_q <= '{req_first_q[query_slot_q], req_last_q[query_slot_q]};
-      endcase
-    end
-    if (query_q == QUERY_SEND) begin
-      result_any_q   <= 1'b0;
-      result_multi_q <= 1'b0;
-    end
-    if (answer_take && answer_part_i) begin
-      lost_q <= answer_i;
-      if (!query_found_q) result_first_q <= answer_i;
-      else result_multi_q <= 1'b1;
-      result_last_q <= answer_i;
-      result_any_q  <= 1'b1;
-    end
-  end
-
-  assign result_valid = result_valid_q;
-  assign result_any = result_any_q;
-  assign result_multi = result_multi_q;
-  assign result_first = result_first_q;
-  assign result_last = result_last_q;
-
-  assign query_valid_o = query_q == QUERY_SEND;
-  assign query_o = query_range_q;
-  assign lost_valid_o = lost_valid_q;
-  assign lost_o = lost_q;
-
-  // Table entries: allocate, time out, back off, start the next level, retire
-  logic query_clean;
-  logic lost_done;
-  logic hold_no_parts;
-
-  // A retire check that found nothing listed ends the request in the next cycle, while the
-  // query still names its entry
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) query_clean <= 1'b0;
-    else
-      query_clean <= query_done && !query_stale_q && ask_q == ASK_DIRTY && !query_found_q &&
-        !answer_part_i && !cancel;
-  end
-  assign lost_done = query_done && ask_q == ASK_LOST;
-  assign hold_no_parts = issue_q == ISSUE_QUERY && result_valid && !result_any;
-
-  // Start the next level once the current one has nothing in flight. In a full table, parts that
-  // full hold holds back are joined by the next level, so the part at next can go. The joined
-  // range keeps its own attempts, and the parts held back keep theirs.
-  always_comb begin
-    for (int entry = 0; entry < ENTRIES; entry++) begin
-      level_start[entry] = valid_q[entry] && !req_valid_q[entry] && !lost_pending_q[entry] &&
-          high_valid_q[entry] && backoff_q[entry] == '0 && !timeout[entry] &&
-          !issue_owns[entry] && (!low_valid_q[entry] || (low_blocked_q[entry] && valid_q == '1));
-    end
-  end
-
-  // Move the next level of an entry whose current level full hold holds back into a free entry,
-  // so its lowest part, which may lie at next and need no cells, can go. Only a table with no
-  // free entry lets such parts join the next level instead. The move waits for the issue pipeline
-  // to hold an in-place part, so no free entry is claimed.
-  always_comb begin
-    split = 1'b0;
-    split_from = '0;
-    for (int entry = ENTRIES - 1; entry >= 0; entry--) begin
-      if (valid_q[entry] && !req_valid_q[entry] && !lost_pending_q[entry] && high_valid_q[entry] &&
-          backoff_q[entry] == '0 && !timeout[entry] && !issue_owns[entry] &&
-          low_valid_q[entry] && low_blocked_q[entry]) begin
-        split      = 1'b1;
-        split_from = EntryWidth'(entry);
-      end
-    end
-    split = split && free_exists && issue_q != ISSUE_IDLE && source_q == SOURCE_BOTTOM && !cancel;
-  end
-
-  always_comb begin
-    for (int entry = 0; entry < ENTRIES; entry++) begin
-      issue_owns[entry] = issue_q != ISSUE_IDLE && source_q != SOURCE_FRESH &&
-          hold_slot_q == EntryWidth'(entry);
-      req_end[entry] = valid_q[entry] && req_valid_q[entry] && (timeout[entry] ||
-          (passed[entry] && !fill_hit[entry]) ||
-          (query_clean && query_slot_q == EntryWidth'(entry) &&
-           query_tag_q == req_tag_q[entry]));
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      valid_q        <= '0;
-      req_valid_q    <= '0;
-      req_tag_q      <= '0;
-      dirty_q        <= '0;
-      low_valid_q    <= '0;
-      low_blocked_q  <= '0;
-      high_valid_q   <= '0;
-      lost_pending_q <= '0;
-      merge_valid_q  <= '0;
-      for (int entry = 0; entry < ENTRIES; entry++) begin
-        remaining_q[entry] <= '0;
-        pending_q[entry]   <= '0;
-        backoff_q[entry]   <= '0;
-      end
-    end else begin
-      for (int entry = 0; entry < ENTRIES; entry++) begin
-        // Deadline of the request in flight
-        if (valid_q[entry] && req_valid_q[entry]) begin
-          if (fill_hit[entry]) begin
-            remaining_q[entry] <= pacing_q.request_timeout;
-            dirty_q[entry]     <= 1'b1;
-            if (pending_q[entry] != '0) pending_q[entry] <= pending_q[entry] - 1'b1;
-          end else if (pushed_q[entry]) begin
-            remaining_q[entry] <= pacing_q.request_timeout;
-          end else if (remaining_q[entry] != '0 && !output_stalled_i &&
-                       (!refusing || covers_next[entry])) begin
-            // A local refusal freezes the deadline, except for the request that next waits on
-            remaining_q[entry] <= remaining_q[entry] - 32'd1;
-          end
-        end
-
-        if (req_end[entry]) begin
-          req_valid_q[entry] <= 1'b0;
-          dirty_q[entry]     <= 1'b0;
-        end
-
-        // A timeout moves the request's range to the next level, or declares it lost
-        if (timeout[entry]) begin
-          if (timeout_lost[entry]) begin
-            lost_pending_q[entry] <= 1'b1;
-          end else begin
-            high_valid_q[entry] <= 1'b1;
-            backoff_q[entry]    <= timeout_backoff[entry];
-          end
-        end else if (high_valid_q[entry] && backoff_q[entry] != '0) begin
-          backoff_q[entry] <= backoff_q[entry] - 32'd1;
-        end
-
-        if (lost_done && query_slot_q == EntryWidth'(entry)) lost_pending_q[entry] <= 1'b0;
-
-        if (level_start[entry]) begin
-          low_valid_q[entry]   <= 1'b1;
-          low_blocked_q[entry] <= 1'b0;
-          high_valid_q[entry]  <= 1'b0;
-          merge_valid_q[entry] <= low_valid_q[entry];
-        end
-
-        // Retire an entry with nothing in flight and nothing to send
-        if (valid_q[entry] && !req_valid_q[entry] && !low_valid_q[entry] &&
-            !high_valid_q[entry] && !lost_pending_q[entry] && !issue_owns[entry] &&
-            !(query_q != QUERY_IDLE && query_slot_q == EntryWidth'(entry))) begin
-          valid_q[entry] <= 1'b0;
-        end
-      end
-
-      if (query_q == QUERY_IDLE && !cancel && !lost_valid_q && !ask_lost && !ask_expand &&
-          ask_dirty) begin
-        dirty_q[dirty_slot] <= 1'b0;
-      end
-
-      if (split || park) begin
-        valid_q[free_index]        <= 1'b1;
-        req_valid_q[free_index]    <= 1'b0;
-        dirty_q[free_index]        <= 1'b0;
-        low_valid_q[free_index]    <= 1'b1;
-        low_blocked_q[free_index]  <= 1'b0;
-        high_valid_q[free_index]   <= 1'b0;
-        lost_pending_q[free_index] <= 1'b0;
-        merge_valid_q[free_index]  <= 1'b0;
-      end
-      if (split) high_valid_q[split_from] <= 1'b0;
-
-      // Retry work with no listed part left
-      if (hold_no_parts) low_valid_q[hold_slot_q] <= 1'b0;
-
-      // Admission held a part back
-      if (issue_q == ISSUE_CLAMP && source_q == SOURCE_BOTTOM && count_zero_q && cells_bind_q) begin
-        low_blocked_q[hold_slot_q] <= 1'b1;
-      end
-
-      // Write the request and shrink the retry range it came from
-      if (allocate) begin
-        valid_q[issue_slot_q]     <= 1'b1;
-        req_valid_q[issue_slot_q] <= 1'b1;
-        req_tag_q[issue_slot_q]   <= !req_tag_q[issue_slot_q];
-        dirty_q[issue_slot_q]     <= 1'b0;
-        remaining_q[issue_slot_q] <= pacing_q.request_timeout;
-        pending_q[issue_slot_q]   <= count_q;
-        if (source_q != SOURCE_BOTTOM) begin
-          merge_valid_q[issue_slot_q]  <= 1'b0;
-          low_valid_q[issue_slot_q]    <= 1'b0;
-          high_valid_q[issue_slot_q]   <= 1'b0;
-          lost_pending_q[issue_slot_q] <= 1'b0;
-        end
-        if (source_q == SOURCE_BOTTOM) low_blocked_q[issue_slot_q] <= 1'b0;
-      end
-      if (issue_q == ISSUE_HIGH && source_q != SOURCE_FRESH && consumed_q && part_single_q) begin
-        low_valid_q[hold_slot_q] <= 1'b0;
-      end
-
-      if (cancel) begin
-        valid_q        <= '0;
-        req_valid_q    <= '0;
-        dirty_q        <= '0;
-        low_valid_q    <= '0;
-        low_blocked_q  <= '0;
-        high_valid_q   <= '0;
-        lost_pending_q <= '0;
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    for (int entry = 0; entry < ENTRIES; entry++) begin
-      if (timeout[entry] && !timeout_lost[entry]) begin
-        if (!high_valid_q[entry]) high_first_q[entry] <= req_first_q[entry];
-        high_last_q[entry] <= req_last_q[entry];
-        high_meta_q[entry] <= timeout_meta[entry];
-      end
-      if (level_start[entry]) begin
-        low_first_q[entry]  <= high_first_q[entry];
-        merge_last_q[entry] <= high_last_q[entry];
-        merge_meta_q[entry] <= high_meta_q[entry];
-        if (!low_valid_q[entry]) begin
-          low_last_q[entry] <= high_last_q[entry];
-          meta_q[entry]     <= high_meta_q[entry];
-        end
-      end
-    end
-    if (split) begin
-      low_first_q[free_index] <= high_first_q[split_from];
-      low_last_q[free_index]  <= high_last_q[split_from];
-      meta_q[free_index]      <= high_meta_q[split_from];
-    end
-    if (park) begin
-      low_first_q[free_index] <= fresh_q.first;
-      low_last_q[free_index] <= fresh_q.last;
-      meta_q[free_index] <= '{
-          server: current_server_q,
-          attempts: AttemptWidth'(1),
-          tried: SERVERS'(1) << current_server_q
-      };
-    end
-    if (allocate) begin
-      req_first_q[issue_slot_q] <= issue_first_q;
-      req_count_q[issue_slot_q] <= count_q;
-      req_meta_q[issue_slot_q]  <= issue_meta_q;
-      if (source_q != SOURCE_BOTTOM) meta_q[issue_slot_q] <= issue_meta_q;
-    end
-    if (issue_q == ISSUE_HIGH) begin
-      req_last_q[issue_slot_q] <= {
-        issue_first_q[SEQ_WIDTH-1:32] + (SEQ_WIDTH - 32)'(last_low_q[32]), last_low_q[31:0]
-      };
-      if (source_q == SOURCE_BOTTOM && !(consumed_q && part_single_q)) begin
-        low_first_q[hold_slot_q] <= {
-          issue_first_q[SEQ_WIDTH-1:32] + (SEQ_WIDTH - 32)'(after_low_q[32]), after_low_q[31:0]
-        };
-      end
-      if (source_q == SOURCE_TOP && !(consumed_q && part_single_q)) begin
-        low_last_q[hold_slot_q] <= {
-          issue_first_q[SEQ_WIDTH-1:32] - (SEQ_WIDTH - 32)'(before_low_q[32]), before_low_q[31:0]
-        };
-      end
-    end
-  end
-
-  // Server for new requests, moved on by every failover
-  logic                  failover_now;
-  logic [EntryWidth-1:0] failover_slot;
-
-  always_comb begin
-    failover_now  = 1'b0;
-    failover_slot = '0;
-    for (int entry = ENTRIES - 1; entry >= 0; entry--) begin
-      if (timeout[entry] && timeout_failover[entry]) begin
-        failover_now  = 1'b1;
-        failover_slot = EntryWidth'(entry);
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      current_server_q <= '0;
-    end else if (cmd_q.join_session) begin
-      current_server_q <= lowest_server(cmd_q.servers & pacing_q.enabled);
-    end else if (replay_down_i) begin
-      current_server_q <= lowest_server(usable_servers);
-    end else if (server_exhausted_i && connection_server_i == current_server_q) begin
-      current_server_q <= server_after(current_server_q, usable_servers);
-    end else if (failover_now) begin
-      current_server_q <= timeout_meta[failover_slot].server;
-    end
-  end
+  gfh_rcv_issue #(
+      .ENTRIES      (ENTRIES),
+      .WINDOW       (WINDOW),
+      .TOKEN_WIDTH  (TokenWidth),
+      .RESERVE_WIDTH(ReserveWidth)
+  ) u_issue (
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .cancel_i          (cancel),
+      .recovering_i      (recovering),
+      .taking_offers_i   (state_q == RCV_CATCHUP || state_q == RCV_LIVE),
+      .pace_outstanding_i(pacing_q.pace_outstanding),
+      .pace_burst_i      (pacing_q.pace_burst),
+      .tokens_i          (tokens),
+      .admission_i       (admission),
+      .next_i            (next_i),
+      .server_i          (current_server),
+      .session_i         (session_q),
+      .epoch_i           (epoch_q),
+      .offer_valid_i     (offer_valid_i),
+      .offer_ready_o     (offer_ready_o),
+      .offer_i           (offer_i),
+      .valid_i           (valid),
+      .in_flight_i       (in_flight),
+      .low_valid_i       (low_valid),
+      .lost_pending_i    (lost_pending),
+      .meta_i            (meta),
+      .merge_valid_i     (merge_valid),
+      .merge_last_i      (merge_last),
+      .merge_meta_i      (merge_meta),
+      .level_start_i     (level_start),
+      .split_i           (split),
+      .in_flight_count_i (in_flight_count),
+      .free_count_i      (free_count),
+      .free_exists_i     (free_exists),
+      .free_index_i      (free_index),
+      .expand_o          (expand),
+      .result_valid_i    (result_valid),
+      .result_any_i      (result_any),
+      .result_multi_i    (result_multi),
+      .result_first_i    (result_first),
+      .result_last_i     (result_last),
+      .req_valid_o       (req_valid_o),
+      .req_ready_i       (req_ready_i),
+      .req_o             (req_o),
+      .allocate_o        (allocate),
+      .write_slot_o      (write_slot),
+      .from_fresh_o      (from_fresh),
+      .from_bottom_o     (from_bottom),
+      .write_first_o     (write_first),
+      .count_o           (count),
+      .write_meta_o      (write_meta),
+      .finish_o          (finish),
+      .finish_last_o     (finish_last),
+      .finish_spent_o    (finish_spent),
+      .rest_first_o      (rest_first),
+      .rest_last_o       (rest_last),
+      .no_parts_o        (no_parts),
+      .blocked_o         (blocked),
+      .park_o            (park),
+      .park_range_o      (park_range),
+      .park_meta_o       (park_meta),
+      .owns_o            (issue_owns),
+      .bottom_o          (issue_bottom),
+      .hold_slot_o       (hold_slot),
+      .idle_o            (issue_idle)
+  );
 
   // Counters and events
   logic [31:0] requests_q;
@@ -1450,7 +626,7 @@ module gfh_rcv
         requests_q <= requests_q + 32'd1;
         events_o.request <= 1'b1;
       end
-      if (allocate && source_q != SOURCE_FRESH) begin
+      if (allocate && !from_fresh) begin
         retries_q <= retries_q + 32'd1;
         events_o.retry <= 1'b1;
       end
@@ -1458,42 +634,28 @@ module gfh_rcv
         requests_q <= '0;
         retries_q  <= '0;
       end
-      // Requests of a failed connection were counted with the failure
-      events_o.timeout  <= (timeout & ~failed_q) != '0;
-      events_o.failover <= failover_now;
-      if (lost_valid_q && lost_ready_i) events_o.loss <= 1'b1;
+      events_o.timeout  <= timeout_event;
+      events_o.failover <= failover;
+      if (lost_valid_o && lost_ready_i) events_o.loss <= 1'b1;
     end
   end
 
-  assign requests_o = requests_q;
-  assign retries_o  = retries_q;
+  // Status
+  assign requests_o  = requests_q;
+  assign retries_o   = retries_q;
+  assign tokens_o    = tokens[COUNT_WIDTH-1:0];
+  assign in_flight_o = in_flight_count;
+  assign server_o    = current_server;
 
-  // Recovery status
-  assign tokens_o    = tokens_q[COUNT_WIDTH-1:0];
-  assign in_flight_o = in_flight;
-  assign server_o    = current_server_q;
-
-  // Only the low half of a fill is compared, inside the request window, and the time and line
-  // of a learned datagram are for the SESSION record
+  // Time and line are for the SESSION record
   /* verilator lint_off UNUSEDSIGNAL */
   logic unused_inputs;
   /* verilator lint_on UNUSEDSIGNAL */
-  assign unused_inputs = ^{replay_fill_seq_i[SEQ_WIDTH-1:OffsetWidth], learn_i.ingress_time,
-      learn_i.source, adopt_i.ingress_time, adopt_i.source, cfg_i};
+  assign unused_inputs = ^{learn_i.ingress_time, learn_i.source, adopt_i.ingress_time,
+      adopt_i.source, cfg_i, tick_q, covers_next};
 
   // Assertions
-  `GFH_ASSERT(TokensWithinBurst, tokens_q <= TokenWidth'(pacing_q.pace_burst) || $changed
-              (pacing_q.pace_burst))
-  `GFH_ASSERT(DebitCovered, allocate |-> TokenWidth'(count_q) <= tokens_q)
-  `GFH_ASSERT(OutstandingRespected, allocate |-> in_flight < issue_limit_q)
-  `GFH_ASSERT(RequestNonEmpty, req_valid_o |-> count_q != '0)
-  `GFH_ASSERT(AllocateFreeSlot, allocate && source_q != SOURCE_BOTTOM |-> !valid_q[issue_slot_q])
-  `GFH_ASSERT(
-      AllocateInPlace,
-      allocate && source_q == SOURCE_BOTTOM |-> valid_q[issue_slot_q] && !req_valid_q[issue_slot_q])
-  `GFH_ASSERT(LostHasEntry, lost_valid_o |-> ask_q == ASK_LOST)
-  `GFH_ASSERT_HANDSHAKE(RequestStable, req_valid_o, req_ready_i, req_o)
-  `GFH_ASSERT_HANDSHAKE(QueryStable, query_valid_o, query_ready_i, query_o)
-  `GFH_ASSERT_HANDSHAKE(LostStable, lost_valid_o, lost_ready_i, lost_o)
+  `GFH_ASSERT(InitOnlyJoined, init_valid_o |-> state_q == RCV_CATCHUP)
+  `GFH_ASSERT(NoRequestIdle, req_valid_o |-> state_q == RCV_CATCHUP || state_q == RCV_LIVE)
 
 endmodule

@@ -36,6 +36,13 @@ rtl/gfh_spill_span.sv
 rtl/gfh_spill_unpack.sv
 rtl/gfh_spill_write.sv
 rtl/gfh_spill.sv
+rtl/gfh_rcv_tokens.sv
+rtl/gfh_rcv_deadline.sv
+rtl/gfh_rcv_timeout.sv
+rtl/gfh_rcv_table.sv
+rtl/gfh_rcv_reserve.sv
+rtl/gfh_rcv_query.sv
+rtl/gfh_rcv_issue.sv
 rtl/gfh_rcv.sv
 rtl/gfh_rply_release.sv
 rtl/gfh_rply_u.sv

@@ -135,7 +135,7 @@ module gfh_rcv_bucket
   logic [16:0] bucket_d;
 
   assign send = req_valid && req_ready_i;
-  assign tick = u_rcv.tick_q;
+  assign tick = u_rcv.u_tokens.tick_q;
 
   always_comb begin
     bucket_sum = 18'(bucket_q) + (tick ? 18'(cfg_i.pace_rate) : '0) - (send ? 18'(req.count) : '0);
@@ -208,9 +208,9 @@ module gfh_rcv_bucket
   logic [16:0] debit;
   logic [16:0] tick_count;
 
-  assign tokens = 17'(u_rcv.tokens_q);
-  assign debit = 17'(u_rcv.debit_q);
-  assign tick_count = 17'(u_rcv.tick_count_q);
+  assign tokens = 17'(u_rcv.u_tokens.tokens_q);
+  assign debit = 17'(u_rcv.u_tokens.debit_q);
+  assign tick_count = 17'(u_rcv.u_tokens.tick_count_q);
 
   // Yosys reads no enum constant through the hierarchy, so the issue states are given by value
   localparam logic [3:0] IssueIdle = 4'd0;
@@ -222,7 +222,7 @@ module gfh_rcv_bucket
 
   logic [3:0] issue;
 
-  assign issue = u_rcv.issue_q;
+  assign issue = u_rcv.u_issue.issue_q;
 
   always_comb begin
     if (!first_q && CHECK_PACING) begin
@@ -240,16 +240,16 @@ module gfh_rcv_bucket
 
       // Issue pipeline from the count to the send
       if (issue == IssueClamp) begin
-        assert (17'(u_rcv.limit_pace_q) <= tokens - debit);
-        if (!u_rcv.count_zero_q) begin
-          assert (u_rcv.limit_part_q != '0);
-          assert (u_rcv.limit_pace_q != '0);
-          assert (u_rcv.limit_cells_q != '0);
+        assert (17'(u_rcv.u_issue.limit_pace_q) <= tokens - debit);
+        if (!u_rcv.u_issue.count_zero_q) begin
+          assert (u_rcv.u_issue.limit_part_q != '0);
+          assert (u_rcv.u_issue.limit_pace_q != '0);
+          assert (u_rcv.u_issue.limit_cells_q != '0);
         end
       end
       if (issue inside {IssueTopLow, IssueTopHigh, IssueSend}) begin
-        assert (17'(u_rcv.count_q) <= tokens - debit);
-        assert (u_rcv.count_q != '0);
+        assert (17'(u_rcv.u_issue.count_q) <= tokens - debit);
+        assert (u_rcv.u_issue.count_q != '0);
       end
     end
 

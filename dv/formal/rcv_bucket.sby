@@ -17,8 +17,8 @@ pacing: smtbmc yices
 flight: abc pdr
 
 [script]
-pacing: read_slang -D SYNTHESIS -I rtl rtl/gfh_pkg.sv rtl/gfh_rcv.sv gfh_rcv_bucket.sv --top gfh_rcv_bucket -G CHECK_FLIGHT=0
-flight: read_slang -D SYNTHESIS -I rtl rtl/gfh_pkg.sv rtl/gfh_rcv.sv gfh_rcv_bucket.sv --top gfh_rcv_bucket -G CHECK_PACING=0
+pacing: read_slang -D SYNTHESIS -I rtl rtl/gfh_pkg.sv rtl/gfh_rcv_tokens.sv rtl/gfh_rcv_deadline.sv rtl/gfh_rcv_timeout.sv rtl/gfh_rcv_table.sv rtl/gfh_rcv_reserve.sv rtl/gfh_rcv_query.sv rtl/gfh_rcv_issue.sv rtl/gfh_rcv.sv gfh_rcv_bucket.sv --top gfh_rcv_bucket -G CHECK_FLIGHT=0
+flight: read_slang -D SYNTHESIS -I rtl rtl/gfh_pkg.sv rtl/gfh_rcv_tokens.sv rtl/gfh_rcv_deadline.sv rtl/gfh_rcv_timeout.sv rtl/gfh_rcv_table.sv rtl/gfh_rcv_reserve.sv rtl/gfh_rcv_query.sv rtl/gfh_rcv_issue.sv rtl/gfh_rcv.sv gfh_rcv_bucket.sv --top gfh_rcv_bucket -G CHECK_PACING=0
 hierarchy -top gfh_rcv_bucket
 proc
 memory

@@ -11,7 +11,7 @@ module tb_gfh_rcv;
   localparam int unsigned FrameBeats = 8;
   localparam int unsigned History = 16;
   // Cycles from next_i to the block's view of which request covers next
-  localparam int unsigned NextLag = 2;
+  localparam int unsigned NextLag = 3;
   localparam int unsigned TokenHistory = 400;
 
   // Flight phases
@@ -3096,6 +3096,44 @@ module tb_gfh_rcv;
     end_test();
   endtask
 
+  // The answer to the request at next arrives as next moves past it. The fill still pushes the
+  // deadline of the later request to the same server, which is re-sent only after the pushed
+  // deadline and the backoff.
+  task automatic test_push_at_next();
+    longint unsigned upper_start;
+    longint unsigned filled;
+    longint unsigned resent;
+    setup_default();
+    setup.request_timeout = 400;
+    setup.backoff = 150;
+    setup.attempts = 3;
+    begin_test("push from the request at next");
+    for (int n = 0; n < SERVERS; n++) server_silent[n] = 1'b1;
+    send_join(SessionA, 1'b1, 100, 4'b0001);
+    send_learn(SessionA, 101, 0);
+    wait_init(0, 64);
+    wait_requests(1, 200);
+    add_gap(120, 120, 130);
+    wait_requests(2, 300);
+    upper_start = req_log[1].cycle;
+
+    // Answer the request at next halfway through the later request's deadline
+    while (cycle < upper_start + 200) @(posedge clk);
+    inject(100, 100);
+    filled = cycle;
+    wait_cycles(1200);
+    resent = 0;
+    foreach (req_log[i]) begin
+      if (resent == 0 && req_log[i].request.first == 120 && req_log[i].cycle > upper_start) begin
+        resent = req_log[i].cycle;
+      end
+    end
+    check(resent > filled + 400 + 150 - 8, $sformatf(
+          "the later request was re-sent at %0d, before the deadline pushed by the fill at %0d:%s",
+          resent, filled, log_text(0)));
+    end_test();
+  endtask
+
   // A failed connection times out the requests sent on it at once and counts each, while those
   // sent before the connection moved keep their deadlines
   task automatic test_connection_failure();
@@ -3785,6 +3823,7 @@ module tb_gfh_rcv;
     // Run after the random test, so that its stream stays the one it was tuned on
     if (selected("refusal_at_next")) test_refusal_at_next();
     if (selected("connection_failure")) test_connection_failure();
+    if (selected("push_at_next")) test_push_at_next();
 
     // Offer to first request beat
     worst = 0;

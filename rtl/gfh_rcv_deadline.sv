@@ -1,0 +1,199 @@
+// Request deadlines
+
+module gfh_rcv_deadline
+  import gfh_pkg::*;
+#(
+    parameter int unsigned ENTRIES = OUTSTANDING,
+    parameter int unsigned CELL_WIDTH = $clog2(HOLD_CELLS + 1),
+    parameter int unsigned ENTRY_WIDTH = $clog2(ENTRIES)
+) (
+    input logic clk_i,
+    input logic rst_ni,
+    input logic cancel_i,
+    input logic [31:0] request_timeout_i,
+
+    // Block state, registered at the unit boundary
+    input seq_t                  next_i,
+    input logic [CELL_WIDTH-1:0] hold_free_cells_i,
+    input logic                  refusing_i,
+    input logic                  replay_refused_i,
+    input logic                  output_stalled_i,
+
+    // Replay fills
+    input logic replay_fill_valid_i,
+    input seq_t replay_fill_seq_i,
+
+    // Request table
+    input logic      [    ENTRIES-1:0] in_flight_i,
+    input seq_t      [    ENTRIES-1:0] req_first_i,
+    input count_t    [    ENTRIES-1:0] req_count_i,
+    input rcv_meta_t [    ENTRIES-1:0] req_meta_i,
+    input logic                        write_i,
+    input logic      [ENTRY_WIDTH-1:0] write_slot_i,
+    input server_t                     write_server_i,
+
+    output logic [ENTRIES-1:0] covers_next_o,
+    output logic [ENTRIES-1:0] passed_o,
+    output logic [ENTRIES-1:0] fill_hit_o,
+    output logic [ENTRIES-1:0] due_o
+);
+
+  `include "gfh_assert.svh"
+
+  // Requests and fills lie within a window and a burst of next, so 24-bit offsets from next
+  // cannot alias
+  localparam int unsigned OffsetWidth = 24;
+
+  // Hold a refusal by the stores until hold frees a cell, while a request in flight covers next.
+  // A refused message is not sent again, so deadlines would otherwise run on while hold stays
+  // full. With no request at next, hold frees no cell, so the deadlines run to free an entry.
+  logic                  refused_q;
+  logic [CELL_WIDTH-1:0] refused_free_q;
+  logic                  refusing;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      refused_q      <= 1'b0;
+      refused_free_q <= '0;
+    end else if (cancel_i) begin
+      refused_q <= 1'b0;
+    end else if (replay_refused_i) begin
+      refused_q      <= 1'b1;
+      refused_free_q <= hold_free_cells_i;
+    end else if (hold_free_cells_i > refused_free_q) begin
+      refused_q <= 1'b0;
+    end
+  end
+
+  // Offsets from each request
+  logic                   fill_valid_q;
+  logic                   fill_valid_qq;
+  logic [OffsetWidth-1:0] fill_low_q;
+  logic [OffsetWidth-1:0] next_offset_q [ENTRIES];
+  logic [OffsetWidth-1:0] fill_offset_q [ENTRIES];
+  logic [    ENTRIES-1:0] settled_q;
+  logic [    ENTRIES-1:0] covers_next_q;
+  logic [    ENTRIES-1:0] passed_q;
+  logic [    ENTRIES-1:0] fill_hit_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fill_valid_q  <= 1'b0;
+      fill_valid_qq <= 1'b0;
+    end else begin
+      fill_valid_q  <= replay_fill_valid_i;
+      fill_valid_qq <= fill_valid_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    fill_low_q <= replay_fill_seq_i[OffsetWidth-1:0];
+    for (int entry = 0; entry < ENTRIES; entry++) begin
+      next_offset_q[entry] <= next_i[OffsetWidth-1:0] - req_first_i[entry][OffsetWidth-1:0];
+      fill_offset_q[entry] <= fill_low_q - req_first_i[entry][OffsetWidth-1:0];
+    end
+  end
+
+  // The offsets of a request are stale in the cycle after it is written
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      settled_q <= '0;
+    end else begin
+      for (int entry = 0; entry < ENTRIES; entry++) begin
+        settled_q[entry] <= !(write_i && write_slot_i == ENTRY_WIDTH'(entry));
+      end
+    end
+  end
+
+  // Compare the offsets with the count a cycle later. A request written in this cycle takes
+  // no result from the request it replaces.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      covers_next_q <= '0;
+      passed_q      <= '0;
+      fill_hit_q    <= '0;
+    end else begin
+      for (int entry = 0; entry < ENTRIES; entry++) begin
+        logic fresh;
+        logic covers;
+        fresh  = settled_q[entry] && !(write_i && write_slot_i == ENTRY_WIDTH'(entry));
+        covers = next_offset_q[entry] < OffsetWidth'(req_count_i[entry]);
+        covers_next_q[entry] <= fresh && covers;
+        passed_q[entry] <= fresh && !next_offset_q[entry][OffsetWidth-1] && !covers;
+        fill_hit_q[entry] <= fresh && fill_valid_qq &&
+            fill_offset_q[entry] < OffsetWidth'(req_count_i[entry]);
+      end
+    end
+  end
+
+  // Requests sent earlier to the same server. A server answers in order, so a replay fill inside
+  // one of them shows that the server has reached it and pushes the deadlines of those behind it.
+  // The push lands a cycle after the fill, which keeps the compare off the timeout path.
+  logic [ENTRIES-1:0] earlier_q[ENTRIES];
+  logic [ENTRIES-1:0] pushed_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pushed_q <= '0;
+      for (int entry = 0; entry < ENTRIES; entry++) earlier_q[entry] <= '0;
+    end else begin
+      for (int entry = 0; entry < ENTRIES; entry++) begin
+        pushed_q[entry] <= (earlier_q[entry] & fill_hit_q & in_flight_i) != '0;
+      end
+      if (write_i) begin
+        for (int entry = 0; entry < ENTRIES; entry++) begin
+          earlier_q[entry][write_slot_i] <= 1'b0;
+          earlier_q[write_slot_i][entry] <= in_flight_i[entry] &&
+              ENTRY_WIDTH'(entry) != write_slot_i && req_meta_i[entry].server == write_server_i;
+        end
+      end
+    end
+  end
+
+  assign refusing = refusing_i ||
+      ((replay_refused_i || refused_q) && (covers_next_q & in_flight_i) != '0);
+
+  // Count each deadline down. A local refusal freezes it, except for the request that next
+  // waits on.
+  logic [31:0] remaining_q[ENTRIES];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int entry = 0; entry < ENTRIES; entry++) remaining_q[entry] <= '0;
+    end else begin
+      for (int entry = 0; entry < ENTRIES; entry++) begin
+        if (in_flight_i[entry]) begin
+          if (fill_hit_q[entry] || pushed_q[entry]) begin
+            remaining_q[entry] <= request_timeout_i;
+          end else if (remaining_q[entry] != '0 && !output_stalled_i &&
+                       (!refusing || covers_next_q[entry])) begin
+            remaining_q[entry] <= remaining_q[entry] - 32'd1;
+          end
+        end
+      end
+      if (write_i) remaining_q[write_slot_i] <= request_timeout_i;
+    end
+  end
+
+  always_comb begin
+    for (int entry = 0; entry < ENTRIES; entry++) begin
+      due_o[entry] = settled_q[entry] && !fill_hit_q[entry] && !pushed_q[entry] &&
+          remaining_q[entry] == '0;
+    end
+  end
+
+  assign covers_next_o = covers_next_q;
+  assign passed_o      = passed_q;
+  assign fill_hit_o    = fill_hit_q;
+
+  // Low parts compared only
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic unused_high;
+  /* verilator lint_on UNUSEDSIGNAL */
+  assign unused_high = ^{next_i[SEQ_WIDTH-1:OffsetWidth], replay_fill_seq_i[SEQ_WIDTH-1:OffsetWidth]};
+
+  // Assertions
+  `GFH_ASSERT(CoversOrPassed, (covers_next_q & passed_q) == '0)
+  `GFH_ASSERT(FillHitAfterFill, fill_hit_q != '0 |-> $past(fill_valid_qq))
+
+endmodule

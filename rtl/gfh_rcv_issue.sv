@@ -1,0 +1,521 @@
+// Request issue pipeline
+
+module gfh_rcv_issue
+  import gfh_pkg::*;
+#(
+    parameter int unsigned ENTRIES = OUTSTANDING,
+    parameter int unsigned WINDOW = HOLD_WINDOW,
+    parameter int unsigned ENTRY_WIDTH = $clog2(ENTRIES),
+    parameter int unsigned TOKEN_WIDTH = COUNT_WIDTH + 1,
+    parameter int unsigned RESERVE_WIDTH = COUNT_WIDTH + $clog2(ENTRIES) + 1
+) (
+    input logic clk_i,
+    input logic rst_ni,
+    input logic cancel_i,
+    input logic recovering_i,
+    input logic taking_offers_i,
+
+    // Pacing and the request header
+    input logic     [              3:0] pace_outstanding_i,
+    input logic     [             15:0] pace_burst_i,
+    input logic     [  TOKEN_WIDTH-1:0] tokens_i,
+    input logic     [RESERVE_WIDTH-1:0] admission_i,
+    input seq_t                         next_i,
+    input server_t                      server_i,
+    input session_t                     session_i,
+    input epoch_t                       epoch_i,
+
+    // Gap offers
+    input  logic       offer_valid_i,
+    output logic       offer_ready_o,
+    input  seq_range_t offer_i,
+
+    // Request table
+    input logic      [    ENTRIES-1:0] valid_i,
+    input logic      [    ENTRIES-1:0] in_flight_i,
+    input logic      [    ENTRIES-1:0] low_valid_i,
+    input logic      [    ENTRIES-1:0] lost_pending_i,
+    input rcv_meta_t [    ENTRIES-1:0] meta_i,
+    input logic      [    ENTRIES-1:0] merge_valid_i,
+    input seq_t      [    ENTRIES-1:0] merge_last_i,
+    input rcv_meta_t [    ENTRIES-1:0] merge_meta_i,
+    input logic      [    ENTRIES-1:0] level_start_i,
+    input logic                        split_i,
+    input logic      [  ENTRY_WIDTH:0] in_flight_count_i,
+    input logic      [  ENTRY_WIDTH:0] free_count_i,
+    input logic                        free_exists_i,
+    input logic      [ENTRY_WIDTH-1:0] free_index_i,
+
+    // Parts of a retry range
+    output logic       expand_o,
+    input  logic       result_valid_i,
+    input  logic       result_any_i,
+    input  logic       result_multi_i,
+    input  seq_range_t result_first_i,
+    input  seq_range_t result_last_i,
+
+    // Requests
+    output logic     req_valid_o,
+    input  logic     req_ready_i,
+    output request_t req_o,
+
+    // Writes to the request table
+    output logic                         allocate_o,
+    output logic       [ENTRY_WIDTH-1:0] write_slot_o,
+    output logic                         from_fresh_o,
+    output logic                         from_bottom_o,
+    output seq_t                         write_first_o,
+    output count_t                       count_o,
+    output rcv_meta_t                    write_meta_o,
+    output logic                         finish_o,
+    output seq_t                         finish_last_o,
+    output logic                         finish_spent_o,
+    output seq_t                         rest_first_o,
+    output seq_t                         rest_last_o,
+    output logic                         no_parts_o,
+    output logic                         blocked_o,
+    output logic                         park_o,
+    output seq_range_t                   park_range_o,
+    output rcv_meta_t                    park_meta_o,
+    output logic       [    ENTRIES-1:0] owns_o,
+    output logic                         bottom_o,
+    output logic       [ENTRY_WIDTH-1:0] hold_slot_o,
+    output logic                         idle_o
+);
+
+  `include "gfh_assert.svh"
+
+  localparam int unsigned AttemptWidth = $bits(meta_i[0].attempts);
+
+  typedef enum logic [3:0] {
+    ISSUE_IDLE     = 4'd0,
+    ISSUE_QUERY    = 4'd1,
+    ISSUE_OFFSET   = 4'd2,
+    ISSUE_LENGTH   = 4'd3,
+    ISSUE_COUNT    = 4'd4,
+    ISSUE_CLAMP    = 4'd5,
+    ISSUE_TOP_LOW  = 4'd6,
+    ISSUE_TOP_HIGH = 4'd7,
+    ISSUE_SEND     = 4'd8,
+    ISSUE_LOW      = 4'd9,
+    ISSUE_HIGH     = 4'd10
+  } issue_e;
+
+  // A retry range sends its lowest part from its own entry, and its highest part from a free one
+  typedef enum logic [1:0] {
+    SOURCE_FRESH  = 2'd0,
+    SOURCE_BOTTOM = 2'd1,
+    SOURCE_TOP    = 2'd2
+  } source_e;
+
+  logic                     below_limit;
+  logic   [    ENTRIES-1:0] bottom_ready;
+  logic   [    ENTRIES-1:0] top_ready;
+  logic   [    ENTRIES-1:0] issue_owns;
+  logic                     allocate;
+  logic                     park;
+  count_t                   count_q;
+  logic   [ENTRY_WIDTH-1:0] issue_slot_q;
+
+  // Register what the pipeline picks from. Only the pipeline allocates, at least three cycles
+  // before it picks again, so a stale view errs on the safe side.
+  logic                     free_exists_q;
+  logic                     free_spare_q;
+  logic   [ENTRY_WIDTH-1:0] free_index_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      below_limit   <= 1'b0;
+      free_exists_q <= 1'b0;
+      free_spare_q  <= 1'b0;
+      free_index_q  <= '0;
+      bottom_ready  <= '0;
+      top_ready     <= '0;
+    end else begin
+      below_limit   <= in_flight_count_i < (ENTRY_WIDTH + 1)'(pace_outstanding_i) && !allocate;
+      free_exists_q <= free_exists_i && !allocate && !split_i && !park;
+      free_spare_q  <= free_count_i > (ENTRY_WIDTH + 1)'(1) && !allocate && !split_i && !park;
+      free_index_q  <= free_index_i;
+      for (int entry = 0; entry < ENTRIES; entry++) begin
+        bottom_ready[entry] <= valid_i[entry] && low_valid_i[entry] && !in_flight_i[entry] &&
+            !lost_pending_i[entry] && !issue_owns[entry];
+        top_ready[entry] <= in_flight_i[entry] && low_valid_i[entry] && !issue_owns[entry];
+      end
+    end
+  end
+
+  // Issue pipeline
+  issue_e                       issue_q;
+  source_e                      source_q;
+  logic       [ENTRY_WIDTH-1:0] hold_slot_q;
+  logic       [ENTRY_WIDTH-1:0] rotate_q;
+  logic                         hold_blocked_q;
+  logic                         fresh_blocked_q;
+  seq_range_t                   fresh_q;
+  logic                         fresh_valid_q;
+  logic                         fresh_available;
+  seq_range_t                   part_q;
+  logic                         part_single_q;
+  rcv_meta_t                    issue_meta_q;
+  seq_t                         issue_next_q;
+  logic       [           31:0] first_offset_q;
+  logic       [           31:0] last_offset_q;
+  seq_t                         issue_first_q;
+  logic       [           31:0] span_q;
+  logic                         count_zero_q;
+  logic       [           31:0] window_room_q;
+  logic                         covers_next_q;
+  count_t                       limit_part_q;
+  count_t                       limit_pace_q;
+  count_t                       limit_cells_q;
+  logic                         cells_bind_q;
+  logic       [           31:0] merge_offset_q;
+  logic       [           31:0] merge_first_q;
+  logic                         merge_beyond_q;
+  logic                         merge_hit;
+  logic                         clamped_q;
+  logic                         room_bind_q;
+  logic       [           32:0] last_low_q;
+  logic       [           32:0] after_low_q;
+  logic       [           32:0] before_low_q;
+  logic                         consumed_q;
+  logic       [  ENTRY_WIDTH:0] issue_limit_q;
+  logic                         hold_pick;
+  logic       [ENTRY_WIDTH-1:0] hold_pick_slot;
+  logic                         hold_pick_top;
+  logic                         select_hold;
+  logic                         select_fresh;
+  count_t                       count_limit;
+
+  assign fresh_available = fresh_valid_q || offer_valid_i;
+
+  // Age of the retry work of each entry, in units of 16 cycles
+  logic [15:0] age_clock_q;
+  logic [ 3:0] age_divider_q;
+  logic [15:0] stamp_q       [ENTRIES];
+  logic [15:0] age_q         [ENTRIES];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      age_clock_q   <= '0;
+      age_divider_q <= '0;
+    end else begin
+      age_divider_q <= age_divider_q + 4'd1;
+      if (age_divider_q == '1) age_clock_q <= age_clock_q + 16'd1;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int entry = 0; entry < ENTRIES; entry++) begin
+      if (level_start_i[entry] || ((split_i || park) && free_index_i == ENTRY_WIDTH'(entry))) begin
+        stamp_q[entry] <= age_clock_q;
+      end
+      age_q[entry] <= age_clock_q - stamp_q[entry];
+    end
+  end
+
+  // Oldest retry work
+  logic [ENTRIES-1:0] hold_ready;
+  logic [ENTRY_WIDTH-1:0] oldest_slot;
+
+  // A top part never lies at next, so it leaves the last free entry to a fresh part, which may.
+  // A table filled with retry work that hold cells hold back would otherwise leave a gap listed
+  // again at next with no entry to send it from.
+  assign hold_ready = below_limit ? (bottom_ready | (free_spare_q ? top_ready : '0)) : '0;
+
+  always_comb begin
+    logic                   level_valid[2*ENTRIES];
+    logic [           15:0] level_age  [2*ENTRIES];
+    logic [ENTRY_WIDTH-1:0] level_slot [2*ENTRIES];
+    for (int entry = 0; entry < ENTRIES; entry++) begin
+      level_valid[ENTRIES+entry] = hold_ready[entry];
+      level_age[ENTRIES+entry]   = age_q[entry];
+      level_slot[ENTRIES+entry]  = ENTRY_WIDTH'(entry);
+    end
+    for (int node = ENTRIES - 1; node >= 1; node--) begin
+      if (level_valid[2*node] && (!level_valid[2*node+1] ||
+                                  level_age[2*node] >= level_age[2*node+1])) begin
+        level_valid[node] = 1'b1;
+        level_age[node]   = level_age[2*node];
+        level_slot[node]  = level_slot[2*node];
+      end else begin
+        level_valid[node] = level_valid[2*node+1];
+        level_age[node]   = level_age[2*node+1];
+        level_slot[node]  = level_slot[2*node+1];
+      end
+    end
+    level_valid[0] = 1'b0;
+    level_age[0]   = '0;
+    level_slot[0]  = '0;
+    oldest_slot    = level_slot[1];
+  end
+
+  // Pick the oldest retry work. Once retry work finds no count, take the entries in turn until
+  // one is sent, so the entry whose part lies at next and needs no cells is reached.
+  logic turn_mode_q;
+
+  always_comb begin
+    logic [ENTRY_WIDTH-1:0] turn_slot;
+    hold_pick = hold_ready != '0;
+    turn_slot = '0;
+    for (int entry = ENTRIES - 1; entry >= 0; entry--) begin
+      if (hold_ready[entry]) turn_slot = ENTRY_WIDTH'(entry);
+    end
+    for (int entry = ENTRIES - 1; entry >= 0; entry--) begin
+      if (hold_ready[entry] && ENTRY_WIDTH'(entry) > rotate_q) turn_slot = ENTRY_WIDTH'(entry);
+    end
+    hold_pick_slot = turn_mode_q ? turn_slot : oldest_slot;
+    hold_pick_top  = !bottom_ready[hold_pick_slot];
+  end
+
+  // Retry work goes before fresh parts. Work that found no count gives one turn to the fresh
+  // part, which may lie at next and need no cells.
+  assign select_hold = issue_q == ISSUE_IDLE && recovering_i && !cancel_i && !park && hold_pick &&
+      !(hold_blocked_q && fresh_available && free_exists_q && below_limit);
+  assign select_fresh = issue_q == ISSUE_IDLE && recovering_i && !cancel_i && !park &&
+      fresh_available && free_exists_q && below_limit && (!hold_pick || hold_blocked_q);
+
+  // Park a fresh part that hold cells or the window hold back in a free entry as retry work, so
+  // the offer behind it is taken. That offer may be a gap listed again at next, which needs no
+  // cells, and hold frees no cell before next moves. One free entry is kept for the offer.
+  assign park = issue_q == ISSUE_IDLE && recovering_i && !cancel_i && fresh_valid_q &&
+      fresh_blocked_q && offer_valid_i && free_spare_q;
+  assign offer_ready_o = !fresh_valid_q && offer_valid_i && !cancel_i && taking_offers_i;
+
+  // Smallest count limit
+  always_comb begin
+    if (limit_part_q <= limit_pace_q && limit_part_q <= limit_cells_q) count_limit = limit_part_q;
+    else if (limit_pace_q <= limit_cells_q) count_limit = limit_pace_q;
+    else count_limit = limit_cells_q;
+  end
+
+  assign allocate = issue_q == ISSUE_SEND && req_ready_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      issue_q         <= ISSUE_IDLE;
+      source_q        <= SOURCE_FRESH;
+      fresh_valid_q   <= 1'b0;
+      hold_slot_q     <= '0;
+      issue_slot_q    <= '0;
+      rotate_q        <= '0;
+      hold_blocked_q  <= 1'b0;
+      fresh_blocked_q <= 1'b0;
+      turn_mode_q     <= 1'b0;
+      issue_limit_q   <= '0;
+    end else begin
+      if (offer_ready_o) begin
+        fresh_valid_q   <= 1'b1;
+        fresh_blocked_q <= 1'b0;
+      end
+      if (park) fresh_valid_q <= 1'b0;
+
+      unique case (issue_q)
+        ISSUE_IDLE: begin
+          issue_limit_q <= (ENTRY_WIDTH + 1)'(pace_outstanding_i);
+          if (select_hold) begin
+            issue_q      <= ISSUE_QUERY;
+            source_q     <= hold_pick_top ? SOURCE_TOP : SOURCE_BOTTOM;
+            hold_slot_q  <= hold_pick_slot;
+            rotate_q     <= hold_pick_slot;
+            issue_slot_q <= hold_pick_top ? free_index_q : hold_pick_slot;
+          end else if (select_fresh) begin
+            issue_q      <= ISSUE_OFFSET;
+            source_q     <= SOURCE_FRESH;
+            issue_slot_q <= free_index_q;
+          end
+        end
+        ISSUE_QUERY: begin
+          if (result_valid_i) issue_q <= result_any_i ? ISSUE_OFFSET : ISSUE_IDLE;
+        end
+        ISSUE_OFFSET: issue_q <= ISSUE_LENGTH;
+        ISSUE_LENGTH: begin
+          // A part wholly below next is already delivered
+          if (last_offset_q[31]) begin
+            issue_q <= ISSUE_IDLE;
+            if (source_q == SOURCE_FRESH) fresh_valid_q <= 1'b0;
+          end else begin
+            issue_q <= ISSUE_COUNT;
+          end
+        end
+        ISSUE_COUNT: issue_q <= ISSUE_CLAMP;
+        ISSUE_CLAMP: begin
+          if (count_zero_q) issue_q <= ISSUE_IDLE;
+          else if (source_q == SOURCE_TOP) issue_q <= ISSUE_TOP_LOW;
+          else issue_q <= ISSUE_SEND;
+          hold_blocked_q <= source_q != SOURCE_FRESH && count_zero_q;
+          if (source_q == SOURCE_FRESH) fresh_blocked_q <= count_zero_q && room_bind_q;
+          if (source_q != SOURCE_FRESH) turn_mode_q <= count_zero_q;
+        end
+        ISSUE_TOP_LOW: issue_q <= ISSUE_TOP_HIGH;
+        ISSUE_TOP_HIGH: issue_q <= ISSUE_SEND;
+        ISSUE_SEND: if (req_ready_i) issue_q <= ISSUE_LOW;
+        ISSUE_LOW: issue_q <= ISSUE_HIGH;
+        ISSUE_HIGH: begin
+          issue_q <= ISSUE_IDLE;
+          if (source_q == SOURCE_FRESH && consumed_q) fresh_valid_q <= 1'b0;
+        end
+        default: issue_q <= ISSUE_IDLE;
+      endcase
+
+      if (cancel_i) begin
+        issue_q         <= ISSUE_IDLE;
+        fresh_valid_q   <= 1'b0;
+        hold_blocked_q  <= 1'b0;
+        fresh_blocked_q <= 1'b0;
+      end
+    end
+  end
+
+  // Issue datapath
+  always_ff @(posedge clk_i) begin
+    if (offer_ready_o) fresh_q <= offer_i;
+
+    unique case (issue_q)
+      ISSUE_IDLE: begin
+        part_q <= fresh_valid_q ? fresh_q : offer_i;
+        part_single_q <= 1'b1;
+        issue_meta_q <= select_hold ? meta_i[hold_pick_slot] : '{
+            server: server_i,
+            attempts: AttemptWidth'(1),
+            tried: SERVERS'(1) << server_i
+        };
+        issue_next_q <= next_i;
+      end
+      ISSUE_QUERY: begin
+        part_q        <= (source_q == SOURCE_TOP) ? result_last_i : result_first_i;
+        part_single_q <= !result_multi_i;
+        issue_next_q  <= next_i;
+      end
+      ISSUE_OFFSET: begin
+        first_offset_q <= part_q.first[31:0] - issue_next_q[31:0];
+        last_offset_q  <= part_q.last[31:0] - issue_next_q[31:0];
+        merge_offset_q <= merge_last_i[hold_slot_q][31:0] - issue_next_q[31:0];
+        merge_first_q  <= part_q.first[31:0] - merge_last_i[hold_slot_q][31:0];
+        merge_beyond_q <= $signed(merge_last_i[hold_slot_q][31:0] - part_q.last[31:0]) < 0;
+      end
+      ISSUE_LENGTH: begin
+        // Start no lower than next
+        issue_first_q <= first_offset_q[31] ? issue_next_q : part_q.first;
+        covers_next_q <= source_q != SOURCE_TOP && (first_offset_q[31] || first_offset_q == '0);
+        clamped_q <= merge_hit && merge_beyond_q;
+        if (merge_hit) issue_meta_q <= merge_meta_i[hold_slot_q];
+        span_q <= ((merge_hit && merge_beyond_q) ? merge_offset_q : last_offset_q) -
+            (first_offset_q[31] ? '0 : first_offset_q);
+        if (source_q == SOURCE_TOP) begin
+          window_room_q <= (last_offset_q >= 32'(WINDOW)) ? '0 : '1;
+        end else begin
+          window_room_q <= first_offset_q[31] ? 32'(WINDOW) :
+              (first_offset_q >= 32'(WINDOW) ? '0 : 32'(WINDOW) - first_offset_q);
+        end
+      end
+      ISSUE_COUNT: begin
+        limit_part_q <= (span_q < 32'(pace_burst_i)) ? count_t'(span_q) + count_t'(1) :
+            pace_burst_i;
+        limit_pace_q <= (32'(tokens_i) < window_room_q) ? count_t'(tokens_i) :
+            count_t'(window_room_q);
+        limit_cells_q <= (covers_next_q || admission_i > RESERVE_WIDTH'(count_t'('1))) ? '1 :
+            count_t'(admission_i);
+      end
+      ISSUE_CLAMP: count_q <= count_limit;
+      ISSUE_TOP_LOW: begin
+        // A part sent from the top ends where the listed part ends
+        before_low_q <= 33'(part_q.last[31:0]) - 33'(count_q) + 33'd1;
+      end
+      ISSUE_TOP_HIGH: begin
+        issue_first_q <= {
+          part_q.last[SEQ_WIDTH-1:32] - (SEQ_WIDTH - 32)'(before_low_q[32]), before_low_q[31:0]
+        };
+      end
+      ISSUE_SEND: begin
+        last_low_q   <= 33'(issue_first_q[31:0]) + 33'(count_q) - 33'd1;
+        after_low_q  <= 33'(issue_first_q[31:0]) + 33'(count_q);
+        before_low_q <= 33'(issue_first_q[31:0]) - 33'd1;
+        consumed_q   <= 32'(count_q) == span_q + 32'd1 && !clamped_q;
+      end
+      ISSUE_LOW: begin
+        // The part left over starts after the request
+        if (source_q == SOURCE_FRESH && !consumed_q) begin
+          fresh_q.first <= {
+            issue_first_q[SEQ_WIDTH-1:32] + (SEQ_WIDTH - 32)'(after_low_q[32]), after_low_q[31:0]
+          };
+        end
+      end
+      default: ;
+    endcase
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (issue_q == ISSUE_COUNT) begin
+      cells_bind_q <= !covers_next_q && admission_i == '0;
+      room_bind_q <= window_room_q == '0 || (!covers_next_q && admission_i == '0);
+      count_zero_q <= pace_burst_i == '0 || tokens_i == '0 || window_room_q == '0 ||
+          (!covers_next_q && admission_i == '0);
+    end
+  end
+
+  // A part that starts in the range of a joined level goes with that level's attempts, and
+  // stops where that range ends
+  assign merge_hit = source_q == SOURCE_BOTTOM && merge_valid_i[hold_slot_q] &&
+      !merge_offset_q[31] && (merge_first_q[31] || merge_first_q == '0);
+
+  assign req_valid_o = issue_q == ISSUE_SEND;
+  assign req_o = '{
+          session: session_i,
+          first: issue_first_q,
+          count: count_q,
+          server: issue_meta_q.server,
+          epoch: epoch_i
+      };
+
+
+  // Entry held by the pipeline
+  always_comb begin
+    for (int entry = 0; entry < ENTRIES; entry++) begin
+      issue_owns[entry] = issue_q != ISSUE_IDLE && source_q != SOURCE_FRESH &&
+          hold_slot_q == ENTRY_WIDTH'(entry);
+    end
+  end
+
+  // Writes to the request table
+  assign allocate_o = allocate;
+  assign write_slot_o = issue_slot_q;
+  assign from_fresh_o = source_q == SOURCE_FRESH;
+  assign from_bottom_o = source_q == SOURCE_BOTTOM;
+  assign write_first_o = issue_first_q;
+  assign count_o = count_q;
+  assign write_meta_o = issue_meta_q;
+  assign finish_o = issue_q == ISSUE_HIGH;
+  assign finish_last_o = {
+    issue_first_q[SEQ_WIDTH-1:32] + (SEQ_WIDTH - 32)'(last_low_q[32]), last_low_q[31:0]
+  };
+  assign finish_spent_o = consumed_q && part_single_q;
+  assign rest_first_o = {
+    issue_first_q[SEQ_WIDTH-1:32] + (SEQ_WIDTH - 32)'(after_low_q[32]), after_low_q[31:0]
+  };
+  assign rest_last_o = {
+    issue_first_q[SEQ_WIDTH-1:32] - (SEQ_WIDTH - 32)'(before_low_q[32]), before_low_q[31:0]
+  };
+  assign no_parts_o = issue_q == ISSUE_QUERY && result_valid_i && !result_any_i;
+  assign blocked_o = issue_q == ISSUE_CLAMP && source_q == SOURCE_BOTTOM && count_zero_q &&
+      cells_bind_q;
+  assign park_o = park;
+  assign park_range_o = fresh_q;
+  assign park_meta_o = '{
+          server: server_i,
+          attempts: AttemptWidth'(1),
+          tried: SERVERS'(1) << server_i
+      };
+  assign owns_o = issue_owns;
+  assign bottom_o = issue_q != ISSUE_IDLE && source_q == SOURCE_BOTTOM;
+  assign hold_slot_o = hold_slot_q;
+  assign expand_o = issue_q == ISSUE_QUERY;
+  assign idle_o = issue_q == ISSUE_IDLE && !fresh_valid_q;
+
+  // Assertions
+  `GFH_ASSERT(OutstandingRespected, allocate |-> in_flight_count_i < issue_limit_q)
+  `GFH_ASSERT(RequestNonEmpty, req_valid_o |-> count_q != '0)
+  `GFH_ASSERT_ONEHOT0(OneSelect, {select_hold, select_fresh, park})
+  `GFH_ASSERT_HANDSHAKE(RequestStable, req_valid_o, req_ready_i, req_o)
+
+endmodule

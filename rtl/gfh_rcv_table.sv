@@ -1,0 +1,349 @@
+// Request table of the recovery unit
+
+module gfh_rcv_table
+  import gfh_pkg::*;
+#(
+    parameter int unsigned ENTRIES = OUTSTANDING,
+    parameter int unsigned ENTRY_WIDTH = $clog2(ENTRIES)
+) (
+    input logic clk_i,
+    input logic rst_ni,
+    input logic cancel_i,
+
+    // Deadlines and timeouts
+    input logic      [ENTRIES-1:0]       fill_hit_i,
+    input logic      [ENTRIES-1:0]       passed_i,
+    input logic      [ENTRIES-1:0]       timeout_i,
+    input logic      [ENTRIES-1:0]       timeout_lost_i,
+    input rcv_meta_t [ENTRIES-1:0]       timeout_meta_i,
+    input logic      [ENTRIES-1:0][31:0] timeout_backoff_i,
+
+    // Queries
+    input logic                   query_busy_i,
+    input logic [ENTRY_WIDTH-1:0] query_slot_i,
+    input logic                   query_tag_i,
+    input logic                   query_clean_i,
+    input logic                   lost_done_i,
+    input logic                   dirty_take_i,
+    input logic [ENTRY_WIDTH-1:0] dirty_slot_i,
+
+    // Issue pipeline
+    input logic       [    ENTRIES-1:0] issue_owns_i,
+    input logic                         issue_bottom_i,
+    input logic       [ENTRY_WIDTH-1:0] hold_slot_i,
+    input logic                         write_i,
+    input logic       [ENTRY_WIDTH-1:0] write_slot_i,
+    input logic                         from_fresh_i,
+    input logic                         from_bottom_i,
+    input seq_t                         write_first_i,
+    input count_t                       write_count_i,
+    input rcv_meta_t                    write_meta_i,
+    input logic                         finish_i,
+    input seq_t                         finish_last_i,
+    input logic                         finish_spent_i,
+    input seq_t                         rest_first_i,
+    input seq_t                         rest_last_i,
+    input logic                         no_parts_i,
+    input logic                         blocked_i,
+    input logic                         park_i,
+    input seq_range_t                   park_range_i,
+    input rcv_meta_t                    park_meta_i,
+
+    // Entries
+    output logic      [ENTRIES-1:0] valid_o,
+    output logic      [ENTRIES-1:0] in_flight_o,
+    output logic      [ENTRIES-1:0] req_tag_o,
+    output logic      [ENTRIES-1:0] dirty_o,
+    output seq_t      [ENTRIES-1:0] req_first_o,
+    output seq_t      [ENTRIES-1:0] req_last_o,
+    output count_t    [ENTRIES-1:0] req_count_o,
+    output rcv_meta_t [ENTRIES-1:0] req_meta_o,
+    output count_t    [ENTRIES-1:0] pending_o,
+    output logic      [ENTRIES-1:0] req_end_o,
+    output logic      [ENTRIES-1:0] low_valid_o,
+    output seq_t      [ENTRIES-1:0] low_first_o,
+    output seq_t      [ENTRIES-1:0] low_last_o,
+    output rcv_meta_t [ENTRIES-1:0] meta_o,
+    output logic      [ENTRIES-1:0] lost_pending_o,
+    output logic      [ENTRIES-1:0] merge_valid_o,
+    output seq_t      [ENTRIES-1:0] merge_last_o,
+    output rcv_meta_t [ENTRIES-1:0] merge_meta_o,
+    output logic      [ENTRIES-1:0] level_start_o,
+    output logic                    split_o,
+
+    // Occupancy
+    output logic [  ENTRY_WIDTH:0] in_flight_count_o,
+    output logic [  ENTRY_WIDTH:0] free_count_o,
+    output logic                   free_exists_o,
+    output logic [ENTRY_WIDTH-1:0] free_index_o,
+    output logic                   empty_o
+);
+
+  `include "gfh_assert.svh"
+
+  // One request in flight per entry, a range whose parts wait for a retry at the entry's level
+  // (low), and a range that timed out at that level and waits for the next (high)
+  logic      [    ENTRIES-1:0]       valid_q;
+  logic      [    ENTRIES-1:0]       req_valid_q;
+  logic      [    ENTRIES-1:0]       req_tag_q;
+  logic      [    ENTRIES-1:0]       dirty_q;
+  seq_t      [    ENTRIES-1:0]       req_first_q;
+  seq_t      [    ENTRIES-1:0]       req_last_q;
+  count_t    [    ENTRIES-1:0]       req_count_q;
+  rcv_meta_t [    ENTRIES-1:0]       meta_q;
+  count_t    [    ENTRIES-1:0]       pending_q;
+  logic      [    ENTRIES-1:0]       low_valid_q;
+  logic      [    ENTRIES-1:0]       low_blocked_q;
+  seq_t      [    ENTRIES-1:0]       low_first_q;
+  seq_t      [    ENTRIES-1:0]       low_last_q;
+  logic      [    ENTRIES-1:0]       high_valid_q;
+  seq_t      [    ENTRIES-1:0]       high_first_q;
+  seq_t      [    ENTRIES-1:0]       high_last_q;
+  rcv_meta_t [    ENTRIES-1:0]       high_meta_q;
+  rcv_meta_t [    ENTRIES-1:0]       req_meta_q;
+  logic      [    ENTRIES-1:0]       merge_valid_q;
+  seq_t      [    ENTRIES-1:0]       merge_last_q;
+  rcv_meta_t [    ENTRIES-1:0]       merge_meta_q;
+  logic      [    ENTRIES-1:0][31:0] backoff_q;
+  logic      [    ENTRIES-1:0]       lost_pending_q;
+  logic      [    ENTRIES-1:0]       level_start;
+  logic      [    ENTRIES-1:0]       req_end;
+  logic                              split;
+  logic      [ENTRY_WIDTH-1:0]       split_from;
+  logic      [    ENTRIES-1:0]       in_flight;
+
+  assign in_flight = valid_q & req_valid_q;
+
+  // Occupancy and free entry
+  always_comb begin
+    in_flight_count_o = '0;
+    free_count_o = '0;
+    free_index_o = '0;
+    for (int entry = 0; entry < ENTRIES; entry++) begin
+      in_flight_count_o += (ENTRY_WIDTH + 1)'(in_flight[entry]);
+      free_count_o += (ENTRY_WIDTH + 1)'(!valid_q[entry]);
+    end
+    for (int entry = ENTRIES - 1; entry >= 0; entry--) begin
+      if (!valid_q[entry]) free_index_o = ENTRY_WIDTH'(entry);
+    end
+    free_exists_o = valid_q != '1;
+  end
+
+  assign empty_o = valid_q == '0;
+
+  // Start the next level once the current one has nothing in flight. In a full table, parts that
+  // full hold holds back are joined by the next level, so the part at next can go. The joined
+  // range keeps its own attempts, and the parts held back keep theirs.
+  always_comb begin
+    for (int entry = 0; entry < ENTRIES; entry++) begin
+      level_start[entry] = valid_q[entry] && !req_valid_q[entry] && !lost_pending_q[entry] &&
+          high_valid_q[entry] && backoff_q[entry] == '0 && !timeout_i[entry] &&
+          !issue_owns_i[entry] && (!low_valid_q[entry] || (low_blocked_q[entry] && valid_q == '1));
+    end
+  end
+
+  // Move the next level of an entry whose current level full hold holds back into a free entry,
+  // so its lowest part, which may lie at next and need no cells, can go. Only a table with no
+  // free entry lets such parts join the next level instead. The move waits for the issue pipeline
+  // to hold an in-place part, so no free entry is claimed.
+  always_comb begin
+    split = 1'b0;
+    split_from = '0;
+    for (int entry = ENTRIES - 1; entry >= 0; entry--) begin
+      if (valid_q[entry] && !req_valid_q[entry] && !lost_pending_q[entry] && high_valid_q[entry] &&
+          backoff_q[entry] == '0 && !timeout_i[entry] && !issue_owns_i[entry] &&
+          low_valid_q[entry] && low_blocked_q[entry]) begin
+        split      = 1'b1;
+        split_from = ENTRY_WIDTH'(entry);
+      end
+    end
+    split = split && free_exists_o && issue_bottom_i && !cancel_i;
+  end
+
+  // Request end
+  always_comb begin
+    for (int entry = 0; entry < ENTRIES; entry++) begin
+      req_end[entry] = in_flight[entry] && (timeout_i[entry] ||
+          (passed_i[entry] && !fill_hit_i[entry]) ||
+          (query_clean_i && query_slot_i == ENTRY_WIDTH'(entry) &&
+           query_tag_i == req_tag_q[entry]));
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      valid_q        <= '0;
+      req_valid_q    <= '0;
+      req_tag_q      <= '0;
+      dirty_q        <= '0;
+      low_valid_q    <= '0;
+      low_blocked_q  <= '0;
+      high_valid_q   <= '0;
+      lost_pending_q <= '0;
+      merge_valid_q  <= '0;
+      pending_q      <= '0;
+      backoff_q      <= '0;
+    end else begin
+      for (int entry = 0; entry < ENTRIES; entry++) begin
+        // Count fills
+        if (in_flight[entry] && fill_hit_i[entry]) begin
+          dirty_q[entry] <= 1'b1;
+          if (pending_q[entry] != '0) pending_q[entry] <= pending_q[entry] - 1'b1;
+        end
+
+        if (req_end[entry]) begin
+          req_valid_q[entry] <= 1'b0;
+          dirty_q[entry]     <= 1'b0;
+        end
+
+        // A timeout moves the request's range to the next level, or declares it lost
+        if (timeout_i[entry]) begin
+          if (timeout_lost_i[entry]) begin
+            lost_pending_q[entry] <= 1'b1;
+          end else begin
+            high_valid_q[entry] <= 1'b1;
+            backoff_q[entry]    <= timeout_backoff_i[entry];
+          end
+        end else if (high_valid_q[entry] && backoff_q[entry] != '0) begin
+          backoff_q[entry] <= backoff_q[entry] - 32'd1;
+        end
+
+        if (lost_done_i && query_slot_i == ENTRY_WIDTH'(entry)) lost_pending_q[entry] <= 1'b0;
+
+        if (level_start[entry]) begin
+          low_valid_q[entry]   <= 1'b1;
+          low_blocked_q[entry] <= 1'b0;
+          high_valid_q[entry]  <= 1'b0;
+          merge_valid_q[entry] <= low_valid_q[entry];
+        end
+
+        // Retire an idle entry
+        if (valid_q[entry] && !req_valid_q[entry] && !low_valid_q[entry] &&
+            !high_valid_q[entry] && !lost_pending_q[entry] && !issue_owns_i[entry] &&
+            !(query_busy_i && query_slot_i == ENTRY_WIDTH'(entry))) begin
+          valid_q[entry] <= 1'b0;
+        end
+      end
+
+      if (dirty_take_i) dirty_q[dirty_slot_i] <= 1'b0;
+
+      // Open a split or parked entry
+      if (split || park_i) begin
+        valid_q[free_index_o]        <= 1'b1;
+        req_valid_q[free_index_o]    <= 1'b0;
+        dirty_q[free_index_o]        <= 1'b0;
+        low_valid_q[free_index_o]    <= 1'b1;
+        low_blocked_q[free_index_o]  <= 1'b0;
+        high_valid_q[free_index_o]   <= 1'b0;
+        lost_pending_q[free_index_o] <= 1'b0;
+        merge_valid_q[free_index_o]  <= 1'b0;
+      end
+      if (split) high_valid_q[split_from] <= 1'b0;
+
+      // Drop empty retry work
+      if (no_parts_i) low_valid_q[hold_slot_i] <= 1'b0;
+
+      // Mark a held-back part
+      if (blocked_i) low_blocked_q[hold_slot_i] <= 1'b1;
+
+      // Write the request and shrink the retry range it came from
+      if (write_i) begin
+        valid_q[write_slot_i]     <= 1'b1;
+        req_valid_q[write_slot_i] <= 1'b1;
+        req_tag_q[write_slot_i]   <= !req_tag_q[write_slot_i];
+        dirty_q[write_slot_i]     <= 1'b0;
+        pending_q[write_slot_i]   <= write_count_i;
+        if (!from_bottom_i) begin
+          merge_valid_q[write_slot_i]  <= 1'b0;
+          low_valid_q[write_slot_i]    <= 1'b0;
+          high_valid_q[write_slot_i]   <= 1'b0;
+          lost_pending_q[write_slot_i] <= 1'b0;
+        end
+        if (from_bottom_i) low_blocked_q[write_slot_i] <= 1'b0;
+      end
+      if (finish_i && !from_fresh_i && finish_spent_i) low_valid_q[hold_slot_i] <= 1'b0;
+
+      if (cancel_i) begin
+        valid_q        <= '0;
+        req_valid_q    <= '0;
+        dirty_q        <= '0;
+        low_valid_q    <= '0;
+        low_blocked_q  <= '0;
+        high_valid_q   <= '0;
+        lost_pending_q <= '0;
+      end
+    end
+  end
+
+  // Ranges of each level
+  always_ff @(posedge clk_i) begin
+    for (int entry = 0; entry < ENTRIES; entry++) begin
+      if (timeout_i[entry] && !timeout_lost_i[entry]) begin
+        if (!high_valid_q[entry]) high_first_q[entry] <= req_first_q[entry];
+        high_last_q[entry] <= req_last_q[entry];
+        high_meta_q[entry] <= timeout_meta_i[entry];
+      end
+      if (level_start[entry]) begin
+        low_first_q[entry]  <= high_first_q[entry];
+        merge_last_q[entry] <= high_last_q[entry];
+        merge_meta_q[entry] <= high_meta_q[entry];
+        if (!low_valid_q[entry]) begin
+          low_last_q[entry] <= high_last_q[entry];
+          meta_q[entry]     <= high_meta_q[entry];
+        end
+      end
+    end
+    if (split) begin
+      low_first_q[free_index_o] <= high_first_q[split_from];
+      low_last_q[free_index_o]  <= high_last_q[split_from];
+      meta_q[free_index_o]      <= high_meta_q[split_from];
+    end
+    if (park_i) begin
+      low_first_q[free_index_o] <= park_range_i.first;
+      low_last_q[free_index_o]  <= park_range_i.last;
+      meta_q[free_index_o]      <= park_meta_i;
+    end
+    if (write_i) begin
+      req_first_q[write_slot_i] <= write_first_i;
+      req_count_q[write_slot_i] <= write_count_i;
+      req_meta_q[write_slot_i]  <= write_meta_i;
+      if (!from_bottom_i) meta_q[write_slot_i] <= write_meta_i;
+    end
+    if (finish_i) begin
+      req_last_q[write_slot_i] <= finish_last_i;
+      if (from_bottom_i && !finish_spent_i) low_first_q[hold_slot_i] <= rest_first_i;
+      if (!from_bottom_i && !from_fresh_i && !finish_spent_i) begin
+        low_last_q[hold_slot_i] <= rest_last_i;
+      end
+    end
+  end
+
+  assign valid_o        = valid_q;
+  assign in_flight_o    = in_flight;
+  assign req_tag_o      = req_tag_q;
+  assign dirty_o        = dirty_q;
+  assign req_first_o    = req_first_q;
+  assign req_last_o     = req_last_q;
+  assign req_count_o    = req_count_q;
+  assign req_meta_o     = req_meta_q;
+  assign pending_o      = pending_q;
+  assign req_end_o      = req_end;
+  assign low_valid_o    = low_valid_q;
+  assign low_first_o    = low_first_q;
+  assign low_last_o     = low_last_q;
+  assign meta_o         = meta_q;
+  assign lost_pending_o = lost_pending_q;
+  assign merge_valid_o  = merge_valid_q;
+  assign merge_last_o   = merge_last_q;
+  assign merge_meta_o   = merge_meta_q;
+  assign level_start_o  = level_start;
+  assign split_o        = split;
+
+  // Assertions
+  `GFH_ASSERT(InFlightHasEntry, (req_valid_q & ~valid_q) == '0)
+  `GFH_ASSERT(WriteFreeSlot, write_i && !from_bottom_i |-> !valid_q[write_slot_i])
+  `GFH_ASSERT(WriteInPlace,
+              write_i && from_bottom_i |-> valid_q[write_slot_i] && !req_valid_q[write_slot_i])
+  `GFH_ASSERT(OneOpening, !(split && park_i))
+
+endmodule
