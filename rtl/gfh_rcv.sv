@@ -27,7 +27,7 @@ module gfh_rcv
     output session_t session_o,
     output epoch_t   epoch_o,
 
-    // End of session at the output, low by default
+    // End of session at the output
     input logic session_end_i = 1'b0,
 
     // Sequence state
@@ -62,7 +62,7 @@ module gfh_rcv
     input  logic     req_ready_i,
     output request_t req_o,
 
-    // Connection events of build T, tied low in build U
+    // Connection events of build T
     input  logic    connection_failed_i = 1'b0,
     input  logic    connection_moved_i = 1'b0,
     input  logic    server_exhausted_i = 1'b0,
@@ -231,7 +231,7 @@ module gfh_rcv
         if (adopt_take) epoch_q <= epoch_q + 1'b1;
         init_step_q <= 2'd1;
       end else if (init_step_q == 2'd1) begin
-        // Compare first and head in halves
+        // Compare head in halves
         if (init_first_q == '0) init_first_q <= learned_q.seq;
         head_high_greater_q <= learned_q.seq[SEQ_WIDTH-1:SEQ_WIDTH/2] >
             init_first_q[SEQ_WIDTH-1:SEQ_WIDTH/2];
@@ -647,7 +647,7 @@ module gfh_rcv
   assign in_flight_o = in_flight_count;
   assign server_o    = current_server;
 
-  // Time and line are for the SESSION record
+  // Fields for the SESSION record
   /* verilator lint_off UNUSEDSIGNAL */
   logic unused_inputs;
   /* verilator lint_on UNUSEDSIGNAL */

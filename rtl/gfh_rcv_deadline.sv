@@ -12,7 +12,7 @@ module gfh_rcv_deadline
     input logic cancel_i,
     input logic [31:0] request_timeout_i,
 
-    // Block state, registered at the unit boundary
+    // Block state
     input seq_t                  next_i,
     input logic [CELL_WIDTH-1:0] hold_free_cells_i,
     input logic                  refusing_i,

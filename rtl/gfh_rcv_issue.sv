@@ -189,7 +189,7 @@ module gfh_rcv_issue
 
   assign fresh_available = fresh_valid_q || offer_valid_i;
 
-  // Age of the retry work of each entry, in units of 16 cycles
+  // Retry work age, 16-cycle units
   logic [15:0] age_clock_q;
   logic [ 3:0] age_divider_q;
   logic [15:0] stamp_q       [ENTRIES];
@@ -330,7 +330,7 @@ module gfh_rcv_issue
         end
         ISSUE_OFFSET: issue_q <= ISSUE_LENGTH;
         ISSUE_LENGTH: begin
-          // A part wholly below next is already delivered
+          // Drop a part below next
           if (last_offset_q[31]) begin
             issue_q <= ISSUE_IDLE;
             if (source_q == SOURCE_FRESH) fresh_valid_q <= 1'b0;
@@ -419,7 +419,7 @@ module gfh_rcv_issue
       end
       ISSUE_CLAMP: count_q <= count_limit;
       ISSUE_TOP_LOW: begin
-        // A part sent from the top ends where the listed part ends
+        // Align the top part's end
         before_low_q <= 33'(part_q.last[31:0]) - 33'(count_q) + 33'd1;
       end
       ISSUE_TOP_HIGH: begin
@@ -434,7 +434,7 @@ module gfh_rcv_issue
         consumed_q   <= 32'(count_q) == span_q + 32'd1 && !clamped_q;
       end
       ISSUE_LOW: begin
-        // The part left over starts after the request
+        // Rest starts after the request
         if (source_q == SOURCE_FRESH && !consumed_q) begin
           fresh_q.first <= {
             issue_first_q[SEQ_WIDTH-1:32] + (SEQ_WIDTH - 32)'(after_low_q[32]), after_low_q[31:0]

@@ -1,4 +1,4 @@
-// Gap table queries of the recovery unit
+// Recovery gap table queries
 
 module gfh_rcv_query
   import gfh_pkg::*;
@@ -38,7 +38,7 @@ module gfh_rcv_query
     input  logic       lost_ready_i,
     output seq_range_t lost_o,
 
-    // Parts found for the issue pipeline
+    // Parts for the issue pipeline
     output logic       result_valid_o,
     output logic       result_any_o,
     output logic       result_multi_o,

@@ -1,4 +1,4 @@
-// Request table of the recovery unit
+// Recovery request table
 
 module gfh_rcv_table
   import gfh_pkg::*;
@@ -196,7 +196,7 @@ module gfh_rcv_table
           dirty_q[entry]     <= 1'b0;
         end
 
-        // A timeout moves the request's range to the next level, or declares it lost
+        // Next level or loss
         if (timeout_i[entry]) begin
           if (timeout_lost_i[entry]) begin
             lost_pending_q[entry] <= 1'b1;
@@ -246,7 +246,7 @@ module gfh_rcv_table
       // Mark a held-back part
       if (blocked_i) low_blocked_q[hold_slot_i] <= 1'b1;
 
-      // Write the request and shrink the retry range it came from
+      // Write the request
       if (write_i) begin
         valid_q[write_slot_i]     <= 1'b1;
         req_valid_q[write_slot_i] <= 1'b1;

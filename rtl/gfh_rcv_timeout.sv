@@ -25,7 +25,7 @@ module gfh_rcv_timeout
     input logic                        write_i,
     input logic      [ENTRY_WIDTH-1:0] write_slot_i,
 
-    // Connection events, registered at the unit boundary
+    // Connection events
     input logic    connection_failed_i,
     input logic    connection_moved_i,
     input logic    server_exhausted_i,
