@@ -10,6 +10,7 @@ package gfh_pkg;
   localparam int unsigned HOLD_WINDOW = 8;
   localparam int unsigned HOLD_CELLS = 8;
   localparam int unsigned SERVERS = 2;
+  localparam int unsigned STAMP_WIDTH = 8;
 `else
   localparam int unsigned SEQ_WIDTH = 64;
   localparam int unsigned GAP_ENTRIES = 32;
@@ -17,11 +18,11 @@ package gfh_pkg;
   localparam int unsigned HOLD_WINDOW = 1024;
   localparam int unsigned HOLD_CELLS = 1024;
   localparam int unsigned SERVERS = 4;
+  localparam int unsigned STAMP_WIDTH = 32;
 `endif
 
   localparam int unsigned SERVER_WIDTH = $clog2(SERVERS);
   localparam int unsigned TIME_WIDTH = 64;
-  localparam int unsigned STAMP_WIDTH = 32;
   localparam int unsigned SESSION_WIDTH = 80;
   localparam int unsigned COUNT_WIDTH = 16;
   localparam int unsigned MSG_LEN_WIDTH = 11;

@@ -13,9 +13,9 @@ export TMPDIR=/tmp
 # seconds. A property without a proof file has no proof yet and fails.
 proofs=(
   "1|merge_order|output order between recovery records|gfh_merge|$limit"
-  "2||every accepted message delivered once or dropped as a copy||"
+  "2|seq_once|every accepted message delivered once or dropped as a copy|gfh_seq|$limit"
   "3|rcv_bucket|token bucket, tick period and requests in flight|gfh_rcv|$limit"
-  "4||gap requested within GAP_WAIT + 16 cycles||"
+  "4|seq_request|gap requested within GAP_WAIT + 16 cycles|gfh_seq_offer, gfh_seq|$limit"
   "5|merge_switch|switch to cut-through|gfh_merge|$limit"
 )
 

@@ -1,0 +1,34 @@
+# Gap offered within its bound, on gfh_seq_offer and on gfh_seq with it, at the formal sizes
+
+# The offer task proves the bound of the offer unit with the gap table as assumptions. The table
+# task checks the bound of the specification on the whole sequencer, where classified messages,
+# relists and trims may edit the table while a gap is due, and it fails.
+
+[tasks]
+offer
+table
+
+[options]
+mode prove
+offer: depth 10
+table: depth 22
+
+[engines]
+smtbmc yices
+
+[script]
+offer: read_slang -D SYNTHESIS -D GFH_FORMAL -I rtl rtl/gfh_pkg.sv rtl/gfh_seq_offer.sv gfh_seq_offer_bound.sv --top gfh_seq_offer_bound
+table: read_slang -D SYNTHESIS -D GFH_FORMAL -I rtl rtl/gfh_pkg.sv rtl/gfh_seq_table.sv rtl/gfh_seq.sv rtl/gfh_seq_offer.sv gfh_seq_request.sv --top gfh_seq_request
+offer: hierarchy -top gfh_seq_offer_bound
+table: hierarchy -top gfh_seq_request
+proc
+memory
+flatten
+techmap -autoproc -map reset_state.v t:$aldff
+opt_clean
+
+[files]
+rtl
+gfh_seq_offer_bound.sv
+gfh_seq_request.sv
+reset_state.v
