@@ -1,0 +1,192 @@
+// Claim-once proof
+
+module gfh_seq_once
+  import gfh_pkg::*;
+(
+    input logic                     clk_i,
+    input logic       [        2:0] query_valid_i,
+    input seq_query_t [        2:0] query_i,
+    input logic                     init_valid_i,
+    input seq_t                     init_next_i,
+    input seq_t                     init_head_i,
+    input seq_t                     next_i,
+    input logic                     next_skip_i,
+    input logic                     relist_valid_i,
+    input seq_range_t               relist_i,
+    input logic                     relist_immediate_i,
+    input logic                     mark_valid_i,
+    input gap_index_t               mark_index_i,
+    input logic                     ask_valid_i,
+    input seq_range_t               ask_i,
+    input logic                     answer_ready_i,
+    input seq_t                     watch_i
+);
+
+  localparam int unsigned Entries = GAP_ENTRIES;
+  localparam int unsigned BlockBits = 3;
+  localparam seq_t Top = seq_t'(2 ** SEQ_WIDTH - 2 * HOLD_WINDOW);
+
+  // Unit under proof, which starts in its reset state
+  seq_result_t [        2:0] result;
+  seq_t                      head;
+  logic                      relist_ready;
+  seq_gap_t    [Entries-1:0] gaps;
+
+  /* verilator lint_off PINCONNECTEMPTY */
+  gfh_seq u_seq (
+      .clk_i             (clk_i),
+      .rst_ni            (1'b1),
+      .query_valid_i     (query_valid_i),
+      .query_i           (query_i),
+      .result_o          (result),
+      .init_valid_i      (init_valid_i),
+      .init_next_i       (init_next_i),
+      .init_head_i       (init_head_i),
+      .next_i            (next_i),
+      .next_skip_i       (next_skip_i),
+      .head_o            (head),
+      .gaps_empty_o      (),
+      .relist_valid_i    (relist_valid_i),
+      .relist_ready_o    (relist_ready),
+      .relist_i          (relist_i),
+      .relist_immediate_i(relist_immediate_i),
+      .mark_valid_i      (mark_valid_i),
+      .mark_index_i      (mark_index_i),
+      .mark_taken_o      (),
+      .edit_o            (),
+      .past_o            (),
+      .near_o            (),
+      .stamp_o           (),
+      .ask_valid_i       (ask_valid_i),
+      .ask_ready_o       (),
+      .ask_i             (ask_i),
+      .answer_valid_o    (),
+      .answer_ready_i    (answer_ready_i),
+      .answer_part_o     (),
+      .answer_o          (),
+      .answer_end_o      (),
+      .gaps_o            (gaps),
+      .events_o          ()
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
+
+  // History of next and the head
+  logic       first_q = 1'b1;
+  logic       joined_q = 1'b0;
+  seq_t       watch_q;
+  seq_t       next_q;
+  seq_t       next_qq;
+  seq_t       head_q;
+  seq_range_t relist_q;
+  logic       relist_wait_q = 1'b0;
+  logic       relist_immediate_q;
+  logic [3:0] since_fail_q = '1;
+
+  always_ff @(posedge clk_i) begin
+    first_q            <= 1'b0;
+    joined_q           <= joined_q || init_valid_i;
+    watch_q            <= watch_i;
+    next_q             <= next_i;
+    next_qq            <= next_q;
+    head_q             <= head;
+    relist_wait_q      <= relist_valid_i && !relist_ready;
+    relist_q           <= relist_i;
+    relist_immediate_q <= relist_immediate_i;
+    if (u_seq.fail) since_fail_q <= '0;
+    else if (since_fail_q != '1) since_fail_q <= since_fail_q + 4'd1;
+  end
+
+  // Neighbours: sequences stay clear of the top, next stays at or below the head and moves back
+  // only for a retract, and a relist waits until it is taken
+  always_comb begin
+    if (!first_q) assume (watch_i == watch_q);
+    for (int port = 0; port < 3; port++) begin
+      assume (query_i[port].seq < Top && query_i[port].last < Top);
+      assume (query_i[port].stamp == '0);
+      if (port == 2) assume (!query_i[port].speculative);
+    end
+    assume (init_next_i < Top && init_head_i < Top);
+    assume (relist_i.last < Top);
+    assume (next_i <= head);
+    if (!first_q && !init_valid_i && since_fail_q == '1) assume (next_i >= next_q);
+    if (relist_valid_i) assume (relist_i.first <= relist_i.last);
+    if (relist_wait_q) begin
+      assume (relist_valid_i);
+      assume (relist_i == relist_q);
+      assume (relist_immediate_i == relist_immediate_q);
+    end
+  end
+
+  // Decisions about the watched sequence in this cycle
+  logic [2:0] decided;
+  logic [2:0] claims;
+  logic [2:0] drops;
+  logic [2:0] speculative_claims;
+  logic       listed;
+  logic       relisted;
+
+  always_comb begin
+    for (int port = 0; port < 3; port++) begin
+      decided[port] = u_seq.held_q[port] && !u_seq.kill_q[port] && !result[port].retry &&
+          u_seq.query_q[port].op == SEQ_OP_MESSAGE;
+      claims[port] = decided[port] && u_seq.query_q[port].seq == watch_i &&
+          result[port].cls inside {CLS_NEW, CLS_AHEAD, CLS_FILL};
+      speculative_claims[port] = claims[port] && u_seq.query_q[port].speculative;
+      drops[port] = decided[port] && result[port].cls == CLS_DUPLICATE &&
+          (u_seq.query_q[port].seq == watch_i || (result[port].committed &&
+           u_seq.query_q[port].seq <= watch_i && watch_i <= u_seq.query_q[port].last));
+    end
+    listed = 1'b0;
+    for (int slot = 0; slot < Entries; slot++) begin
+      listed |= u_seq.table_gaps[slot].valid && u_seq.table_gaps[slot].gap.first <= watch_i &&
+          watch_i <= u_seq.table_gaps[slot].gap.last;
+    end
+    relisted = u_seq.relist && relist_i.first <= watch_i && watch_i <= relist_i.last;
+  end
+
+  // The watched sequence is claimed in this epoch, by the open frame or for good. A failed frame
+  // gives its claims back, and a listing or relist says the block holds it no longer.
+  logic claimed_q = 1'b0;
+  logic open_claim_q = 1'b0;
+  seq_t wanted_q;
+
+  always_ff @(posedge clk_i) begin
+    if (init_valid_i) begin
+      claimed_q    <= 1'b0;
+      open_claim_q <= 1'b0;
+      wanted_q     <= init_next_i;
+    end else begin
+      if (listed || relisted) begin
+        claimed_q    <= 1'b0;
+        open_claim_q <= 1'b0;
+      end
+      if (u_seq.fail && open_claim_q) claimed_q <= 1'b0;
+      if (u_seq.fail || u_seq.commit) open_claim_q <= 1'b0;
+      if (claims != '0) begin
+        claimed_q    <= 1'b1;
+        open_claim_q <= speculative_claims != '0;
+      end
+    end
+  end
+
+  // Inside the sequence window of the decision, at or above next and the first sequence wanted,
+  // below the head, and not stepped over as lost
+  logic in_window;
+
+  assign in_window = joined_q && (watch_i[SEQ_WIDTH-1:BlockBits] == next_qq[SEQ_WIDTH-1:BlockBits] ||
+      watch_i[SEQ_WIDTH-1:BlockBits] == next_qq[SEQ_WIDTH-1:BlockBits] + 1'b1) &&
+      watch_i >= next_i && watch_i >= next_q && !(next_skip_i && watch_i == next_i) &&
+      watch_i >= wanted_q && watch_i < head_q;
+
+  always_comb begin
+    if (!first_q) begin
+      // Claimed once
+      assert ((claims & (claims - 3'd1)) == '0);
+      if (claims != '0 && !listed) assert (!claimed_q);
+
+      // Dropped only as a copy of a claimed message
+      if (drops != '0 && in_window) assert (claimed_q || claims != '0);
+    end
+  end
+
+endmodule

@@ -1,0 +1,26 @@
+# Every message claimed once or dropped as a copy, on gfh_seq at the formal sizes
+
+# The base case finds no counterexample in the first 4 cycles from reset. Its fifth cycle does
+# not finish within the time limit, and the induction does not close, so the property is not
+# proved.
+
+[options]
+mode prove
+depth 4
+
+[engines]
+smtbmc yices
+
+[script]
+read_slang -D SYNTHESIS -D GFH_FORMAL -I rtl rtl/gfh_pkg.sv rtl/gfh_seq_table.sv rtl/gfh_seq.sv gfh_seq_once.sv --top gfh_seq_once
+hierarchy -top gfh_seq_once
+proc
+memory
+flatten
+techmap -autoproc -map reset_state.v t:$aldff
+opt_clean
+
+[files]
+rtl
+gfh_seq_once.sv
+reset_state.v
