@@ -5,17 +5,17 @@ module gfh_seq_offer_bound
 #(
     parameter int unsigned BOUND = 4
 ) (
-    input logic                         clk_i,
-    input seq_gap_t [GAP_ENTRIES-1:0]   gaps_i,
-    input logic     [GAP_ENTRIES-1:0]   past_i,
-    input logic     [GAP_ENTRIES-1:0]   near_i,
-    input logic                         other_edit_i,
-    input logic                         init_i,
-    input logic                         back_i,
-    input stamp_t                       stamp_i,
-    input stamp_t                       gap_wait_i,
-    input logic                         hurry_i,
-    input logic                         offer_ready_i
+    input logic                       clk_i,
+    input seq_gap_t [GAP_ENTRIES-1:0] gaps_i,
+    input logic     [GAP_ENTRIES-1:0] past_i,
+    input logic     [GAP_ENTRIES-1:0] near_i,
+    input logic                       other_edit_i,
+    input logic                       init_i,
+    input logic                       back_i,
+    input stamp_t                     stamp_i,
+    input stamp_t                     gap_wait_i,
+    input logic                       hurry_i,
+    input logic                       offer_ready_i
 );
 
   localparam int unsigned Entries = GAP_ENTRIES;
@@ -52,16 +52,16 @@ module gfh_seq_offer_bound
   // or a join (a commit clears speculative marks without one), a marked entry that reads
   // requested from the next cycle, and window bits that fall only after an edit, a join or a
   // step back of next
-  logic                       first_q = 1'b1;
-  seq_gap_t   [Entries-1:0]   gaps_q;
-  stamp_t                     stamp_q;
-  stamp_t                     gap_wait_q;
-  logic                       other_edit_q;
-  logic                       init_q;
-  logic                       mark_taken_q;
-  gap_index_t                 mark_index_q;
-  logic       [Entries-1:0]   near_q;
-  logic       [          1:0] moved_q = '1;
+  logic                     first_q = 1'b1;
+  seq_gap_t   [Entries-1:0] gaps_q;
+  stamp_t                   stamp_q;
+  stamp_t                   gap_wait_q;
+  logic                     other_edit_q;
+  logic                     init_q;
+  logic                     mark_taken_q;
+  gap_index_t               mark_index_q;
+  logic       [Entries-1:0] near_q;
+  logic       [        1:0] moved_q = '1;
 
   always_ff @(posedge clk_i) begin
     first_q      <= 1'b0;

@@ -3,23 +3,23 @@
 module gfh_seq_once
   import gfh_pkg::*;
 (
-    input logic                     clk_i,
-    input logic       [        2:0] query_valid_i,
-    input seq_query_t [        2:0] query_i,
-    input logic                     init_valid_i,
-    input seq_t                     init_next_i,
-    input seq_t                     init_head_i,
-    input seq_t                     next_i,
-    input logic                     next_skip_i,
-    input logic                     relist_valid_i,
-    input seq_range_t               relist_i,
-    input logic                     relist_immediate_i,
-    input logic                     mark_valid_i,
-    input gap_index_t               mark_index_i,
-    input logic                     ask_valid_i,
-    input seq_range_t               ask_i,
-    input logic                     answer_ready_i,
-    input seq_t                     watch_i
+    input logic             clk_i,
+    input logic       [2:0] query_valid_i,
+    input seq_query_t [2:0] query_i,
+    input logic             init_valid_i,
+    input seq_t             init_next_i,
+    input seq_t             init_head_i,
+    input seq_t             next_i,
+    input logic             next_skip_i,
+    input logic             relist_valid_i,
+    input seq_range_t       relist_i,
+    input logic             relist_immediate_i,
+    input logic             mark_valid_i,
+    input gap_index_t       mark_index_i,
+    input logic             ask_valid_i,
+    input seq_range_t       ask_i,
+    input logic             answer_ready_i,
+    input seq_t             watch_i
 );
 
   localparam int unsigned Entries = GAP_ENTRIES;
@@ -71,16 +71,16 @@ module gfh_seq_once
   /* verilator lint_on PINCONNECTEMPTY */
 
   // History of next and the head
-  logic       first_q = 1'b1;
-  logic       joined_q = 1'b0;
-  seq_t       watch_q;
-  seq_t       next_q;
-  seq_t       next_qq;
-  seq_t       head_q;
-  seq_range_t relist_q;
-  logic       relist_wait_q = 1'b0;
-  logic       relist_immediate_q;
-  logic [3:0] since_fail_q = '1;
+  logic             first_q = 1'b1;
+  logic             joined_q = 1'b0;
+  seq_t             watch_q;
+  seq_t             next_q;
+  seq_t             next_qq;
+  seq_t             head_q;
+  seq_range_t       relist_q;
+  logic             relist_wait_q = 1'b0;
+  logic             relist_immediate_q;
+  logic       [3:0] since_fail_q = '1;
 
   always_ff @(posedge clk_i) begin
     first_q            <= 1'b0;
@@ -96,8 +96,9 @@ module gfh_seq_once
     else if (since_fail_q != '1) since_fail_q <= since_fail_q + 4'd1;
   end
 
-  // Neighbours: sequences stay clear of the top, next stays at or below the head and moves back
-  // only for a retract, and a relist waits until it is taken
+  // Neighbours: sequences stay clear of the top, replay is never speculative, a message asks about
+  // itself and the rest of its frame, next stays at or below the head and moves back only in the
+  // cycles after a failed frame, and a relist waits until it is taken
   always_comb begin
     if (!first_q) assume (watch_i == watch_q);
     for (int port = 0; port < 3; port++) begin
@@ -107,8 +108,13 @@ module gfh_seq_once
     end
     assume (init_next_i < Top && init_head_i < Top);
     assume (relist_i.last < Top);
-    assume (next_i <= head);
+    if (since_fail_q == '1) assume (next_i <= head);
     if (!first_q && !init_valid_i && since_fail_q == '1) assume (next_i >= next_q);
+    for (int port = 0; port < 3; port++) begin
+      if (query_valid_i[port] && query_i[port].op == SEQ_OP_MESSAGE) begin
+        assume (query_i[port].last >= query_i[port].seq);
+      end
+    end
     if (relist_valid_i) assume (relist_i.first <= relist_i.last);
     if (relist_wait_q) begin
       assume (relist_valid_i);
@@ -145,26 +151,35 @@ module gfh_seq_once
   end
 
   // The watched sequence is claimed in this epoch, by the open frame or for good. A failed frame
-  // gives its claims back, and a listing or relist says the block holds it no longer.
+  // gives its claims back. A relist says that a store refused the message, and the claim ends
+  // once the table lists the sequence again, since until then a copy is dropped.
   logic claimed_q = 1'b0;
   logic open_claim_q = 1'b0;
+  logic relisted_q = 1'b0;
   seq_t wanted_q;
 
   always_ff @(posedge clk_i) begin
     if (init_valid_i) begin
       claimed_q    <= 1'b0;
       open_claim_q <= 1'b0;
+      relisted_q   <= 1'b0;
       wanted_q     <= init_next_i;
     end else begin
-      if (listed || relisted) begin
+      if (relisted && claimed_q) relisted_q <= 1'b1;
+      if (listed && relisted_q) begin
         claimed_q    <= 1'b0;
         open_claim_q <= 1'b0;
+        relisted_q   <= 1'b0;
       end
-      if (u_seq.fail && open_claim_q) claimed_q <= 1'b0;
+      if (u_seq.fail && open_claim_q) begin
+        claimed_q  <= 1'b0;
+        relisted_q <= 1'b0;
+      end
       if (u_seq.fail || u_seq.commit) open_claim_q <= 1'b0;
       if (claims != '0) begin
         claimed_q    <= 1'b1;
         open_claim_q <= speculative_claims != '0;
+        relisted_q   <= 1'b0;
       end
     end
   end

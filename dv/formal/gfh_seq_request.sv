@@ -5,23 +5,23 @@ module gfh_seq_request
 #(
     parameter int unsigned BOUND = 16
 ) (
-    input logic                      clk_i,
-    input logic        [        2:0] query_valid_i,
-    input seq_query_t  [        2:0] query_i,
-    input logic                      init_valid_i,
-    input seq_t                      init_next_i,
-    input seq_t                      init_head_i,
-    input seq_t                      next_i,
-    input logic                      next_skip_i,
-    input logic                      relist_valid_i,
-    input seq_range_t                relist_i,
-    input logic                      relist_immediate_i,
-    input logic                      ask_valid_i,
-    input seq_range_t                ask_i,
-    input logic                      answer_ready_i,
-    input logic                      offer_ready_i,
-    input stamp_t                    gap_wait_i,
-    input logic        [        1:0] line_up_i
+    input logic             clk_i,
+    input logic       [2:0] query_valid_i,
+    input seq_query_t [2:0] query_i,
+    input logic             init_valid_i,
+    input seq_t             init_next_i,
+    input seq_t             init_head_i,
+    input seq_t             next_i,
+    input logic             next_skip_i,
+    input logic             relist_valid_i,
+    input seq_range_t       relist_i,
+    input logic             relist_immediate_i,
+    input logic             ask_valid_i,
+    input seq_range_t       ask_i,
+    input logic             answer_ready_i,
+    input logic             offer_ready_i,
+    input stamp_t           gap_wait_i,
+    input logic       [1:0] line_up_i
 );
 
   localparam int unsigned Entries = GAP_ENTRIES;
@@ -128,15 +128,16 @@ module gfh_seq_request
     assume (next_i <= head);
     if (!first_q) assume (next_i >= next_q);
 
-    // No join and no failed frame, so that every edit comes from ordinary traffic. Heartbeats and
-    // frame resolutions come from the lines, replay is never speculative, a message asks about
-    // itself and the rest of its frame, and a refused range was claimed, so it lies from next to
-    // below the head.
+    // No join and no failed frame, so that every edit comes from ordinary traffic. Replay is
+    // never speculative, a message asks about itself and the rest of its frame and carries a
+    // stamp from the past, and a refused range was claimed, so it lies from next to below the
+    // head.
     assume (!init_valid_i);
     for (int port = 0; port < 3; port++) begin
       if (query_valid_i[port]) begin
         assume (query_i[port].op inside {SEQ_OP_MESSAGE, SEQ_OP_HEARTBEAT, SEQ_OP_COMMIT});
         assume (query_i[port].last >= query_i[port].seq);
+        assume (stamp_t'(stamp - query_i[port].stamp) < stamp_t'(2 ** (STAMP_WIDTH - 1)));
         if (port == 2) begin
           assume (query_i[port].op == SEQ_OP_MESSAGE && !query_i[port].speculative);
         end
