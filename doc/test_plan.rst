@@ -388,9 +388,9 @@ Performance targets
 Formal
 ------
 
-``make formal`` proves the properties below with SymbiYosys at the formal sizes of ``gfh_pkg`` (``GFH_FORMAL``: 8-bit sequences, 3 gap entries, 2 requests outstanding, a hold window of 8 and 2 servers). Each property is proved on the smallest unit that holds its state. The behaviour of the unit's neighbours is written as assumptions, and the second table gives where each assumption is asserted, in the top-level testbenches or in a neighbour's own checks, or that it is not. A proof starts in the reset state: every register with a reset starts in its reset value and every other register starts unknown. The target prints one line per property and fails on a failed, undecided or timed-out proof. It runs in one to three minutes on 2 cores, depending on the load.
+``make formal`` proves the properties below with SymbiYosys at the formal sizes of ``gfh_pkg`` (``GFH_FORMAL``: 8-bit sequences and arrival stamps, 3 gap entries, 2 requests outstanding, a hold window of 8 and 2 servers). Each property is proved on the smallest unit that holds its state. The behaviour of the unit's neighbours is written as assumptions, and the second table gives where each assumption is asserted, in the top-level testbenches or in a neighbour's own checks, or that it is not. A proof starts in the reset state: every register with a reset starts in its reset value and every other register starts unknown. The target prints one line per property and fails on a failed, undecided or timed-out proof. It runs in five to eight minutes on 2 cores, depending on the load, most of it in the check of property 4 on ``gfh_seq``.
 
-The proofs read Yosys's ``read_slang``, which takes immediate assertions only, so each property is written as immediate assertions over auxiliary state in a harness in ``dv/formal``. Properties 1, 3 and 5 are written again as concurrent assertions in ``dv/sva`` (``gfh_sva_order`` at the output of ``gfh_core``, ``gfh_sva_pacing`` in ``gfh_rcv`` and ``gfh_sva_switch`` in ``gfh_merge``), and so are the environment assumptions of property 1 (``gfh_sva_merge_env`` at the ports of ``gfh_merge``). They are bound into the units, so they run in every top-level test of ``make test`` in both builds.
+The proofs read Yosys's ``read_slang``, which takes immediate assertions only, so each property is written as immediate assertions over auxiliary state in a harness in ``dv/formal``. Every property is written again as concurrent assertions in ``dv/sva`` (``gfh_sva_order`` at the output of ``gfh_core``, ``gfh_sva_once`` in ``gfh_seq``, ``gfh_sva_pacing`` in ``gfh_rcv``, ``gfh_sva_offer`` in ``gfh_arb_seq`` and ``gfh_sva_switch`` in ``gfh_merge``), and so are the environment assumptions of properties 1, 2 and 4 (``gfh_sva_merge_env`` at the ports of ``gfh_merge``, the rest in ``gfh_sva_once`` and ``gfh_sva_offer``). They are bound into the units, so they run in every top-level test of ``make test`` in both builds.
 
 .. list-table::
    :header-rows: 1
@@ -407,20 +407,20 @@ The proofs read Yosys's ``read_slang``, which takes immediate assertions only, s
      - k-induction (smtbmc, yices) at depth 12, 15 to 120 s
      - fails, counterexample at step 9 (see below)
    * - 2. Delivered once or dropped as a copy
-     - none
-     - none
-     - none
-     - not built
+     - ``gfh_seq``
+     - For one sequence that the solver picks: it is never claimed (NEW, AHEAD or FILL) twice in an epoch, unless a failed frame gave the first claim back or the gap table lists it again, and two ports never claim it in one cycle. A copy of it that is dropped as a DUPLICATE, or skipped with a committed frame, inside the sequence window, at or above next, at or above the first sequence of the join, below the head and not stepped over as lost, has been claimed.
+     - k-induction (smtbmc, yices) at depth 4, 82 s
+     - undecided, no counterexample in 4 cycles and the induction fails (see below)
    * - 3. Request pacing
      - ``gfh_rcv``
      - Every request count is at least 1, at most PACE_BURST and at most the tokens of a bucket counted as the specification defines it (empty at reset, PACE_RATE tokens at each tick, capped at PACE_BURST, debited as the request is taken). Ticks come exactly TICK_CYCLES apart. Requests in flight never exceed PACE_OUTSTANDING, and each request is sent with fewer in flight.
      - k-induction (smtbmc, yices) at depth 6 for the bucket and ticks, abc pdr for the requests in flight, 36 s
      - passes
    * - 4. Gap request bound
-     - none
-     - none
-     - none
-     - not built
+     - ``gfh_seq_offer``, then ``gfh_seq`` with it
+     - A gap entry that is listed, not speculative, not requested, inside the request window and at least GAP_WAIT old is offered to the recovery engine within 4 cycles, counted while no offer waits for the engine, as long as the table is not edited, no join comes and next does not move back. On ``gfh_seq`` with the offer unit, where messages and relists may edit the table, the entry must be offered within 16 cycles, the whole budget of the specification past GAP_WAIT.
+     - k-induction (smtbmc, yices) at depth 10 for ``gfh_seq_offer``, 2 to 4 s. Bounded check (smtbmc, yices) of 22 cycles for ``gfh_seq``, 196 to 281 s
+     - fails, counterexample at step 18 on ``gfh_seq`` (see below)
    * - 5. Switch to cut-through
      - ``gfh_merge``
      - The merge enters cut-through only from holding, in the cycle it starts the live message at N, with no gap listed, hold empty and no message left in the spill ring by the merge's own count. That message is the next record on the output.
@@ -438,6 +438,18 @@ Property 1 fails. The bounded part of the k-induction finds a trace from reset i
 The specification (Special cases, End of session) sends END_OF_SESSION only once every sequence below E has been delivered or reported lost, and gives it ``seq`` equal to N. It therefore expects a LOSS record for M and then END_OF_SESSION with ``seq`` M + 1. The merge sends END_OF_SESSION M + 1 while N is M, and the LOSS record is never sent because the merge stops after END_OF_SESSION. ``gfh_merge_record`` offers END_OF_SESSION while a run is still held, so a run open at E has to be flushed first.
 
 The other assertions of the harness tie N to the merge's own state, so that the induction can use them. N after the record of the cycle equals ``next_q``. Exceptions are made for a SESSION record still waiting, a RETRACT still waiting and a run of skipped sequences (``run_first_q`` to ``run_last_q``). The harness also checks that the halves kept beside each sequence (``next_hi_plus_q`` and the rest) follow it, and the bookkeeping of a join or change up to its SESSION record. All of them hold in the cycles before the failure. With END_OF_SESSION left out of the environment, a bounded check of 12 cycles finds a second case at step 10. A run is held, and the head moves back to next inside a pending loss range, so the flush of the run and the jump over the range come in the same cycle. The LOSS record then runs to the end of the range (``range_last`` follows the jump), but next is not moved (``jump_o`` is low while a run is flushed), so the sequences above next are reported again. Whether the head can move back that far is not established. The same check finds a planted fault (the live cut-through compares only the lowest bit of the sequence with next) at step 4, on the output check itself. The induction step does not close at depth 6 even then, because its traces still start from states that no assertion of the harness excludes, such as a message or a skipped run open at a join. Property 1 is therefore not proved for the other records either.
+
+Property 2 is checked on ``gfh_seq``, which holds the head, the gap table and the open frame and so decides every claim and every drop. That a claimed message then leaves the merge once is the order of property 1. The harness watches one sequence. A second claim is allowed while the gap table still lists the sequence (a refused split or a merge of a full table), because the stores then drop the second copy. A relist after a store refused the message ends the claim once the table lists the sequence again, and until then a copy may be dropped. The check is not a proof. The base case finds no counterexample in the first 4 cycles from reset, and a fifth cycle did not finish within 5 minutes in two attempts. The induction fails at once, because nothing in the harness ties the watched claim to the head and the gap table, so it starts from states that cannot be reached. Property 2 therefore fails as undecided. In simulation ``gfh_sva_once`` applies the same two checks to every sequence.
+
+Property 4 is proved on ``gfh_seq_offer``, which holds the age of each entry and the offer, with the gap table of ``gfh_seq`` written as assumptions. The count starts in the first cycle an entry is due and stops while an offer waits for ``gfh_rcv``, whose token, free entry and replay port are the other conditions of the bound. The offer unit marks an entry only after three cycles without a table edit, because its window bits come a cycle after the entries, and never in a cycle of another edit. With a quiet table it offers a due entry within 4 cycles, and a bound of 3 is refuted. The remaining 12 of the 16 cycles cover the arrival stamp, ``gfh_rcv`` and the replay port, which the top-level tests ``gap_request`` and ``gap_request_lagging`` measure end to end.
+
+Property 4 fails on ``gfh_seq`` with the offer unit. Every table edit (a message that lists or fills a gap, a relist, a trim as next passes an entry) holds the offer back for the next three cycles, so a table edited every fourth cycle or more often keeps a due gap from being offered for as long as the edits go on. The check leaves out joins and failed frames, gives every message a stamp from the past and relists only claimed ranges, so that its trace keeps to traffic the block can see. It finds this trace from reset:
+
+1. A message lists a gap at step 1 whose first sighting is already GAP_WAIT old, so the gap is due from step 2.
+2. Messages list two further gaps at steps 5 and 7 and fill one of them at steps 9 and 10. A refused range is taken at step 10 and written into the table at step 14. Each of these is a table edit.
+3. The offer unit marks the gap at step 18, 16 cycles after it became due, and the check fails there.
+
+The specification (Performance targets, Gap request) gives the bound of GAP_WAIT + 16 cycles under conditions that say nothing of other traffic, so it expects the gap to be offered while, for example, replay responses fill another gap at one message every few cycles. No top-level test reaches this, since the lagging line of ``gap_request_lagging`` sends only duplicates, which do not edit the table. ``gfh_sva_offer`` reports the longest wait of a due gap whatever the table does, at the end of each run.
 
 .. list-table::
    :header-rows: 1
@@ -470,8 +482,38 @@ The other assertions of the harness tie N to the merge's own state, so that the 
    * - Every loss range is ordered and ends below the head, and END_OF_SESSION is at or above the head.
      - 1
      - ``LossBelowHead`` and ``EndAtHead`` in ``gfh_sva_merge_env``. The head is not assumed to move only forward, since it was seen to move back within a session in the ``random`` and ``random_reset`` tests.
+   * - Sequences stay 16 below the top of the 8-bit range, and the classification of property 2 sees arrival stamps of zero.
+     - 2, 4
+     - A condition of the proof. The 64-bit sequences of the design never wrap, and the classification does not read the stamps.
+   * - Next stays at or below the head and moves back only at a join or in the 15 cycles after a failed frame.
+     - 2, 4
+     - ``NextBelowHead`` and ``NextBackAfterFail`` in ``gfh_sva_once``, bound into ``gfh_seq``.
+   * - A message asks about its own sequence and a last sequence at or above it. Replay carries messages only, and never speculative ones.
+     - 2, 4
+     - ``QueryRange`` and ``ReplayMessages`` in ``gfh_sva_once``.
+   * - A relist is ordered and stays offered, unchanged, until it is taken.
+     - 2, 4
+     - ``relist_ordered`` and ``relist_handshake`` in ``gfh_seq``.
+   * - A refused range lies from next to below the head.
+     - 4
+     - ``RelistClaimed`` in ``gfh_sva_once``.
+   * - GAP_WAIT does not change after the first cycle.
+     - 4
+     - A condition of the proof, as for the pacing registers. A new GAP_WAIT applies to timers started after the write.
+   * - The stamp counts up by one each cycle. An entry changes only in the cycle after a table edit or a join, except that a commit clears its speculative mark, and a marked entry reads requested from the next cycle with nothing else changed.
+     - 4
+     - ``StampCounts``, ``EntryHeld`` and ``RequestedByMark`` in ``gfh_sva_offer``, bound into ``gfh_arb_seq``.
+   * - The table marks the entry that the offer unit asks for unless it makes another edit in that cycle.
+     - 4
+     - ``MarkWhenAsked`` and ``MarkUnlessEdited`` in ``gfh_sva_offer``.
+   * - A window bit is set exactly when its entry starts below next + HOLD_WINDOW, as next stood two cycles earlier, and falls only within two cycles of a table edit, a join or a step back of next.
+     - 4
+     - ``NearInWindow`` and ``NearHeld`` in ``gfh_sva_offer``.
+   * - While an entry is due, the table is not edited, no join comes and next does not move back.
+     - 4
+     - Not asserted. It is the condition under which the offer unit meets its bound, and the check on ``gfh_seq`` shows that the design does not keep it. ``OfferedInTime`` in ``gfh_sva_offer`` checks the bound of 4 cycles over the quiet cycles.
 
-``dv/formal/faults.sh`` plants each fault of ``dv/formal/faults.txt`` in a copy of the RTL and checks that its proof fails. Every fault listed there is found: a count one above the tokens, a tick one cycle early and a request sent with the outstanding limit already reached (property 3), and a switch without the switch conditions, a switch from spilling and a switch that ignores the spill ring (property 5). Each gives a counterexample, except the count above the tokens, which fails the induction step at depth 6 and gives a counterexample when the depth is raised to 20. The planted fault for property 1 is given above, since its proof already fails on the design.
+``dv/formal/faults.sh`` plants each fault of ``dv/formal/faults.txt`` in a copy of the RTL and checks that its proof fails. Every fault listed there is found: a count one above the tokens, a tick one cycle early and a request sent with the outstanding limit already reached (property 3), and a switch without the switch conditions, a switch from spilling and a switch that ignores the spill ring (property 5). Each gives a counterexample, except the count above the tokens, which fails the induction step at depth 6 and gives a counterexample when the depth is raised to 20. The planted fault for property 1 is given above, since its proof already fails on the design. For the same reason the fault of property 4 is run by hand on the offer task alone: an age compared with > in place of >= in ``gfh_seq_offer`` gives a counterexample at step 4.
 
 Coverage
 --------

@@ -4,6 +4,8 @@
 `include "sva/gfh_sva_switch.svh"
 `include "sva/gfh_sva_order.svh"
 `include "sva/gfh_sva_merge_env.svh"
+`include "sva/gfh_sva_once.svh"
+`include "sva/gfh_sva_offer.svh"
 
 bind gfh_rcv gfh_sva_pacing #(
     .ENTRIES(ENTRIES)
@@ -67,4 +69,42 @@ bind gfh_merge gfh_sva_merge_env u_sva_merge_env (
     .replay_valid_i    (replay_valid_i),
     .out_valid_i       (out_valid_o),
     .out_i             (out_o)
+);
+
+bind gfh_seq gfh_sva_once u_sva_once (
+    .clk_i         (clk_i),
+    .rst_ni        (rst_ni),
+    .query_valid_i (query_valid_i),
+    .query_in_i    (query_i),
+    .held_i        (held_q),
+    .kill_i        (kill_q),
+    .query_i       (query_q),
+    .result_i      (result),
+    .init_valid_i  (init_valid_i),
+    .init_next_i   (init_next_i),
+    .next_i        (next_i),
+    .next_skip_i   (next_skip_i),
+    .head_i        (head_q),
+    .gaps_i        (table_gaps),
+    .relist_valid_i(relist_valid_i),
+    .relist_i      (relist),
+    .relist_range_i(relist_i),
+    .fail_i        (fail),
+    .commit_i      (commit)
+);
+
+bind gfh_arb_seq gfh_sva_offer u_sva_offer (
+    .clk_i        (clk_i),
+    .rst_ni       (rst_ni),
+    .cfg_i        (cfg_i),
+    .init_valid_i (init_valid_i),
+    .next_i       (next_i),
+    .gaps_i       (gaps),
+    .near_i       (near),
+    .edit_i       (table_edit),
+    .stamp_i      (stamp),
+    .mark_valid_i (mark_valid),
+    .mark_index_i (mark_index),
+    .mark_taken_i (mark_taken),
+    .offer_valid_i(offer_valid_o)
 );

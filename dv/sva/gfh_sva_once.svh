@@ -1,0 +1,223 @@
+// Claim-once checks
+
+module gfh_sva_once
+  import gfh_pkg::*;
+(
+    input logic                          clk_i,
+    input logic                          rst_ni,
+    input logic        [            2:0] query_valid_i,
+    input seq_query_t  [            2:0] query_in_i,
+    input logic        [            2:0] held_i,
+    input logic        [            2:0] kill_i,
+    input seq_query_t  [            2:0] query_i,
+    input seq_result_t [            2:0] result_i,
+    input logic                          init_valid_i,
+    input seq_t                          init_next_i,
+    input seq_t                          next_i,
+    input logic                          next_skip_i,
+    input seq_t                          head_i,
+    input seq_gap_t    [GAP_ENTRIES-1:0] gaps_i,
+    input logic                          relist_valid_i,
+    input logic                          relist_i,
+    input seq_range_t                    relist_range_i,
+    input logic                          fail_i,
+    input logic                          commit_i
+);
+
+  localparam int unsigned BlockBits = SEQ_WIDTH >= 32 ? 12 : 3;
+
+  // Sequences claimed in this epoch, those claimed by the open frame, and those relisted after a
+  // store refused them, whose claim ends once the table lists them again
+  bit   claimed     [seq_t];
+  seq_t open_keys   [    $];
+  seq_t relist_keys [    $];
+  logic joined_q;
+  seq_t wanted_q;
+  seq_t next_q;
+  seq_t next_qq;
+  seq_t head_q;
+  logic twice_q;
+  logic lost_q;
+  seq_t twice_seq_q;
+  seq_t lost_seq_q;
+
+  function automatic logic listed(seq_t value);
+    for (int slot = 0; slot < GAP_ENTRIES; slot++) begin
+      if (gaps_i[slot].valid && gaps_i[slot].gap.first <= value && value <= gaps_i[slot].gap.last)
+        return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  function automatic logic in_window(seq_t value);
+    return joined_q && (value[SEQ_WIDTH-1:BlockBits] == next_qq[SEQ_WIDTH-1:BlockBits] ||
+        value[SEQ_WIDTH-1:BlockBits] == next_qq[SEQ_WIDTH-1:BlockBits] + 1'b1) &&
+        value >= next_i && value >= next_q && !(next_skip_i && value == next_i) &&
+        value >= wanted_q && value < head_q;
+  endfunction
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      claimed.delete();
+      open_keys.delete();
+      relist_keys.delete();
+      joined_q <= 1'b0;
+      wanted_q <= '0;
+      twice_q  <= 1'b0;
+      lost_q   <= 1'b0;
+    end else begin
+      logic [2:0] decided;
+      logic [2:0] claims;
+      twice_q <= 1'b0;
+      lost_q  <= 1'b0;
+      for (int port = 0; port < 3; port++) begin
+        decided[port] = held_i[port] && !kill_i[port] && !result_i[port].retry &&
+            query_i[port].op == SEQ_OP_MESSAGE;
+        claims[port] = decided[port] && result_i[port].cls inside {CLS_NEW, CLS_AHEAD, CLS_FILL};
+      end
+
+      // Claimed once, unless the table lists the sequence again
+      for (int port = 0; port < 3; port++) begin
+        if (claims[port]) begin
+          for (int other = 0; other < port; other++) begin
+            if (claims[other] && query_i[other].seq == query_i[port].seq) begin
+              twice_q     <= 1'b1;
+              twice_seq_q <= query_i[port].seq;
+            end
+          end
+          if (claimed.exists(query_i[port].seq) && !listed(query_i[port].seq)) begin
+            twice_q     <= 1'b1;
+            twice_seq_q <= query_i[port].seq;
+          end
+        end
+      end
+
+      // Dropped only as a copy of a claimed message
+      for (int port = 0; port < 3; port++) begin
+        if (decided[port] && result_i[port].cls == CLS_DUPLICATE) begin
+          seq_t last;
+          last = result_i[port].committed ? query_i[port].last : query_i[port].seq;
+          for (seq_t value = query_i[port].seq; value <= last; value++) begin
+            logic now;
+            now = 1'b0;
+            for (int other = 0; other < 3; other++) begin
+              now |= claims[other] && query_i[other].seq == value;
+            end
+            if (in_window(value) && !claimed.exists(value) && !now) begin
+              lost_q     <= 1'b1;
+              lost_seq_q <= value;
+            end
+            if (value == '1) break;
+          end
+        end
+      end
+
+      // A relisted claim ends once the table lists the sequence, a failed frame gives up its own
+      begin
+        automatic seq_t waiting[$];
+        foreach (relist_keys[index]) begin
+          if (claimed.exists(relist_keys[index])) begin
+            if (listed(relist_keys[index])) claimed.delete(relist_keys[index]);
+            else waiting.push_back(relist_keys[index]);
+          end
+        end
+        relist_keys = waiting;
+      end
+      if (relist_i) begin
+        seq_t key;
+        key = relist_range_i.first;
+        if (claimed.exists(key) || claimed.next(key)) begin
+          while (key <= relist_range_i.last) begin
+            relist_keys.push_back(key);
+            if (!claimed.next(key)) break;
+          end
+        end
+      end
+      if (fail_i) begin
+        foreach (open_keys[index]) claimed.delete(open_keys[index]);
+      end
+      if (fail_i || commit_i) open_keys.delete();
+      for (int port = 0; port < 3; port++) begin
+        if (claims[port]) begin
+          automatic seq_t waiting[$];
+          claimed[query_i[port].seq] = 1'b1;
+          if (query_i[port].speculative) open_keys.push_back(query_i[port].seq);
+          foreach (relist_keys[index]) begin
+            if (relist_keys[index] != query_i[port].seq) waiting.push_back(relist_keys[index]);
+          end
+          relist_keys = waiting;
+        end
+      end
+
+      // Claims far below next no longer matter
+      begin
+        seq_t key;
+        while (claimed.first(key) && key + seq_t'(16384) < next_i) claimed.delete(key);
+      end
+
+      // A join or session change starts a new epoch
+      if (init_valid_i) begin
+        claimed.delete();
+        open_keys.delete();
+        relist_keys.delete();
+        joined_q <= 1'b1;
+        wanted_q <= init_next_i;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    next_q  <= next_i;
+    next_qq <= next_q;
+    head_q  <= head_i;
+  end
+
+  // Cycles since the last failed frame, and whether the relist on offer is new
+  logic [3:0] since_fail_q;
+  logic       relist_wait_q;
+  logic       started_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      since_fail_q  <= '1;
+      relist_wait_q <= 1'b0;
+      started_q     <= 1'b0;
+    end else begin
+      started_q     <= 1'b1;
+      relist_wait_q <= relist_valid_i && !relist_i;
+      if (fail_i) since_fail_q <= '0;
+      else if (since_fail_q != '1) since_fail_q <= since_fail_q + 4'd1;
+    end
+  end
+
+  // The neighbours of gfh_seq as the proofs of properties 2 and 4 assume them
+  NextBelowHead :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) since_fail_q == '1 |-> next_i <= head_i);
+  NextBackAfterFail :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      started_q && !init_valid_i && since_fail_q == '1 |-> next_i >= next_q);
+  RelistClaimed :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      relist_valid_i && !relist_wait_q |->
+      relist_range_i.first >= next_i && relist_range_i.last < head_i);
+  for (genvar port = 0; port < 3; port++) begin : g_port
+    QueryRange :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        query_valid_i[port] && query_in_i[port].op == SEQ_OP_MESSAGE |->
+        query_in_i[port].last >= query_in_i[port].seq);
+    if (port == 2) begin : g_replay
+      ReplayMessages :
+      assert property (@(posedge clk_i) disable iff (!rst_ni)
+          query_valid_i[port] |->
+          query_in_i[port].op == SEQ_OP_MESSAGE && !query_in_i[port].speculative);
+    end
+  end
+
+  ClaimedOnce :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !twice_q)
+  else $error("%m: sequence %0d claimed twice", twice_seq_q);
+  DroppedAsCopy :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !lost_q)
+  else $error("%m: sequence %0d dropped without a claim", lost_seq_q);
+
+endmodule
