@@ -409,7 +409,7 @@ The proofs read Yosys's ``read_slang``, which takes immediate assertions only, s
    * - 2. Delivered once or dropped as a copy
      - ``gfh_seq``
      - For one sequence that the solver picks: it is never claimed (NEW, AHEAD or FILL) twice in an epoch, unless a failed frame gave the first claim back or the gap table lists it again, and two ports never claim it in one cycle. A copy of it that is dropped as a DUPLICATE, or skipped with a committed frame, inside the sequence window, at or above next, at or above the first sequence of the join, below the head and not stepped over as lost, has been claimed.
-     - k-induction (smtbmc, yices) at depth 4, 82 s
+     - k-induction (smtbmc, yices) at depth 4, 58 to 82 s
      - undecided, no counterexample in 4 cycles and the induction fails (see below)
    * - 3. Request pacing
      - ``gfh_rcv``
@@ -439,11 +439,11 @@ The specification (Special cases, End of session) sends END_OF_SESSION only once
 
 The other assertions of the harness tie N to the merge's own state, so that the induction can use them. N after the record of the cycle equals ``next_q``. Exceptions are made for a SESSION record still waiting, a RETRACT still waiting and a run of skipped sequences (``run_first_q`` to ``run_last_q``). The harness also checks that the halves kept beside each sequence (``next_hi_plus_q`` and the rest) follow it, and the bookkeeping of a join or change up to its SESSION record. All of them hold in the cycles before the failure. With END_OF_SESSION left out of the environment, a bounded check of 12 cycles finds a second case at step 10. A run is held, and the head moves back to next inside a pending loss range, so the flush of the run and the jump over the range come in the same cycle. The LOSS record then runs to the end of the range (``range_last`` follows the jump), but next is not moved (``jump_o`` is low while a run is flushed), so the sequences above next are reported again. Whether the head can move back that far is not established. The same check finds a planted fault (the live cut-through compares only the lowest bit of the sequence with next) at step 4, on the output check itself. The induction step does not close at depth 6 even then, because its traces still start from states that no assertion of the harness excludes, such as a message or a skipped run open at a join. Property 1 is therefore not proved for the other records either.
 
-Property 2 is checked on ``gfh_seq``, which holds the head, the gap table and the open frame and so decides every claim and every drop. That a claimed message then leaves the merge once is the order of property 1. The harness watches one sequence. A second claim is allowed while the gap table still lists the sequence (a refused split or a merge of a full table), because the stores then drop the second copy. A relist after a store refused the message ends the claim once the table lists the sequence again, and until then a copy may be dropped. The check is not a proof. The base case finds no counterexample in the first 4 cycles from reset, and a fifth cycle did not finish within 5 minutes in two attempts. The induction fails at once, because nothing in the harness ties the watched claim to the head and the gap table, so it starts from states that cannot be reached. Property 2 therefore fails as undecided. In simulation ``gfh_sva_once`` applies the same two checks to every sequence.
+Property 2 is checked on ``gfh_seq``, which holds the head, the gap table and the open frame and so decides every claim and every drop. That a claimed message then leaves the merge once is the order of property 1. The harness watches one sequence. A second claim is allowed while the gap table still lists the sequence (a refused split or a merge of a full table), because the stores then drop the second copy. A relist after a store refused the message ends the claim once the table lists the sequence again, and until then a copy may be dropped. The check is not a proof. The base case finds no counterexample in the first 4 cycles from reset, and a fifth cycle did not finish within 5 minutes in two attempts. The induction fails at once, because nothing in the harness ties the watched claim to the head and the gap table, so it starts from states that cannot be reached. Next is left free in this check, since a session change hands it from the old session to the new one and so moves it back without a failed frame (seen in ``session_change_recovery`` and ``rv2_session_change_drain``). Property 2 therefore fails as undecided. In simulation ``gfh_sva_once`` applies the same two checks to every sequence.
 
 Property 4 is proved on ``gfh_seq_offer``, which holds the age of each entry and the offer, with the gap table of ``gfh_seq`` written as assumptions. The count starts in the first cycle an entry is due and stops while an offer waits for ``gfh_rcv``, whose token, free entry and replay port are the other conditions of the bound. The offer unit marks an entry only after three cycles without a table edit, because its window bits come a cycle after the entries, and never in a cycle of another edit. With a quiet table it offers a due entry within 4 cycles, and a bound of 3 is refuted. The remaining 12 of the 16 cycles cover the arrival stamp, ``gfh_rcv`` and the replay port, which the top-level tests ``gap_request`` and ``gap_request_lagging`` measure end to end.
 
-Property 4 fails on ``gfh_seq`` with the offer unit. Every table edit (a message that lists or fills a gap, a relist, a trim as next passes an entry) holds the offer back for the next three cycles, so a table edited every fourth cycle or more often keeps a due gap from being offered for as long as the edits go on. The check leaves out joins and failed frames, gives every message a stamp from the past and relists only claimed ranges, so that its trace keeps to traffic the block can see. It finds this trace from reset:
+Property 4 fails on ``gfh_seq`` with the offer unit. Every table edit (a message that lists or fills a gap, a relist, a trim as next passes an entry) holds the offer back for the next three cycles, so a table edited every fourth cycle or more often keeps a due gap from being offered for as long as the edits go on. The check leaves out joins and failed frames, keeps next at or below the head and never moves it back, gives every message a stamp from the past and relists only ranges from next to below the head, so that its trace keeps to traffic the block can see. These limits narrow a check that fails, so they are not asserted. It finds this trace from reset:
 
 1. A message lists a gap at step 1 whose first sighting is already GAP_WAIT old, so the gap is due from step 2.
 2. Messages list two further gaps at steps 5 and 7 and fill one of them at steps 9 and 10. A refused range is taken at step 10 and written into the table at step 14. Each of these is a table edit.
@@ -485,18 +485,12 @@ The specification (Performance targets, Gap request) gives the bound of GAP_WAIT
    * - Sequences stay 16 below the top of the 8-bit range, and the classification of property 2 sees arrival stamps of zero.
      - 2, 4
      - A condition of the proof. The 64-bit sequences of the design never wrap, and the classification does not read the stamps.
-   * - Next stays at or below the head and moves back only at a join or in the 15 cycles after a failed frame.
-     - 2, 4
-     - ``NextBelowHead`` and ``NextBackAfterFail`` in ``gfh_sva_once``, bound into ``gfh_seq``.
    * - A message asks about its own sequence and a last sequence at or above it. Replay carries messages only, and never speculative ones.
      - 2, 4
-     - ``QueryRange`` and ``ReplayMessages`` in ``gfh_sva_once``.
+     - ``QueryRange`` and ``ReplayMessages`` in ``gfh_sva_once``, bound into ``gfh_seq``.
    * - A relist is ordered and stays offered, unchanged, until it is taken.
      - 2, 4
      - ``relist_ordered`` and ``relist_handshake`` in ``gfh_seq``.
-   * - A refused range lies from next to below the head.
-     - 4
-     - ``RelistClaimed`` in ``gfh_sva_once``.
    * - GAP_WAIT does not change after the first cycle.
      - 4
      - A condition of the proof, as for the pacing registers. A new GAP_WAIT applies to timers started after the write.

@@ -71,16 +71,15 @@ module gfh_seq_once
   /* verilator lint_on PINCONNECTEMPTY */
 
   // History of next and the head
-  logic             first_q = 1'b1;
-  logic             joined_q = 1'b0;
-  seq_t             watch_q;
-  seq_t             next_q;
-  seq_t             next_qq;
-  seq_t             head_q;
-  seq_range_t       relist_q;
-  logic             relist_wait_q = 1'b0;
-  logic             relist_immediate_q;
-  logic       [3:0] since_fail_q = '1;
+  logic       first_q = 1'b1;
+  logic       joined_q = 1'b0;
+  seq_t       watch_q;
+  seq_t       next_q;
+  seq_t       next_qq;
+  seq_t       head_q;
+  seq_range_t relist_q;
+  logic       relist_wait_q = 1'b0;
+  logic       relist_immediate_q;
 
   always_ff @(posedge clk_i) begin
     first_q            <= 1'b0;
@@ -92,13 +91,11 @@ module gfh_seq_once
     relist_wait_q      <= relist_valid_i && !relist_ready;
     relist_q           <= relist_i;
     relist_immediate_q <= relist_immediate_i;
-    if (u_seq.fail) since_fail_q <= '0;
-    else if (since_fail_q != '1) since_fail_q <= since_fail_q + 4'd1;
   end
 
   // Neighbours: sequences stay clear of the top, replay is never speculative, a message asks about
-  // itself and the rest of its frame, next stays at or below the head and moves back only in the
-  // cycles after a failed frame, and a relist waits until it is taken
+  // itself and the rest of its frame, and a relist waits until it is taken. Next may move either
+  // way, since a session change hands it from the old session to the new one.
   always_comb begin
     if (!first_q) assume (watch_i == watch_q);
     for (int port = 0; port < 3; port++) begin
@@ -108,8 +105,6 @@ module gfh_seq_once
     end
     assume (init_next_i < Top && init_head_i < Top);
     assume (relist_i.last < Top);
-    if (since_fail_q == '1) assume (next_i <= head);
-    if (!first_q && !init_valid_i && since_fail_q == '1) assume (next_i >= next_q);
     for (int port = 0; port < 3; port++) begin
       if (query_valid_i[port] && query_i[port].op == SEQ_OP_MESSAGE) begin
         assume (query_i[port].last >= query_i[port].seq);

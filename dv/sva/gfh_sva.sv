@@ -86,7 +86,6 @@ bind gfh_seq gfh_sva_once u_sva_once (
     .next_skip_i   (next_skip_i),
     .head_i        (head_q),
     .gaps_i        (table_gaps),
-    .relist_valid_i(relist_valid_i),
     .relist_i      (relist),
     .relist_range_i(relist_i),
     .fail_i        (fail),

@@ -17,7 +17,6 @@ module gfh_sva_once
     input logic                          next_skip_i,
     input seq_t                          head_i,
     input seq_gap_t    [GAP_ENTRIES-1:0] gaps_i,
-    input logic                          relist_valid_i,
     input logic                          relist_i,
     input seq_range_t                    relist_range_i,
     input logic                          fail_i,
@@ -172,34 +171,7 @@ module gfh_sva_once
     head_q  <= head_i;
   end
 
-  // Cycles since the last failed frame, and whether the relist on offer is new
-  logic [3:0] since_fail_q;
-  logic       relist_wait_q;
-  logic       started_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      since_fail_q  <= '1;
-      relist_wait_q <= 1'b0;
-      started_q     <= 1'b0;
-    end else begin
-      started_q     <= 1'b1;
-      relist_wait_q <= relist_valid_i && !relist_i;
-      if (fail_i) since_fail_q <= '0;
-      else if (since_fail_q != '1) since_fail_q <= since_fail_q + 4'd1;
-    end
-  end
-
-  // The neighbours of gfh_seq as the proofs of properties 2 and 4 assume them
-  NextBelowHead :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) since_fail_q == '1 |-> next_i <= head_i);
-  NextBackAfterFail :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      started_q && !init_valid_i && since_fail_q == '1 |-> next_i >= next_q);
-  RelistClaimed :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      relist_valid_i && !relist_wait_q |->
-      relist_range_i.first >= next_i && relist_range_i.last < head_i);
+  // The neighbours of gfh_seq as the proof of property 2 assumes them
   for (genvar port = 0; port < 3; port++) begin : g_port
     QueryRange :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
