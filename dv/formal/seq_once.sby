@@ -1,8 +1,7 @@
 # Every message claimed once or dropped as a copy, on gfh_seq at the formal sizes
 
-# The base case finds no counterexample in the first 4 cycles from reset. Its fifth cycle does
-# not finish within the time limit, and the induction does not close, so the property is not
-# proved.
+# The base case finds no counterexample in the first 4 cycles from reset. A fifth cycle did not
+# finish within 5 minutes, and the induction does not close, so the property is not proved.
 
 [options]
 mode prove
