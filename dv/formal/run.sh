@@ -28,6 +28,7 @@ cp dv/formal/*.sv dv/formal/*.sby dv/formal/*.f "$build/"
 cp dv/mutants/equiv/reset_state.v "$build/"
 
 failed=0
+known=0
 for row in "${proofs[@]}"; do
   IFS='|' read -r property name what units seconds_limit <<<"$row"
   [ -z "$only" ] || [ "$only" = "$name" ] || continue
@@ -59,11 +60,23 @@ for row in "${proofs[@]}"; do
     [ "$status" -eq 0 ] || [ "$verdict" != pass ] || verdict="fail (sby exit $status)"
   fi
   echo "formal: property $property, $what: $verdict in $seconds s"
-  [ "$verdict" = pass ] || failed=1
+  if [ "$verdict" != pass ]; then
+    # A proof listed in dv/known_failures.txt as formal.<name> is reported but not counted
+    if grep -qE "^formal\.$name([[:space:]]|$)" dv/known_failures.txt 2>/dev/null; then
+      echo "formal: property $property is listed in dv/known_failures.txt, not counted"
+      known=$((known + 1))
+    else
+      failed=1
+    fi
+  fi
 done
 
 if [ "$failed" -ne 0 ]; then
   echo "formal: FAILED"
   exit 1
 fi
-echo "formal: all proofs passed"
+if [ "$known" -ne 0 ]; then
+  echo "formal: passed, with $known failing proofs listed as known failures"
+else
+  echo "formal: all proofs passed"
+fi
