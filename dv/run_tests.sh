@@ -153,6 +153,9 @@ for id in "${ids[@]}"; do
   verdict=$(cat "$build/$id.result" 2>/dev/null || echo "no-result")
   if [ "$verdict" = pass ]; then
     echo "pass  $id"
+    if known "${id%.*}" || known "$id"; then
+      echo "      listed in dv/known_failures.txt but passes, so its row should go"
+    fi
     passed=$((passed + 1))
     continue
   fi
