@@ -24,6 +24,10 @@ rtl/gfh_hold_write.sv
 rtl/gfh_hold.sv
 rtl/gfh_merge_lane.sv
 rtl/gfh_merge_record.sv
+rtl/gfh_merge_steer.sv
+rtl/gfh_merge_output.sv
+rtl/gfh_merge_drain.sv
+rtl/gfh_merge_next.sv
 rtl/gfh_merge_store.sv
 rtl/gfh_merge.sv
 rtl/gfh_out.sv

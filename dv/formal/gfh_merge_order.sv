@@ -376,12 +376,12 @@ module gfh_merge_order
 
   assign session_pending = u_merge.u_record.session_q && !u_merge.u_record.event_q.end_of_session;
   assign retract_pending = u_merge.resolve_pending_q &&
-      (u_merge.resolve_item_q.kind == REC_RETRACT);
+      (u_merge.u_output.resolve_item_q.kind == REC_RETRACT);
 
   always_comb begin
     if (session_pending && !u_merge.draining_q) base = u_merge.u_record.event_q.seq;
     else if (announce_q && !u_merge.draining_q) base = join_first_q;
-    else if (retract_pending) base = u_merge.resolve_item_q.desc.seq;
+    else if (retract_pending) base = u_merge.u_output.resolve_item_q.desc.seq;
     else base = expect_d;
   end
 
@@ -389,7 +389,7 @@ module gfh_merge_order
   always_comb begin
     if (!first_q && CHECK_ORDER) begin
       assert (in_message_d == (u_merge.chan_q != SEL_NONE));
-      assert (u_merge.draining_q == (u_merge.drain_q != DRAIN_NONE));
+      assert (u_merge.draining_q == (u_merge.u_drain.drain_q != DRAIN_NONE));
       assert (halves_follow(u_merge.next_q, u_merge.next_hi_plus_q, u_merge.next_hi_minus_q));
       if (u_merge.bar_q) begin
         assert (halves_follow(
@@ -407,8 +407,8 @@ module gfh_merge_order
         ));
       end
       if (u_merge.resolve_pending_q) begin
-        assert (u_merge.resolve_item_q.kind inside {REC_COMMIT, REC_RETRACT});
-        assert (u_merge.resolve_item_q.last);
+        assert (u_merge.u_output.resolve_item_q.kind inside {REC_COMMIT, REC_RETRACT});
+        assert (u_merge.u_output.resolve_item_q.last);
       end
     end
   end
@@ -447,7 +447,7 @@ module gfh_merge_order
       end
       if (u_merge.draining_q) begin
         assert (awaiting_q && !opening_q);
-        assert (announce_q ? (joining_q && (u_merge.drain_q == DRAIN_LOW)) : session_pending);
+        assert (announce_q ? (joining_q && (u_merge.u_drain.drain_q == DRAIN_LOW)) : session_pending);
         if (announce_q) assert (join_first_q == u_merge.new_first_q);
         if (session_pending) assert (u_merge.u_record.event_q.seq == u_merge.new_first_q);
       end

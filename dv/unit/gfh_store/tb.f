@@ -5,6 +5,10 @@ rtl/common/gfh_ram_1r1w.sv
 rtl/common/gfh_fifo.sv
 rtl/gfh_merge_lane.sv
 rtl/gfh_merge_record.sv
+rtl/gfh_merge_steer.sv
+rtl/gfh_merge_output.sv
+rtl/gfh_merge_drain.sv
+rtl/gfh_merge_next.sv
 rtl/gfh_merge.sv
 rtl/gfh_hold_write.sv
 rtl/gfh_hold_banks.sv
