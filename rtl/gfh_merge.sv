@@ -112,6 +112,9 @@ module gfh_merge
 
   // Session drain
   logic                 draining_q;
+  logic                 draining_d;
+  seq_t                 new_first_d;
+  seq_t                 next_out;
   seq_t                 old_last_q;
   seq_t                 new_first_q;
   seq_half_t            new_plus_q;
@@ -749,9 +752,11 @@ module gfh_merge
       .hand_o          (drain_hand),
       .rejoin_o        (rejoin),
       .draining_o      (draining_q),
+      .draining_d_o    (draining_d),
       .lane_load_o     (drain_lane_load),
       .old_last_o      (old_last_q),
       .new_first_o     (new_first_q),
+      .new_first_d_o   (new_first_d),
       .new_plus_o      (new_plus_q),
       .new_minus_o     (new_minus_q),
       .head_pos_o      (head_pos_q),
@@ -792,6 +797,9 @@ module gfh_merge
       .retract_first_i(bar_first_q),
       .retract_plus_i (bar_first_plus_q),
       .retract_minus_i(bar_first_minus_q),
+      .draining_d_i   (draining_d),
+      .new_first_d_i  (new_first_d),
+      .out_o          (next_out),
       .load_o         (next_load),
       .next_o         (next_q),
       .next_hi_plus_o (next_hi_plus_q),
@@ -877,7 +885,7 @@ module gfh_merge
       !resolve_pending_q && (credit_q == CreditFull) && lane_empty &&
       (lane_route_q == ROUTE_NONE) && (live_route_q == ROUTE_NONE) && !spill_skid_busy;
 
-  assign next_o = draining_q ? new_first_q : next_q;
+  assign next_o = next_out;
   assign draining_o = draining_q;
   assign next_skip_o = skip_armed_q && !draining_q;
   assign hold_next_o = next_q;
@@ -914,6 +922,7 @@ module gfh_merge
   `GFH_ASSERT(output_consecutive,
               (start != SEL_NONE) && check_valid_q |-> (start_beat.desc.seq == check_next_q))
 `endif
+  `GFH_ASSERT(next_out_follows, next_out == (draining_q ? new_first_q : next_q))
   `GFH_ASSERT(output_at_next, (start != SEL_NONE) |-> (start_beat.desc.seq == next_q))
   `GFH_ASSERT(
       only_open_frame_follows,

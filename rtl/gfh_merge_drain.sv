@@ -26,9 +26,11 @@ module gfh_merge_drain
     output logic      hand_o,
     output logic      rejoin_o,
     output logic      draining_o,
+    output logic      draining_d_o,
     output logic      lane_load_o,
     output seq_t      old_last_o,
     output seq_t      new_first_o,
+    output seq_t      new_first_d_o,
     output seq_half_t new_plus_o,
     output seq_half_t new_minus_o,
     // Head against next
@@ -124,6 +126,10 @@ module gfh_merge_drain
       endcase
     end
   end
+
+  // Give the values these registers take next, for the registered next_o
+  assign draining_d_o = !(join_i || leave_i) && (change_i || (draining_q && !rejoin));
+  assign new_first_d_o = (!(join_i || leave_i) && change_i) ? join_first_i : new_first_q;
 
   assign hand_o = hand;
   assign rejoin_o = rejoin;

@@ -24,6 +24,10 @@ module gfh_merge_next
     input  seq_t      retract_first_i,
     input  seq_half_t retract_plus_i,
     input  seq_half_t retract_minus_i,
+    // Registered next_o, the new session's first sequence while the old one drains
+    input  logic      draining_d_i,
+    input  seq_t      new_first_d_i,
+    output seq_t      out_o,
     output logic      load_o,
     output seq_t      next_o,
     output seq_half_t next_hi_plus_o,
@@ -40,6 +44,8 @@ module gfh_merge_next
   seq_half_t load_hi_plus;
   seq_half_t load_hi_minus;
   seq_half_t join_hi;
+  seq_t      next_d;
+  seq_t      out_q;
 
   assign join_hi = join_first_i[SEQ_WIDTH-1:SEQ_HALF];
   assign load = join_i || rejoin_i || retract_i || jump_i;
@@ -66,26 +72,39 @@ module gfh_merge_next
   end
 
   // Step in halves, with the high half's neighbours kept ready
+  always_comb begin
+    next_d = next_q;
+    if (load) begin
+      next_d = load_value;
+    end else if (step_i) begin
+      if (&next_q[SEQ_HALF-1:0]) begin
+        next_d = {next_hi_plus_q, {SEQ_HALF{1'b0}}};
+      end else begin
+        next_d[SEQ_HALF-1:0] = next_q[SEQ_HALF-1:0] + 1'b1;
+      end
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       next_q          <= '0;
       next_hi_plus_q  <= seq_half_t'(1);
       next_hi_minus_q <= '1;
-    end else if (load) begin
-      next_q          <= load_value;
-      next_hi_plus_q  <= load_hi_plus;
-      next_hi_minus_q <= load_hi_minus;
-    end else if (step_i) begin
-      if (&next_q[SEQ_HALF-1:0]) begin
-        next_q          <= {next_hi_plus_q, {SEQ_HALF{1'b0}}};
+      out_q           <= '0;
+    end else begin
+      next_q <= next_d;
+      out_q  <= draining_d_i ? new_first_d_i : next_d;
+      if (load) begin
+        next_hi_plus_q  <= load_hi_plus;
+        next_hi_minus_q <= load_hi_minus;
+      end else if (step_i && (&next_q[SEQ_HALF-1:0])) begin
         next_hi_plus_q  <= next_hi_plus_q + 1'b1;
         next_hi_minus_q <= next_q[SEQ_WIDTH-1:SEQ_HALF];
-      end else begin
-        next_q[SEQ_HALF-1:0] <= next_q[SEQ_HALF-1:0] + 1'b1;
       end
     end
   end
 
+  assign out_o = out_q;
   assign load_o = load;
   assign next_o = next_q;
   assign next_hi_plus_o = next_hi_plus_q;
