@@ -515,7 +515,10 @@ task same_cycle_clear();
   u64_t set_delay, clear_delay, set_cycle, push_cycle;
   logic [31:0] status;
   int unsigned timeout = 2_000;
+  // A line idle for longer than the new timeout goes down at once, so let its event pass
+  // before the clear
   write(REG_LINE_DOWN_TIMEOUT, timeout);
+  wait_cycles(16);
   write(REG_IRQ_STATUS, IRQ_ALL);
   write(REG_IRQ_ENABLE, 32'h1 << IRQ_LINE_A_DOWN);
 

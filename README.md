@@ -72,10 +72,11 @@ Synthesis figures are from the OpenROAD flow at the slow corner after synthesis.
 |---|---|---|---|
 | gfh_top_u, whole block | `make synth` | -12,602 ps raw, -2,103 ps after `repair_design`, -1,107 ps on logic paths after sizing | 737,199 cells, 181,992 um2, 232 macros. 4,474 s to the netlist. The raw worst paths started at the reset branch of gfh_seq, where the reset was still used as data (since removed). The worst logic path ran from a claim count of line B in gfh_arb into the hold drain fetch index, 61 cells deep. This run predates the session change, counter, spill and sequence window work |
 | gfh_top_u, reset release | `make synth` (`syn/reset.tcl`) | +1,168 ps slow, +29 ps fast | recovery and removal from each branch of the reset synchronizer, after gain buffering, on the same netlist |
-| gfh_seq | unit | -560.8 ps, -318.5 ps internal | 166,433 cells (gfh_seq 61,829, gfh_seq_table 104,604), 20,355 um2. The same run on the design before the sequence window gave -675.0 ps and 194,083 cells. The failing paths start at `next_i` |
-| gfh_merge | unit | -496.6 ps, -295.4 ps internal | 33,223 cells. The worst path runs from `hold_drain_i` into `credit_q`, the worst internal path from the spill lane into `credit_q` |
-| gfh_arb | unit | -499 ps raw, -418 ps after sizing | made before the queue and claim compares ran in parallel |
-| gfh_rcv | unit | -94 ps | input paths from `next_i` into the per-entry offset subtract; the worst internal path is +174 ps |
+| gfh_seq | unit | -512.9 ps, -231.8 ps internal | 176,277 cells (gfh_seq with its compare and decision stages 68,017, gap table 108,260), 21,090 um2, after the split into compare and decision stages. The run before the split gave -560.8 ps and 166,433 cells. Every one of the ten worst paths runs from `next_i` through a 64-bit equality and the pick between the two readings of `next` into the gap table's edit, which takes about 840 ps of the period on its own |
+| gfh_seq_table | unit | +103.4 ps, +138.1 ps internal | 110,316 cells, 13,216 um2, after the split and the shorter edit paths. The same run on the table before gave -145.2 ps and 107,442 cells. The 128 full-width compares of the entries remain, because a query needs both bounds of its lowest hit in the cycle that finds it |
+| gfh_merge | unit | -595.0 ps, -355.5 ps internal | 35,119 cells, after the split and with `next_o` from one flop. The worst path runs from `hold_drain_i` through a 64-bit compare into the start choice and `credit_q`, and the hold load and step outputs are combinational from it. A variant that works out the credit of each possible start in parallel reached -479.6 ps but changed the length of one store unit test run for a reason not found, so it is not in |
+| gfh_arb | unit | -365.8 ps raw, -215.0 ps after sizing, -247.0 ps internal | 134,677 cells, 53,620 um2, after the split and with the frame event and the events registered at the boundary (-451.0 ps raw and -421.4 ps after sizing before). The worst paths run from line A's message input into line B's queue and query registers (the equal-stamp order) and from `line_b_msg_valid_i` into the entry RAM write enable. This run had the learn output registered, which is not in the design |
+| gfh_rcv | unit | -61.7 ps, +128.6 ps internal | 53,427 cells, 7,306 um2, with `next_i` registered where it enters. The three failing endpoints run from `req_ready_i` into the top bits of the REQUESTS counter |
 | gfh_dgram | unit | +90.2 ps | with the late first-beat mark; the worst internal path is +374 ps |
 | gfh_rply_t | unit | +325 ps | with gfh_dgram and the shared release, before the late first-beat mark |
 | gfh_spill with gfh_axi | unit | +94 ps | |
