@@ -11,7 +11,7 @@ LIST_u := rtl/gfh_u.f
 TOP_t := gfh_top_t
 LIST_t := rtl/gfh_t.f
 
-.PHONY: all lint test elab coverage model mutants formal synth gate clean
+.PHONY: all lint test elab coverage model mutants formal synth pnr gate clean
 
 all: lint test elab
 
@@ -121,6 +121,40 @@ synth:
 	  grep -qE '^release WC -?[0-9.]+ ps$$' $(SYNTH_REPORTS)/reset_summary.txt; \
 	fi; \
 	echo "synth: done in $$(( $$(date +%s) - start )) s"
+
+# Place and route of one unit with the OpenROAD flow, outside CI
+# The whole block is far past what the host can route, so the target takes a
+# unit only. PNR_VARIANT keeps a second run of the same unit apart.
+PNR_CORES ?= 2
+PNR_LIMIT ?= 7200
+PNR_VARIANT ?= base
+PNR_WORK = $(abspath $(BUILD))/pnr
+PNR_FLOW = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
+  DESIGN_CONFIG=$(CURDIR)/syn/config.mk WORK_HOME=$(PNR_WORK) NUM_CORES=$(PNR_CORES) \
+  FLOW_VARIANT=$(PNR_VARIANT)
+PNR_REPORTS = $(PNR_WORK)/reports/asap7/$(DESIGN_NAME)/$(PNR_VARIANT)
+PNR_LOGS = $(PNR_WORK)/logs/asap7/$(DESIGN_NAME)/$(PNR_VARIANT)
+PNR_RESULTS = $(PNR_WORK)/results/asap7/$(DESIGN_NAME)/$(PNR_VARIANT)
+PNR_LOG = $(PNR_WORK)/$(DESIGN_NAME)_$(PNR_VARIANT).log
+
+pnr:
+	@test -d "$(FLOW_HOME)" || { echo "pnr: FLOW_HOME does not name the flow"; exit 1; }
+	@test -n "$(DESIGN_NAME)" -a -n "$(UNIT_FILES)" \
+	  || { echo "pnr: name a unit with DESIGN_NAME and UNIT_FILES"; exit 1; }
+	@mkdir -p $(PNR_WORK)
+	@echo "pnr: $(DESIGN_NAME) ($(PNR_VARIANT)) on $(PNR_CORES) cores, limit $(PNR_LIMIT) s, log $(PNR_LOG)"
+	@start=$$(date +%s); \
+	if ! timeout $(PNR_LIMIT) $(PNR_FLOW) $(PNR_LOGS)/6_report.log $(PNR_RESULTS)/6_final.sdc elapsed > $(PNR_LOG) 2>&1; then \
+	  tail -n 20 $(PNR_LOG); \
+	  echo "pnr: flow failed or ran past $(PNR_LIMIT) s"; exit 1; \
+	fi; \
+	echo "pnr: routed after $$(( $$(date +%s) - start )) s, signing off"; \
+	rm -f $(PNR_REPORTS)/signoff_summary.txt; \
+	if ! $(PNR_FLOW) run RUN_SCRIPT=$(CURDIR)/syn/signoff.tcl \
+	    RUN_LOG_NAME_STEM=signoff > $(PNR_WORK)/$(DESIGN_NAME)_$(PNR_VARIANT)_signoff.log 2>&1; then \
+	  echo "pnr: sign-off script reported a miss or failed, see its log"; \
+	fi; \
+	syn/pnr_check.sh $(PNR_REPORTS) $(PNR_LOGS)
 
 # Gate-level reset check of the synthesized top in Icarus, outside CI
 GATE_NETLIST ?= $(SYNTH_WORK)/results/asap7/$(TOP_u)/base/1_2_yosys.v

@@ -53,3 +53,10 @@ export CORE_ASPECT_RATIO ?= 1
 export CORE_MARGIN ?= 2
 export PLACE_DENSITY ?= 0.60
 export MACRO_PLACE_HALO = 2 2
+
+# Timing repair margins
+# Hold is repaired to 10 ps above zero because repair sees global-route
+# parasitics, and the extracted fast corner can land a little below them.
+export HOLD_SLACK_MARGIN ?= 10
+export SETUP_SLACK_MARGIN ?= 0
+export TNS_END_PERCENT ?= 100

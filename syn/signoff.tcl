@@ -4,10 +4,41 @@ source $::env(SCRIPTS_DIR)/load.tcl
 load_design 6_final.odb 6_final.sdc
 set design $::env(DESIGN_NAME)
 set failures 0
+set summary [file join $::env(REPORTS_DIR) signoff_summary.txt]
+set summary_stream [open $summary w]
 puts "signoff: $design, routed design loaded"
+puts $summary_stream "design $design"
+
+# Count cells, area and macros
+# Fillers, decaps and tap cells are left out of the cell count and the area.
+set block [ord::get_db_block]
+set dbu [[$block getTech] getDbUnitsPerMicron]
+set cells 0
+set macros 0
+set cell_area 0.0
+set macro_area 0.0
+foreach inst [$block getInsts] {
+  set master [$inst getMaster]
+  set area [expr { double([$master getWidth]) * [$master getHeight] / ($dbu * $dbu) }]
+  if { [$master isBlock] } {
+    incr macros
+    set macro_area [expr { $macro_area + $area }]
+  } elseif { [string match CORE* [$master getType]] &&
+    [lsearch -exact {CORE_SPACER CORE_WELLTAP} [$master getType]] < 0 &&
+    ![regexp {^(FILLER|DECAP|TAPCELL)} [$master getName]] } {
+    incr cells
+    set cell_area [expr { $cell_area + $area }]
+  }
+}
+set core [$block getCoreArea]
+set core_area [expr { double([$core dx]) * [$core dy] / ($dbu * $dbu) }]
+set utilization [expr { 100.0 * ($cell_area + $macro_area) / $core_area }]
+puts $summary_stream "cells $cells"
+puts $summary_stream [format "area %.1f um2" [expr { $cell_area + $macro_area }]]
+puts $summary_stream "macros $macros"
+puts $summary_stream [format "utilization %.1f percent of %.1f um2" $utilization $core_area]
 
 # Count signal nets left without wires
-set block [ord::get_db_block]
 set nets 0
 set unrouted 0
 foreach net [$block getNets] {
@@ -23,6 +54,7 @@ foreach net [$block getNets] {
   }
 }
 puts "signoff: $nets signal nets, $unrouted unrouted"
+puts $summary_stream "nets $nets unrouted $unrouted"
 if { $unrouted != 0 } {
   incr failures
 }
@@ -49,12 +81,15 @@ foreach corner $::env(CORNERS) {
   set setup [worst_slack -max -corner $corner]
   set hold [worst_slack -min -corner $corner]
   puts [format "signoff: corner %s setup slack %.1f ps, hold slack %.1f ps" $corner $setup $hold]
+  puts $summary_stream [format "corner %s setup %.1f ps hold %.1f ps" $corner $setup $hold]
   if { $setup < 0 || $hold < 0 } {
     incr failures
   }
 }
 report_checks -path_delay max -corner WC -format full_clock_expanded -digits 1
 report_checks -path_delay min -corner BC -format full_clock_expanded -digits 1
+
+close $summary_stream
 
 # Fail on any miss
 if { $failures != 0 } {
