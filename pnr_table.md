@@ -17,7 +17,7 @@ The target runs the flow to its final report, then `syn/signoff.tcl` on the rout
 
 Slack is the worst slack over every timed path of the unit, ports included, after extraction. Cells leave out fillers, decaps and tap cells. Area is the standard cell and macro area, and utilization is that area over the core area. Run time is the flow's own elapsed time summed over its steps. Both runs shared the host with several other jobs (a load average of 20 to 40 on 8 cores), so their run times say little about the design. Detailed routing took 71 minutes of the gfh_out run and 23 minutes of the gfh_rx run, and pin access took about 4 to 6.5 minutes each time global and detailed routing started.
 
-The other units that meet 600 MHz in unit synthesis have not been laid out yet. A first run of gfh_csr was stopped in global routing, where it had about 24,700 cells and the flow's estimate gave +272.8 ps of setup slack with no setup or hold violation. The runs are:
+The other units that meet 600 MHz in unit synthesis have not been laid out yet. A first run of gfh_csr was stopped in global routing, where it had 25,382 placed instances (tap cells included) and the flow's estimate gave +272.8 ps of setup slack with no setup or hold violation. The runs are:
 
 | unit | run |
 |---|---|
