@@ -129,6 +129,12 @@ Directed tests
      - Register accesses in the first cycles after a LEAVE and after the JOIN that follows. STATE and LEAVING hold until the output is empty and the DRAM has answered, IDLE is raised only then, and JOIN is refused while LEAVING is set.
    * - ``equal_stamp_framings``
      - Both lines carry the same datagram over each ordered pair of four framings (none, an 802.1Q tag, one IPv4 option word, a tag with three option words), with a first message of 1 to 24 bytes, and the frames are timed so that the line beats completing the first 16 bytes of the first message come in the same cycle. Line A wins every such pair.
+   * - ``end_after_spill_loss``
+     - The spill ring fills during a slow catch-up and the session ends while it is still full. The LOSS of the dropped run leaves before END_OF_SESSION, which carries E.
+   * - ``cover_replay_fcs_checksum``
+     - A server answers a gap with a frame that fails both its FCS and its UDP checksum. The frame is dropped whole and counted under FAIL_FCS alone, the same server is asked again for the range after the deadline, and nothing is lost.
+   * - ``cover_server_3``
+     - Servers 0 to 2 stay silent with ATTEMPTS at 1. The gap fails over through the servers in index order to server 3, which answers it and the next gap, with every counter as the counter model gives it. Build T has the same test with logins refused by servers 0 to 2.
 
 Corner cases of the requirements
 --------------------------------
@@ -240,7 +246,7 @@ The second review added six cases, each with its own test.
 Random tests
 ------------
 
-``random`` runs on seeds 1 to 4, ``random_reset`` on seeds 5 and 6 and ``random_all`` on seeds 7 to 9, each from random initial state. They join late with a random backlog and use every line fault above at a few per thousand, a random 802.1Q tag and random IPv4 options on each line, line B skew up to 800 cycles, random duty on each line, output back-pressure with stalls of up to 3,000 cycles, DRAM back-pressure and stalls, and servers that drop, repeat and shuffle datagrams and send some with a bad FCS or UDP checksum. ``random_reset`` also resets the block twice under traffic and joins again. ``random_all`` turns every fault on together: datagrams lost on both lines at once (15 per thousand), more loss, reordering and duplicates on each line, line B 400 to 1,100 cycles behind, heavier output back-pressure, three servers of which one dies after a few answers and one stays silent. It expects no LOSS, since one server stays reliable.
+``random`` runs on seeds 1 to 4, ``random_reset`` on seeds 5 and 6 and ``random_all`` on seeds 7 to 9, each from random initial state. They join late with a random backlog and use every line fault above at a few per thousand, a random 802.1Q tag and random IPv4 options on each line, line B skew up to 800 cycles, random duty on each line, output back-pressure with stalls of up to 3,000 cycles, DRAM back-pressure and stalls, and servers that drop, repeat and shuffle datagrams and send some with a bad FCS or UDP checksum. ``random_reset`` also resets the block twice under traffic and joins again. ``random_all`` turns every fault on together: datagrams lost on both lines at once (15 per thousand), more loss, reordering and duplicates on each line, line B 400 to 1,100 cycles behind, heavier output back-pressure, three servers of which one dies after a few answers and one stays silent. It expects no LOSS, since one server stays reliable. ``random_live`` on seed 10 joins at the live head, reaches LIVE and then runs random faults there, datagrams lost on both lines among them, and checks that messages are cut through under the faults, that every lost datagram comes back from replay without a LOSS, and that the block returns to LIVE once the faults stop.
 
 At the end of every random test of both builds, once the lines have gone quiet and two passes over the counters 1,000 cycles apart agree, every counter is compared with the counter model, which counts from the last reset. Run a test with ``+counter_trace=ADDRESS`` (in hexadecimal) to print each change of one counter with the frames that ended just before it. The receiver counters other than the DUPLICATES of the lines, and LOSSES, LOST_MESSAGES, SPILL_DROPS, RETRACTS, REQUESTS, GAP_MERGES, GAP_SPLITS_REFUSED, DRAM_ERRORS and SESSION_CHANGES must match exactly. The counters below depend on timing that the model does not follow, so each is checked against bounds instead.
 

@@ -62,9 +62,11 @@ Line and branch coverage of the RTL over the runs of `make test`, as `make cover
 
 | scope | lines | branches |
 |---|---|---|
-| build U, every top-level run | 95.3 percent (1,081 of 1,134) | 96.0 percent (2,036 of 2,120) |
-| build T, every top-level run | 93.6 percent (1,119 of 1,196) | 93.2 percent (2,100 of 2,254) |
-| total, with the unit testbenches | 96.3 percent (1,171 of 1,216) | 97.6 percent (2,221 of 2,276) |
+| build U, every top-level run | 95.3 percent (1,086 of 1,140) | 96.2 percent (2,066 of 2,148) |
+| build T, every top-level run | 93.4 percent (1,123 of 1,202) | 93.1 percent (2,124 of 2,282) |
+| total, with the unit testbenches | 96.1 percent (1,174 of 1,222) | 97.6 percent (2,249 of 2,304) |
+
+No line or branch is excluded. Every cover point of the test plan is hit except the bin of a commit riding on a message, which is an ignore bin because the block never sends one. A run of a listed known failure leaves no coverage data and is not counted.
 
 Synthesis figures are from the OpenROAD flow at the slow corner after synthesis. Unit runs use `make synth DESIGN_NAME=<unit> UNIT_FILES=...`, and an input or output path of a unit run carries 30 percent of the period as external delay. Unit runs made on this machine while it was heavily loaded took far longer than their cell counts suggest, so their run times are not comparable.
 
@@ -105,6 +107,39 @@ Every array over 4,096 bits sits behind a RAM wrapper (`rtl/common/gfh_ram_1p.sv
 
 A line buffer takes 64 regfile macros for its 16 KiB of data. The beat RAM holds the 128 data bits with the first, last and aborted flags, and the three flags take a third 64-bit column, so 24 macros. The entry RAM holds one 300-bit entry per message, because each entry carries the 80-bit session, the 64-bit ingress time and the 16-bit count of its datagram, so 40 macros. Moving the flags into the entry RAM and keeping session, time and count once per frame slot (32 slots) would bring a line buffer to about 40 macros. That change is not made. The hold links and free lists use 16 percent of their macros, because the macro is 64 bits wide.
 
+## Layout
+
+The whole block maps to about 740,000 cells, far more than the OpenROAD flow can route on a 24 GB host (about 60,000 ASAP7 cells), so layout is made unit by unit. Each unit is placed and routed with its own RAM macros from the same `syn/config.mk` and `syn/constraint.sdc` that synthesis uses, at 600 MHz with the slow (WC) and fast (BC) corners. Every port has its own minimum and maximum external delay. An input arrives at most 500 ps (30 percent of the period) and at least 333 ps after the clock edge. An output must leave 500 ps of the period to the logic outside, and its minimum delay is 0 ps.
+
+You lay out one unit with `make pnr DESIGN_NAME=<unit> UNIT_FILES="<files>"`, for example:
+
+```
+make pnr DESIGN_NAME=gfh_out UNIT_FILES=rtl/gfh_out.sv
+```
+
+The target runs the flow to its final report, then `syn/signoff.tcl` on the routed design with extracted parasitics, then `syn/pnr_check.sh`, which reads the flow's reports and fails on any miss or on any report section it cannot find. A run passes when every net is routed, the router reports no DRC violation and no setup or hold slack is negative at either corner. The target refuses a run without `DESIGN_NAME` and `UNIT_FILES`, so the whole block is never started. `PNR_CORES` (default 2) and `PNR_LIMIT` (default 7,200 s) set the cores and the time limit of a run.
+
+| unit | cells | area (um2) | macros | utilization | WC setup | WC hold | BC setup | BC hold | DRC | run time | result |
+|---|---|---|---|---|---|---|---|---|---|---|---|
+| gfh_out | 6,050 | 2,198.0 | 5 | 41.5 % | +427.3 ps | +91.4 ps | +542.9 ps | +8.9 ps | 0 | 5,183 s | passed |
+| gfh_rx | 4,836 | 631.1 | 0 | 44.0 % | +271.4 ps | +81.3 ps | +868.2 ps | +35.9 ps | 0 | 1,983 s | passed |
+
+Slack is the worst slack over every timed path of the unit, ports included, after extraction. Cells leave out fillers, decaps and tap cells. Area is the standard cell and macro area, and utilization is that area over the core area. Run time is the flow's own elapsed time summed over its steps. Both runs shared the host with several other jobs (a load average of 20 to 40 on 8 cores), so their run times say little about the design. Detailed routing took 71 minutes of the gfh_out run and 23 minutes of the gfh_rx run, and pin access took about 4 to 6.5 minutes each time global and detailed routing started.
+
+The other units that meet 600 MHz in unit synthesis have not been laid out yet. A first run of gfh_csr was stopped in global routing, where it had 25,382 placed instances (tap cells included) and the flow's estimate gave +272.8 ps of setup slack with no setup or hold violation. The runs are:
+
+| unit | run |
+|---|---|
+| gfh_rply_release | `make pnr DESIGN_NAME=gfh_rply_release UNIT_FILES=rtl/gfh_rply_release.sv` |
+| gfh_rply_u | `make pnr DESIGN_NAME=gfh_rply_u UNIT_FILES="rtl/gfh_rply_release.sv rtl/gfh_rply_u.sv"` |
+| gfh_csr | `make pnr DESIGN_NAME=gfh_csr UNIT_FILES=rtl/gfh_csr.sv` |
+| gfh_dgram | `make pnr DESIGN_NAME=gfh_dgram UNIT_FILES="rtl/gfh_dgram_parse.sv rtl/gfh_dgram.sv"` |
+| gfh_rply_t | `make pnr DESIGN_NAME=gfh_rply_t UNIT_FILES="rtl/gfh_dgram_parse.sv rtl/gfh_dgram.sv rtl/gfh_rply_release.sv rtl/gfh_rply_t_rx.sv rtl/gfh_rply_t.sv"` |
+| gfh_spill with gfh_axi | `make pnr DESIGN_NAME=gfh_spill UNIT_FILES="rtl/gfh_axi.sv rtl/gfh_spill_entry.sv rtl/gfh_spill_front.sv rtl/gfh_spill_pack.sv rtl/gfh_spill_span.sv rtl/gfh_spill_read.sv rtl/gfh_spill_unpack.sv rtl/gfh_spill_write.sv rtl/gfh_spill.sv"` |
+| gfh_hold | `make pnr DESIGN_NAME=gfh_hold UNIT_FILES="rtl/gfh_hold_banks.sv rtl/gfh_hold_discard.sv rtl/gfh_hold_drain.sv rtl/gfh_hold_free.sv rtl/gfh_hold_write.sv rtl/gfh_hold.sv"` |
+
+gfh_hold carries 64 macros at full size (8 of `fakeram7_256x256` and 56 of `fakeregfile_128x64`). The package gives `HOLD_WINDOW` and `HOLD_CELLS` reduced values only under `GFH_FORMAL`, so a layout of gfh_hold at reduced sizes would first need those two parameters to be settable on their own.
+
 ## Known issues
 
 The tests that fail on the design as it stands are listed in `dv/known_failures.txt` with their reasons: the random runs `top_u.random.3`, `top_u.random_all.7`, `top_t.random.3`, `top_t.random_all.7` and `top_t.random_all.9`, whose counters differ from the counter model by a few counts not yet settled between the model and the design, and `top_t.server_length_misfit`, where the parts of a failed connection go out again on the new one out of sequence order. The issues below are known weaknesses, found by tests, proofs or reading, and parts not yet built.
@@ -142,14 +177,15 @@ make lint test elab
 | `make formal` | the SymbiYosys proofs of `dv/formal/`, one pass or fail line per property |
 | `make mutants` | each row of `dv/mutants/mutants.tsv`, planted in a copy of the tree and run against the test named in its row, rows side by side |
 | `make synth` | the OpenROAD flow synthesizes `gfh_top_u` (or one unit with `DESIGN_NAME` and `UNIT_FILES`) and reports cells, area, macros and the ten worst paths at the slow corner (outside CI) |
+| `make pnr` | the OpenROAD flow lays out one unit (`DESIGN_NAME` and `UNIT_FILES`) to a routed design, times it with extracted parasitics at both corners, and fails on any miss that `syn/pnr_check.sh` reads in the reports (outside CI) |
 | `make gate` | the synthesized netlist in Icarus Verilog from unknown state, with the ASAP7 cell models and `dv/macros/` (outside CI) |
 | `make model` | the Murphi models in `dv/murphi/` with rumur (outside CI) |
 
-A test that fails on the design as it stands is listed in `dv/known_failures.txt` with its reason. It still runs and its failure is reported, but it is not counted. A surviving mutant listed there as `mutant.MNN` is reported the same way.
+A test that fails on the design as it stands is listed in `dv/known_failures.txt` with its reason. It still runs and its failure is reported, but it is not counted. A surviving mutant listed there as `mutant.MNN` and a failing proof listed as `formal.<proof>` are reported the same way.
 
 The mutants are deliberate test bugs, each planted alone in a copy of the tree. Every row is killed by the test named in it or proved equivalent to the design, the six rows of the top-level tests (M01, M02, M11, M16, M25 and M30) each by its own top-level test. M07, M19 and M23 are proved by SymbiYosys proofs that the changed reset value is never read before a write, and M08 and M24 by eqy, each with its proof in `dv/mutants/equiv/`. M05 is waived with its reason in `dv/mutants/waived.txt`.
 
-The tools are Verilator 5.052, slang, Yosys with `read_slang`, eqy and SymbiYosys, Icarus Verilog, gcc for the register header check, the OpenROAD flow and Verible for formatting. `.ci/run` installs tshark (Debian package `tshark`) for the request decode and ccache, which shares compiled testbench objects between `make test` and `make mutants`. It then runs the test command, `make coverage` and `make formal`, with `make mutants` beside them. In a clean clone with an empty HOME on 8 cores, `.ci/run` took 2,327 s, over its half-hour aim, while another run of it shared the machine for its first 20 minutes. `make model` uses rumur (Debian package `rumur`).
+The tools are Verilator 5.052, slang, Yosys with `read_slang`, eqy and SymbiYosys, Icarus Verilog, gcc for the register header check, the OpenROAD flow and Verible for formatting. `.ci/run` installs tshark (Debian package `tshark`) for the request decode and ccache, which shares compiled testbench objects between `make test` and `make mutants`. It then runs the test command, `make coverage` and `make formal`, with `make mutants` beside them, and fails if any of the four fails. In a clean clone with an empty HOME on 8 cores, `.ci/run` took CI_TIME s. `make model` uses rumur (Debian package `rumur`).
 
 ## Repository
 
