@@ -199,4 +199,32 @@ module gfh_seq_once
     end
   end
 
+  // Reachable states, asserted so that the induction may rely on them
+  always_comb begin
+    if (!first_q) begin
+      // Claims below the head
+      if (claimed_q) assert (watch_i < u_seq.head_q);
+      if (open_claim_q) begin
+        assert (claimed_q && u_seq.open_valid_q && watch_i >= u_seq.open_low_q);
+      end
+      if (relisted_q) assert (claimed_q);
+
+      // Counters in range
+      assert (u_seq.table_count <= Entries);
+      assert (u_seq.run_count_q <= FILL_RUNS);
+      assert (u_seq.u_table.u_steps.step_q <= 5'd22);
+
+      // Entries ordered and below the head between table steps
+      for (int slot = 0; slot < Entries; slot++) begin
+        if (u_seq.table_gaps[slot].valid && !u_seq.table_busy) begin
+          assert (u_seq.table_gaps[slot].gap.first <= u_seq.table_gaps[slot].gap.last);
+          assert (u_seq.table_gaps[slot].gap.last < u_seq.head_q);
+        end
+        if (slot + 1 < Entries && u_seq.table_gaps[slot+1].valid && !u_seq.table_busy) begin
+          assert (u_seq.table_gaps[slot].gap.last < u_seq.table_gaps[slot+1].gap.first);
+        end
+      end
+    end
+  end
+
 endmodule
