@@ -439,7 +439,7 @@ The specification (Special cases, End of session) sends END_OF_SESSION only once
 
 The other assertions of the harness tie N to the merge's own state, so that the induction can use them. N after the record of the cycle equals ``next_q``. Exceptions are made for a SESSION record still waiting, a RETRACT still waiting and a run of skipped sequences (``run_first_q`` to ``run_last_q``). The harness also checks that the halves kept beside each sequence (``next_hi_plus_q`` and the rest) follow it, and the bookkeeping of a join or change up to its SESSION record. All of them hold in the cycles before the failure. With END_OF_SESSION left out of the environment, a bounded check of 12 cycles finds a second case at step 10. A run is held, and the head moves back to next inside a pending loss range, so the flush of the run and the jump over the range come in the same cycle. The LOSS record then runs to the end of the range (``range_last`` follows the jump), but next is not moved (``jump_o`` is low while a run is flushed), so the sequences above next are reported again. Whether the head can move back that far is not established. The same check finds a planted fault (the live cut-through compares only the lowest bit of the sequence with next) at step 4, on the output check itself. The induction step does not close at depth 6 even then, because its traces still start from states that no assertion of the harness excludes, such as a message or a skipped run open at a join. Property 1 is therefore not proved for the other records either.
 
-Property 2 is checked on ``gfh_seq``, which holds the head, the gap table and the open frame and so decides every claim and every drop. That a claimed message then leaves the merge once is the order of property 1. The harness watches one sequence. A second claim is allowed while the gap table still lists the sequence (a refused split or a merge of a full table), because the stores then drop the second copy. A relist after a store refused the message ends the claim once the table lists the sequence again, and until then a copy may be dropped. Next is left free in this check, since a session change hands it from the old session to the new one and so moves it back without a failed frame (seen in ``session_change_recovery`` and ``rv2_session_change_drain``). The harness also asserts invariants of reachable states, which the induction may then rely on: a claimed sequence is below the head, a claim of the open frame is a claim while a frame is open, the table count, the run count and the table step stay in range, and between table steps every entry is well formed, ordered and below the head. With these the base case finds no counterexample in the first 4 cycles from reset, but the induction still fails, and abc pdr did not converge in 9 minutes. Its counterexamples start either inside a table step (a trim, a join or a relist), whose working registers the invariants do not describe, or from a state in which next has passed the watched sequence and then moved back below it. The second is reachable in the harness, and the ``trace`` task of the proof replays it from reset in 18 cycles:
+Property 2 is checked on ``gfh_seq``, which holds the head, the gap table and the open frame and so decides every claim and every drop. That a claimed message then leaves the merge once is the order of property 1. The harness watches one sequence. A second claim is allowed while the gap table still lists the sequence (a refused split or a merge of a full table), because the stores then drop the second copy. A relist after a store refused the message ends the claim once the table lists the sequence again, and until then a copy may be dropped. Next is left free in this check, since a session change hands it from the old session to the new one and so moves it back without a failed frame (seen in ``session_change_recovery`` and ``rv2_session_change_drain``). The harness also asserts invariants of reachable states, which the induction may then rely on: a claimed sequence is below the head, a claim of the open frame is a claim while a frame is open, the table count, the run count and the table step stay in range, and between table steps every entry is well formed, ordered and below the head. With these the base case finds no counterexample in the first 4 cycles from reset, but the induction still fails, and abc pdr on the same harness gives no verdict in 560 s. Its counterexamples start either inside a table step (a trim, a join or a relist), whose working registers the invariants do not describe, or from a state in which next has passed the watched sequence and then moved back below it. The second is reachable in the harness, and the ``trace`` task of the proof replays it from reset in 18 cycles:
 
 1. A join sets next and the head to 0x10, and a message of 0x14 lists 0x10 to 0x13 as a gap.
 2. Next moves to 0x14 for five cycles without a skip, so the table trims the gap although nothing claimed 0x12.
