@@ -2,6 +2,7 @@
 
 module gfh_seq_table_compare
   import gfh_pkg::*;
+  import gfh_seq_pkg::*;
 (
     input logic clk_i,
     // Assertions sample rst_ni in disable iff
@@ -29,43 +30,6 @@ module gfh_seq_table_compare
   `include "gfh_assert.svh"
 
   localparam int unsigned Entries = GAP_ENTRIES;
-  localparam int unsigned Half = SEQ_WIDTH / 2;
-
-  // Less and equal of one half from one tree
-  function automatic logic [1:0] compare_half(logic [Half-1:0] value, logic [Half-1:0] bound);
-    logic [Half-1:0] less_bits;
-    logic [Half-1:0] equal_bits;
-    logic [Half-1:0] upper_less;
-    logic [Half-1:0] upper_equal;
-    less_bits  = ~value & bound;
-    equal_bits = ~(value ^ bound);
-    for (int width = 1; width < Half; width *= 2) begin
-      upper_less  = less_bits >> width;
-      upper_equal = ~(~equal_bits >> width);
-      less_bits   = upper_less | (upper_equal & less_bits);
-      equal_bits  = upper_equal & equal_bits;
-    end
-    return {less_bits[0], equal_bits[0]};
-  endfunction
-
-  function automatic seq_order_t order_of(seq_t value, seq_t bound);
-    seq_order_t order;
-    {order.high_less, order.high_equal} =
-        compare_half(value[SEQ_WIDTH-1:Half], bound[SEQ_WIDTH-1:Half]);
-    {order.low_less, order.low_equal} = compare_half(value[Half-1:0], bound[Half-1:0]);
-    return order;
-  endfunction
-
-  // Each of the two readings uses only some of the four bits
-  /* verilator lint_off UNUSEDSIGNAL */
-  function automatic logic less(seq_order_t order);
-    return order.high_less || (order.high_equal && order.low_less);
-  endfunction
-
-  function automatic logic same(seq_order_t order);
-    return order.high_equal && order.low_equal;
-  endfunction
-  /* verilator lint_on UNUSEDSIGNAL */
 
   seq_order_t [Entries-1:0] first_a_q;
   seq_order_t [Entries-1:0] first_b_q;

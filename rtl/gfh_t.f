@@ -18,6 +18,7 @@ rtl/gfh_arb_skew.sv
 rtl/gfh_arb_line.sv
 rtl/gfh_arb_replay.sv
 rtl/gfh_arb.sv
+rtl/gfh_seq_pkg.sv
 rtl/gfh_seq_table_entries.sv
 rtl/gfh_seq_table_compare.sv
 rtl/gfh_seq_table_steps.sv
@@ -25,7 +26,6 @@ rtl/gfh_seq_table_query.sv
 rtl/gfh_seq_table.sv
 rtl/gfh_seq_offer.sv
 rtl/gfh_seq_lost.sv
-rtl/gfh_seq_pkg.sv
 rtl/gfh_seq_compare.sv
 rtl/gfh_seq_decide.sv
 rtl/gfh_seq.sv

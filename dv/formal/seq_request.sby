@@ -18,7 +18,7 @@ smtbmc yices
 
 [script]
 offer: read_slang -D SYNTHESIS -D GFH_FORMAL -I rtl rtl/gfh_pkg.sv rtl/common/gfh_lowest_index.sv rtl/gfh_seq_offer.sv gfh_seq_offer_bound.sv --top gfh_seq_offer_bound
-table: read_slang -D SYNTHESIS -D GFH_FORMAL -I rtl rtl/gfh_pkg.sv rtl/common/gfh_lowest_index.sv rtl/gfh_seq_table_entries.sv rtl/gfh_seq_table_compare.sv rtl/gfh_seq_table_steps.sv rtl/gfh_seq_table_query.sv rtl/gfh_seq_table.sv rtl/gfh_seq_offer.sv rtl/gfh_seq_lost.sv rtl/gfh_seq_pkg.sv rtl/gfh_seq_compare.sv rtl/gfh_seq_decide.sv rtl/gfh_seq.sv gfh_seq_request.sv --top gfh_seq_request
+table: read_slang -D SYNTHESIS -D GFH_FORMAL -I rtl rtl/gfh_pkg.sv rtl/common/gfh_lowest_index.sv rtl/gfh_seq_pkg.sv rtl/gfh_seq_table_entries.sv rtl/gfh_seq_table_compare.sv rtl/gfh_seq_table_steps.sv rtl/gfh_seq_table_query.sv rtl/gfh_seq_table.sv rtl/gfh_seq_offer.sv rtl/gfh_seq_lost.sv rtl/gfh_seq_compare.sv rtl/gfh_seq_decide.sv rtl/gfh_seq.sv gfh_seq_request.sv --top gfh_seq_request
 offer: hierarchy -top gfh_seq_offer_bound
 table: hierarchy -top gfh_seq_request
 proc

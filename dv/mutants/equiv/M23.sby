@@ -13,7 +13,7 @@ depth 4
 smtbmc yices
 
 [script]
-read_slang -D SYNTHESIS -I rtl rtl/gfh_pkg.sv rtl/common/gfh_lowest_index.sv rtl/gfh_seq_table_entries.sv rtl/gfh_seq_table_compare.sv rtl/gfh_seq_table_steps.sv rtl/gfh_seq_table_query.sv rtl/gfh_seq_table.sv M23_check.sv --top m23_check
+read_slang -D SYNTHESIS -I rtl rtl/gfh_pkg.sv rtl/common/gfh_lowest_index.sv rtl/gfh_seq_pkg.sv rtl/gfh_seq_table_entries.sv rtl/gfh_seq_table_compare.sv rtl/gfh_seq_table_steps.sv rtl/gfh_seq_table_query.sv rtl/gfh_seq_table.sv M23_check.sv --top m23_check
 hierarchy -top m23_check
 proc
 flatten
