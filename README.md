@@ -142,23 +142,24 @@ gfh_hold carries 64 macros at full size (8 of `fakeram7_256x256` and 56 of `fake
 
 ## Known issues
 
-The tests that fail on the design as it stands are listed in `dv/known_failures.txt` with their reasons: the random runs `top_u.random.3`, `top_u.random_all.7`, `top_t.random.3`, `top_t.random_all.7` and `top_t.random_all.9`, whose counters differ from the counter model by a few counts not yet settled between the model and the design, and `top_t.server_length_misfit`, where the parts of a failed connection go out again on the new one out of sequence order. The issues below are known weaknesses, found by tests, proofs or reading, and parts not yet built.
+The tests that fail on the design as it stands are listed in `dv/known_failures.txt` with their reasons. The random runs `top_u.random.3`, `top_u.random_live.10`, `top_t.random.3`, `top_t.random_all.7` and `top_t.random_all.9` read counters that differ from the counter model by a few counts (about 20 percent of line A DUPLICATES in `random_live.10`), not yet settled between the model and the design. In `top_t.server_length_misfit` the parts of a failed connection go out again on the new one out of sequence order, because the retry pick takes the oldest work and, among requests that timed out together, the lowest table entry rather than the lowest sequence. The issues below are known weaknesses, found by tests, proofs or reading, and parts not yet built.
 
-- The output order proof (`make formal`, property 1) finds a trace from reset in which END_OF_SESSION leaves while the merge still holds an unreported run of lost sequences just below it, so that run's LOSS record is never sent. No simulation test reaches it. A second, bounded trace without END_OF_SESSION flushes a held run and a loss jump in the same cycle without moving `next`; whether the head can move back that far in the block is not established.
+- The claim-once proof of property 2 (`make formal`, on gfh_seq) is undecided. Its base case passes 4 cycles, and its induction step fails from states inside a table step and from states in which `next` passes a sequence and moves back below it without a retract or a new epoch, which the block never does but the harness does not yet rule out. Both failing proofs are listed in `dv/known_failures.txt`.
+- The gap request proof of property 4 finds a fault: gfh_seq_offer marks a due gap only in a cycle without another table edit, so edits every few cycles (fills that narrow the gap itself among them) hold the mark past GAP_WAIT + 16 cycles. The offer unit's own bound of 4 cycles over quiet cycles is proved. No top-level test has shown a wait past the bound, which the concurrent checker of the offer reports at the end of every run.
+- In `top_u.random_live.10` line A's copies of sequences 1,365 to 1,407 arrived about 200 cycles before line B's, in frames that passed, but line B's copies were delivered while the output waited for recovery at 1,147, and line A's were counted as duplicates some 1,100 cycles later. The output and its bytes are correct, but the first copy by stamp did not win.
 - In the build U random test on seed 2 (datagram 751, line B one cycle ahead), the output took sequences 751 to 754 and 759 to 761 from line B and 755 to 758 from line A, although every copy at or above the lowest claim of an open frame should wait for it. The output stays in order and the counter bound absorbs it, so no check fails.
-- In the build U random test on seed 3 (REQUEST_TIMEOUT 6,000, GAP_WAIT 1,200), 463 of 693 requests asked again for a range before the earlier request's deadline could have passed, for example 263+1 three times within 64 cycles. No check of the request stream catches it yet.
+- In the build U random test on seed 3 (REQUEST_TIMEOUT 6,000, GAP_WAIT 1,200), requests asked again for a range before the earlier request's deadline could have passed, for example 263+1 three times within 64 cycles. No check of the request stream catches it yet.
+- `top_u.r5_first_response_lost` passes, but a shift of one cycle in the request stream makes it end in a LOSS of 111 to 120, as registering the arbiter's learn output or gfh_rcv's offer input showed. Hold has no cell for the answers to an earlier request above `next`, so the block holds the replay stream back for good, and the answer to the request at `next` waits behind them on the same server while its deadline runs. The specification allows this outcome, the reference model does not, and the two are not yet reconciled.
+- By reading of the merge, a spill-loss run that reaches the head is never removed, also across a session change, so a later LOSS could in rare cases name a sequence that was delivered. No test reaches it.
 - By a reading of gfh_seq and gfh_arb_replay, a replay copy at or above the live head is classified DUPLICATE and so counted in replay DUPLICATES, which the Counters section counts under REPLAY_DROPS only. The random tests send no such copy, and no counter test covers it. A replay datagram dropped for lack of release buffer room, and a build T Data message that can never fit, count in no counter, which the specification does not settle.
-- A refused fill is listed again some cycles after the refusal, and touching gap entries are separate parts of a retry, as the specification and the protocol model now say. A request can therefore retire before its refused sequence is listed again, and the sequence is then requested as a new gap. The pipeline model with the relist took 851 s on a loaded machine, past the five-minute limit, and was not run on a quiet one. It leaves out refusals of line fills, refusals while a frame is open, more than one refusal per run and relists later than one cycle.
+- A refused fill is listed again some cycles after the refusal, and touching gap entries are separate parts of a retry, as the specification and the protocol model now say. A request can therefore retire before its refused sequence is listed again, and the sequence is then requested as a new gap. The pipeline model with the relist took 851 s on a loaded machine, past the five-minute limit, and was not run on a quiet one.
 - The equal-stamp correction covers one cycle. A first message that waits behind earlier small messages in its decoder leaves later than that, and a line B beat one cycle late can still lose to a line A message with a later stamp taken in the same cycle.
 - Only one earlier session is remembered, so after a third session is adopted a late datagram of the first could start a change.
-- The recovery unit test's random phase fails nine timing checks when the two newest directed tests run before it and shift its random stream: a request times out a few cycles before the deadline model's window. In `make test` the random phase runs before those two tests. The difference is not settled.
-- The random tests never reach LIVE, so their output is all stored or replayed.
-- Timing at 600 MHz is not met. The sequence window cut the gfh_seq cells by 14 percent, but `next_i` still reaches gfh_seq unregistered and the gap table still makes full-width compares, so gfh_seq misses by 561 ps. A registered merge boundary (frame resolution into a flop, `next` from its own register) passed the top-level tests but changed an ordering at the merge port that the store unit test catches, and is not in. Registered inputs of gfh_rcv met +247 ps in its unit run but made `top_u.r5_first_response_lost` fail over, and were taken back. Whole-block synthesis took 4,474 s against its 1,800-second budget in its last run. A fresh whole-block run was stopped for lack of memory on a shared machine.
-- `gfh_merge.sv` (about 1,330 lines), `gfh_rcv.sv` (about 1,460), `gfh_seq.sv` (about 1,000) and `gfh_seq_table.sv` (about 900) are past the size at which the house splits a module, and their comments are not yet trimmed to labels.
-- `make coverage` runs in CI but does not yet decide it. It fails while any run of `make test` fails, and three cover points are unhit: a replay frame with both an FCS and a UDP checksum fault, a speculative message carrying a riding COMMIT, and a request to server 3. No line or branch is excluded yet.
-- `make formal` runs in CI but does not yet decide it. The token bucket (property 3, with the bounds of review rows R9 and R14) and the switch to cut-through (property 5) are proved. Property 1 fails as above, and properties 2 and 4 have no proof. `gfh_rcv` does not elaborate with 8-bit sequences, so property 3 is proved at the full width with two request entries.
-- `.ci/run` took 2,327 s in its last run, over the half-hour aim, and has not been timed on a machine of its own.
-- The layout target `make pnr` is not built, and the synthesized netlist has not run a top-level test.
+- The block never sends a COMMIT riding on a message record; every commit is a record of its own, which the specification allows. The cover point of a riding commit is an ignore bin for that reason.
+- Timing at 600 MHz is not met after three rounds of restructuring; the synthesis table gives the best figure of each unit. gfh_seq misses by 513 ps because the decision needs `next` of its own cycle and the gap table applies the change in the cycle it arrives, gfh_merge by 595 ps from `hold_drain_i` into the start choice, gfh_arb by 215 ps after sizing on the equal-stamp order from line A into line B, and gfh_rcv by 62 ps into the REQUESTS counter. The arbiter's query and learn outputs still leave combinational logic. Whole-block synthesis took 4,474 s against its 1,800-second budget in its last run, which predates this restructuring, and was not run again, because a fresh run did not fit in the memory of the machine while other work ran on it.
+- `gfh_merge.sv` (about 950 lines, 360 of them logic statements and the rest ports, declarations and instance connections), `gfh_rcv.sv` (650 lines, about 300 of them instance connections) and `gfh_arb_line.sv` (695 lines, 110 of them ports) stay past the house size although each has been split into units of one job.
+- `.ci/run` took CI_TIME s in its last clean run.
+- Layout (`make pnr`) has run on two units only, gfh_out and gfh_rx, and the synthesized netlist of the whole block has not run a top-level test.
 
 ## Running the checks
 
