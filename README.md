@@ -68,6 +68,16 @@ Line and branch coverage of the RTL over the runs of `make test`, as `make cover
 
 No line or branch is excluded. Every cover point of the test plan is hit except the bin of a commit riding on a message, which is an ignore bin because the block never sends one. A run of a listed known failure leaves no coverage data and is not counted.
 
+The proofs of `make formal`, at an 8-bit sequence with the formal sizes of the package:
+
+| property | proof | units | result |
+|---|---|---|---|
+| 1, output order between recovery records | `merge_order` | gfh_merge | proved, k-induction at depth 12, 44 s |
+| 2, every accepted message delivered once or dropped as a copy | `seq_once` | gfh_seq | undecided, base case 4 cycles (listed known failure) |
+| 3, token bucket, tick period and requests in flight (R9, R14) | `rcv_bucket` | gfh_rcv, at the full sequence width | proved, 152 s |
+| 4, gap requested within GAP_WAIT + 16 cycles | `seq_request` | gfh_seq_offer, and gfh_seq with it | the offer bound of 4 quiet cycles proved, the whole check fails (listed known failure) |
+| 5, switch to cut-through | `merge_switch` | gfh_merge | proved, 9 s |
+
 Synthesis figures are from the OpenROAD flow at the slow corner after synthesis. Unit runs use `make synth DESIGN_NAME=<unit> UNIT_FILES=...`, and an input or output path of a unit run carries 30 percent of the period as external delay. Unit runs made on this machine while it was heavily loaded took far longer than their cell counts suggest, so their run times are not comparable.
 
 | unit or block | run | worst setup slack | notes |
@@ -158,7 +168,7 @@ The tests that fail on the design as it stands are listed in `dv/known_failures.
 - The block never sends a COMMIT riding on a message record; every commit is a record of its own, which the specification allows. The cover point of a riding commit is an ignore bin for that reason.
 - Timing at 600 MHz is not met after three rounds of restructuring; the synthesis table gives the best figure of each unit. gfh_seq misses by 513 ps because the decision needs `next` of its own cycle and the gap table applies the change in the cycle it arrives, gfh_merge by 595 ps from `hold_drain_i` into the start choice, gfh_arb by 215 ps after sizing on the equal-stamp order from line A into line B, and gfh_rcv by 62 ps into the REQUESTS counter. The arbiter's query and learn outputs still leave combinational logic. Whole-block synthesis took 4,474 s against its 1,800-second budget in its last run, which predates this restructuring, and was not run again, because a fresh run did not fit in the memory of the machine while other work ran on it.
 - `gfh_merge.sv` (about 950 lines, 360 of them logic statements and the rest ports, declarations and instance connections), `gfh_rcv.sv` (650 lines, about 300 of them instance connections) and `gfh_arb_line.sv` (695 lines, 110 of them ports) stay past the house size although each has been split into units of one job.
-- `.ci/run` took CI_TIME s in its last clean run.
+- `.ci/run` took 1,918 s in its last clean run, over its half-hour aim. The mutants finish last, about 22 minutes after they start, and they wait about 10 minutes for the store testbench to build so that they can share its compiled objects.
 - Layout (`make pnr`) has run on two units only, gfh_out and gfh_rx, and the synthesized netlist of the whole block has not run a top-level test.
 
 ## Running the checks
@@ -186,7 +196,7 @@ A test that fails on the design as it stands is listed in `dv/known_failures.txt
 
 The mutants are deliberate test bugs, each planted alone in a copy of the tree. Every row is killed by the test named in it or proved equivalent to the design, the six rows of the top-level tests (M01, M02, M11, M16, M25 and M30) each by its own top-level test. M07, M19 and M23 are proved by SymbiYosys proofs that the changed reset value is never read before a write, and M08 and M24 by eqy, each with its proof in `dv/mutants/equiv/`. M05 is waived with its reason in `dv/mutants/waived.txt`.
 
-The tools are Verilator 5.052, slang, Yosys with `read_slang`, eqy and SymbiYosys, Icarus Verilog, gcc for the register header check, the OpenROAD flow and Verible for formatting. `.ci/run` installs tshark (Debian package `tshark`) for the request decode and ccache, which shares compiled testbench objects between `make test` and `make mutants`. It then runs the test command, `make coverage` and `make formal`, with `make mutants` beside them, and fails if any of the four fails. In a clean clone with an empty HOME on 8 cores, `.ci/run` took CI_TIME s. `make model` uses rumur (Debian package `rumur`).
+The tools are Verilator 5.052, slang, Yosys with `read_slang`, eqy and SymbiYosys, Icarus Verilog, gcc for the register header check, the OpenROAD flow and Verible for formatting. `.ci/run` installs tshark (Debian package `tshark`) for the request decode and ccache, which shares compiled testbench objects between `make test` and `make mutants`. It then runs the test command, `make coverage` and `make formal`, with `make mutants` beside them, and fails if any of the four fails. In a clean clone with an empty HOME on 8 cores, `.ci/run` took 1,918 s (another, lighter job shared the machine for its last 20 minutes). `make model` uses rumur (Debian package `rumur`).
 
 ## Repository
 
