@@ -167,8 +167,7 @@ module gfh_merge_record
   // for a cycle, and END_OF_SESSION would otherwise leave ahead of the run's LOSS.
   assign end_due = session_q && event_q.end_of_session && (event_q.seq == next_i);
   assign session_open = session_q && !event_q.end_of_session && !session_hold_i;
-  assign session_due = session_q && (event_q.end_of_session ? (event_q.seq == next_i) :
-      !session_hold_i);
+  assign session_due = end_due || session_open;
 
   always_comb begin
     record_o = '0;
