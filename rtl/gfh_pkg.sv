@@ -15,8 +15,14 @@ package gfh_pkg;
   localparam int unsigned SEQ_WIDTH = 64;
   localparam int unsigned GAP_ENTRIES = 32;
   localparam int unsigned OUTSTANDING = 8;
+`ifdef GFH_HOLD_REDUCED
+  // Reduced hold for the unit layout, which cannot route the full map
+  localparam int unsigned HOLD_WINDOW = 256;
+  localparam int unsigned HOLD_CELLS = 256;
+`else
   localparam int unsigned HOLD_WINDOW = 1024;
   localparam int unsigned HOLD_CELLS = 1024;
+`endif
   localparam int unsigned SERVERS = 4;
   localparam int unsigned STAMP_WIDTH = 32;
 `endif
