@@ -1949,6 +1949,8 @@ Each counter is a 32-bit read-only event count that is zero after reset, is neve
 
 Each receiver has a block of counters, line A at 0x400, line B at 0x440 and the replay receiver at 0x480. A frame that is dropped or fails is counted once, under the first cause in the order of the table. In build T the replay block counts Data messages from the TCP stream as its frames, and its header, checksum and filter counters stay zero.
 
+Replayed messages enter the block through the release buffer of 256 beats of 16 bytes. A replay datagram (in build T, a Data message) that has passed every check but that the release buffer cannot take, either for want of room when it arrives or because its messages need more than 256 beats, is dropped whole. It counts under DATAGRAMS, each of its messages counts once under REPLAY_REFUSALS, and none of them counts under DUPLICATES or REPLAY_DROPS, because none was classified.
+
 .. list-table::
    :header-rows: 1
    :widths: 10 24 66
@@ -2052,7 +2054,7 @@ The recovery counters sit at 0x500.
      - Replay messages dropped (at or above the live head, outside the hold window, already delivered, declared lost, or of an old session).
    * - 0x534
      - REPLAY_REFUSALS
-     - Replay messages refused because hold had no cell for them.
+     - Replay messages refused because hold had no cell for them, or because the release buffer could not take their datagram.
    * - 0x538
      - DRAM_ERRORS
      - DRAM responses other than OKAY.

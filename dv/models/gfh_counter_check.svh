@@ -155,7 +155,8 @@ task automatic compare_counters(const ref rx_counts_t rx[3], const ref recovery_
 endtask
 
 // Every counter at the end of a random test, once the lines have gone quiet. The counters
-// restart at the last reset, and so does the model.
+// restart at the last reset, and so does the model. Each build gives its own counter model
+// through new_counter_model.
 task automatic check_random_counters(bit tcp_replay);
   rx_counts_t rx[3];
   recovery_counts_t recovery, low, high;
@@ -163,7 +164,7 @@ task automatic check_random_counters(bit tcp_replay);
   $display("[%0d] counters at the end of the test", cycle);
   while (!(line_a.idle() && line_b.idle())) repeat (8) @(posedge clk);
   read_settled_counters(rx, recovery);
-  counters = new(refmodel);
+  counters = new_counter_model();
   counters.line_group = '{GROUP_A, GROUP_B};
   counters.line_port = '{PORT_A, PORT_B};
   counters.tcp_replay = tcp_replay;
@@ -173,18 +174,28 @@ task automatic check_random_counters(bit tcp_replay);
   compare_counters(rx, recovery, low, high, reason, '0, 1'b1);
 endtask
 
-// Trace one counter for diagnosis: each change, with the frames that ended just before it
-logic [11:0] trace_address;
+// Trace one counter for diagnosis: each change, with the frames that ended just before it and,
+// with +counter_trace_also, a second register read right after it
+logic [11:0] trace_address, trace_also_address;
 initial
   if ($value$plusargs("counter_trace=%h", trace_address)) begin
-    logic [31:0] value, previous;
+    logic [31:0] value, previous, also;
+    bit with_also = $value$plusargs("counter_trace_also=%h", trace_also_address);
     previous = 0;
     wait (reset_count != 0 && !in_reset);
+
+    // Start once a session is adopted, because reads ahead of the join would delay its writes
+    // and so move the whole run
+    while (refmodel.phase != PHASE_ACTIVE) @(posedge clk);
     forever begin
       counter_read(trace_address, value);
       if (value != previous) begin
         $display("[%0d] trace: counter %h from %0d to %0d, output at %0d", cycle, trace_address,
                  previous, value, refmodel.next_seq);
+        if (with_also) begin
+          counter_read(trace_also_address, also);
+          $display("[%0d] trace:   register %h reads %h", cycle, trace_also_address, also);
+        end
         foreach (refmodel.frames[i])
         if (refmodel.frames[i].ended() && refmodel.frames[i].last_cycle + 40 > cycle)
           $display("[%0d] trace:   %s ended at %0d, time %0d", cycle,

@@ -55,11 +55,18 @@ class gfh_counter_model;
   bit vlan_check;
   int vlan_id;
 
+  // Replay release buffer
+  localparam int RELEASE_BEATS = 256;
+  localparam int RELEASE_BEAT_BYTES = 16;
+
   // Requests before this cycle belong to an earlier period
   u64_t count_from;
 
   // Build T carries replay as Data messages of a TCP stream, not as frames
   bit tcp_replay;
+
+  // Log every message's verdict for diagnosis (+counter_log)
+  bit log_messages;
 
   function new(gfh_refmodel model);
     this.model = model;
@@ -67,6 +74,7 @@ class gfh_counter_model;
     vlan_id = 0;
     count_from = 0;
     tcp_replay = 1'b0;
+    log_messages = $test$plusargs("counter_log");
   endfunction
 
   // Receiver verdict of one frame, in the order of the counter table
@@ -168,7 +176,7 @@ class gfh_counter_model;
       // frame that fails at its end has had its messages classified as it arrived.
       if (frame.dgram == null || frame.dgram.kind != DG_DATA || !(verdict == RX_PASSED
           || (frame.source != SRC_REPLAY
-          && verdict inside {RX_FAIL_FCS, RX_FAIL_CHECKSUM, RX_FAIL_FRAMING})))
+          && verdict inside {RX_FAIL_FCS, RX_FAIL_CHECKSUM, RX_FAIL_FRAMING})) || never_fits(frame))
         continue;
       foreach (frame.dgram.messages[m]) begin
         u64_t seq = frame.wire_seq + u64_t'(m);
@@ -183,8 +191,32 @@ class gfh_counter_model;
                 frame, model.delivered[id][seq]
             )))
           counts[RX_DUPLICATES]++;
+        if (log_messages) log_message(frame, m);
       end
     end
+  endfunction
+
+  // Log the verdict on one copy next to the copy that was delivered
+  function void log_message(gfh_frame frame, int index);
+    u64_t seq = frame.wire_seq + u64_t'(index);
+    session_t id = frame.dgram.session;
+    gfh_copy winner;
+    string verdict;
+    if (!model.delivered.exists(id) || !model.delivered[id].exists(seq)) begin
+      $display("counter log: %s seq %0d claim %0d stamp %0d: not delivered", frame.describe(), seq,
+               claim_cycle(frame), frame.source == SRC_REPLAY ? frame.last_cycle :
+               frame.message_stamp_cycle(index));
+      return;
+    end
+    winner = model.delivered[id][seq];
+    if (winner.frame == frame) return;
+    if (claimed_before(frame, index)) verdict = "duplicate, claimed before";
+    else if (overtaken(frame, winner)) verdict = "duplicate, overtaken";
+    else verdict = "not counted, claimed first but another copy was delivered";
+    $display("counter log: %s seq %0d claim %0d stamp %0d ended %0d: %s (delivered %s claim %0d)",
+             frame.describe(), seq, claim_cycle(frame), frame.source == SRC_REPLAY ?
+             frame.last_cycle : frame.message_stamp_cycle(index), frame.last_cycle, verdict,
+             winner.frame.describe(), claim_cycle(winner.frame));
   endfunction
 
   // A line frame claims its whole range from the stamp of its first message, since copies of
@@ -194,13 +226,43 @@ class gfh_counter_model;
     return frame.message_stamp_cycle(0);
   endfunction
 
-  // Whether another good copy of a message claimed it first, by claim and then by source
+  // Whether a replay answer needs more than the release buffer holds, so that it is refused
+  // whole before any of its messages is classified
+  function bit never_fits(gfh_frame frame);
+    int beats = 0;
+    if (frame.source != SRC_REPLAY || frame.dgram == null || frame.dgram.kind != DG_DATA)
+      return 1'b0;
+    foreach (frame.dgram.messages[m]) begin
+      int length = frame.dgram.messages[m].data.size();
+      beats += length == 0 ? 1 : (length - 1) / RELEASE_BEAT_BYTES + 1;
+    end
+    return beats > RELEASE_BEATS;
+  endfunction
+
+  // Messages of passed frames of a source that were refused whole
+  function u64_t refused_whole(source_e source);
+    u64_t count = 0;
+    foreach (model.frames[i])
+    if (model.frames[i].source == source && model.frames[i].ended()
+          && classify(model.frames[i]) == RX_PASSED && never_fits(model.frames[i]))
+      count += u64_t'(model.frames[i].dgram.messages.size());
+    return count;
+  endfunction
+
+  // Whether another good copy of a message claimed it first, by claim and then by source. A
+  // replay copy that was not delivered was refused or dropped, so it was never accepted and a
+  // later copy is not its duplicate. Which replay copies hold refused depends on its cells,
+  // which the model does not follow, so the delivered copy tells.
   function bit claimed_before(gfh_frame frame, int index);
     u64_t seq = frame.wire_seq + u64_t'(index);
     u64_t claim = claim_cycle(frame);
-    foreach (model.copies[frame.dgram.session][seq][k]) begin
-      gfh_copy other = model.copies[frame.dgram.session][seq][k];
+    session_t id = frame.dgram.session;
+    foreach (model.copies[id][seq][k]) begin
+      gfh_copy other = model.copies[id][seq][k];
       if (other.frame == frame || !other.frame.good()) continue;
+      if (other.frame.source == SRC_REPLAY && !(model.delivered.exists(id)
+          && model.delivered[id].exists(seq) && model.delivered[id][seq] == other))
+        continue;
       if (claim_cycle(
               other.frame
           ) < claim || (claim_cycle(
@@ -372,6 +434,10 @@ class gfh_counter_model;
         continue;
       end
       if (verdict != RX_PASSED || frame.dgram.kind != DG_DATA) continue;
+      if (never_fits(frame)) begin
+        counts[RC_REPLAY_REFUSALS] += u64_t'(frame.dgram.messages.size());
+        continue;
+      end
       foreach (frame.dgram.messages[m]) begin
         u64_t seq = frame.wire_seq + u64_t'(m);
         session_t id = frame.dgram.session;
@@ -389,8 +455,9 @@ class gfh_counter_model;
 
   // Bounds for the counters that a random test cannot predict exactly, each with its reason.
   // low holds the exact predictions on entry.
-  function void bound_random(u64_t timeout, ref recovery_counts_t low, ref recovery_counts_t high,
-                             ref string reason[RECOVERY_COUNTERS]);
+  virtual function void bound_random(u64_t timeout, ref recovery_counts_t low,
+                                     ref recovery_counts_t high,
+                                     ref string reason[RECOVERY_COUNTERS]);
     u64_t line_frames = 0, failed_messages = 0, replay_lost = 0, replay_late = 0;
     u64_t open_at_deadline = 0, failovers = low[RC_FAILOVERS];
     u64_t failed_frames = 0, surely_released = 0;
@@ -410,7 +477,7 @@ class gfh_counter_model;
         end
         continue;
       end
-      if (verdict != RX_PASSED) continue;
+      if (verdict != RX_PASSED || never_fits(frame)) continue;
       foreach (frame.dgram.messages[m]) begin
         u64_t seq = frame.wire_seq + u64_t'(m);
         session_t id = frame.dgram.session;
@@ -462,7 +529,7 @@ class gfh_counter_model;
     low[RC_REPLAY_DROPS] = low[RC_REPLAY_DROPS] - replay_late;
 
     reason[RC_REPLAY_REFUSALS] = "hold runs out of cells only under load the model does not follow";
-    high[RC_REPLAY_REFUSALS] = replay_late;
+    high[RC_REPLAY_REFUSALS] = low[RC_REPLAY_REFUSALS] + replay_late;
   endfunction
 
   // Whether the copy that was delivered had ended before a cycle, so its sequence was claimed

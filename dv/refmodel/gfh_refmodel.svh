@@ -66,6 +66,9 @@ class gfh_refmodel;
   u64_t loss_margin;
   u64_t join_margin;
 
+  // Log every record with the copy it came from (+record_log)
+  bit log_records;
+
   // Spill ring sizes as written, for the room bound of a full-ring drop
   u64_t spill_data_bytes;
   u64_t spill_index_entries;
@@ -132,6 +135,7 @@ class gfh_refmodel;
     allow_spill_loss = 1'b0;
     loss_margin = 64;
     join_margin = 8;
+    log_records = $test$plusargs("record_log");
     errors = 0;
     reset();
   endfunction
@@ -350,6 +354,9 @@ class gfh_refmodel;
   function void record(gfh_record record);
     out_user_t user = record.user;
     last_record_cycle = record.taken_cycle;
+    if (log_records)
+      $display("[%0d] record log: %s from %s", valid_cycle(record), record.describe(),
+               user.kind == REC_MESSAGE ? describe_copy(user) : "-");
 
     // Stop checking a stream that has gone far off, so a broken design cannot stall the run
     if (errors > 200) return;

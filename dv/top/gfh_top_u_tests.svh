@@ -1606,6 +1606,9 @@ task run();
     "cover_replay_fcs_checksum": test_cover_replay_fcs_checksum();
     "cover_server_3": test_cover_server_3();
     "random_live": test_random_live();
+    "counter_replay_at_head": test_counter_replay_at_head();
+    "counter_replay_never_fits": test_counter_replay_never_fits();
+    "counter_first_copy_after_hold": test_counter_first_copy_after_hold();
     default: check(1'b0, $sformatf("test %s exists", test_name));
   endcase
   end_test();

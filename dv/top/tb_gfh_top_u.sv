@@ -133,12 +133,14 @@ module tb_gfh_top_u;
   bit forward_requests = 1'b1;
 
   `include "gfh_top_u_harness.svh"
+  `include "gfh_top_u_counters.svh"
 
   // Tests live in a class so that the simulator keeps each one a separate routine
   class gfh_top_u_tests;
     `include "gfh_top_u_steps.svh"
     `include "gfh_top_u_tests.svh"
     `include "gfh_top_u_model_tests.svh"
+    `include "gfh_top_counter_tests.svh"
   endclass
 
   gfh_top_u_tests env;

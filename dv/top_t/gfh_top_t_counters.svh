@@ -116,6 +116,17 @@ class gfh_counter_model_t extends gfh_counter_model;
     return count;
   endfunction
 
+  // FAILOVERS follows the connection exactly, so the bound of build U does not apply
+  virtual function void bound_random(u64_t timeout, ref recovery_counts_t low,
+                                     ref recovery_counts_t high,
+                                     ref string reason[RECOVERY_COUNTERS]);
+    u64_t moves = low[RC_FAILOVERS];
+    super.bound_random(timeout, low, high, reason);
+    reason[RC_FAILOVERS] = "";
+    low[RC_FAILOVERS] = moves;
+    high[RC_FAILOVERS] = moves;
+  endfunction
+
   // TIMEOUTS is bounded by the test, and FAILOVERS follows the connection
   virtual function void predict_recovery(int unsigned dram_errors, output recovery_counts_t counts);
     u64_t low, high;
@@ -126,3 +137,9 @@ class gfh_counter_model_t extends gfh_counter_model;
   endfunction
 
 endclass
+
+// Counter model of build T for the shared checks
+function automatic gfh_counter_model new_counter_model();
+  gfh_counter_model_t model = new(refmodel);
+  return model;
+endfunction

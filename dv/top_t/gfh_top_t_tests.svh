@@ -1099,6 +1099,9 @@ task run();
     "latency_line_a": test_latency_line_a();
     "drain": test_drain();
     "cover_server_3": test_cover_server_3();
+    "counter_replay_at_head": test_counter_replay_at_head();
+    "counter_replay_never_fits": test_counter_replay_never_fits();
+    "counter_first_copy_after_hold": test_counter_first_copy_after_hold();
     default: check(1'b0, $sformatf("test %s exists", test_name));
   endcase
   end_test();

@@ -1,0 +1,174 @@
+// Counter tests of both builds
+
+// Predict the counters with a fresh model of the build
+function void use_counter_model();
+  counters = new_counter_model();
+  counters.line_group = '{GROUP_A, GROUP_B};
+  counters.line_port = '{PORT_A, PORT_B};
+endfunction
+
+// Messages of the replay copies that ended before the first line copy of their sequence began
+function int replay_ahead_of_lines(gfh_datagram dgram);
+  int count = 0;
+  foreach (dgram.messages[m]) begin
+    u64_t seq = dgram.seq + u64_t'(m);
+    gfh_copy line_copy = refmodel.first_line_copy(dgram.session, seq);
+    foreach (refmodel.copies[dgram.session][seq][k])
+      if (refmodel.copies[dgram.session][seq][k].frame.source == SRC_REPLAY
+          && refmodel.copies[dgram.session][seq][k].frame.good() && line_copy != null
+          && refmodel.copies[dgram.session][seq][k].frame.last_cycle < line_copy.frame.first_cycle)
+        count++;
+  end
+  return count;
+endfunction
+
+// Read the replay counters that a test names and compare them with the model
+task check_replay_drop_counters(string name);
+  rx_counts_t rx[3], expected_rx;
+  recovery_counts_t recovery, expected;
+  wait_lines_idle();
+  while (!replay_idle()) wait_cycles(8);
+  wait_cycles(200);
+  read_counters(rx, recovery);
+  counters.predict_receiver(SRC_REPLAY, expected_rx);
+  counters.predict_recovery(dram.write_errors_sent, expected);
+  $display("[%0d] %s: replay DUPLICATES %0d, REPLAY_DROPS %0d, REPLAY_REFUSALS %0d; model %0d, %0d, %0d",
+           cycle, name, rx[SRC_REPLAY][RX_DUPLICATES], recovery[RC_REPLAY_DROPS],
+           recovery[RC_REPLAY_REFUSALS], expected_rx[RX_DUPLICATES], expected[RC_REPLAY_DROPS],
+           expected[RC_REPLAY_REFUSALS]);
+  check(rx[SRC_REPLAY][RX_DUPLICATES] == expected_rx[RX_DUPLICATES], $sformatf(
+        "%s: replay DUPLICATES reads %0d, expected %0d", name, rx[SRC_REPLAY][RX_DUPLICATES],
+        expected_rx[RX_DUPLICATES]));
+  check(recovery[RC_REPLAY_DROPS] == expected[RC_REPLAY_DROPS], $sformatf(
+        "%s: REPLAY_DROPS reads %0d, expected %0d", name, recovery[RC_REPLAY_DROPS],
+        expected[RC_REPLAY_DROPS]));
+  check(recovery[RC_REPLAY_REFUSALS] == expected[RC_REPLAY_REFUSALS], $sformatf(
+        "%s: REPLAY_REFUSALS reads %0d, expected %0d", name, recovery[RC_REPLAY_REFUSALS],
+        expected[RC_REPLAY_REFUSALS]));
+endtask
+
+// A replay answer runs past the live head. Line A and line B lose a datagram of two messages,
+// carry the next one, and the server answers the request with those three and the three
+// messages after them, which no line has sent yet. Those three are at or above the head, so
+// they count under REPLAY_DROPS alone. The copy of the delivered one counts there and under
+// replay DUPLICATES.
+task test_counter_replay_at_head();
+  gfh_datagram lost, carried, ahead;
+  start();
+  use_counter_model();
+  foreach (farm.servers[i]) farm.servers[i].overshoot = 4;
+  go_live();
+  wait_lines_idle();
+  wait_cycles(500);
+
+  // Lose one datagram on both lines and carry the next
+  lost = publisher.datagram_of('{40, 40});
+  carried = publisher.datagram_of('{40});
+  ahead = publisher.datagram_of('{40, 40, 40});
+  $display("[%0d] lost %0d+2, carried %0d+1, ahead %0d+3", cycle, lost.seq, carried.seq, ahead.seq);
+  send_both(carried, cycle);
+  wait_next(carried.seq + 1, 100_000);
+  while (!replay_idle()) wait_cycles(8);
+  wait_cycles(500);
+
+  // The lines bring the messages that replay sent ahead of them
+  send_both(ahead, cycle);
+  feed(5, 3, 200);
+  expect_complete(100_000);
+  check(farm.log.size() == 1 && farm.log[0].first == lost.seq && farm.log[0].count == 2,
+        $sformatf("one request, for %0d+2 (%0d requests)", lost.seq, farm.log.size()));
+  check(replay_ahead_of_lines(ahead) == 3, $sformatf(
+        "replay carried the three messages above the head before the lines (%0d)",
+        replay_ahead_of_lines(ahead)));
+  check_replay_drop_counters("replay past the head");
+  check_counters();
+endtask
+
+// A replay answer whose messages need more than the 256 beats of the release buffer can never
+// be taken. Both lines lose two one-byte messages and carry 300 more after them, and the server
+// answers the request with all 302 in one datagram. The answer is dropped whole, each of its
+// messages counts under REPLAY_REFUSALS alone, and the retry after the deadline, answered
+// without the overshoot, fills the gap.
+task test_counter_replay_never_fits();
+  gfh_datagram lost, carried[$];
+  int requests_before;
+  start(4'b0011, 6_000);
+  use_counter_model();
+  go_live();
+  wait_lines_idle();
+  wait_cycles(2_000);
+
+  // Lose two messages on both lines, then carry 300 in datagrams of 20, all published before
+  // the request so that the answer holds them
+  foreach (farm.servers[i]) farm.servers[i].overshoot = 300;
+  requests_before = farm.log.size();
+  lost = publisher.datagram_of('{1, 1});
+  for (int i = 0; i < 15; i++) begin
+    int ones[$];
+    repeat (20) ones.push_back(1);
+    carried.push_back(publisher.datagram_of(ones));
+  end
+  $display("[%0d] %0d+2 lost on both lines, 300 one-byte messages after them", cycle, lost.seq);
+  foreach (carried[i]) begin
+    send_both(carried[i], cycle);
+    wait_cycles(200);
+    if (farm.log.size() > requests_before)
+      foreach (farm.servers[n]) farm.servers[n].overshoot = 0;
+  end
+  foreach (farm.servers[n]) farm.servers[n].overshoot = 0;
+  feed(5, 3, 200);
+  expect_complete(200_000);
+  check(farm.log.size() - requests_before == 2, $sformatf(
+        "the gap was asked for twice (%0d requests)", farm.log.size() - requests_before));
+  check(counters.refused_whole(SRC_REPLAY) == 302, $sformatf(
+        "the model finds 302 messages in answers that never fit (%0d)",
+        counters.refused_whole(SRC_REPLAY)));
+  check(refmodel.losses == 0, "no LOSS");
+  check_replay_drop_counters("answer that never fits");
+  check_counters();
+endtask
+
+// Line B runs 200 cycles behind line A while the output waits for a slow server. Datagrams
+// lost on both lines leave line A's next message AHEAD and held, with more of line A behind
+// it. Then line B runs 900 cycles behind and line A's frame fails, so line A waits for line B
+// to fill its range. Every copy of line A that passed has the earlier stamp, so line A's copy
+// of every sequence that both lines carried in passed frames is delivered.
+task test_counter_first_copy_after_hold();
+  int carried = 0;
+  start(4'b0011, 6_000);
+  use_counter_model();
+  refmodel.strict_source = 1'b1;
+  refmodel.stop_on_error = 1'b0;
+  go_live();
+  wait_lines_idle();
+  model_b.skew = 200;
+  for (int round = 0; round < 6; round++) begin
+    void'(publisher.datagram(3));
+    for (int i = 0; i < 6; i++) begin
+      send_both(publisher.datagram(rng.range(2, 10)), cycle);
+      carried++;
+      wait_cycles(rng.range(60, 300));
+    end
+  end
+  $display("[%0d] %0d datagrams on both lines, line B 200 cycles behind, 6 lost on both", cycle,
+           carried);
+
+  // Line A's frame fails its checksum and line B, 900 cycles behind, fills its range
+  model_b.skew = 900;
+  for (int round = 0; round < 4; round++) begin
+    gfh_datagram failing = publisher.datagram(5);
+    line_a.schedule(model_a.frame(failing, cycle, 1'b0, 1'b1));
+    line_b.schedule(model_b.frame(failing, cycle));
+    wait_cycles(100);
+    for (int i = 0; i < 4; i++) begin
+      send_both(publisher.datagram(rng.range(4, 10)), cycle);
+      wait_cycles(rng.range(80, 200));
+    end
+    wait_lines_idle();
+  end
+  model_b.skew = 0;
+  feed(5, 3, 200);
+  expect_complete(400_000);
+  check(refmodel.losses == 0, "no LOSS");
+  check_counters();
+endtask
