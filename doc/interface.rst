@@ -2054,7 +2054,7 @@ The recovery counters sit at 0x500.
      - Replay messages dropped (at or above the live head, outside the hold window, already delivered, declared lost, or of an old session).
    * - 0x534
      - REPLAY_REFUSALS
-     - Replay messages refused because hold had no cell for them, or because the release buffer could not take their datagram.
+     - Replay messages refused because hold had no cell for them, or because the release buffer could not take their datagram. A replay copy that arrives after a store refused an earlier copy of its sequence, and before that sequence is listed again, is dropped and counted here too, since no copy of it has been accepted.
    * - 0x538
      - DRAM_ERRORS
      - DRAM responses other than OKAY.

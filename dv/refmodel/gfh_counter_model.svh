@@ -460,7 +460,7 @@ class gfh_counter_model;
                                      ref string reason[RECOVERY_COUNTERS]);
     u64_t line_frames = 0, failed_messages = 0, replay_lost = 0, replay_late = 0;
     u64_t open_at_deadline = 0, failovers = low[RC_FAILOVERS];
-    u64_t failed_frames = 0, surely_released = 0;
+    u64_t failed_frames = 0, surely_released = 0, fills = 0;
 
     // Line frames, messages of failed line frames and replay messages that were not delivered
     foreach (model.frames[i]) begin
@@ -469,7 +469,10 @@ class gfh_counter_model;
       if (!frame.ended() || frame.dgram == null || frame.dgram.kind != DG_DATA) continue;
       verdict = classify(frame);
       if (frame.source != SRC_REPLAY) begin
-        if (verdict inside {RX_PASSED, RX_FAIL_FCS, RX_FAIL_CHECKSUM, RX_FAIL_FRAMING}) line_frames++;
+        if (verdict inside {RX_PASSED, RX_FAIL_FCS, RX_FAIL_CHECKSUM, RX_FAIL_FRAMING}) begin
+          line_frames++;
+          fills += u64_t'(frame.dgram.messages.size());
+        end
         if (verdict inside {RX_FAIL_FCS, RX_FAIL_CHECKSUM, RX_FAIL_FRAMING}) begin
           failed_messages += u64_t'(frame.dgram.messages.size());
           failed_frames++;
@@ -478,6 +481,7 @@ class gfh_counter_model;
         continue;
       end
       if (verdict != RX_PASSED || never_fits(frame)) continue;
+      fills += u64_t'(frame.dgram.messages.size());
       foreach (frame.dgram.messages[m]) begin
         u64_t seq = frame.wire_seq + u64_t'(m);
         session_t id = frame.dgram.session;
@@ -509,6 +513,12 @@ class gfh_counter_model;
     reason[RC_GAPS_OPENED] = "a gap listed for a while behind a reordered, late or failed line frame, or listed again after a failed fill or a refusal, is counted as well";
     high[RC_GAPS_OPENED] = low[RC_GAPS_OPENED] + line_frames + failed_messages + replay_lost;
 
+    reason[RC_GAP_MERGES] = "the gap table fills when answers come back out of order or partly lost, which the model does not follow";
+    high[RC_GAP_MERGES] = high[RC_GAPS_OPENED];
+
+    reason[RC_GAP_SPLITS_REFUSED] = reason[RC_GAP_MERGES];
+    high[RC_GAP_SPLITS_REFUSED] = fills;
+
     reason[RC_RETRIES] = "a sequence listed again after a refusal is asked for again without a timeout";
     low[RC_RETRIES] = failovers;
 
@@ -525,7 +535,7 @@ class gfh_counter_model;
     reason[RC_FAILOVERS] = "the parts of one range may move to the next server together";
     low[RC_FAILOVERS] = failovers != 0 ? 1 : 0;
 
-    reason[RC_REPLAY_DROPS] = "a replay message that hold had no cell for is counted under REPLAY_REFUSALS instead";
+    reason[RC_REPLAY_DROPS] = "a replay message that hold had no cell for, or that came after a refused copy before its sequence was listed again, is counted under REPLAY_REFUSALS instead";
     low[RC_REPLAY_DROPS] = low[RC_REPLAY_DROPS] - replay_late;
 
     reason[RC_REPLAY_REFUSALS] = "hold runs out of cells only under load the model does not follow";

@@ -85,62 +85,60 @@ task test_counter_replay_at_head();
 endtask
 
 // A replay answer whose messages need more than the 256 beats of the release buffer can never
-// be taken. Both lines lose two one-byte messages and carry 300 more after them, and the server
-// answers the request with all 302 in one datagram. The answer is dropped whole, each of its
-// messages counts under REPLAY_REFUSALS alone, and the retry after the deadline, answered
-// without the overshoot, fills the gap.
+// be taken. Both lines lose a datagram of 300 one-byte messages, and the server answers the
+// request for all of them with one datagram. The answer is dropped whole and each of its
+// messages counts under REPLAY_REFUSALS alone. PACE_BURST then drops to 100, so the retries ask
+// for parts whose answers fit.
 task test_counter_replay_never_fits();
-  gfh_datagram lost, carried[$];
+  gfh_datagram lost;
+  int ones[$];
   int requests_before;
-  start(4'b0011, 6_000);
+  u64_t limit;
+  start();
   use_counter_model();
+  write(REG_PACE_RATE, 512);
+  write(REG_PACE_BURST, 512);
   go_live();
   wait_lines_idle();
   wait_cycles(2_000);
 
-  // Lose two messages on both lines, then carry 300 in datagrams of 20, all published before
-  // the request so that the answer holds them
-  foreach (farm.servers[i]) farm.servers[i].overshoot = 300;
+  // Lose 300 one-byte messages on both lines and reveal the gap with the next datagram
+  repeat (300) ones.push_back(1);
+  lost = publisher.datagram_of(ones);
   requests_before = farm.log.size();
-  lost = publisher.datagram_of('{1, 1});
-  for (int i = 0; i < 15; i++) begin
-    int ones[$];
-    repeat (20) ones.push_back(1);
-    carried.push_back(publisher.datagram_of(ones));
-  end
-  $display("[%0d] %0d+2 lost on both lines, 300 one-byte messages after them", cycle, lost.seq);
-  foreach (carried[i]) begin
-    send_both(carried[i], cycle);
-    wait_cycles(200);
-    if (farm.log.size() > requests_before)
-      foreach (farm.servers[n]) farm.servers[n].overshoot = 0;
-  end
-  foreach (farm.servers[n]) farm.servers[n].overshoot = 0;
-  feed(5, 3, 200);
-  expect_complete(200_000);
-  check(farm.log.size() - requests_before == 2, $sformatf(
-        "the gap was asked for twice (%0d requests)", farm.log.size() - requests_before));
-  check(counters.refused_whole(SRC_REPLAY) == 302, $sformatf(
-        "the model finds 302 messages in answers that never fit (%0d)",
+  $display("[%0d] %0d+300 of one byte each lost on both lines", cycle, lost.seq);
+  send_both(publisher.datagram(3), cycle);
+  limit = cycle + 20_000;
+  while (farm.log.size() == requests_before && cycle < limit) wait_cycles(1);
+  write(REG_PACE_BURST, 100);
+  feed(10, 3, 300);
+  expect_complete(300_000);
+  check(farm.log.size() > requests_before && farm.log[requests_before].first == lost.seq
+        && farm.log[requests_before].count == 300, $sformatf(
+        "the first request asks for %0d+300", lost.seq));
+  check(counters.refused_whole(SRC_REPLAY) == 300, $sformatf(
+        "the model finds 300 messages in answers that never fit (%0d)",
         counters.refused_whole(SRC_REPLAY)));
   check(refmodel.losses == 0, "no LOSS");
   check_replay_drop_counters("answer that never fits");
   check_counters();
 endtask
 
-// Line B runs 200 cycles behind line A while the output waits for a slow server. Datagrams
-// lost on both lines leave line A's next message AHEAD and held, with more of line A behind
-// it. Then line B runs 900 cycles behind and line A's frame fails, so line A waits for line B
-// to fill its range. Every copy of line A that passed has the earlier stamp, so line A's copy
-// of every sequence that both lines carried in passed frames is delivered.
+// A late join leaves the block catching up and spilling while line B runs 200 cycles behind
+// line A. Datagrams lost on both lines leave line A's next message AHEAD and held, with more of
+// line A behind it. Then line B runs 900 cycles behind and line A's frame fails, so line A waits
+// for line B to fill its range. Every copy of line A that passed has the earlier stamp, so line
+// A's copy of every sequence that both lines carried in passed frames is delivered, and the
+// line counters follow.
 task test_counter_first_copy_after_hold();
+  gfh_counter_model build = new_counter_model();
   int carried = 0;
-  start(4'b0011, 6_000);
-  use_counter_model();
+  start();
   refmodel.strict_source = 1'b1;
   refmodel.stop_on_error = 1'b0;
-  go_live();
-  wait_lines_idle();
+  prepublish(1_500);
+  join_session(1'b1, '0, 1, 4'b0011);
+  wait_cycles(400);
   model_b.skew = 200;
   for (int round = 0; round < 6; round++) begin
     void'(publisher.datagram(3));
@@ -155,7 +153,7 @@ task test_counter_first_copy_after_hold();
 
   // Line A's frame fails its checksum and line B, 900 cycles behind, fills its range
   model_b.skew = 900;
-  for (int round = 0; round < 4; round++) begin
+  for (int round = 0; round < 6; round++) begin
     gfh_datagram failing = publisher.datagram(5);
     line_a.schedule(model_a.frame(failing, cycle, 1'b0, 1'b1));
     line_b.schedule(model_b.frame(failing, cycle));
@@ -164,11 +162,10 @@ task test_counter_first_copy_after_hold();
       send_both(publisher.datagram(rng.range(4, 10)), cycle);
       wait_cycles(rng.range(80, 200));
     end
-    wait_lines_idle();
   end
   model_b.skew = 0;
   feed(5, 3, 200);
-  expect_complete(400_000);
+  expect_complete(600_000);
   check(refmodel.losses == 0, "no LOSS");
-  check_counters();
+  check_random_counters(build.tcp_replay);
 endtask
