@@ -1949,7 +1949,7 @@ Each counter is a 32-bit read-only event count that is zero after reset, is neve
 
 Each receiver has a block of counters, line A at 0x400, line B at 0x440 and the replay receiver at 0x480. A frame that is dropped or fails is counted once, under the first cause in the order of the table. In build T the replay block counts Data messages from the TCP stream as its frames, and its header, checksum and filter counters stay zero.
 
-Replayed messages enter the block through the release buffer of 256 beats of 16 bytes. A replay datagram (in build T, a Data message) that has passed every check but that the release buffer cannot take, either for want of room when it arrives or because its messages need more than 256 beats, is dropped whole. It counts under DATAGRAMS, each of its messages counts once under REPLAY_REFUSALS, and none of them counts under DUPLICATES or REPLAY_DROPS, because none was classified.
+Replayed messages enter the block through the release buffer of 256 beats of 16 bytes. A replay datagram (in build T, a Data message) that has passed every check but that the release buffer cannot take is dropped whole. This happens in build U when the buffer lacks room as the datagram arrives, since the replay receiver never stalls, and in either build when its messages need more than 256 beats. Such a datagram counts under DATAGRAMS, each of its messages counts once under REPLAY_REFUSALS, and none of them counts under DUPLICATES or REPLAY_DROPS, because none was classified.
 
 .. list-table::
    :header-rows: 1
