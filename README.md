@@ -156,7 +156,7 @@ The tests that fail on the design as it stands are listed in `dv/known_failures.
 
 - The claim-once proof of property 2 (`make formal`, on gfh_seq) is undecided. Its base case passes 4 cycles, and its induction step fails from states inside a table step and from states in which `next` passes a sequence and moves back below it without a retract or a new epoch, which the block never does but the harness does not yet rule out. Both failing proofs are listed in `dv/known_failures.txt`.
 - The gap request proof of property 4 finds a fault: gfh_seq_offer marks a due gap only in a cycle without another table edit, so edits every few cycles (fills that narrow the gap itself among them) hold the mark past GAP_WAIT + 16 cycles. The offer unit's own bound of 4 cycles over quiet cycles is proved. No top-level test has shown a wait past the bound, which the concurrent checker of the offer reports at the end of every run.
-- The first copy by stamp does not always win while the block catches up. In `top_u.random_live.10`, with the output waiting for recovery at 1,147, line A's copies of 1,349 to 1,351, 1,365 to 1,368, 1,373 to 1,376, 1,381 to 1,384, 1,389 to 1,392, 1,397 to 1,400 and 1,405 to 1,407 came about 200 cycles before line B's, in frames that passed, behind line A's message held beyond the gap at 1,330. Line B's copies were delivered, and line A's were counted as duplicates when line A's next frame arrived some 1,100 cycles later, which is line A DUPLICATES 117 against the model's 91. In `top_t.random_all.7` line A's frame of 1,904 to 1,913 lost the same way to line B's copies 900 cycles later, after line A had waited for line B to fill the range of its failed frame at 1,893, and in `top_t.random_all.9` line A's 3,063 and 3,064 lost to line B's 250 cycles later. The output and its bytes are correct.
+- The first copy by stamp does not always win while the block catches up. In `top_u.random_live.10`, with the output waiting for recovery at 1,147, line A's copies of 1,349 to 1,351, 1,365 to 1,368, 1,373 to 1,376, 1,381 to 1,384, 1,389 to 1,392, 1,397 to 1,400 and 1,405 to 1,407 came about 200 cycles before line B's, in frames that passed, behind line A's message held beyond the gap at 1,330. Line B's copies were delivered, and line A's were counted as duplicates between cycles 47,172 and 47,871, up to 1,000 cycles after they arrived and mostly just after line A's frame of 1,408 ended, which is line A DUPLICATES 117 against the model's 91. In `top_t.random_all.7` line A's frame of 1,904 to 1,913 lost the same way to line B's copies 900 cycles later, after line A had waited for line B to fill the range of its failed frame at 1,893, and in `top_t.random_all.9` line A's 3,063 and 3,064 lost to line B's 250 cycles later. The output and its bytes are correct.
 - In the build U random test on seed 2 (datagram 751, line B one cycle ahead), the output took sequences 751 to 754 and 759 to 761 from line B and 755 to 758 from line A, although every copy at or above the lowest claim of an open frame should wait for it. The output stays in order and the counter bound absorbs it, so no check fails.
 - In the build U random test on seed 3 (REQUEST_TIMEOUT 6,000, GAP_WAIT 1,200), requests asked again for a range before the earlier request's deadline could have passed, for example 263+1 three times within 64 cycles. No check of the request stream catches it yet.
 - `top_u.r5_first_response_lost` passes, but a shift of one cycle in the request stream makes it end in a LOSS of 111 to 120, as registering the arbiter's learn output or gfh_rcv's offer input showed. Hold has no cell for the answers to an earlier request above `next`, so the block holds the replay stream back for good, and the answer to the request at `next` waits behind them on the same server while its deadline runs. The specification allows this outcome, the reference model does not, and the two are not yet reconciled.
