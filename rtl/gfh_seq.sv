@@ -106,9 +106,8 @@ module gfh_seq
   logic                                  next_step;
 
   // Decision stage
-  seq_outcome_t                          still;
-  seq_outcome_t                          stepped;
   seq_outcome_t                          outcome;
+  logic                                  hold;
   seq_result_t   [            Ports-1:0] result;
   logic          [            Ports-1:0] stops;
   logic          [                  1:0] decide_port;
@@ -178,36 +177,35 @@ module gfh_seq
       .table_count_i(table_count),
       .table_busy_i (table_busy),
       .table_grows_i(table_grows),
-      .still_o      (still),
-      .stepped_o    (stepped)
+      .outcome_o    (outcome)
   );
 
-  // Pick the reading of next, or hold every port when next moved further. The pick sits in this
-  // module, apart from the decisions, so that synthesis keeps it last on the late next.
+  // Hold every port when next moved by more than one, or moved past a message that claims the
+  // old next, or is about to step over it. The hold comes from the late next alone, so it only
+  // gates results and state writes, and the gap table takes it as a late cancel of its edit.
+  assign hold = next_stable ? (next_skip_i && outcome.claims_next) :
+      !(next_step && !outcome.claims_next);
+
   always_comb begin
-    outcome = (next_step || (next_skip_i && next_stable)) ? stepped : still;
-    if (!(next_stable || next_step)) begin
-      for (int port = 0; port < Ports; port++) begin
-        outcome.results[port]       = '0;
-        outcome.results[port].first = port == 0;
-        outcome.results[port].retry = 1'b1;
-        outcome.results[port].cls   = CLS_NONE;
-        outcome.stops[port]         = held_q[port] && !kill_q[port];
+    for (int port = 0; port < Ports; port++) begin
+      result[port] = outcome.results[port];
+      stops[port]  = outcome.stops[port];
+      if (hold) begin
+        result[port]       = '0;
+        result[port].first = port == 0;
+        result[port].retry = 1'b1;
+        result[port].cls   = CLS_NONE;
+        stops[port]        = held_q[port] && !kill_q[port];
       end
-      outcome.port        = '0;
-      outcome.chosen      = '0;
-      outcome.chosen.head = head_q;
     end
   end
 
-  assign result           = outcome.results;
-  assign stops            = outcome.stops;
-  assign decide_port      = outcome.port;
-  assign chosen           = outcome.chosen;
-  assign result_o         = result;
-  assign changed          = chosen.accepted;
-  assign commit           = chosen.commit;
-  assign fail             = chosen.fail;
+  assign decide_port = outcome.port;
+  assign chosen      = outcome.chosen;
+  assign result_o    = result;
+  assign changed     = chosen.accepted && !hold;
+  assign commit      = chosen.commit && !hold;
+  assign fail        = chosen.fail && !hold;
 
   // List a range again like a failed frame with one run
   assign relist_ready_o   = !table_busy && !fail && !init_valid_i;
@@ -254,7 +252,7 @@ module gfh_seq
       for (int port = 0; port < Ports; port++) begin
         kill_q[port] <= held_q[port] && !kill_q[port] && stops[port];
       end
-      head_q <= chosen.head;
+      if (!hold) head_q <= chosen.head;
 
       // Remember the change for the next cycle
       last_port_valid_q <= changed && (chosen.kind == CHANGE_NEW ||
@@ -262,12 +260,12 @@ module gfh_seq
                                        chosen.kind == CHANGE_BEAT ||
                                        chosen.kind == CHANGE_FILL);
       last_kind_q <= changed ? chosen.kind : CHANGE_NONE;
-      last_port_q <= decide_port;
-      last_index_q <= chosen.index;
+      last_port_q <= hold ? 2'd0 : decide_port;
+      last_index_q <= hold ? '0 : chosen.index;
       last_opened_q <= changed && chosen.opened;
       last_raised_q <= changed && chosen.raised;
       last_run_q <= changed && (chosen.run_extend || chosen.run_start);
-      last_table_q <= chosen.change.op;
+      last_table_q <= hold ? TABLE_NONE : chosen.change.op;
       last_grew_q <= changed && chosen.change.op == TABLE_APPEND && table_grows;
       barrier_q <= table_changed || init_valid_i || fail;
 
@@ -314,7 +312,8 @@ module gfh_seq
   gfh_seq_table u_table (
       .clk_i           (clk_i),
       .rst_ni          (rst_ni),
-      .change_i        (changed ? chosen.change : '0),
+      .change_i        (chosen.accepted ? chosen.change : '0),
+      .cancel_i        (hold),
       .undo_i          (undo),
       .undo_clear_i    (fail),
       .undo_runs_i     (fail ? runs_q : {FILL_RUNS{relist_run}}),

@@ -24,9 +24,8 @@ module gfh_seq_decide
     input logic                           table_busy_i,
     input logic                           table_grows_i,
 
-    // Both readings of next: held, and stepped by one
-    output seq_outcome_t still_o,
-    output seq_outcome_t stepped_o
+    // Outcome against next as the compare stage held it
+    output seq_outcome_t outcome_o
 );
 
   `include "gfh_assert.svh"
@@ -179,8 +178,7 @@ module gfh_seq_decide
   end
 
   // Decide one port, given the change an earlier port made in this cycle
-  function automatic seq_decision_t decide(int port, seq_view_t view, seq_earlier_t earlier,
-                                           logic stepped);
+  function automatic seq_decision_t decide(int port, seq_view_t view, seq_earlier_t earlier);
     seq_decision_t decision;
     /* verilator lint_off UNUSEDSIGNAL */
     seq_query_t    query;
@@ -249,7 +247,7 @@ module gfh_seq_decide
           cls = CLS_PENDING;
         end else if (query.op == SEQ_OP_HEARTBEAT) begin
           cls = view.head_more ? CLS_AHEAD : CLS_DUPLICATE;
-        end else if (view.below_next || (stepped && view.at_next) || copy) begin
+        end else if (view.below_next || copy) begin
           cls = CLS_DUPLICATE;
         end else if (line && view.head_same) begin
           cls = CLS_NEW;
@@ -259,6 +257,10 @@ module gfh_seq_decide
           cls = CLS_FILL;
         end
       end
+
+      // Flag a claim of the sequence at next, which a step of next makes a copy
+      decision.claims_next = view.at_next && query.op == SEQ_OP_MESSAGE &&
+          (cls == CLS_NEW || cls == CLS_AHEAD || cls == CLS_FILL);
 
       wants_change = cls == CLS_NEW || cls == CLS_AHEAD || cls == CLS_FILL ||
           ((query.op == SEQ_OP_COMMIT || query.op == SEQ_OP_FAIL) && state_i.open_valid &&
@@ -371,46 +373,44 @@ module gfh_seq_decide
 
   // Decide every port for each change an earlier port may make, then pick by the ports before
   // it. Only one port changes the state in a cycle.
-  function automatic seq_outcome_t decide_all(logic stepped);
-    seq_outcome_t  outcome;
-    seq_decision_t first_port;
-    seq_decision_t second_alone;
-    seq_decision_t second_port;
-    seq_decision_t third_port;
-    first_port = decide(0, views[0], '0, stepped);
-    second_alone = decide(1, views[1], '0, stepped);
-    second_port = first_port.accepted ? decide(1, views[1], earlier_of(2'd0, first_port), stepped) :
+  seq_decision_t first_port;
+  seq_decision_t second_alone;
+  seq_decision_t second_port;
+  seq_decision_t third_port;
+
+  always_comb begin
+    first_port = decide(0, views[0], '0);
+    second_alone = decide(1, views[1], '0);
+    second_port = first_port.accepted ? decide(1, views[1], earlier_of(2'd0, first_port)) :
         second_alone;
     if (first_port.accepted) begin
-      third_port = decide(2, views[2], earlier_of(2'd0, first_port), stepped);
+      third_port = decide(2, views[2], earlier_of(2'd0, first_port));
     end else if (second_alone.accepted) begin
-      third_port = decide(2, views[2], earlier_of(2'd1, second_alone), stepped);
+      third_port = decide(2, views[2], earlier_of(2'd1, second_alone));
     end else begin
-      third_port = decide(2, views[2], '0, stepped);
+      third_port = decide(2, views[2], '0);
     end
-    outcome.chosen = first_port.accepted ? first_port :
+    outcome_o.chosen = first_port.accepted ? first_port :
         (second_port.accepted ? second_port : third_port);
-    outcome.results = {third_port.result, second_port.result, first_port.result};
-    outcome.stops = {third_port.stop, second_port.stop, first_port.stop};
-    outcome.port = second_port.accepted ? 2'd1 : (third_port.accepted ? 2'd2 : 2'd0);
-    return outcome;
-  endfunction
-
-  // Work out both readings of next, so the late next only picks one
-  assign still_o   = decide_all(1'b0);
-  assign stepped_o = decide_all(1'b1);
+    outcome_o.results = {third_port.result, second_port.result, first_port.result};
+    outcome_o.stops = {third_port.stop, second_port.stop, first_port.stop};
+    outcome_o.port = second_port.accepted ? 2'd1 : (third_port.accepted ? 2'd2 : 2'd0);
+    outcome_o.claims_next = first_port.claims_next || second_port.claims_next ||
+        third_port.claims_next;
+  end
 
   // Checks
   `GFH_ASSERT(one_change,
-              $onehot0({still_o.chosen.commit, still_o.chosen.fail,
-                        still_o.chosen.accepted && !still_o.chosen.commit && !still_o.chosen.fail}))
+              $onehot0({outcome_o.chosen.commit, outcome_o.chosen.fail,
+                        outcome_o.chosen.accepted && !outcome_o.chosen.commit &&
+                        !outcome_o.chosen.fail}))
   `GFH_ASSERT(change_only_accepted,
-              !still_o.chosen.accepted |-> still_o.chosen.change.op == TABLE_NONE)
-  `GFH_ASSERT(stepped_same_unless_at_next,
-              !(views[0].at_next || views[1].at_next || views[2].at_next) |-> stepped_o == still_o)
+              !outcome_o.chosen.accepted |-> outcome_o.chosen.change.op == TABLE_NONE)
+  `GFH_ASSERT(claims_next_at_next,
+              outcome_o.claims_next |-> views[0].at_next || views[1].at_next || views[2].at_next)
   for (genvar port = 0; port < Ports; port++) begin : g_check
     `GFH_ASSERT(retry_unclassified,
-                still_o.results[port].retry |-> still_o.results[port].cls == CLS_NONE)
+                outcome_o.results[port].retry |-> outcome_o.results[port].cls == CLS_NONE)
   end
 
 endmodule

@@ -124,6 +124,7 @@ package gfh_seq_pkg;
     table_change_t change;
     gap_index_t    index;
     logic          head_moved;
+    logic          claims_next;
   } seq_decision_t;
 
   // Every port decided, with the change of the port that makes it
@@ -132,6 +133,7 @@ package gfh_seq_pkg;
     logic [SEQ_PORTS-1:0]        stops;
     logic [1:0]                  port;
     seq_decision_t               chosen;
+    logic                        claims_next;
   } seq_outcome_t;
 
   // Less and equal from one tree over the bits, in place of a subtractor and a separate equality.

@@ -9,8 +9,9 @@ module gfh_seq_table
     input logic rst_ni,
     /* verilator lint_on SYNCASYNCNET */
 
-    // Classified change
+    // Classified change, and its late cancel
     input table_change_t change_i,
+    input logic          cancel_i,
 
     // Failed frame or relisted range
     input logic                                undo_i,
@@ -70,6 +71,7 @@ module gfh_seq_table
   logic                      touch_d;
   logic                      edit_prev_q;
   logic                      core_change;
+  logic                      core_cancel;
   table_edit_t               core_edit;
   logic                      core_touch;
   seq_events_t               core_events;
@@ -103,6 +105,7 @@ module gfh_seq_table
   logic                      query_apply;
 
   assign core_change = change_i.op != TABLE_NONE;
+  assign core_cancel = core_change && cancel_i;
 
   // Decode the classified change
   always_comb begin
@@ -216,7 +219,7 @@ module gfh_seq_table
       touch_q     <= 1'b0;
       edit_prev_q <= 1'b0;
     end else begin
-      touch_q     <= touch_d;
+      if (!core_cancel) touch_q <= touch_d;
       edit_prev_q <= edit_o;
     end
   end
@@ -225,6 +228,7 @@ module gfh_seq_table
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
       .edit_i       (edit),
+      .cancel_i     (core_cancel),
       .mark_i       (mark),
       .mark_index_i (mark_index_i),
       .entry_o      (entry),
@@ -345,9 +349,9 @@ module gfh_seq_table
   assign changed_o = step_change;
 
   always_comb begin
-    events_o = core_events;
-    events_o.opened = core_events.opened || step_opened;
-    events_o.merged = core_events.merged || step_merged;
+    events_o = cancel_i ? '0 : core_events;
+    events_o.opened = events_o.opened || step_opened;
+    events_o.merged = events_o.merged || step_merged;
   end
 
   // Checks

@@ -10,6 +10,7 @@ module gfh_seq_table_entries
     /* verilator lint_on SYNCASYNCNET */
 
     input table_edit_t edit_i,
+    input logic        cancel_i,
     input logic        mark_i,
     input gap_index_t  mark_index_i,
 
@@ -82,6 +83,12 @@ module gfh_seq_table_entries
       if (edit_i.clear_tags) begin
         speculative_d[slot] = 1'b0;
       end
+      // Drop a cancelled edit last, so the cancel can arrive late
+      if (cancel_i) begin
+        entry_d[slot]       = entry_q[slot];
+        speculative_d[slot] = speculative_q[slot];
+        immediate_d[slot]   = immediate_q[slot];
+      end
       if (mark_i && slot == int'(mark_index_i)) begin
         entry_d[slot].requested = 1'b1;
       end
@@ -95,6 +102,7 @@ module gfh_seq_table_entries
     end else begin
       count_d = count_q + count_t'(edit_i.insert) - count_t'(edit_i.remove);
     end
+    if (cancel_i) count_d = count_q;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin

@@ -35,8 +35,6 @@ class gfh_seq_model;
   int unsigned capacity;
   seq_u        head;
   seq_u        next;
-  // Next is announced as stepped over
-  bit          skip;
   gap_s        gaps     [$];
   open_s       open;
   int unsigned opened;
@@ -54,7 +52,6 @@ class gfh_seq_model;
   function void reset();
     head = 0;
     next = 0;
-    skip = 0;
     gaps.delete();
     close();
     opened  = 0;
@@ -239,7 +236,7 @@ class gfh_seq_model;
     range_committed = 0;
     if (pending(port, seq, speculative)) return CLS_PENDING;
     saw(port, seq);
-    if (seq < next || (skip && seq == next)) begin
+    if (seq < next) begin
       range_committed = committed(seq, last);
       return CLS_DUPLICATE;
     end

@@ -1040,7 +1040,8 @@ module tb_gfh_seq;
           $sformatf("beyond window: copies fill once next brings them in, %s", model.show()));
   endtask
 
-  // A copy of the sequence the merge announces it will step over is taken as below next
+  // A copy of the sequence the merge announces it will step over waits until next has stepped
+  // over it, and is then taken as below next
   task automatic test_skip();
     int index;
     $display("test skip");
@@ -1052,14 +1053,17 @@ module tb_gfh_seq;
     next = 64'd3;
     repeat (SettleCycles) @(posedge clk);
     next_skip = 1'b1;
-    model.skip = 1;
     replay_seqs.push_back(64'd3);
     replay_seqs.push_back(64'd4);
-    wait_idle();
+    repeat (SettleCycles) @(posedge clk);
+    check(replay_taken == 0 && model.listed(3, index),
+          $sformatf("skip: the copy at next waits while the step is announced, %s", model.show()));
     next_skip = 1'b0;
-    model.skip = 0;
-    check(model.listed(3, index) && !model.listed(4, index) && replay_taken == 2, $sformatf(
-          "skip: the copy at next is dropped and the one above it fills, %s", model.show()));
+    next = 64'd4;
+    wait_idle();
+    check(!model.listed(3, index) && !model.listed(4, index) && replay_taken == 2, $sformatf(
+          "skip: the copy is dropped once next steps over it and the one above it fills, %s",
+          model.show()));
   endtask
 
   // Answers: exactly the listed parts of the range, clipped, lowest first
