@@ -10,7 +10,7 @@ Running the models
 
 ``make model`` generates, compiles and runs both verifiers in ``build/model/``. It runs outside CI and fails if either model finds an error or misses a cover point. The recipe calls rumur with a seen-state set of 1 GB allocated up front (``--set-capacity 1000000000``), compiles with ``cc -O2 -mcx16`` and links with ``-lpthread``. The pipeline model is generated with ``--deadlock-detection off``, because its idle cycle at the end of the feed is a legal self-loop. Its liveness property checks progress instead.
 
-The results below were measured with rumur 2025.02.02 on a shared eight-core host. Run time includes the liveness pass, which takes most of it in the pipeline model. The pipeline figures come from a run while the host carried a load of about 55, in which the protocol model took 367 s against its 103 s on a quiet host, so expect longer runs on a busy machine.
+The results below were measured with rumur 2025.02.02 on a shared eight-core host. Run time includes the liveness pass, which takes most of it in the pipeline model. The protocol model took 367 s on the same host under a load of about 55 against its 103 s on a quiet host, so expect longer runs on a busy machine. The pipeline figures come from a run with two threads (``--threads 2``) while the host carried a load of about 30. The version before the hold of rule 17 explored 446,193 states and fired 6,380,496 rules, in 851 s under a load of about 55.
 
 .. list-table::
    :header-rows: 1
@@ -28,11 +28,11 @@ The results below were measured with rumur 2025.02.02 on a shared eight-core hos
      - 103 s
    * - Pipeline
      - 282 bits
-     - 446,193
-     - 6,380,496
-     - 851 s at a load of about 55
+     - 500,478
+     - 7,263,881
+     - 2,999 s on two threads at a load of about 30
 
-Every cover point in both models is reached, so none of the properties below holds by being vacuous. The cover points include a merge on a full gap table, a split refused on a full table, a failed frame with messages on the output, a fill inside the gap of an open frame, a request at ``next`` while hold is full, a declared loss with stored messages inside it, a second stored copy, the switch to cut-through, a join from a heartbeat, and a replay fill that a store refuses and that is listed again.
+Every cover point in both models is reached, so none of the properties below holds by being vacuous. The cover points include a merge on a full gap table, a split refused on a full table, a failed frame with messages on the output, a fill inside the gap of an open frame, a request at ``next`` while hold is full, a declared loss with stored messages inside it, a second stored copy, the switch to cut-through, a join from a heartbeat, a replay fill that a store refuses and that is listed again, and a claim of the old ``next`` that holds every port.
 
 Message protocol model
 ----------------------
@@ -82,7 +82,7 @@ The model checks these properties in every state:
 gfh_seq pipeline model
 ----------------------
 
-The pipeline model is cycle accurate. In each cycle line A, line B and replay can each present one message. Stage 1 compares each message against the registered state (``next``, ``head``, the gap table) and keeps only the results of those compares. Stage 2, one cycle later, classifies the messages in port order (line A, line B, replay). It corrects its stage-1 results with the claims made in the previous cycle and with the claims of the earlier ports in the same cycle, and then updates ``head`` and the gap table. Up to three claims take effect per cycle, in port order. The gap table supports insert with merge into touching entries, fill by shrinking, trimming or splitting, merge with the nearest entry on a full table, split refused on a full table, trim below ``next``, and the undo of a failed frame's claims by kind.
+The pipeline model is cycle accurate. In each cycle line A, line B and replay can each present one message. Stage 1 compares each message against the registered state (``next``, ``head``, the gap table) and keeps only the results of those compares. Stage 2, one cycle later, classifies the messages in port order (line A, line B, replay). It corrects its stage-1 results with the claims made in the previous cycle and with the claims of the earlier ports in the same cycle, and then updates ``head`` and the gap table. If ``next`` has stepped on since stage 1, or the merge steps it over a listed sequence in this cycle, and a message at the old ``next`` would claim it, every port is held instead (rule 17). Up to three claims take effect per cycle, in port order. The gap table supports insert with merge into touching entries, fill by shrinking, trimming or splitting, merge with the nearest entry on a full table, split refused on a full table, trim below ``next``, and the undo of a failed frame's claims by kind.
 
 Each stage-2 result is compared with a reference classification of the same message against the state as it stands in that cycle. The pipeline must give the same result, or PENDING, which only delays the message. It may also drop a copy as DUPLICATE where the reference says FILL, but only for a sequence that a merge on a full table listed although it was already claimed.
 
@@ -140,7 +140,7 @@ The models pass with the rules below, and each rule marked with a test in the ne
 14. Stage 1 compares each message against the state registered at the start of its cycle. Stage 2 corrects those compares with the claims made in the previous cycle and by earlier ports in the same cycle. Port order is line A, line B, replay, and up to three claims per cycle change ``head`` and the gap table in that order.
 15. A message in the pipeline gets PENDING if a speculative claim of another line made after its stage-1 compare lies at or below its sequence, or if the message is itself speculative while another frame has just opened.
 16. PENDING rewinds the stream to that message. Younger messages of the same stream that are already in the pipeline are classified as usual, and when the stream presents them again they are copies.
-17. When ``next`` steps on in the cycle after a message's stage-1 compare, a message that was equal to the old ``next`` is treated as below ``next`` (DUPLICATE). This is a one-bit bypass. The same holds while the merge announces a step of ``next`` over a listed sequence: a copy of that sequence counts as below ``next``, and the merge cancels the step if a fill of it is claimed in the same cycle.
+17. When ``next`` steps on in the cycle after a message's stage-1 compare, and a message that was equal to the old ``next`` would claim it (NEW, AHEAD or FILL), every port is held for that cycle (PENDING), and the message comes round again below ``next`` as a DUPLICATE. A message at the old ``next`` that is a copy anyway is dropped at once. The same holds while the merge announces a step of ``next`` over a listed sequence, so a fill of that sequence is never claimed in the cycle of the announcement, and the merge cancels the step if a fill of it was claimed in the cycle before. The hold depends on ``next`` of the current cycle alone, which arrives late, so it only cancels the writes of the cycle and never feeds the classification.
 18. When a frame fails, every message of another port in stage 1 is returned to its stream as PENDING, because its compares predate the undo.
 19. A frame's result is passed to its own messages still in the pipeline. On a pass they are classified as committed, and on a failure they are dropped.
 20. Stepping ``next`` over a listed sequence as a LOSS is a gap-table operation that ``gfh_seq`` grants after the cycle's claims. It is refused if the sequence was claimed in that cycle.
@@ -203,7 +203,7 @@ Each row gives a counterexample that a model found when the rule named was left 
    * - P1
      - 17
      - 1 is listed and declared lost. A replay copy of 1 reaches stage 1 in the cycle the merge steps ``next`` over 1 as a LOSS.
-     - The replay copy is dropped as DUPLICATE. The output carries LOSS 1 only.
+     - The replay copy is held for a cycle, comes round again and is dropped as DUPLICATE. The output carries LOSS 1 only.
      - The copy is classified FILL one cycle later, after LOSS 1 was sent.
    * - P2
      - 18

@@ -373,11 +373,6 @@ begin
     copy := false;
     pending := entry.flushed;
 
-    -- a message at the old next is below it once next has stepped on
-    if advanced & entry.equal_next then
-      below := true;
-    end;
-
     -- forward the previous cycle, then the earlier ports of this one
     for q: port_t do
       forward(p, entry.sequence, entry.speculative, previous[q], order, hit, copy, pending);
@@ -453,7 +448,33 @@ begin
   end;
 end;
 
-procedure classify(p: port_t; var current: array[port_t] of outcome_t);
+-- Whether a message compared at the old next would claim it while next steps on, which holds
+-- every port for the cycle
+function holds(stepping: boolean): boolean;
+var
+  current: array[port_t] of outcome_t;
+  result: result_t;
+begin
+  for p: port_t do
+    current[p].valid := false;
+    if stage2[p].valid then
+      result := classify_pipeline(p, current);
+      if claims(result) then
+        if stage2[p].equal_next & stepping then
+          return true;
+        end;
+        current[p].valid := true;
+        current[p].port := p;
+        current[p].sequence := stage2[p].sequence;
+        current[p].result := result;
+        current[p].speculative := stage2[p].speculative;
+      end;
+    end;
+  end;
+  return false;
+end;
+
+procedure classify(p: port_t; hold: boolean; var current: array[port_t] of outcome_t);
 var
   s: sequence_t;
   speculative: boolean;
@@ -462,7 +483,11 @@ var
 begin
   s := stage2[p].sequence;
   speculative := stage2[p].speculative;
-  result := classify_pipeline(p, current);
+  if hold then
+    result := RESULT_PENDING;
+  else
+    result := classify_pipeline(p, current);
+  end;
   reference := classify_reference(p, s, speculative);
 
   assert "the pipeline agrees with the state"
@@ -749,6 +774,7 @@ ruleset choice_a: choice_t; choice_b: choice_t; replay: boolean; event: event_t;
   var
     current: array[port_t] of outcome_t;
     busy: boolean;
+    hold: boolean;
   begin
     -- present this cycle's inputs to stage 1, which compares them against the registered state
     line_present(0, choice_a);
@@ -757,12 +783,19 @@ ruleset choice_a: choice_t; choice_b: choice_t; replay: boolean; event: event_t;
       stage_load(REPLAY, replay_sequence(), false);
     end;
 
+    -- hold every port if a message compared at the old next would claim it after next stepped
+    -- on, or while the merge steps over it as a LOSS in this cycle
+    hold := holds(advanced | event = EVENT_LOSS);
+    if hold then
+      cover "a claim of the old next holds every port" true;
+    end;
+
     -- classify stage 2 in port order; a store may refuse this cycle's replay fill
     refusing := refuse;
     for p: port_t do
       current[p].valid := false;
       if stage2[p].valid then
-        classify(p, current);
+        classify(p, hold, current);
       end;
     end;
 
