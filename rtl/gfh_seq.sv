@@ -21,7 +21,8 @@ module gfh_seq
     input seq_t init_head_i,
 
     // Output position and live head. The merge raises next_skip_i in the cycle before it steps
-    // next over a sequence that nothing claims, and a copy of it is then taken as below next.
+    // next over a sequence that nothing claims, and every port is then held while a message would
+    // claim that sequence.
     input  seq_t next_i,
     input  logic next_skip_i = 1'b0,
     output seq_t head_o,
@@ -181,8 +182,8 @@ module gfh_seq
   );
 
   // Hold every port when next moved by more than one, or moved past a message that claims the
-  // old next, or is about to step over it. The hold comes from the late next alone, so it only
-  // gates results and state writes, and the gap table takes it as a late cancel of its edit.
+  // old next, or is about to step over it. The late next only reaches the last gate of the hold,
+  // which gates results and state writes, and the gap table takes it as a late cancel of its edit.
   assign hold = next_stable ? (next_skip_i && outcome.claims_next) :
       !(next_step && !outcome.claims_next);
 
