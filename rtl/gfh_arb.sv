@@ -137,12 +137,6 @@ module gfh_arb
   logic          [Lines-1:0]                       other_session;
   logic          [Lines-1:0]                       overflow;
   logic          [Lines-1:0]                       frame_failed;
-  logic          [Lines-1:0]                       may_wait;
-  // Only line A's arrivals are looked at, since line A goes first on equal stamps
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic          [Lines-1:0]                       direct;
-  logic          [Lines-1:0]                       fast;
-  /* verilator lint_on UNUSEDSIGNAL */
   logic          [Lines-1:0]                       up_q;
   logic          [Lines-1:0]                       seen_q;
   logic          [     31:0]                       idle_q           [Lines];
@@ -300,11 +294,7 @@ module gfh_arb
         .other_progress_i    (progress[1-line]),
         .other_wait_i        (line_wait[1-line]),
         .other_stamp_i       (wait_stamp[1-line]),
-        .other_may_wait_i    (may_wait[1-line]),
-        .other_slow_arrival_i(line == 1 && ((direct[0] && !fast[0]) || line_a_late_next_i)),
-        .may_wait_o          (may_wait[line]),
-        .direct_o            (direct[line]),
-        .fast_o              (fast[line]),
+        .other_late_i        (line == 1 && line_a_late_next_i),
         .wait_o              (line_wait[line]),
         .wait_stamp_o        (wait_stamp[line]),
         .report_valid_o      (report_valid[line]),

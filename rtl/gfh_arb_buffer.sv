@@ -44,8 +44,6 @@ module gfh_arb_buffer
     output logic        queue_push_o,
     output line_entry_t intake_o,
     output entry_id_t   intake_next_id_o,
-    output logic        direct_o,
-    output line_entry_t direct_entry_o,
     input  logic        skip_start_i,
     input  frame_slot_t skip_slot_i,
 
@@ -339,8 +337,6 @@ module gfh_arb_buffer
       .header_entry_i  (header_entry),
       .header_take_i   (header_take),
       .message_new_i   (message_new),
-      .message_entry_i (message_entry),
-      .frame_slot_i    (frame_slot_q),
       .stage_pop_o     (stage_pop),
       .slot_resolved_i (slot_resolved_o),
       .slot_ok_i       (slot_ok_o),
@@ -354,7 +350,6 @@ module gfh_arb_buffer
       .intake_valid_o  (intake_valid),
       .intake_o        (intake),
       .intake_next_id_o(intake_next_id_o),
-      .direct_o        (direct_o),
       .skip_start_i    (skip_start_i),
       .skip_slot_i     (skip_slot_i),
       .entries_used_o  (entries_used),
@@ -366,9 +361,8 @@ module gfh_arb_buffer
       .end_time_o      (end_time_o)
   );
 
-  assign intake_o       = intake;
-  assign direct_entry_o = message_entry;
-  assign good_frame_o   = done_valid_i && done_i.ok;
+  assign intake_o     = intake;
+  assign good_frame_o = done_valid_i && done_i.ok;
 
   // Free up to the oldest holder
   always_comb begin

@@ -27,8 +27,6 @@ module gfh_arb_intake
     input  line_entry_t header_entry_i,
     input  logic        header_take_i,
     input  logic        message_new_i,
-    input  line_entry_t message_entry_i,
-    input  frame_slot_t frame_slot_i,
     output logic        stage_pop_o,
 
     // Frame slots
@@ -46,7 +44,6 @@ module gfh_arb_intake
     output logic        intake_valid_o,
     output line_entry_t intake_o,
     output entry_id_t   intake_next_id_o,
-    output logic        direct_o,
     input  logic        skip_start_i,
     input  frame_slot_t skip_slot_i,
 
@@ -214,11 +211,6 @@ module gfh_arb_intake
   assign intake_o = intake;
   assign intake_next_id_o = intake_next_id_q;
 
-  // Push an arriving message directly
-  assign direct_o = message_new_i && !entry_rdata_valid_q && entries_used == '0 && !stage_any_i &&
-      frame_accept_q && frame_accept_slot_q == frame_slot_i && !queue_full_i &&
-      !(skip_valid_q && skip_slot_q == frame_slot_i);
-
   // Events
   assign other_session_o = marker_here && !(skip_valid_q && marker.slot == skip_slot_q) &&
       verdict == VERDICT_DROP && verdict_other;
@@ -314,7 +306,6 @@ module gfh_arb_intake
   `GFH_ASSERT(queue_push_has_room, queue_push |-> !queue_full_i)
   `GFH_ASSERT(last_from_taken_datagram,
               last_start |-> intake_take && intake == marker && intake.kind == ENTRY_DATA)
-  `GFH_ASSERT(direct_is_pushed, direct_o |-> queue_push && intake == message_entry_i)
   `GFH_ASSERT(report_from_marker, report_valid_o |-> stored == marker)
 
 endmodule

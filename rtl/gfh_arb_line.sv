@@ -49,12 +49,8 @@ module gfh_arb_line
     output logic                      wait_o,
     output logic [WaitStampWidth-1:0] wait_stamp_o,
 
-    // Direct presentation
-    input  logic other_may_wait_i,
-    input  logic other_slow_arrival_i,
-    output logic may_wait_o,
-    output logic direct_o,
-    output logic fast_o,
+    // First beat of the other line due next cycle with the stamp of this one
+    input logic other_late_i,
 
     // Session report
     output logic   report_valid_o,
@@ -147,8 +143,6 @@ module gfh_arb_line
   frame_slot_t                   skip_start_slot;
   logic                          slot_retire;
   logic                          spec_mark;
-  logic                          direct;
-  line_entry_t                   direct_entry;
 
   // Frame slots and the line buffer
   logic        [LINE_FRAMES-1:0] slot_resolved;
@@ -217,8 +211,6 @@ module gfh_arb_line
       .queue_push_o     (queue_push),
       .intake_o         (intake),
       .intake_next_id_o (intake_next_id),
-      .direct_o         (direct),
-      .direct_entry_o   (direct_entry),
       .skip_start_i     (skip_start),
       .skip_slot_i      (skip_start_slot),
       .spec_mark_i      (spec_mark),
@@ -296,17 +288,13 @@ module gfh_arb_line
   ring_t                            queue_next_after;
   logic        [               1:0] in_flight;
   logic        [               2:0] claims_pending;
-  logic                             fast_ok;
   logic                             skip_covered;
   logic                             skip_seen_q;
   frame_slot_t                      skip_slot_q;
-  logic                             fast_go;
-  seq_query_t                       fast_query;
 
-  // Choose the query on the port register, since a direct presentation needs an idle port. This
-  // keeps the decoder inputs off the select of the query.
-  assign query_valid_o = port_q != PORT_IDLE || fast_go;
-  assign query_o = port_q != PORT_IDLE ? port_query_q : fast_query;
+  // Present queries from the port registers
+  assign query_valid_o = port_q != PORT_IDLE;
+  assign query_o = port_query_q;
 
   // Answers arrive for the operation presented in the cycle before
   assign answer_entry = shadow_q == PORT_ENTRY && !shadow_void_q;
@@ -345,33 +333,6 @@ module gfh_arb_line
       2'(port_q == PORT_ENTRY && !rewind);
   assign claims_pending = claim_count + 3'(in_flight);
 
-  // Present an arriving message in its own cycle
-  // This wins back the cycle that registered claims cost on the live path. The conditions are
-  // those under which the entry would be presented from the push, taken from registers only, and
-  // a rewind in the same cycle voids the answer as for any entry in flight.
-  assign fast_ok = !hold_i && !resolve_due && port_q == PORT_IDLE &&
-      queue_next_q == queue_tail_q &&
-      !(open_valid_q && open_slot_q != direct_entry.slot) &&
-      !(answer_entry && shadow_entry_q.entry.slot != direct_entry.slot) &&
-      !(slot_resolved[direct_entry.slot] && !slot_ok[direct_entry.slot]) &&
-      claim_count + 3'(answer_entry) < 3'(ClaimDepth) &&
-      !other_may_wait_i && !other_slow_arrival_i;
-  assign fast_go = direct && fast_ok;
-
-  always_comb begin
-    fast_query             = '0;
-    fast_query.op          = SEQ_OP_MESSAGE;
-    fast_query.seq         = direct_entry.seq;
-    fast_query.last        = direct_entry.seq;
-    fast_query.speculative = !slot_resolved[direct_entry.slot];
-    fast_query.frame       = direct_entry.frame;
-    fast_query.stamp       = direct_entry.stamp;
-  end
-
-  assign may_wait_o = resolve_due || open_valid_q;
-  assign direct_o = direct;
-  assign fast_o = fast_go;
-
   function automatic logic entry_dead(queued_t candidate);
     return candidate.dead || candidate.epoch != epoch_i ||
         (slot_resolved[candidate.entry.slot] && !slot_ok[candidate.entry.slot]);
@@ -388,8 +349,10 @@ module gfh_arb_line
   assign yield_turn = other_wait_i && (stamp_gap == '0 ? SOURCE == SRC_LINE_B :
       !stamp_gap[WaitStampWidth-1]);
 
+  // An entry arriving now waits a cycle when the other line warns of a first beat stamped with
+  // this cycle, so both reach the tracker together and line A goes first.
   assign present_ready = present_valid && !present_droppable && !hold_i && !resolve_due &&
-      !yield_turn &&
+      !yield_turn && !(other_late_i && present_from_push) &&
       !(open_valid_q && open_slot_q != present_entry.entry.slot) &&
       !(port_q == PORT_ENTRY && !rewind && port_entry_q.entry.slot != present_entry.entry.slot) &&
       !(answer_entry && shadow_entry_q.entry.slot != present_entry.entry.slot) &&
@@ -428,9 +391,6 @@ module gfh_arb_line
       port_query_d.frame = present_entry.entry.frame;
       port_query_d.stamp = present_entry.entry.stamp;
     end
-    if (fast_go && !rewind) begin
-      port_d = PORT_IDLE;
-    end
   end
 
   // Present, remember and rewind
@@ -446,15 +406,14 @@ module gfh_arb_line
       open_slot_q   <= '0;
     end else begin
       port_q        <= port_d;
-      shadow_q      <= fast_go ? PORT_ENTRY : port_q;
+      shadow_q      <= port_q;
       shadow_void_q <= rewind;
       queue_tail_q  <= queue_tail_q + ring_t'(queue_push);
       queue_head_q  <= queue_head_q + ring_t'(queue_pop);
       if (head_droppable && !answer_entry) begin
         queue_next_q <= queue_head_q + 1'b1;
       end else begin
-        queue_next_q <= queue_next_after + ring_t'(port_d == PORT_ENTRY) +
-            ring_t'(fast_go && !rewind);
+        queue_next_q <= queue_next_after + ring_t'(port_d == PORT_ENTRY);
       end
       if (answer_claim && shadow_speculative_q) begin
         open_valid_q <= 1'b1;
@@ -472,20 +431,12 @@ module gfh_arb_line
   end
 
   always_ff @(posedge clk_i) begin
-    port_entry_q  <= port_entry_d;
-    port_query_q  <= port_query_d;
-    port_ranged_q <= port_ranged_d;
-    if (fast_go) begin
-      shadow_entry_q.entry <= direct_entry;
-      shadow_entry_q.epoch <= epoch_i;
-      shadow_entry_q.dead  <= 1'b0;
-      shadow_speculative_q <= fast_query.speculative;
-      shadow_ranged_q      <= 1'b0;
-    end else begin
-      shadow_entry_q       <= port_entry_q;
-      shadow_speculative_q <= port_query_q.speculative;
-      shadow_ranged_q      <= port_ranged_q;
-    end
+    port_entry_q         <= port_entry_d;
+    port_query_q         <= port_query_d;
+    port_ranged_q        <= port_ranged_d;
+    shadow_entry_q       <= port_entry_q;
+    shadow_speculative_q <= port_query_q.speculative;
+    shadow_ranged_q      <= port_ranged_q;
   end
 
   // Skip a frame whose rest is committed, or that failed
@@ -686,10 +637,7 @@ module gfh_arb_line
   `GFH_ASSERT(next_within_queue, 3'(queue_next_q - queue_head_q) <= queue_count)
   `GFH_ASSERT(answer_matches_head, answer_entry |-> queue_count != '0)
   `GFH_ASSERT(one_open_frame, open_valid_q |-> slot_any)
-  `GFH_ASSERT(fast_is_pushed, fast_go |-> queue_push && (present_from_push || rewind))
-  `GFH_ASSERT(fast_port_free, fast_go |-> port_q == PORT_IDLE && port_d != PORT_ENTRY || rewind)
   `GFH_ASSERT_HANDSHAKE(frame_handshake, frame_valid_o, frame_ready_i, frame_o)
   `GFH_ASSERT_KNOWN(query_known, query_valid_o)
-  `GFH_ASSERT(direct_on_idle_port, fast_go |-> port_q == PORT_IDLE)
 
 endmodule
