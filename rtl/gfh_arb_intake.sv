@@ -78,6 +78,7 @@ module gfh_arb_intake
   entry_ptr_t                         entries_used;
   entry_ptr_t                         entries_used_q;
   logic                               entry_ram_write;
+  logic                               entry_store;
   logic                               entry_ram_read;
   line_entry_t                        entry_rdata;
   logic                               entry_rdata_valid_q;
@@ -224,14 +225,19 @@ module gfh_arb_intake
   assign last_start_o = last_start;
   assign marker_o = marker;
 
-  // Read one entry ahead
-  assign entry_ram_write = stage_valid_i && !(intake_bypass && intake_take) &&
+  // Store the staged head unless the intake takes it now
+  assign entry_store = stage_valid_i && !(intake_bypass && intake_take) &&
       entries_used != entry_ptr_t'(LINE_ENTRIES);
-  assign stage_pop_o = (intake_bypass && intake_take) || entry_ram_write;
+  assign stage_pop_o = (intake_bypass && intake_take) || entry_store;
+  // Write the staged head into the free word on every cycle with room, and advance only on a
+  // store. This keeps the decoder inputs and the intake choice off the RAM write enable.
+  assign entry_ram_write = entries_used != entry_ptr_t'(LINE_ENTRIES);
+
+  // Read one entry ahead
   assign entry_ram_read = entries_used != '0 && (!entry_rdata_valid_q || intake_take) &&
       !jump_ahead;
   // Choose between the write pointer and its successor, kept ready, to keep an add off the intake
-  assign end_index_o = entry_ram_write ? entry_after_q : entry_write_q;
+  assign end_index_o = entry_store ? entry_after_q : entry_write_q;
   assign entries_used_o = entries_used;
 
   // Pass over a skipped frame still in the entry buffer
@@ -257,12 +263,12 @@ module gfh_arb_intake
       skip_slot_q         <= '0;
       intake_next_id_q    <= '0;
     end else begin
-      if (entry_ram_write) begin
+      if (entry_store) begin
         entry_write_q <= entry_after_q;
         entry_after_q <= entry_after_q + 1'b1;
         entry_waddr_q <= entry_waddr_q + 1'b1;
       end
-      entries_used_q <= entries_used_q + entry_ptr_t'(entry_ram_write) - entries_gone;
+      entries_used_q <= entries_used_q + entry_ptr_t'(entry_store) - entries_gone;
       jump_q         <= skip_start_i && slot_resolved_i[skip_slot_i];
       if (jump_ahead) begin
         entry_read_q        <= skip_end_index_i;

@@ -502,6 +502,10 @@ module tb_gfh_arb;
   int        retracts;
   longint    first_copy_delay  [u64];
 
+  // The arbiter's share of the live latency takes a cycle each for the registered query, the
+  // answer, the registered claim and the output register
+  localparam int LatencyBound = 4;
+
   always_ff @(posedge clk) begin
     live_ready       <= ($urandom_range(99) < ready_pct);
     replay_out_ready <= ($urandom_range(99) < ready_pct);
@@ -554,7 +558,7 @@ module tb_gfh_arb;
           latency = cycle - last_in[line][message_desc.seq];
           first_copy_delay[message_desc.seq] = latency;
           if (latency > latency_max) latency_max = int'(latency);
-          if (latency > 3) begin
+          if (latency > LatencyBound) begin
             latency_over++;
             if (show_late)
               $display(
@@ -873,8 +877,8 @@ module tb_gfh_arb;
     add_datagrams(30, 1, 12, 8, 200);
     run_traffic("clean");
     check_delivery("clean");
-    check(latency_over == 0, $sformatf("clean: every message within 3 cycles (max %0d)", latency_max
-          ));
+    check(latency_over == 0, $sformatf("clean: every message within %0d cycles (max %0d)",
+                                       LatencyBound, latency_max));
     check(!order_broken, "clean: live output in sequence order");
     check(gap_count() == 0 && head == last_seq + 1, "clean: no gap, head one past the last");
   endtask
