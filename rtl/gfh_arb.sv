@@ -102,6 +102,7 @@ module gfh_arb
   dgram_header_t [Lines-1:0]                       header;
   logic          [Lines-1:0]                       done_valid;
   frame_done_t   [Lines-1:0]                       done;
+  logic          [Lines-1:0]                       report_judged;
   logic          [Lines-1:0]                       report_valid;
   learn_t        [Lines-1:0]                       report;
   logic          [Lines-1:0]                       report_drop;
@@ -185,8 +186,10 @@ module gfh_arb
   logic                 adopt_now;
   logic                 candidate_expired_q;
 
+  // Learn from the judged report without its session compares, which cannot apply while the
+  // block learns, to keep the session and state inputs off the learn output
   for (genvar line = 0; line < Lines; line++) begin : g_match
-    assign learn_match[line] = report_valid[line] &&
+    assign learn_match[line] = report_judged[line] &&
         (join_any_i || report[line].session == join_session_i);
     assign candidate_match[line] = report_valid[line] && candidate_valid_q &&
         report[line].session == candidate_q.session;
@@ -297,6 +300,7 @@ module gfh_arb
         .other_late_i        (line == 1 && line_a_late_next_i),
         .wait_o              (line_wait[line]),
         .wait_stamp_o        (wait_stamp[line]),
+        .report_judged_o     (report_judged[line]),
         .report_valid_o      (report_valid[line]),
         .report_o            (report[line]),
         .query_valid_o       (query_valid_o[line]),
@@ -636,5 +640,7 @@ module gfh_arb
       live_valid_o && live_o.first |-> live_o.desc.cls inside {CLS_NEW, CLS_AHEAD, CLS_FILL})
   `GFH_ASSERT(live_messages_whole, |grant && !granted_beat.first |-> !beat_start[grant[1]])
   `GFH_ASSERT(no_ready_in_reset, !rst_ni |-> !replay_ready_o, clk_i, 1'b1)
+  `GFH_ASSERT(learning_while_waiting, learning_i |-> state_i == RCV_WAIT_LIVE)
+  `GFH_ASSERT(learn_from_valid_report, learning_i |-> learn_match == (learn_match & report_valid))
 
 endmodule

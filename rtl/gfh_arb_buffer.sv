@@ -36,6 +36,7 @@ module gfh_arb_buffer
     input logic     report_drop_i,
 
     // Session report
+    output logic   report_judged_o,
     output logic   report_valid_o,
     output learn_t report_o,
 
@@ -337,6 +338,7 @@ module gfh_arb_buffer
       .header_entry_i  (header_entry),
       .header_take_i   (header_take),
       .message_new_i   (message_new),
+      .message_entry_i (message_entry),
       .stage_pop_o     (stage_pop),
       .slot_resolved_i (slot_resolved_o),
       .slot_ok_i       (slot_ok_o),
@@ -353,6 +355,7 @@ module gfh_arb_buffer
       .skip_start_i    (skip_start_i),
       .skip_slot_i     (skip_slot_i),
       .entries_used_o  (entries_used),
+      .report_judged_o (report_judged_o),
       .report_valid_o  (report_valid_o),
       .report_o        (report_o),
       .other_session_o (other_session_o),

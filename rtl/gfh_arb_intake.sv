@@ -27,6 +27,7 @@ module gfh_arb_intake
     input  line_entry_t header_entry_i,
     input  logic        header_take_i,
     input  logic        message_new_i,
+    input  line_entry_t message_entry_i,
     output logic        stage_pop_o,
 
     // Frame slots
@@ -51,6 +52,7 @@ module gfh_arb_intake
     output logic [ENTRY_ADDR_WIDTH:0] entries_used_o,
 
     // Session report and events
+    output logic   report_judged_o,
     output logic   report_valid_o,
     output learn_t report_o,
     output logic   other_session_o,
@@ -133,7 +135,10 @@ module gfh_arb_intake
   // Oldest entry
   assign intake_bypass = !entry_rdata_valid_q && entries_used == '0 && stage_valid_i;
   assign intake_valid = entry_rdata_valid_q || intake_bypass;
-  assign intake = entry_rdata_valid_q ? entry_rdata : stage_head_i;
+  // Choose the staged head here again rather than take the copy that feeds the RAM write data,
+  // whose load of eight macro pins would sit on the path into the classification port
+  assign intake = entry_rdata_valid_q ? entry_rdata : (stage_any_i ? stage_oldest_i :
+      (message_new_i ? message_entry_i : header_entry_i));
   assign intake_marker = intake.kind != ENTRY_MESSAGE;
   assign intake_skipped = skip_valid_q && intake.slot == skip_slot_q;
 
@@ -172,12 +177,13 @@ module gfh_arb_intake
   // A header taken in this cycle waits a cycle, since its slot's flags still belong to the slot's
   // previous frame. The report reads only stored entries, so that no decoder input reaches it.
   assign stored = entry_rdata_valid_q ? entry_rdata : stage_oldest_i;
-  assign report_valid_o = (entry_rdata_valid_q ? entry_rdata.kind != ENTRY_MESSAGE :
+  assign report_judged_o = (entry_rdata_valid_q ? entry_rdata.kind != ENTRY_MESSAGE :
       entries_used == '0 && stage_any_i && stage_oldest_i.kind != ENTRY_MESSAGE) &&
-      !(skip_valid_q && stored.slot == skip_slot_q) && enable_i &&
-      !(session_known_i && stored.session == session_i) &&
-      !(session_known_i && previous_valid_i && stored.session == previous_i) &&
+      !(skip_valid_q && stored.slot == skip_slot_q) &&
       slot_resolved_i[stored.slot] && slot_ok_i[stored.slot];
+  assign report_valid_o = report_judged_o && enable_i &&
+      !(session_known_i && stored.session == session_i) &&
+      !(session_known_i && previous_valid_i && stored.session == previous_i);
 
   assign report_o.session = stored.session;
   assign report_o.seq = stored.seq;
@@ -310,6 +316,7 @@ module gfh_arb_intake
       entry_address_copies_match,
       entry_waddr_q == entry_write_q[ENTRY_ADDR_WIDTH-1:0] && entry_raddr_q == entry_read_q[ENTRY_ADDR_WIDTH-1:0])
   `GFH_ASSERT(queue_push_has_room, queue_push |-> !queue_full_i)
+  `GFH_ASSERT(intake_is_staged_head, !entry_rdata_valid_q |-> intake == stage_head_i)
   `GFH_ASSERT(last_from_taken_datagram,
               last_start |-> intake_take && intake == marker && intake.kind == ENTRY_DATA)
   `GFH_ASSERT(report_from_marker, report_valid_o |-> stored == marker)

@@ -53,6 +53,7 @@ module gfh_arb_line
     input logic other_late_i,
 
     // Session report
+    output logic   report_judged_o,
     output logic   report_valid_o,
     output learn_t report_o,
 
@@ -205,6 +206,7 @@ module gfh_arb_line
       .previous_valid_i (previous_valid_i),
       .previous_i       (previous_i),
       .report_drop_i    (report_drop_i),
+      .report_judged_o  (report_judged_o),
       .report_valid_o   (report_valid_o),
       .report_o         (report_o),
       .queue_full_i     (queue_full),
@@ -368,28 +370,32 @@ module gfh_arb_line
     port_d        = PORT_IDLE;
     port_entry_d  = present_entry;
     port_query_d  = '0;
-    port_ranged_d = 1'b0;
-    if (resolve_due && (port_q == PORT_IDLE || rewind) && !answer_entry &&
-        shadow_q != PORT_RESOLVE) begin
-      port_d             = PORT_RESOLVE;
+    port_ranged_d = present_entry.entry.kind == ENTRY_MESSAGE &&
+        slot_resolved[present_entry.entry.slot] && slot_last_valid[present_entry.entry.slot];
+
+    // Load the query of the resolution or of the entry without waiting for the choice
+    // A query the port does not present is never read, so only the operation below decides it.
+    if (resolve_due) begin
       port_query_d.op    = slot_ok[open_slot_q] ? SEQ_OP_COMMIT : SEQ_OP_FAIL;
       port_query_d.frame = slot_frame[open_slot_q];
       port_query_d.stamp = stamp_i;
-    end else if (present_ready) begin
-      port_d = PORT_ENTRY;
-      port_ranged_d            = present_entry.entry.kind == ENTRY_MESSAGE &&
-          slot_resolved[present_entry.entry.slot] &&
-          slot_last_valid[present_entry.entry.slot];
+    end else begin
       port_query_d.op          = present_entry.entry.kind == ENTRY_MESSAGE ? SEQ_OP_MESSAGE :
           SEQ_OP_HEARTBEAT;
-      port_query_d.seq = present_entry.entry.seq;
-      port_query_d.last        = present_entry.entry.kind == ENTRY_MESSAGE &&
-          slot_resolved[present_entry.entry.slot] &&
-          slot_last_valid[present_entry.entry.slot] ?
-          slot_last[present_entry.entry.slot] : present_entry.entry.seq;
+      port_query_d.seq         = present_entry.entry.seq;
+      port_query_d.last        = port_ranged_d ? slot_last[present_entry.entry.slot] :
+          present_entry.entry.seq;
       port_query_d.speculative = !slot_resolved[present_entry.entry.slot];
-      port_query_d.frame = present_entry.entry.frame;
-      port_query_d.stamp = present_entry.entry.stamp;
+      port_query_d.frame       = present_entry.entry.frame;
+      port_query_d.stamp       = present_entry.entry.stamp;
+    end
+
+    // Choose the operation
+    if (resolve_due && (port_q == PORT_IDLE || rewind) && !answer_entry &&
+        shadow_q != PORT_RESOLVE) begin
+      port_d = PORT_RESOLVE;
+    end else if (present_ready) begin
+      port_d = PORT_ENTRY;
     end
   end
 
