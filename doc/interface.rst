@@ -2089,3 +2089,25 @@ The block meets these four targets under the conditions given. ``make test`` mea
    * - Drain
      - At least 90% of output beats carry data while the spill drains 64-byte messages from DRAM at 120-cycle latency.
      - The output is ready throughout. The figure is the share of cycles with a valid output beat, from the first to the last message drained from the spill ring.
+
+Timing between units
+--------------------
+
+The block is built from units that are synthesized and timed on their own. A signal between two units leaves a flop in the unit that drives it or enters a flop in the unit that takes it, except on the paths in the table below. Such a path runs through logic in both units, so the 1,667 ps period is split between them. Each share is counted from the clock edge, and a unit run gives the port on each side of the path the other side's share as its external delay.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 26 24 14 14
+
+   * - Path
+     - Driving unit
+     - Taking unit
+     - Driver's share
+     - Taker's share
+   * - Learned session (``learn_valid``, ``learn``)
+     - gfh_arb, from the oldest stored datagram of each line and the join registers of gfh_rcv through the session compares
+     - gfh_rcv, into its state, the learned session and the cancel of its request engine
+     - 1,100 ps
+     - 567 ps
+
+The learned session is kept combinational so that recovery starts in the cycle after the datagram it is learned from is judged. A registered learn moves every later step of the join by a cycle.

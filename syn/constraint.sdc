@@ -24,3 +24,17 @@ set_output_delay -min $output_min -clock clk [all_outputs]
 # synchronizers, so the port itself is not timed. The release from each
 # synchronizer branch is timed as a recovery and removal check.
 set_false_path -from [get_ports rst_ni]
+
+# Paths between units kept without a flop
+# The timing section of the specification splits the period on each such path.
+# A unit run gives the port on each side the other side's share as its external
+# delay in place of the port budget above. The whole block has none of these ports.
+set learn_driver_share 1100
+set learn_outputs [get_ports -quiet {learn_valid_o learn_o*}]
+if {[llength $learn_outputs] > 0} {
+  set_output_delay -max [expr {$clk_period - $learn_driver_share}] -clock clk $learn_outputs
+}
+set learn_inputs [get_ports -quiet {learn_valid_i learn_i*}]
+if {[llength $learn_inputs] > 0} {
+  set_input_delay -max $learn_driver_share -clock clk $learn_inputs
+}
