@@ -282,7 +282,10 @@ module gfh_arb_line
   logic                             present_from_push;
   logic                             present_valid;
   logic                             present_droppable;
+  logic                             present_free;
   logic                             present_ready;
+  ring_t                            queue_next_stay;
+  ring_t                            queue_next_step;
   logic                             held_back;
   logic                             yield_turn;
   logic        [WaitStampWidth-1:0] stamp_gap;
@@ -353,18 +356,27 @@ module gfh_arb_line
 
   // An entry arriving now waits a cycle when the other line warns of a first beat stamped with
   // this cycle, so both reach the tracker together and line A goes first.
-  assign present_ready = present_valid && !present_droppable && !hold_i && !resolve_due &&
-      !yield_turn && !(other_late_i && present_from_push) &&
+  assign present_free = present_valid && !present_droppable && !hold_i && !resolve_due &&
+      !(other_late_i && present_from_push) &&
       !(open_valid_q && open_slot_q != present_entry.entry.slot) &&
       !(port_q == PORT_ENTRY && !rewind && port_entry_q.entry.slot != present_entry.entry.slot) &&
       !(answer_entry && shadow_entry_q.entry.slot != present_entry.entry.slot) &&
       claims_pending < 3'(ClaimDepth);
+  // Apply the turn of the other line last, since its wait arrives late
+  assign present_ready = present_free && !yield_turn;
 
   // The queue head is dropped only while nothing of the line is in flight
   assign head_droppable = queue_count != '0 && queue_next_q == queue_head_q &&
       port_q == PORT_IDLE && entry_dead(
       queue_head
   );
+
+  // Next entry to present with and without a presentation now
+  // A dead head is never presented, so both choices pass over it alike.
+  assign queue_next_stay = head_droppable && !answer_entry ? queue_head_q + 1'b1 :
+      queue_next_after;
+  assign queue_next_step = head_droppable && !answer_entry ? queue_head_q + 1'b1 :
+      queue_next_after + 1'b1;
 
   always_comb begin
     port_d        = PORT_IDLE;
@@ -416,11 +428,7 @@ module gfh_arb_line
       shadow_void_q <= rewind;
       queue_tail_q  <= queue_tail_q + ring_t'(queue_push);
       queue_head_q  <= queue_head_q + ring_t'(queue_pop);
-      if (head_droppable && !answer_entry) begin
-        queue_next_q <= queue_head_q + 1'b1;
-      end else begin
-        queue_next_q <= queue_next_after + ring_t'(port_d == PORT_ENTRY);
-      end
+      queue_next_q  <= present_ready ? queue_next_step : queue_next_stay;
       if (answer_claim && shadow_speculative_q) begin
         open_valid_q <= 1'b1;
         open_slot_q  <= shadow_entry_q.entry.slot;
@@ -645,5 +653,6 @@ module gfh_arb_line
   `GFH_ASSERT(one_open_frame, open_valid_q |-> slot_any)
   `GFH_ASSERT_HANDSHAKE(frame_handshake, frame_valid_o, frame_ready_i, frame_o)
   `GFH_ASSERT_KNOWN(query_known, query_valid_o)
+  `GFH_ASSERT(entry_when_ready, (port_d == PORT_ENTRY) == present_ready)
 
 endmodule
