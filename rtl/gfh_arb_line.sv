@@ -278,6 +278,7 @@ module gfh_arb_line
   logic                             open_valid_q;
   frame_slot_t                      open_slot_q;
   logic                             resolve_due;
+  queued_t                          queue_present;
   queued_t                          present_entry;
   logic                             present_from_push;
   logic                             present_valid;
@@ -330,7 +331,8 @@ module gfh_arb_line
   // Next entry to present
   assign queue_next_after = rewind ? queue_head_q : queue_next_q;
   assign present_from_push = queue_next_after == queue_tail_q;
-  assign present_entry = present_from_push ? queue_push_entry : queue_q[2'(queue_next_after)];
+  assign queue_present = queue_q[2'(queue_next_after)];
+  assign present_entry = present_from_push ? queue_push_entry : queue_present;
   assign present_valid = present_from_push ? queue_push : 1'b1;
 
   // Claims in flight
@@ -343,11 +345,17 @@ module gfh_arb_line
         (slot_resolved[candidate.entry.slot] && !slot_ok[candidate.entry.slot]);
   endfunction
 
+  function automatic logic frame_holds(frame_slot_t slot);
+    return resolve_due || (open_valid_q && open_slot_q != slot);
+  endfunction
+
   assign present_droppable = entry_dead(present_entry);
   // A copy never overtakes an earlier one of the other line that waits only for its own frame
   // to resolve. Equal stamps go to line A.
-  assign held_back = present_valid && !present_droppable &&
-      (resolve_due || (open_valid_q && open_slot_q != present_entry.entry.slot));
+  // Judge the pushed and the queued entry apart and choose last, since the push arrives late.
+  assign held_back = present_from_push ?
+      queue_push && !entry_dead(queue_push_entry) && frame_holds(intake.slot) :
+      !entry_dead(queue_present) && frame_holds(queue_present.entry.slot);
   assign wait_o = held_back;
   assign wait_stamp_o = present_entry.entry.stamp[WaitStampWidth-1:0];
   assign stamp_gap = present_entry.entry.stamp[WaitStampWidth-1:0] - other_stamp_i;
@@ -654,5 +662,8 @@ module gfh_arb_line
   `GFH_ASSERT_HANDSHAKE(frame_handshake, frame_valid_o, frame_ready_i, frame_o)
   `GFH_ASSERT_KNOWN(query_known, query_valid_o)
   `GFH_ASSERT(entry_when_ready, (port_d == PORT_ENTRY) == present_ready)
+  `GFH_ASSERT(held_back_of_present,
+              held_back == (present_valid && !present_droppable &&
+                            frame_holds(present_entry.entry.slot)))
 
 endmodule
