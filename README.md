@@ -43,17 +43,17 @@ Each figure below comes from `make test`, which fails when a target is missed, u
 
 | figure | target | measured | test |
 |---|---|---|---|
-| Live latency, line A, 8 to 512-byte messages over every payload offset | 10 cycles | 9 cycles worst, 7 mean, 1,366 messages | `top_u.latency_line_a` |
-| Live latency, line B | 10 cycles | 9 cycles worst, 7 mean, 1,366 messages | `top_u.latency_line_b` |
-| Live latency with line B 10 cycles behind and a frame lost on line A | 10 cycles | 8 cycles worst, 5,600 messages | `top_u.r10_skew_loss_latency` |
+| Live latency, line A, 8 to 512-byte messages over every payload offset | 10 cycles | 10 cycles worst, 7 mean, 1,366 messages | `top_u.latency_line_a` |
+| Live latency, line B | 10 cycles | 10 cycles worst, 7 mean, 1,366 messages | `top_u.latency_line_b` |
+| Live latency with line B 10 cycles behind and a frame lost on line A | 10 cycles | 9 cycles worst, 5,600 messages | `top_u.r10_skew_loss_latency` |
 | Live latency after an output stall, full-size frames | 10 cycles | 7 cycles worst | `top_u.r1_stall_full_frames` |
 | Front end (gfh_rx and gfh_dgram), line beat to message beat | 4 cycles of the budget | 4 cycles worst | `gfh_frontend` |
-| Gap request, message lost on both lines, both lines past the gap | gap wait + 16 = 1,216 cycles | 35 cycles | `top_u.gap_request` |
+| Gap request, message lost on both lines, both lines past the gap | gap wait + 16 = 1,216 cycles | 34 cycles | `top_u.gap_request` |
 | Gap request, line B 3,000 cycles behind | gap wait + 16 = 1,216 cycles | 1,213 cycles | `top_u.gap_request_lagging` |
 | Catch-up from a 10,000-message backlog, live 2/us, pace 6/us, 20 us round trip, from the JOIN write taken at the register port to the first cut-through record seen at the output | 1.1 x backlog/(pace - live) + one round trip = 2,770 us | 1,725 us (LIVE_SINCE less JOIN_TIME within one cycle of it) | `top_u.catchup` |
 | Drain of 64-byte messages from DRAM at 120-cycle latency | 90 percent data beats | 92.8 percent | `top_u.drain` |
 | Offer to first request byte in gfh_rcv and gfh_rply_u | 10 cycles with gfh_seq | 6 cycles | `gfh_rcv` |
-| Build T live latency, line A | 10 cycles | 9 cycles worst, 7 mean, 1,366 messages | `top_t.latency_line_a` |
+| Build T live latency, line A | 10 cycles | 10 cycles worst, 7 mean, 1,366 messages | `top_t.latency_line_a` |
 | Build T gap request, session logged in at the join | gap wait + 16 = 1,216 cycles | 35 cycles | `top_t.gap_request` |
 | Build T catch-up, the same case as build U | 2,770 us | 1,712 us | `top_t.catchup` |
 | Build T drain | 90 percent data beats | 93.2 percent | `top_t.drain` |
@@ -78,7 +78,7 @@ The proofs of `make formal`, at an 8-bit sequence with the formal sizes of the p
 | 4, gap requested within GAP_WAIT + 16 cycles | `seq_request` | gfh_seq_offer, and gfh_seq with it | the offer bound of 4 quiet cycles proved, the whole check fails (listed known failure) |
 | 5, switch to cut-through | `merge_switch` | gfh_merge | proved, 9 s |
 
-Synthesis figures are from the OpenROAD flow at the slow corner after synthesis. Unit runs use `make synth DESIGN_NAME=<unit> UNIT_FILES=...`, and an input or output path of a unit run carries 30 percent of the period as external delay. Unit runs made on this machine while it was heavily loaded took far longer than their cell counts suggest, so their run times are not comparable.
+Synthesis figures are from the OpenROAD flow at the slow corner after synthesis. Unit runs use `make synth DESIGN_NAME=<unit> UNIT_FILES=...`, and an input or output path of a unit run carries 30 percent of the period as external delay. A port on a path kept between units carries instead the other unit's share of the period, as the timing section of the specification gives it. Unit runs made on this machine while it was heavily loaded took far longer than their cell counts suggest, so their run times are not comparable.
 
 | unit or block | run | worst setup slack | notes |
 |---|---|---|---|
@@ -87,7 +87,7 @@ Synthesis figures are from the OpenROAD flow at the slow corner after synthesis.
 | gfh_seq | unit | -512.9 ps, -231.8 ps internal | 176,277 cells (gfh_seq with its compare and decision stages 68,017, gap table 108,260), 21,090 um2, after the split into compare and decision stages. The run before the split gave -560.8 ps and 166,433 cells. Every one of the ten worst paths runs from `next_i` through a 64-bit equality and the pick between the two readings of `next` into the gap table's edit, which takes about 840 ps of the period on its own |
 | gfh_seq_table | unit | +103.4 ps, +138.1 ps internal | 110,316 cells, 13,216 um2, after the split and the shorter edit paths. The same run on the table before gave -145.2 ps and 107,442 cells. The 128 full-width compares of the entries remain, because a query needs both bounds of its lowest hit in the cycle that finds it |
 | gfh_merge | unit | -595.0 ps, -355.5 ps internal | 35,119 cells, after the split and with `next_o` from one flop. The worst path runs from `hold_drain_i` through a 64-bit compare into the start choice and `credit_q`, and the hold load and step outputs are combinational from it. A variant that works out the credit of each possible start in parallel reached -479.6 ps but changed the length of one store unit test run for a reason not found, so it is not in |
-| gfh_arb | unit | -365.8 ps raw, -215.0 ps after sizing, -247.0 ps internal | 134,677 cells, 53,620 um2, after the split and with the frame event and the events registered at the boundary (-451.0 ps raw and -421.4 ps after sizing before). The worst paths run from line A's message input into line B's queue and query registers (the equal-stamp order) and from `line_b_msg_valid_i` into the entry RAM write enable. This run had the learn output registered, which is not in the design |
+| gfh_arb | unit, `make synth DESIGN_NAME=gfh_arb UNIT_FILES="rtl/gfh_arb_slots.sv rtl/gfh_arb_intake.sv rtl/gfh_arb_buffer.sv rtl/gfh_arb_claims.sv rtl/gfh_arb_release.sv rtl/gfh_arb_beats.sv rtl/gfh_arb_skew.sv rtl/gfh_arb_line.sv rtl/gfh_arb_replay.sv rtl/gfh_arb.sv"` | -529.8 ps raw, -379.0 ps after sizing, -248.7 ps internal | 132,744 cells, 53,381 um2, 128 macros, with every query from the port registers of its line and the learned session combinational. The worst paths run from `line_b_msg_valid_i` through line B's staged head, whose net also loaded the write data pins of eight entry RAM macros, and line B's wait into line A's next-entry pointer and query registers (the equal-stamp order). The later steps (the intake's own choice of the staged head, the query registers loaded without the port choice, the other line's turn applied last, the pushed and queued waits judged apart) were not yet measured |
 | gfh_rcv | unit | -61.7 ps, +128.6 ps internal | 53,427 cells, 7,306 um2, with `next_i` registered where it enters. The three failing endpoints run from `req_ready_i` into the top bits of the REQUESTS counter |
 | gfh_dgram | unit | +90.2 ps | with the late first-beat mark; the worst internal path is +374 ps |
 | gfh_rply_t | unit | +325 ps | with gfh_dgram and the shared release, before the late first-beat mark |
@@ -119,7 +119,7 @@ A line buffer takes 64 regfile macros for its 16 KiB of data. The beat RAM holds
 
 ## Layout
 
-The whole block maps to about 740,000 cells, far more than the OpenROAD flow can route on a 24 GB host (about 60,000 ASAP7 cells), so layout is made unit by unit. Each unit is placed and routed with its own RAM macros from the same `syn/config.mk` and `syn/constraint.sdc` that synthesis uses, at 600 MHz with the slow (WC) and fast (BC) corners. Every port has its own minimum and maximum external delay. An input arrives at most 500 ps (30 percent of the period) and at least 333 ps after the clock edge. An output must leave 500 ps of the period to the logic outside, and its minimum delay is 0 ps.
+The whole block maps to about 740,000 cells, far more than the OpenROAD flow can route on a 24 GB host (about 60,000 ASAP7 cells), so layout is made unit by unit. Each unit is placed and routed with its own RAM macros from the same `syn/config.mk` and `syn/constraint.sdc` that synthesis uses, at 600 MHz with the slow (WC) and fast (BC) corners. Every port has its own minimum and maximum external delay. An input arrives at most 500 ps (30 percent of the period) and at least 333 ps after the clock edge. An output must leave 500 ps of the period to the logic outside, and its minimum delay is 0 ps. The maximum delay of a port on a path kept between units is the other unit's share of the period instead.
 
 You lay out one unit with `make pnr DESIGN_NAME=<unit> UNIT_FILES="<files>"`, for example:
 
@@ -159,15 +159,15 @@ The tests that fail on the design as it stands are listed in `dv/known_failures.
 - In `top_u.random_live.10` line A's copies of sequences 1,365 to 1,407 arrived about 200 cycles before line B's, in frames that passed, but line B's copies were delivered while the output waited for recovery at 1,147, and line A's were counted as duplicates some 1,100 cycles later. The output and its bytes are correct, but the first copy by stamp did not win.
 - In the build U random test on seed 2 (datagram 751, line B one cycle ahead), the output took sequences 751 to 754 and 759 to 761 from line B and 755 to 758 from line A, although every copy at or above the lowest claim of an open frame should wait for it. The output stays in order and the counter bound absorbs it, so no check fails.
 - In the build U random test on seed 3 (REQUEST_TIMEOUT 6,000, GAP_WAIT 1,200), requests asked again for a range before the earlier request's deadline could have passed, for example 263+1 three times within 64 cycles. No check of the request stream catches it yet.
-- `top_u.r5_first_response_lost` passes, but a shift of one cycle in the request stream makes it end in a LOSS of 111 to 120, as registering the arbiter's learn output or gfh_rcv's offer input showed. Hold has no cell for the answers to an earlier request above `next`, so the block holds the replay stream back for good, and the answer to the request at `next` waits behind them on the same server while its deadline runs. The specification allows this outcome, the reference model does not, and the two are not yet reconciled.
+- `top_u.r5_first_response_lost` passes, but a shift of one cycle in the request stream makes it end in a LOSS of 111 to 120, as registering the arbiter's learn output or gfh_rcv's offer input showed. Hold has no cell for the answers to an earlier request above `next`, so the block holds the replay stream back for good, and the answer to the request at `next` waits behind them on the same server while its deadline runs. The specification allows this outcome, the reference model does not, and the two are not yet reconciled. For this reason the learned session stays combinational from gfh_arb into gfh_rcv, as a path kept between units with its split of the period in the timing section of the specification.
 - By reading of the merge, a spill-loss run that reaches the head is never removed, also across a session change, so a later LOSS could in rare cases name a sequence that was delivered. No test reaches it.
 - By a reading of gfh_seq and gfh_arb_replay, a replay copy at or above the live head is classified DUPLICATE and so counted in replay DUPLICATES, which the Counters section counts under REPLAY_DROPS only. The random tests send no such copy, and no counter test covers it. A replay datagram dropped for lack of release buffer room, and a build T Data message that can never fit, count in no counter, which the specification does not settle.
 - A refused fill is listed again some cycles after the refusal, and touching gap entries are separate parts of a retry, as the specification and the protocol model now say. A request can therefore retire before its refused sequence is listed again, and the sequence is then requested as a new gap. The pipeline model with the relist took 851 s on a loaded machine, past the five-minute limit, and was not run on a quiet one.
 - The equal-stamp correction covers one cycle. A first message that waits behind earlier small messages in its decoder leaves later than that, and a line B beat one cycle late can still lose to a line A message with a later stamp taken in the same cycle.
 - Only one earlier session is remembered, so after a third session is adopted a late datagram of the first could start a change.
 - The block never sends a COMMIT riding on a message record; every commit is a record of its own, which the specification allows. The cover point of a riding commit is an ignore bin for that reason.
-- Timing at 600 MHz is not met after three rounds of restructuring; the synthesis table gives the best figure of each unit. gfh_seq misses by 513 ps because the decision needs `next` of its own cycle and the gap table applies the change in the cycle it arrives, gfh_merge by 595 ps from `hold_drain_i` into the start choice, gfh_arb by 215 ps after sizing on the equal-stamp order from line A into line B, and gfh_rcv by 62 ps into the REQUESTS counter. The arbiter's query and learn outputs still leave combinational logic. Whole-block synthesis took 4,474 s against its 1,800-second budget in its last run, which predates this restructuring, and was not run again, because a fresh run did not fit in the memory of the machine while other work ran on it.
-- `gfh_merge.sv` (about 950 lines, 360 of them logic statements and the rest ports, declarations and instance connections), `gfh_rcv.sv` (650 lines, about 300 of them instance connections) and `gfh_arb_line.sv` (695 lines, 110 of them ports) stay past the house size although each has been split into units of one job.
+- Timing at 600 MHz is not met after three rounds of restructuring; the synthesis table gives the best figure of each unit. gfh_seq misses by 513 ps because the decision needs `next` of its own cycle and the gap table applies the change in the cycle it arrives, gfh_merge by 595 ps from `hold_drain_i` into the start choice, gfh_arb by 379 ps after sizing on the equal-stamp order from line B into line A, and gfh_rcv by 62 ps into the REQUESTS counter. The arbiter's queries leave the port registers of each line, which costs a cycle of live latency (10 cycles worst against the target of 10). Its learned session stays combinational into gfh_rcv as a path kept between units, and its adoption valid (compared with `epoch_i`), its replay fill report and its replay drop event still leave combinational logic, while the answers of gfh_seq enter its line logic without a flop. Whole-block synthesis took 4,474 s against its 1,800-second budget in its last run, which predates this restructuring, and was not run again, because a fresh run did not fit in the memory of the machine while other work ran on it.
+- `gfh_merge.sv` (about 950 lines, 360 of them logic statements and the rest ports, declarations and instance connections), `gfh_rcv.sv` (650 lines, about 300 of them instance connections) and `gfh_arb_line.sv` (669 lines, 100 of them ports) stay past the house size although each has been split into units of one job.
 - `.ci/run` took 1,918 s in its last clean run, over its half-hour aim. The mutants finish last, about 22 minutes after they start, and they wait about 10 minutes for the store testbench to build so that they can share its compiled objects.
 - Layout (`make pnr`) has run on two units only, gfh_out and gfh_rx, and the synthesized netlist of the whole block has not run a top-level test.
 
