@@ -87,7 +87,7 @@ Synthesis figures are from the OpenROAD flow at the slow corner after synthesis.
 | gfh_seq | unit | -512.9 ps, -231.8 ps internal | 176,277 cells (gfh_seq with its compare and decision stages 68,017, gap table 108,260), 21,090 um2, after the split into compare and decision stages. The run before the split gave -560.8 ps and 166,433 cells. Every one of the ten worst paths runs from `next_i` through a 64-bit equality and the pick between the two readings of `next` into the gap table's edit, which takes about 840 ps of the period on its own |
 | gfh_seq_table | unit | +103.4 ps, +138.1 ps internal | 110,316 cells, 13,216 um2, after the split and the shorter edit paths. The same run on the table before gave -145.2 ps and 107,442 cells. The 128 full-width compares of the entries remain, because a query needs both bounds of its lowest hit in the cycle that finds it |
 | gfh_merge | unit | -595.0 ps, -355.5 ps internal | 35,119 cells, after the split and with `next_o` from one flop. The worst path runs from `hold_drain_i` through a 64-bit compare into the start choice and `credit_q`, and the hold load and step outputs are combinational from it. A variant that works out the credit of each possible start in parallel reached -479.6 ps but changed the length of one store unit test run for a reason not found, so it is not in |
-| gfh_arb | unit, `make synth DESIGN_NAME=gfh_arb UNIT_FILES="rtl/gfh_arb_slots.sv rtl/gfh_arb_intake.sv rtl/gfh_arb_buffer.sv rtl/gfh_arb_claims.sv rtl/gfh_arb_release.sv rtl/gfh_arb_beats.sv rtl/gfh_arb_skew.sv rtl/gfh_arb_line.sv rtl/gfh_arb_replay.sv rtl/gfh_arb.sv"` | -529.8 ps raw, -379.0 ps after sizing, -248.7 ps internal | 132,744 cells, 53,381 um2, 128 macros, with every query from the port registers of its line and the learned session combinational. The worst paths run from `line_b_msg_valid_i` through line B's staged head, whose net also loaded the write data pins of eight entry RAM macros, and line B's wait into line A's next-entry pointer and query registers (the equal-stamp order). The later steps (the intake's own choice of the staged head, the query registers loaded without the port choice, the other line's turn applied last, the pushed and queued waits judged apart) were not yet measured |
+| gfh_arb | unit, `make synth DESIGN_NAME=gfh_arb UNIT_FILES="rtl/gfh_arb_slots.sv rtl/gfh_arb_intake.sv rtl/gfh_arb_buffer.sv rtl/gfh_arb_claims.sv rtl/gfh_arb_release.sv rtl/gfh_arb_beats.sv rtl/gfh_arb_skew.sv rtl/gfh_arb_line.sv rtl/gfh_arb_replay.sv rtl/gfh_arb.sv"` | -529.8 ps raw, -379.0 ps after sizing, -248.7 ps internal | 132,744 cells, 53,381 um2, 128 macros, with every query from the port registers of its line and the learned session combinational. The worst paths run from `line_b_msg_valid_i` through line B's staged head, whose net also loaded the write data pins of eight entry RAM macros, and line B's wait into line A's next-entry pointer and query registers (the equal-stamp order). The run predates the later steps (the entry RAM written on every cycle with room, the intake's own choice of the staged head, the query registers loaded without the port choice, the learned session without the session compares and held to its share of the period, the other line's turn applied last, the pushed and queued waits judged apart), which were not yet measured |
 | gfh_rcv | unit | -61.7 ps, +128.6 ps internal | 53,427 cells, 7,306 um2, with `next_i` registered where it enters. The three failing endpoints run from `req_ready_i` into the top bits of the REQUESTS counter |
 | gfh_dgram | unit | +90.2 ps | with the late first-beat mark; the worst internal path is +374 ps |
 | gfh_rply_t | unit | +325 ps | with gfh_dgram and the shared release, before the late first-beat mark |
