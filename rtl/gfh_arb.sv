@@ -102,6 +102,7 @@ module gfh_arb
   dgram_header_t [Lines-1:0]                       header;
   logic          [Lines-1:0]                       done_valid;
   frame_done_t   [Lines-1:0]                       done;
+  logic          [Lines-1:0]                       report_judged;
   logic          [Lines-1:0]                       report_valid;
   learn_t        [Lines-1:0]                       report;
   logic          [Lines-1:0]                       report_drop;
@@ -137,12 +138,6 @@ module gfh_arb
   logic          [Lines-1:0]                       other_session;
   logic          [Lines-1:0]                       overflow;
   logic          [Lines-1:0]                       frame_failed;
-  logic          [Lines-1:0]                       may_wait;
-  // Only line A's arrivals are looked at, since line A goes first on equal stamps
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic          [Lines-1:0]                       direct;
-  logic          [Lines-1:0]                       fast;
-  /* verilator lint_on UNUSEDSIGNAL */
   logic          [Lines-1:0]                       up_q;
   logic          [Lines-1:0]                       seen_q;
   logic          [     31:0]                       idle_q           [Lines];
@@ -191,8 +186,10 @@ module gfh_arb
   logic                 adopt_now;
   logic                 candidate_expired_q;
 
+  // Learn from the judged report without its session compares, which cannot apply while the
+  // block learns, to keep the session and state inputs off the learn output
   for (genvar line = 0; line < Lines; line++) begin : g_match
-    assign learn_match[line] = report_valid[line] &&
+    assign learn_match[line] = report_judged[line] &&
         (join_any_i || report[line].session == join_session_i);
     assign candidate_match[line] = report_valid[line] && candidate_valid_q &&
         report[line].session == candidate_q.session;
@@ -300,13 +297,10 @@ module gfh_arb
         .other_progress_i    (progress[1-line]),
         .other_wait_i        (line_wait[1-line]),
         .other_stamp_i       (wait_stamp[1-line]),
-        .other_may_wait_i    (may_wait[1-line]),
-        .other_slow_arrival_i(line == 1 && ((direct[0] && !fast[0]) || line_a_late_next_i)),
-        .may_wait_o          (may_wait[line]),
-        .direct_o            (direct[line]),
-        .fast_o              (fast[line]),
+        .other_late_i        (line == 1 && line_a_late_next_i),
         .wait_o              (line_wait[line]),
         .wait_stamp_o        (wait_stamp[line]),
+        .report_judged_o     (report_judged[line]),
         .report_valid_o      (report_valid[line]),
         .report_o            (report[line]),
         .query_valid_o       (query_valid_o[line]),
@@ -646,5 +640,7 @@ module gfh_arb
       live_valid_o && live_o.first |-> live_o.desc.cls inside {CLS_NEW, CLS_AHEAD, CLS_FILL})
   `GFH_ASSERT(live_messages_whole, |grant && !granted_beat.first |-> !beat_start[grant[1]])
   `GFH_ASSERT(no_ready_in_reset, !rst_ni |-> !replay_ready_o, clk_i, 1'b1)
+  `GFH_ASSERT(learning_while_waiting, learning_i |-> state_i == RCV_WAIT_LIVE)
+  `GFH_ASSERT(learn_from_valid_report, learning_i |-> learn_match == (learn_match & report_valid))
 
 endmodule

@@ -28,7 +28,6 @@ module gfh_arb_intake
     input  logic        header_take_i,
     input  logic        message_new_i,
     input  line_entry_t message_entry_i,
-    input  frame_slot_t frame_slot_i,
     output logic        stage_pop_o,
 
     // Frame slots
@@ -46,7 +45,6 @@ module gfh_arb_intake
     output logic        intake_valid_o,
     output line_entry_t intake_o,
     output entry_id_t   intake_next_id_o,
-    output logic        direct_o,
     input  logic        skip_start_i,
     input  frame_slot_t skip_slot_i,
 
@@ -54,6 +52,7 @@ module gfh_arb_intake
     output logic [ENTRY_ADDR_WIDTH:0] entries_used_o,
 
     // Session report and events
+    output logic   report_judged_o,
     output logic   report_valid_o,
     output learn_t report_o,
     output logic   other_session_o,
@@ -81,6 +80,7 @@ module gfh_arb_intake
   entry_ptr_t                         entries_used;
   entry_ptr_t                         entries_used_q;
   logic                               entry_ram_write;
+  logic                               entry_store;
   logic                               entry_ram_read;
   line_entry_t                        entry_rdata;
   logic                               entry_rdata_valid_q;
@@ -135,7 +135,10 @@ module gfh_arb_intake
   // Oldest entry
   assign intake_bypass = !entry_rdata_valid_q && entries_used == '0 && stage_valid_i;
   assign intake_valid = entry_rdata_valid_q || intake_bypass;
-  assign intake = entry_rdata_valid_q ? entry_rdata : stage_head_i;
+  // Choose the staged head here again rather than take the copy that feeds the RAM write data,
+  // whose load of eight macro pins would sit on the path into the classification port
+  assign intake = entry_rdata_valid_q ? entry_rdata : (stage_any_i ? stage_oldest_i :
+      (message_new_i ? message_entry_i : header_entry_i));
   assign intake_marker = intake.kind != ENTRY_MESSAGE;
   assign intake_skipped = skip_valid_q && intake.slot == skip_slot_q;
 
@@ -174,12 +177,13 @@ module gfh_arb_intake
   // A header taken in this cycle waits a cycle, since its slot's flags still belong to the slot's
   // previous frame. The report reads only stored entries, so that no decoder input reaches it.
   assign stored = entry_rdata_valid_q ? entry_rdata : stage_oldest_i;
-  assign report_valid_o = (entry_rdata_valid_q ? entry_rdata.kind != ENTRY_MESSAGE :
+  assign report_judged_o = (entry_rdata_valid_q ? entry_rdata.kind != ENTRY_MESSAGE :
       entries_used == '0 && stage_any_i && stage_oldest_i.kind != ENTRY_MESSAGE) &&
-      !(skip_valid_q && stored.slot == skip_slot_q) && enable_i &&
-      !(session_known_i && stored.session == session_i) &&
-      !(session_known_i && previous_valid_i && stored.session == previous_i) &&
+      !(skip_valid_q && stored.slot == skip_slot_q) &&
       slot_resolved_i[stored.slot] && slot_ok_i[stored.slot];
+  assign report_valid_o = report_judged_o && enable_i &&
+      !(session_known_i && stored.session == session_i) &&
+      !(session_known_i && previous_valid_i && stored.session == previous_i);
 
   assign report_o.session = stored.session;
   assign report_o.seq = stored.seq;
@@ -214,11 +218,6 @@ module gfh_arb_intake
   assign intake_o = intake;
   assign intake_next_id_o = intake_next_id_q;
 
-  // Push an arriving message directly
-  assign direct_o = message_new_i && !entry_rdata_valid_q && entries_used == '0 && !stage_any_i &&
-      frame_accept_q && frame_accept_slot_q == frame_slot_i && !queue_full_i &&
-      !(skip_valid_q && skip_slot_q == frame_slot_i);
-
   // Events
   assign other_session_o = marker_here && !(skip_valid_q && marker.slot == skip_slot_q) &&
       verdict == VERDICT_DROP && verdict_other;
@@ -232,14 +231,19 @@ module gfh_arb_intake
   assign last_start_o = last_start;
   assign marker_o = marker;
 
-  // Read one entry ahead
-  assign entry_ram_write = stage_valid_i && !(intake_bypass && intake_take) &&
+  // Store the staged head unless the intake takes it now
+  assign entry_store = stage_valid_i && !(intake_bypass && intake_take) &&
       entries_used != entry_ptr_t'(LINE_ENTRIES);
-  assign stage_pop_o = (intake_bypass && intake_take) || entry_ram_write;
+  assign stage_pop_o = (intake_bypass && intake_take) || entry_store;
+  // Write the staged head into the free word on every cycle with room, and advance only on a
+  // store. This keeps the decoder inputs and the intake choice off the RAM write enable.
+  assign entry_ram_write = entries_used != entry_ptr_t'(LINE_ENTRIES);
+
+  // Read one entry ahead
   assign entry_ram_read = entries_used != '0 && (!entry_rdata_valid_q || intake_take) &&
       !jump_ahead;
   // Choose between the write pointer and its successor, kept ready, to keep an add off the intake
-  assign end_index_o = entry_ram_write ? entry_after_q : entry_write_q;
+  assign end_index_o = entry_store ? entry_after_q : entry_write_q;
   assign entries_used_o = entries_used;
 
   // Pass over a skipped frame still in the entry buffer
@@ -265,12 +269,12 @@ module gfh_arb_intake
       skip_slot_q         <= '0;
       intake_next_id_q    <= '0;
     end else begin
-      if (entry_ram_write) begin
+      if (entry_store) begin
         entry_write_q <= entry_after_q;
         entry_after_q <= entry_after_q + 1'b1;
         entry_waddr_q <= entry_waddr_q + 1'b1;
       end
-      entries_used_q <= entries_used_q + entry_ptr_t'(entry_ram_write) - entries_gone;
+      entries_used_q <= entries_used_q + entry_ptr_t'(entry_store) - entries_gone;
       jump_q         <= skip_start_i && slot_resolved_i[skip_slot_i];
       if (jump_ahead) begin
         entry_read_q        <= skip_end_index_i;
@@ -312,9 +316,9 @@ module gfh_arb_intake
       entry_address_copies_match,
       entry_waddr_q == entry_write_q[ENTRY_ADDR_WIDTH-1:0] && entry_raddr_q == entry_read_q[ENTRY_ADDR_WIDTH-1:0])
   `GFH_ASSERT(queue_push_has_room, queue_push |-> !queue_full_i)
+  `GFH_ASSERT(intake_is_staged_head, !entry_rdata_valid_q |-> intake == stage_head_i)
   `GFH_ASSERT(last_from_taken_datagram,
               last_start |-> intake_take && intake == marker && intake.kind == ENTRY_DATA)
-  `GFH_ASSERT(direct_is_pushed, direct_o |-> queue_push && intake == message_entry_i)
   `GFH_ASSERT(report_from_marker, report_valid_o |-> stored == marker)
 
 endmodule

@@ -49,14 +49,11 @@ module gfh_arb_line
     output logic                      wait_o,
     output logic [WaitStampWidth-1:0] wait_stamp_o,
 
-    // Direct presentation
-    input  logic other_may_wait_i,
-    input  logic other_slow_arrival_i,
-    output logic may_wait_o,
-    output logic direct_o,
-    output logic fast_o,
+    // First beat of the other line due next cycle with the stamp of this one
+    input logic other_late_i,
 
     // Session report
+    output logic   report_judged_o,
     output logic   report_valid_o,
     output learn_t report_o,
 
@@ -147,8 +144,6 @@ module gfh_arb_line
   frame_slot_t                   skip_start_slot;
   logic                          slot_retire;
   logic                          spec_mark;
-  logic                          direct;
-  line_entry_t                   direct_entry;
 
   // Frame slots and the line buffer
   logic        [LINE_FRAMES-1:0] slot_resolved;
@@ -211,14 +206,13 @@ module gfh_arb_line
       .previous_valid_i (previous_valid_i),
       .previous_i       (previous_i),
       .report_drop_i    (report_drop_i),
+      .report_judged_o  (report_judged_o),
       .report_valid_o   (report_valid_o),
       .report_o         (report_o),
       .queue_full_i     (queue_full),
       .queue_push_o     (queue_push),
       .intake_o         (intake),
       .intake_next_id_o (intake_next_id),
-      .direct_o         (direct),
-      .direct_entry_o   (direct_entry),
       .skip_start_i     (skip_start),
       .skip_slot_i      (skip_start_slot),
       .spec_mark_i      (spec_mark),
@@ -284,11 +278,15 @@ module gfh_arb_line
   logic                             open_valid_q;
   frame_slot_t                      open_slot_q;
   logic                             resolve_due;
+  queued_t                          queue_present;
   queued_t                          present_entry;
   logic                             present_from_push;
   logic                             present_valid;
   logic                             present_droppable;
+  logic                             present_free;
   logic                             present_ready;
+  ring_t                            queue_next_stay;
+  ring_t                            queue_next_step;
   logic                             held_back;
   logic                             yield_turn;
   logic        [WaitStampWidth-1:0] stamp_gap;
@@ -296,17 +294,13 @@ module gfh_arb_line
   ring_t                            queue_next_after;
   logic        [               1:0] in_flight;
   logic        [               2:0] claims_pending;
-  logic                             fast_ok;
   logic                             skip_covered;
   logic                             skip_seen_q;
   frame_slot_t                      skip_slot_q;
-  logic                             fast_go;
-  seq_query_t                       fast_query;
 
-  // Choose the query on the port register, since a direct presentation needs an idle port. This
-  // keeps the decoder inputs off the select of the query.
-  assign query_valid_o = port_q != PORT_IDLE || fast_go;
-  assign query_o = port_q != PORT_IDLE ? port_query_q : fast_query;
+  // Present queries from the port registers
+  assign query_valid_o = port_q != PORT_IDLE;
+  assign query_o = port_query_q;
 
   // Answers arrive for the operation presented in the cycle before
   assign answer_entry = shadow_q == PORT_ENTRY && !shadow_void_q;
@@ -337,7 +331,8 @@ module gfh_arb_line
   // Next entry to present
   assign queue_next_after = rewind ? queue_head_q : queue_next_q;
   assign present_from_push = queue_next_after == queue_tail_q;
-  assign present_entry = present_from_push ? queue_push_entry : queue_q[2'(queue_next_after)];
+  assign queue_present = queue_q[2'(queue_next_after)];
+  assign present_entry = present_from_push ? queue_push_entry : queue_present;
   assign present_valid = present_from_push ? queue_push : 1'b1;
 
   // Claims in flight
@@ -345,55 +340,38 @@ module gfh_arb_line
       2'(port_q == PORT_ENTRY && !rewind);
   assign claims_pending = claim_count + 3'(in_flight);
 
-  // Present an arriving message in its own cycle
-  // This wins back the cycle that registered claims cost on the live path. The conditions are
-  // those under which the entry would be presented from the push, taken from registers only, and
-  // a rewind in the same cycle voids the answer as for any entry in flight.
-  assign fast_ok = !hold_i && !resolve_due && port_q == PORT_IDLE &&
-      queue_next_q == queue_tail_q &&
-      !(open_valid_q && open_slot_q != direct_entry.slot) &&
-      !(answer_entry && shadow_entry_q.entry.slot != direct_entry.slot) &&
-      !(slot_resolved[direct_entry.slot] && !slot_ok[direct_entry.slot]) &&
-      claim_count + 3'(answer_entry) < 3'(ClaimDepth) &&
-      !other_may_wait_i && !other_slow_arrival_i;
-  assign fast_go = direct && fast_ok;
-
-  always_comb begin
-    fast_query             = '0;
-    fast_query.op          = SEQ_OP_MESSAGE;
-    fast_query.seq         = direct_entry.seq;
-    fast_query.last        = direct_entry.seq;
-    fast_query.speculative = !slot_resolved[direct_entry.slot];
-    fast_query.frame       = direct_entry.frame;
-    fast_query.stamp       = direct_entry.stamp;
-  end
-
-  assign may_wait_o = resolve_due || open_valid_q;
-  assign direct_o = direct;
-  assign fast_o = fast_go;
-
   function automatic logic entry_dead(queued_t candidate);
     return candidate.dead || candidate.epoch != epoch_i ||
         (slot_resolved[candidate.entry.slot] && !slot_ok[candidate.entry.slot]);
   endfunction
 
+  function automatic logic frame_holds(frame_slot_t slot);
+    return resolve_due || (open_valid_q && open_slot_q != slot);
+  endfunction
+
   assign present_droppable = entry_dead(present_entry);
   // A copy never overtakes an earlier one of the other line that waits only for its own frame
   // to resolve. Equal stamps go to line A.
-  assign held_back = present_valid && !present_droppable &&
-      (resolve_due || (open_valid_q && open_slot_q != present_entry.entry.slot));
+  // Judge the pushed and the queued entry apart and choose last, since the push arrives late.
+  assign held_back = present_from_push ?
+      queue_push && !entry_dead(queue_push_entry) && frame_holds(intake.slot) :
+      !entry_dead(queue_present) && frame_holds(queue_present.entry.slot);
   assign wait_o = held_back;
   assign wait_stamp_o = present_entry.entry.stamp[WaitStampWidth-1:0];
   assign stamp_gap = present_entry.entry.stamp[WaitStampWidth-1:0] - other_stamp_i;
   assign yield_turn = other_wait_i && (stamp_gap == '0 ? SOURCE == SRC_LINE_B :
       !stamp_gap[WaitStampWidth-1]);
 
-  assign present_ready = present_valid && !present_droppable && !hold_i && !resolve_due &&
-      !yield_turn &&
+  // An entry arriving now waits a cycle when the other line warns of a first beat stamped with
+  // this cycle, so both reach the tracker together and line A goes first.
+  assign present_free = present_valid && !present_droppable && !hold_i && !resolve_due &&
+      !(other_late_i && present_from_push) &&
       !(open_valid_q && open_slot_q != present_entry.entry.slot) &&
       !(port_q == PORT_ENTRY && !rewind && port_entry_q.entry.slot != present_entry.entry.slot) &&
       !(answer_entry && shadow_entry_q.entry.slot != present_entry.entry.slot) &&
       claims_pending < 3'(ClaimDepth);
+  // Apply the turn of the other line last, since its wait arrives late
+  assign present_ready = present_free && !yield_turn;
 
   // The queue head is dropped only while nothing of the line is in flight
   assign head_droppable = queue_count != '0 && queue_next_q == queue_head_q &&
@@ -401,35 +379,43 @@ module gfh_arb_line
       queue_head
   );
 
+  // Next entry to present with and without a presentation now
+  // A dead head is never presented, so both choices pass over it alike.
+  assign queue_next_stay = head_droppable && !answer_entry ? queue_head_q + 1'b1 :
+      queue_next_after;
+  assign queue_next_step = head_droppable && !answer_entry ? queue_head_q + 1'b1 :
+      queue_next_after + 1'b1;
+
   always_comb begin
     port_d        = PORT_IDLE;
     port_entry_d  = present_entry;
     port_query_d  = '0;
-    port_ranged_d = 1'b0;
-    if (resolve_due && (port_q == PORT_IDLE || rewind) && !answer_entry &&
-        shadow_q != PORT_RESOLVE) begin
-      port_d             = PORT_RESOLVE;
+    port_ranged_d = present_entry.entry.kind == ENTRY_MESSAGE &&
+        slot_resolved[present_entry.entry.slot] && slot_last_valid[present_entry.entry.slot];
+
+    // Load the query of the resolution or of the entry without waiting for the choice
+    // A query the port does not present is never read, so only the operation below decides it.
+    if (resolve_due) begin
       port_query_d.op    = slot_ok[open_slot_q] ? SEQ_OP_COMMIT : SEQ_OP_FAIL;
       port_query_d.frame = slot_frame[open_slot_q];
       port_query_d.stamp = stamp_i;
-    end else if (present_ready) begin
-      port_d = PORT_ENTRY;
-      port_ranged_d            = present_entry.entry.kind == ENTRY_MESSAGE &&
-          slot_resolved[present_entry.entry.slot] &&
-          slot_last_valid[present_entry.entry.slot];
+    end else begin
       port_query_d.op          = present_entry.entry.kind == ENTRY_MESSAGE ? SEQ_OP_MESSAGE :
           SEQ_OP_HEARTBEAT;
-      port_query_d.seq = present_entry.entry.seq;
-      port_query_d.last        = present_entry.entry.kind == ENTRY_MESSAGE &&
-          slot_resolved[present_entry.entry.slot] &&
-          slot_last_valid[present_entry.entry.slot] ?
-          slot_last[present_entry.entry.slot] : present_entry.entry.seq;
+      port_query_d.seq         = present_entry.entry.seq;
+      port_query_d.last        = port_ranged_d ? slot_last[present_entry.entry.slot] :
+          present_entry.entry.seq;
       port_query_d.speculative = !slot_resolved[present_entry.entry.slot];
-      port_query_d.frame = present_entry.entry.frame;
-      port_query_d.stamp = present_entry.entry.stamp;
+      port_query_d.frame       = present_entry.entry.frame;
+      port_query_d.stamp       = present_entry.entry.stamp;
     end
-    if (fast_go && !rewind) begin
-      port_d = PORT_IDLE;
+
+    // Choose the operation
+    if (resolve_due && (port_q == PORT_IDLE || rewind) && !answer_entry &&
+        shadow_q != PORT_RESOLVE) begin
+      port_d = PORT_RESOLVE;
+    end else if (present_ready) begin
+      port_d = PORT_ENTRY;
     end
   end
 
@@ -446,16 +432,11 @@ module gfh_arb_line
       open_slot_q   <= '0;
     end else begin
       port_q        <= port_d;
-      shadow_q      <= fast_go ? PORT_ENTRY : port_q;
+      shadow_q      <= port_q;
       shadow_void_q <= rewind;
       queue_tail_q  <= queue_tail_q + ring_t'(queue_push);
       queue_head_q  <= queue_head_q + ring_t'(queue_pop);
-      if (head_droppable && !answer_entry) begin
-        queue_next_q <= queue_head_q + 1'b1;
-      end else begin
-        queue_next_q <= queue_next_after + ring_t'(port_d == PORT_ENTRY) +
-            ring_t'(fast_go && !rewind);
-      end
+      queue_next_q  <= present_ready ? queue_next_step : queue_next_stay;
       if (answer_claim && shadow_speculative_q) begin
         open_valid_q <= 1'b1;
         open_slot_q  <= shadow_entry_q.entry.slot;
@@ -472,20 +453,12 @@ module gfh_arb_line
   end
 
   always_ff @(posedge clk_i) begin
-    port_entry_q  <= port_entry_d;
-    port_query_q  <= port_query_d;
-    port_ranged_q <= port_ranged_d;
-    if (fast_go) begin
-      shadow_entry_q.entry <= direct_entry;
-      shadow_entry_q.epoch <= epoch_i;
-      shadow_entry_q.dead  <= 1'b0;
-      shadow_speculative_q <= fast_query.speculative;
-      shadow_ranged_q      <= 1'b0;
-    end else begin
-      shadow_entry_q       <= port_entry_q;
-      shadow_speculative_q <= port_query_q.speculative;
-      shadow_ranged_q      <= port_ranged_q;
-    end
+    port_entry_q         <= port_entry_d;
+    port_query_q         <= port_query_d;
+    port_ranged_q        <= port_ranged_d;
+    shadow_entry_q       <= port_entry_q;
+    shadow_speculative_q <= port_query_q.speculative;
+    shadow_ranged_q      <= port_ranged_q;
   end
 
   // Skip a frame whose rest is committed, or that failed
@@ -686,10 +659,11 @@ module gfh_arb_line
   `GFH_ASSERT(next_within_queue, 3'(queue_next_q - queue_head_q) <= queue_count)
   `GFH_ASSERT(answer_matches_head, answer_entry |-> queue_count != '0)
   `GFH_ASSERT(one_open_frame, open_valid_q |-> slot_any)
-  `GFH_ASSERT(fast_is_pushed, fast_go |-> queue_push && (present_from_push || rewind))
-  `GFH_ASSERT(fast_port_free, fast_go |-> port_q == PORT_IDLE && port_d != PORT_ENTRY || rewind)
   `GFH_ASSERT_HANDSHAKE(frame_handshake, frame_valid_o, frame_ready_i, frame_o)
   `GFH_ASSERT_KNOWN(query_known, query_valid_o)
-  `GFH_ASSERT(direct_on_idle_port, fast_go |-> port_q == PORT_IDLE)
+  `GFH_ASSERT(entry_when_ready, (port_d == PORT_ENTRY) == present_ready)
+  `GFH_ASSERT(held_back_of_present,
+              held_back == (present_valid && !present_droppable &&
+                            frame_holds(present_entry.entry.slot)))
 
 endmodule
