@@ -11,7 +11,7 @@ LIST_u := rtl/gfh_u.f
 TOP_t := gfh_top_t
 LIST_t := rtl/gfh_t.f
 
-.PHONY: all lint test elab coverage model mutants formal synth pnr gate clean
+.PHONY: all lint test elab coverage model mutants formal synth pnr gate gate_top clean
 
 all: lint test elab
 
@@ -170,6 +170,60 @@ gate:
 	  || { tail -n 20 $(BUILD)/gate/build.log; echo "gate: build failed"; exit 1; }
 	@vvp -n $(BUILD)/gate/tb_gate_x | tee $(BUILD)/gate/run.log
 	@grep -qx "gate_x: 1 passed, 0 failed" $(BUILD)/gate/run.log
+
+# Gate-level top-level test of the synthesized top in Verilator, outside CI
+# Verilator does not take the UDPs of the ASAP7 Verilog cell models, so Yosys builds
+# each cell from the Liberty files of the synthesis and flattens the netlist into gates
+# and flops. The memory macros keep their models in dv/macros/. The concurrent checkers
+# of dv/sva/ are left out because they bind to RTL modules the netlist does not keep.
+GATE_TEST ?= gap_request
+GATE_SEED ?= 1
+GATE_JOBS ?= 2
+GATE_TOP_WORK = $(abspath $(BUILD))/gate/top
+GATE_TIME = /usr/bin/time -f "%e %M" -o
+
+gate_top:
+	@test -f $(GATE_NETLIST) || { echo "gate_top: no netlist at $(GATE_NETLIST), run make synth first"; exit 1; }
+	@test -d "$(FLOW_HOME)" || { echo "gate_top: FLOW_HOME does not name the flow"; exit 1; }
+	@test -x /usr/bin/time || { echo "gate_top: /usr/bin/time is missing"; exit 1; }
+	@mkdir -p $(GATE_TOP_WORK)
+	@libs=$$($(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
+	    WORK_HOME=$(abspath $(BUILD))/gate/flow print-LIB_FILES | sed -n 's/^LIB_FILES: //p'); \
+	libs=$$(for f in $$libs; do case $$(basename $$f) in asap7sc7p5t_*) echo $$f;; esac; done); \
+	test -n "$$libs" || { echo "gate_top: the flow names no standard cell library"; exit 1; }; \
+	echo "gate_top: building the cell models of $$(echo $$libs | wc -w) Liberty files and flattening $(GATE_NETLIST)"; \
+	if ! GATE_LIBS="$$libs" GATE_MACROS="$$(echo dv/macros/*.v)" GATE_NETLIST=$(GATE_NETLIST) \
+	    GATE_TOP=$(TOP_u) GATE_MODEL=$(GATE_TOP_WORK)/$(TOP_u)_gates.v \
+	    $(GATE_TIME) $(GATE_TOP_WORK)/model.time yosys -q -l $(GATE_TOP_WORK)/model.log \
+	    -c dv/gate/gate_model.tcl > /dev/null; then \
+	  tail -n 20 $(GATE_TOP_WORK)/model.log; echo "gate_top: model failed"; exit 1; \
+	fi
+	@read -r seconds kilobytes < $(GATE_TOP_WORK)/model.time; \
+	echo "gate_top: model written in $$seconds s, peak $$(( kilobytes / 1024 )) MB"; \
+	awk '/ cells$$/ { print "gate_top: " $$1 " gates, flops and macros in the model" }' $(GATE_TOP_WORK)/$(TOP_u)_gates.v.stat
+	@grep -v '^dv/sva/' dv/top/tb_dv.f > $(GATE_TOP_WORK)/tb.f
+	@echo "gate_top: compiling the model and the build U testbench, $(GATE_JOBS) jobs"
+	@if ! $(GATE_TIME) $(GATE_TOP_WORK)/build.time verilator --binary --timing --assert \
+	    --x-assign unique --x-initial unique -Wno-fatal -Wno-lint -Wno-style -Irtl -Idv \
+	    rtl/gfh_pkg.sv $(GATE_TOP_WORK)/$(TOP_u)_gates.v dv/macros/*.v -f $(GATE_TOP_WORK)/tb.f \
+	    --top-module tb_gfh_top_u -Mdir $(GATE_TOP_WORK)/obj -o sim -j $(GATE_JOBS) \
+	    > $(GATE_TOP_WORK)/build.log 2>&1; then \
+	  tail -n 20 $(GATE_TOP_WORK)/build.log; echo "gate_top: build failed"; exit 1; \
+	fi
+	@read -r seconds kilobytes < $(GATE_TOP_WORK)/build.time; \
+	echo "gate_top: built in $$seconds s, peak $$(( kilobytes / 1024 )) MB"
+	@echo "gate_top: running $(GATE_TEST) seed $(GATE_SEED)"
+	@$(GATE_TIME) $(GATE_TOP_WORK)/run.time $(GATE_TOP_WORK)/obj/sim +verilator+rand+reset+2 \
+	  +test=$(GATE_TEST) +seed=$(GATE_SEED) +verilator+seed+$(GATE_SEED) +pcap_dir=$(GATE_TOP_WORK) \
+	  > $(GATE_TOP_WORK)/run.log 2>&1 || true
+	@grep -E '^\[[0-9]+\] check|^summary' $(GATE_TOP_WORK)/run.log | sed -e 's/^/gate_top: /'
+	@read -r seconds kilobytes < $(GATE_TOP_WORK)/run.time; \
+	echo "gate_top: ran in $$seconds s, peak $$(( kilobytes / 1024 )) MB"
+	@if grep -qE '^%(Error|Fatal)|[1-9][0-9]* failed' $(GATE_TOP_WORK)/run.log \
+	    || ! grep -qE ' [0-9]+ passed, 0 failed' $(GATE_TOP_WORK)/run.log; then \
+	  tail -n 20 $(GATE_TOP_WORK)/run.log; echo "gate_top: $(GATE_TEST) failed"; exit 1; \
+	fi
+	@echo "gate_top: $(GATE_TEST) passed on the netlist"
 
 clean:
 	rm -rf $(BUILD)
