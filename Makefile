@@ -11,7 +11,7 @@ LIST_u := rtl/gfh_u.f
 TOP_t := gfh_top_t
 LIST_t := rtl/gfh_t.f
 
-.PHONY: all lint test elab coverage model mutants formal synth pnr gate gate_top clean
+.PHONY: all lint test elab coverage model mutants formal synth pnr gate gate_unit gate_top clean
 
 all: lint test elab
 
@@ -171,15 +171,57 @@ gate:
 	@vvp -n $(BUILD)/gate/tb_gate_x | tee $(BUILD)/gate/run.log
 	@grep -qx "gate_x: 1 passed, 0 failed" $(BUILD)/gate/run.log
 
+# Lockstep check of a unit netlist against its RTL in Verilator, outside CI
+# The unit is named as for make synth, whose netlist it reads. Every input is drawn at
+# random each cycle after reset, and every output is compared each cycle. GATE_QUALIFY
+# compares a data output only while its valid output is set (out_tdata_o=out_tvalid_o).
+GATE_UNIT_WORK = $(abspath $(BUILD))/gate/$(DESIGN_NAME)
+GATE_UNIT_NETLIST = $(SYNTH_WORK)/results/asap7/$(DESIGN_NAME)/base/1_2_yosys.v
+GATE_CYCLES ?= 20000
+GATE_QUALIFY ?=
+GATE_MASK ?=
+
+gate_unit:
+	@test -n "$(DESIGN_NAME)" -a -n "$(UNIT_FILES)" \
+	  || { echo "gate_unit: name a unit with DESIGN_NAME and UNIT_FILES"; exit 1; }
+	@test -f $(GATE_UNIT_NETLIST) || { echo "gate_unit: no netlist at $(GATE_UNIT_NETLIST), run make synth first"; exit 1; }
+	@mkdir -p $(GATE_UNIT_WORK)
+	@$(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
+	  WORK_HOME=$(abspath $(BUILD))/gate/flow print-LIB_FILES | sed -n 's/^LIB_FILES: //p' | tr ' ' '\n' \
+	  | grep '/asap7sc7p5t_' > $(GATE_UNIT_WORK)/libs.txt \
+	  || { echo "gate_unit: the flow names no standard cell library"; exit 1; }
+	@echo "gate_unit: flattening $(GATE_UNIT_NETLIST) into gates and flops"
+	@GATE_LIBS="$$(cat $(GATE_UNIT_WORK)/libs.txt)" GATE_MACROS="$$(echo dv/macros/*.v)" \
+	  GATE_NETLIST=$(GATE_UNIT_NETLIST) GATE_TOP=$(DESIGN_NAME) GATE_NAME=$(DESIGN_NAME)_gate \
+	  GATE_MODEL=$(GATE_UNIT_WORK)/$(DESIGN_NAME)_gates.v yosys -q -l $(GATE_UNIT_WORK)/model.log \
+	  -c dv/gate/gate_model.tcl > /dev/null \
+	  || { tail -n 20 $(GATE_UNIT_WORK)/model.log; echo "gate_unit: model failed"; exit 1; }
+	@python3 dv/gate/compare_tb.py --model $(GATE_UNIT_WORK)/$(DESIGN_NAME)_gates.v \
+	  --unit $(DESIGN_NAME) --gate $(DESIGN_NAME)_gate --cycles $(GATE_CYCLES) \
+	  $(addprefix --qualify ,$(GATE_QUALIFY)) $(addprefix --mask ,$(GATE_MASK)) \
+	  --output $(GATE_UNIT_WORK)/tb_compare_$(DESIGN_NAME).sv | sed -e 's/^/gate_unit: /'
+	@echo "gate_unit: compiling the RTL, the model and the lockstep testbench"
+	@verilator --binary --timing --assert --x-assign unique --x-initial unique -Wno-fatal \
+	  -Wno-lint -Wno-style -Irtl rtl/gfh_pkg.sv $(sort $(wildcard rtl/common/*.sv)) $(UNIT_FILES) \
+	  $(GATE_UNIT_WORK)/$(DESIGN_NAME)_gates.v dv/macros/*.v $(GATE_UNIT_WORK)/tb_compare_$(DESIGN_NAME).sv \
+	  --top-module tb_compare_$(DESIGN_NAME) -Mdir $(GATE_UNIT_WORK)/obj -o sim -j 2 \
+	  --output-split-cfuncs 1000 > $(GATE_UNIT_WORK)/build.log 2>&1 \
+	  || { tail -n 20 $(GATE_UNIT_WORK)/build.log; echo "gate_unit: build failed"; exit 1; }
+	@$(GATE_UNIT_WORK)/obj/sim +verilator+rand+reset+2 +seed=1 > $(GATE_UNIT_WORK)/run.log 2>&1 || true
+	@grep '^compare' $(GATE_UNIT_WORK)/run.log | sed -e 's/^/gate_unit: /' || true
+	@grep -qx "compare: 1 passed, 0 failed" $(GATE_UNIT_WORK)/run.log
+
 # Gate-level top-level test of the synthesized top in Verilator, outside CI
-# Verilator does not take the UDPs of the ASAP7 Verilog cell models, so Yosys builds
-# each cell from the Liberty files of the synthesis and flattens the netlist into gates
-# and flops. The memory macros keep their models in dv/macros/. The concurrent checkers
-# of dv/sva/ are left out because they bind to RTL modules the netlist does not keep.
+# Verilator does not take the UDPs of the ASAP7 Verilog cell models, so Yosys builds each
+# cell from the Liberty files of the synthesis, and the cells are first checked against the
+# PDK models in Icarus. The memory macros keep their models in dv/macros/. The concurrent
+# checkers of dv/sva/ are left out because they bind to RTL modules the netlist does not keep.
+# Small functions and no C++ optimization keep the compile of the flat netlist within reach.
 GATE_TEST ?= gap_request
 GATE_SEED ?= 1
 GATE_JOBS ?= 2
 GATE_TOP_WORK = $(abspath $(BUILD))/gate/top
+GATE_PDK_CELLS = $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/*RVT*.v)
 GATE_TIME = /usr/bin/time -f "%e %M" -o
 
 gate_top:
@@ -187,36 +229,46 @@ gate_top:
 	@test -d "$(FLOW_HOME)" || { echo "gate_top: FLOW_HOME does not name the flow"; exit 1; }
 	@test -x /usr/bin/time || { echo "gate_top: /usr/bin/time is missing"; exit 1; }
 	@mkdir -p $(GATE_TOP_WORK)
-	@libs=$$($(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
-	    WORK_HOME=$(abspath $(BUILD))/gate/flow print-LIB_FILES | sed -n 's/^LIB_FILES: //p'); \
-	libs=$$(for f in $$libs; do case $$(basename $$f) in asap7sc7p5t_*) echo $$f;; esac; done); \
-	test -n "$$libs" || { echo "gate_top: the flow names no standard cell library"; exit 1; }; \
-	echo "gate_top: building the cell models of $$(echo $$libs | wc -w) Liberty files and flattening $(GATE_NETLIST)"; \
-	if ! GATE_LIBS="$$libs" GATE_MACROS="$$(echo dv/macros/*.v)" GATE_NETLIST=$(GATE_NETLIST) \
-	    GATE_TOP=$(TOP_u) GATE_MODEL=$(GATE_TOP_WORK)/$(TOP_u)_gates.v \
-	    $(GATE_TIME) $(GATE_TOP_WORK)/model.time yosys -q -l $(GATE_TOP_WORK)/model.log \
-	    -c dv/gate/gate_model.tcl > /dev/null; then \
-	  tail -n 20 $(GATE_TOP_WORK)/model.log; echo "gate_top: model failed"; exit 1; \
-	fi
+	@$(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
+	  WORK_HOME=$(abspath $(BUILD))/gate/flow print-LIB_FILES | sed -n 's/^LIB_FILES: //p' | tr ' ' '\n' \
+	  | grep '/asap7sc7p5t_' > $(GATE_TOP_WORK)/libs.txt \
+	  || { echo "gate_top: the flow names no standard cell library"; exit 1; }
+	@echo "gate_top: checking the cells of $$(wc -l < $(GATE_TOP_WORK)/libs.txt) Liberty files against the PDK models"
+	@GATE_LIBS="$$(cat $(GATE_TOP_WORK)/libs.txt)" GATE_CELLS=$(GATE_TOP_WORK)/cells.v \
+	  yosys -q -l $(GATE_TOP_WORK)/cells.log -c dv/gate/cell_models.tcl > /dev/null
+	@python3 dv/gate/cell_check.py --cells $(GATE_TOP_WORK)/cells.v --pdk $(GATE_PDK_CELLS) \
+	  --library $(GATE_TOP_WORK)/cells_lib.v --output $(GATE_TOP_WORK)/tb_cell_check.sv
+	@iverilog -g2012 -o $(GATE_TOP_WORK)/cell_check -s tb_cell_check $(GATE_TOP_WORK)/cells_lib.v \
+	  $(GATE_PDK_CELLS) $(GATE_TOP_WORK)/tb_cell_check.sv > $(GATE_TOP_WORK)/cell_check.build.log 2>&1 \
+	  || { tail -n 20 $(GATE_TOP_WORK)/cell_check.build.log; echo "gate_top: cell check build failed"; exit 1; }
+	@vvp -n $(GATE_TOP_WORK)/cell_check | tee $(GATE_TOP_WORK)/cell_check.log | grep '^cell_check'
+	@grep -qx "cell_check: 1 passed, 0 failed" $(GATE_TOP_WORK)/cell_check.log
+	@echo "gate_top: flattening $(GATE_NETLIST) into gates and flops"
+	@GATE_LIBS="$$(cat $(GATE_TOP_WORK)/libs.txt)" GATE_MACROS="$$(echo dv/macros/*.v)" \
+	  GATE_NETLIST=$(GATE_NETLIST) GATE_TOP=$(TOP_u) GATE_MODEL=$(GATE_TOP_WORK)/$(TOP_u)_gates.v \
+	  $(GATE_TIME) $(GATE_TOP_WORK)/model.time yosys -q -l $(GATE_TOP_WORK)/model.log \
+	  -c dv/gate/gate_model.tcl > /dev/null \
+	  || { tail -n 20 $(GATE_TOP_WORK)/model.log; echo "gate_top: model failed"; exit 1; }
 	@read -r seconds kilobytes < $(GATE_TOP_WORK)/model.time; \
-	echo "gate_top: model written in $$seconds s, peak $$(( kilobytes / 1024 )) MB"; \
-	awk '/ cells$$/ { print "gate_top: " $$1 " gates, flops and macros in the model" }' $(GATE_TOP_WORK)/$(TOP_u)_gates.v.stat
+	echo "gate_top: model written in $$seconds s, peak $$(( kilobytes / 1024 )) MB"
+	@awk '/ cells$$/ { print "gate_top: " $$1 " gates, flops and macros in the model" }' \
+	  $(GATE_TOP_WORK)/$(TOP_u)_gates.v.stat
 	@grep -v '^dv/sva/' dv/top/tb_dv.f > $(GATE_TOP_WORK)/tb.f
 	@echo "gate_top: compiling the model and the build U testbench, $(GATE_JOBS) jobs"
-	@if ! $(GATE_TIME) $(GATE_TOP_WORK)/build.time verilator --binary --timing --assert \
-	    --x-assign unique --x-initial unique -Wno-fatal -Wno-lint -Wno-style -Irtl -Idv \
-	    rtl/gfh_pkg.sv $(GATE_TOP_WORK)/$(TOP_u)_gates.v dv/macros/*.v -f $(GATE_TOP_WORK)/tb.f \
-	    --top-module tb_gfh_top_u -Mdir $(GATE_TOP_WORK)/obj -o sim -j $(GATE_JOBS) \
-	    > $(GATE_TOP_WORK)/build.log 2>&1; then \
-	  tail -n 20 $(GATE_TOP_WORK)/build.log; echo "gate_top: build failed"; exit 1; \
-	fi
+	@$(GATE_TIME) $(GATE_TOP_WORK)/build.time verilator --binary --timing --assert \
+	  --x-assign unique --x-initial unique -Wno-fatal -Wno-lint -Wno-style -Irtl -Idv \
+	  rtl/gfh_pkg.sv $(GATE_TOP_WORK)/$(TOP_u)_gates.v dv/macros/*.v -f $(GATE_TOP_WORK)/tb.f \
+	  --top-module tb_gfh_top_u -Mdir $(GATE_TOP_WORK)/obj -o sim -j $(GATE_JOBS) \
+	  --output-split-cfuncs 1000 -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0" \
+	  > $(GATE_TOP_WORK)/build.log 2>&1 \
+	  || { tail -n 20 $(GATE_TOP_WORK)/build.log; echo "gate_top: build failed"; exit 1; }
 	@read -r seconds kilobytes < $(GATE_TOP_WORK)/build.time; \
 	echo "gate_top: built in $$seconds s, peak $$(( kilobytes / 1024 )) MB"
 	@echo "gate_top: running $(GATE_TEST) seed $(GATE_SEED)"
 	@$(GATE_TIME) $(GATE_TOP_WORK)/run.time $(GATE_TOP_WORK)/obj/sim +verilator+rand+reset+2 \
 	  +test=$(GATE_TEST) +seed=$(GATE_SEED) +verilator+seed+$(GATE_SEED) +pcap_dir=$(GATE_TOP_WORK) \
 	  > $(GATE_TOP_WORK)/run.log 2>&1 || true
-	@grep -E '^\[[0-9]+\] check|^summary' $(GATE_TOP_WORK)/run.log | sed -e 's/^/gate_top: /'
+	@grep -E '^\[[0-9]+\] check|^summary' $(GATE_TOP_WORK)/run.log | sed -e 's/^/gate_top: /' || true
 	@read -r seconds kilobytes < $(GATE_TOP_WORK)/run.time; \
 	echo "gate_top: ran in $$seconds s, peak $$(( kilobytes / 1024 )) MB"
 	@if grep -qE '^%(Error|Fatal)|[1-9][0-9]* failed' $(GATE_TOP_WORK)/run.log \
