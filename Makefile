@@ -268,7 +268,7 @@ gate_top:
 	@$(GATE_TIME) $(GATE_TOP_WORK)/run.time $(GATE_TOP_WORK)/obj/sim +verilator+rand+reset+2 \
 	  +test=$(GATE_TEST) +seed=$(GATE_SEED) +verilator+seed+$(GATE_SEED) +pcap_dir=$(GATE_TOP_WORK) \
 	  > $(GATE_TOP_WORK)/run.log 2>&1 || true
-	@grep -E '^\[[0-9]+\] check|^summary' $(GATE_TOP_WORK)/run.log | sed -e 's/^/gate_top: /' || true
+	@grep -vE '^- ' $(GATE_TOP_WORK)/run.log | sed -e 's/^/gate_top: /' || true
 	@read -r seconds kilobytes < $(GATE_TOP_WORK)/run.time; \
 	echo "gate_top: ran in $$seconds s, peak $$(( kilobytes / 1024 )) MB"
 	@if grep -qE '^%(Error|Fatal)|[1-9][0-9]* failed' $(GATE_TOP_WORK)/run.log \

@@ -29,6 +29,12 @@ hierarchy -check -top $top
 setattr -mod -unset keep_hierarchy
 flatten
 opt_clean -purge
+
+# Fold constants and merge identical gates to cut the size of the model
+# Every flop stays, because -keepdc leaves apart flops that have no initial value.
+opt_expr -keepdc
+opt_merge -keepdc
+opt_clean -purge
 tee -o $model.stat stat
 
 # Write the model with the ports of the top module, renamed to sit beside its RTL if asked

@@ -190,6 +190,8 @@ make lint test elab
 | `make synth` | the OpenROAD flow synthesizes `gfh_top_u` (or one unit with `DESIGN_NAME` and `UNIT_FILES`) and reports cells, area, macros and the ten worst paths at the slow corner (outside CI) |
 | `make pnr` | the OpenROAD flow lays out one unit (`DESIGN_NAME` and `UNIT_FILES`) to a routed design, times it with extracted parasitics at both corners, and fails on any miss that `syn/pnr_check.sh` reads in the reports (outside CI) |
 | `make gate` | the synthesized netlist in Icarus Verilog from unknown state, with the ASAP7 cell models and `dv/macros/` (outside CI) |
+| `make gate_unit` | the netlist of one unit from `make synth` (`DESIGN_NAME` and `UNIT_FILES`) in lockstep with its RTL in Verilator, on random inputs for 20,000 cycles after reset with every output compared each cycle (`GATE_QUALIFY` compares a data output only while its valid is set) (outside CI) |
+| `make gate_top` | one build U top-level test (`GATE_TEST`, by default `gap_request`) on the synthesized netlist in Verilator, after the cell models that Yosys builds from the Liberty files of the synthesis have been checked against the PDK cell models in Icarus (outside CI) |
 | `make model` | the Murphi models in `dv/murphi/` with rumur (outside CI) |
 
 A test that fails on the design as it stands is listed in `dv/known_failures.txt` with its reason. It still runs and its failure is reported, but it is not counted. A surviving mutant listed there as `mutant.MNN` and a failing proof listed as `formal.<proof>` are reported the same way.
@@ -206,7 +208,7 @@ The tools are Verilator 5.052, slang, Yosys with `read_slang`, eqy and SymbiYosy
 | `rtl/common/` | FIFO, skid buffer, reset synchronizer and RAM wrappers |
 | `dv/unit/` | unit testbenches of the hardest units and of the common modules |
 | `dv/top/`, `dv/top_t/`, `dv/models/`, `dv/refmodel/` | the top-level testbenches of builds U and T, their behavioural models (with the TCP engine of build T) and the transaction-level reference model |
-| `dv/gate/` | the gate-level reset check of the synthesized netlist |
+| `dv/gate/` | the gate-level reset check, the Yosys scripts that build the cell models and the flat gate-level model, and the generators of the cell check and the unit lockstep testbenches |
 | `dv/murphi/` | protocol and pipeline models |
 | `dv/mutants/` | the mutant table and its scripts |
 | `dv/macros/` | simulation models of the ASAP7 memory macros |
