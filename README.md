@@ -97,6 +97,15 @@ Synthesis figures are from the OpenROAD flow at the slow corner after synthesis.
 
 `make gate` passed on the whole-block netlist above: from unknown state every control output is known after reset, and the register accesses read back as the register map gives them.
 
+For the gate-level runs in Verilator, Yosys builds each ASAP7 cell from the function and flip-flop groups of the Liberty files that synthesis used, because Verilator does not take the UDPs of the PDK cell models. `make gate_top` first checks all 192 of these cells against the PDK Verilog models in Icarus, every input value of a combinational cell and 2,000 random steps of a sequential one, and found no difference in 53,853 known outputs (7 s). `make gate_unit` then ran each unit netlist below in lockstep with its RTL for 20,000 cycles of random inputs with no output different. Each of three gfh_out models with one AND gate changed to an OR at a random place failed the same check.
+
+| unit | netlist | gate-level model | options | time | peak memory of one process |
+|---|---|---|---|---|---|
+| gfh_out | 5,262 cells, 5 macros | 7,773 gates and flops | `GATE_QUALIFY` of the four data outputs by `out_tvalid_o` | 62 s | 313 MB |
+| gfh_csr | 20,226 cells | 51,155 gates and flops | `GATE_MASK="awaddr_i='h7fc araddr_i='h7fc"` to reach the register map | 167 s | 370 MB |
+
+`make gate_top` has not yet run on a whole-block netlist, because none of the current RTL had been written.
+
 Every array over 4,096 bits sits behind a RAM wrapper (`rtl/common/gfh_ram_1p.sv`, `gfh_ram_1r1w.sv`), which tiles one-port arrays from `fakeram7_256x256` and two-port arrays from `fakeregfile_128x64` (64 bits by 128 words) in synthesis. The table gives each RAM of build U as the design elaborates it. Build T has the same RAMs, with its release buffer in `gfh_rply_t`.
 
 | RAM | unit | words x bits | macro | macros | bits used of bits occupied |
