@@ -250,7 +250,7 @@ gate_top:
 	  -c dv/gate/gate_model.tcl > /dev/null \
 	  || { tail -n 20 $(GATE_TOP_WORK)/model.log; echo "gate_top: model failed"; exit 1; }
 	@read -r seconds kilobytes < $(GATE_TOP_WORK)/model.time; \
-	echo "gate_top: model written in $$seconds s, peak $$(( kilobytes / 1024 )) MB"
+	echo "gate_top: model written in $$seconds s, largest process $$(( kilobytes / 1024 )) MB"
 	@awk '/ cells$$/ { print "gate_top: " $$1 " gates, flops and macros in the model" }' \
 	  $(GATE_TOP_WORK)/$(TOP_u)_gates.v.stat
 	@grep -v '^dv/sva/' dv/top/tb_dv.f > $(GATE_TOP_WORK)/tb.f
@@ -263,14 +263,14 @@ gate_top:
 	  > $(GATE_TOP_WORK)/build.log 2>&1 \
 	  || { tail -n 20 $(GATE_TOP_WORK)/build.log; echo "gate_top: build failed"; exit 1; }
 	@read -r seconds kilobytes < $(GATE_TOP_WORK)/build.time; \
-	echo "gate_top: built in $$seconds s, peak $$(( kilobytes / 1024 )) MB"
+	echo "gate_top: built in $$seconds s, largest process $$(( kilobytes / 1024 )) MB"
 	@echo "gate_top: running $(GATE_TEST) seed $(GATE_SEED)"
 	@$(GATE_TIME) $(GATE_TOP_WORK)/run.time $(GATE_TOP_WORK)/obj/sim +verilator+rand+reset+2 \
 	  +test=$(GATE_TEST) +seed=$(GATE_SEED) +verilator+seed+$(GATE_SEED) +pcap_dir=$(GATE_TOP_WORK) \
 	  > $(GATE_TOP_WORK)/run.log 2>&1 || true
 	@grep -vE '^- ' $(GATE_TOP_WORK)/run.log | sed -e 's/^/gate_top: /' || true
 	@read -r seconds kilobytes < $(GATE_TOP_WORK)/run.time; \
-	echo "gate_top: ran in $$seconds s, peak $$(( kilobytes / 1024 )) MB"
+	echo "gate_top: ran in $$seconds s, largest process $$(( kilobytes / 1024 )) MB"
 	@if grep -qE '^%(Error|Fatal)|[1-9][0-9]* failed' $(GATE_TOP_WORK)/run.log \
 	    || ! grep -qE ' [0-9]+ passed, 0 failed' $(GATE_TOP_WORK)/run.log; then \
 	  tail -n 20 $(GATE_TOP_WORK)/run.log; echo "gate_top: $(GATE_TEST) failed"; exit 1; \
