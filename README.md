@@ -97,6 +97,15 @@ Synthesis figures are from the OpenROAD flow at the slow corner after synthesis.
 
 `make gate` passed on the whole-block netlist above: from unknown state every control output is known after reset, and the register accesses read back as the register map gives them.
 
+For the gate-level runs in Verilator, Yosys builds each ASAP7 cell from the function and flip-flop groups of the Liberty files that synthesis used, because Verilator does not take the UDPs of the PDK cell models. `make gate_top` first checks all 192 of these cells against the PDK Verilog models in Icarus, every input value of a combinational cell and 2,000 random steps of a sequential one, and found no difference in 53,853 known outputs (7 s). `make gate_unit` then ran each unit netlist below in lockstep with its RTL for 20,000 cycles of random inputs with no output different. Each of three gfh_out models with one AND gate changed to an OR at a random place failed the same check.
+
+| unit | netlist | gate-level model | options | time | peak memory of one process |
+|---|---|---|---|---|---|
+| gfh_out | 5,262 cells, 5 macros | 7,773 gates and flops | `GATE_QUALIFY` of the four data outputs by `out_tvalid_o` | 62 s | 313 MB |
+| gfh_csr | 20,226 cells | 51,155 gates and flops | `GATE_MASK="awaddr_i='h7fc araddr_i='h7fc"` to reach the register map | 167 s | 370 MB |
+
+`make gate_top` has not yet run on a whole-block netlist, because none of the current RTL had been written.
+
 Every array over 4,096 bits sits behind a RAM wrapper (`rtl/common/gfh_ram_1p.sv`, `gfh_ram_1r1w.sv`), which tiles one-port arrays from `fakeram7_256x256` and two-port arrays from `fakeregfile_128x64` (64 bits by 128 words) in synthesis. The table gives each RAM of build U as the design elaborates it. Build T has the same RAMs, with its release buffer in `gfh_rply_t`.
 
 | RAM | unit | words x bits | macro | macros | bits used of bits occupied |
@@ -193,6 +202,8 @@ make lint test elab
 | `make synth` | the OpenROAD flow synthesizes `gfh_top_u` (or one unit with `DESIGN_NAME` and `UNIT_FILES`) and reports cells, area, macros and the ten worst paths at the slow corner (outside CI) |
 | `make pnr` | the OpenROAD flow lays out one unit (`DESIGN_NAME` and `UNIT_FILES`) to a routed design, times it with extracted parasitics at both corners, and fails on any miss that `syn/pnr_check.sh` reads in the reports (outside CI) |
 | `make gate` | the synthesized netlist in Icarus Verilog from unknown state, with the ASAP7 cell models and `dv/macros/` (outside CI) |
+| `make gate_unit` | the netlist of one unit from `make synth` (`DESIGN_NAME` and `UNIT_FILES`) in lockstep with its RTL in Verilator, on random inputs for 20,000 cycles after reset with every output compared each cycle (`GATE_QUALIFY` compares a data output only while its valid is set) (outside CI) |
+| `make gate_top` | one build U top-level test (`GATE_TEST`, by default `gap_request`) on the synthesized netlist in Verilator, after the cell models that Yosys builds from the Liberty files of the synthesis have been checked against the PDK cell models in Icarus (outside CI) |
 | `make model` | the Murphi models in `dv/murphi/` with rumur (outside CI) |
 
 A test that fails on the design as it stands is listed in `dv/known_failures.txt` with its reason. It still runs and its failure is reported, but it is not counted. A surviving mutant listed there as `mutant.MNN` and a failing proof listed as `formal.<proof>` are reported the same way.
@@ -209,7 +220,7 @@ The tools are Verilator 5.052, slang, Yosys with `read_slang`, eqy and SymbiYosy
 | `rtl/common/` | FIFO, skid buffer, reset synchronizer and RAM wrappers |
 | `dv/unit/` | unit testbenches of the hardest units and of the common modules |
 | `dv/top/`, `dv/top_t/`, `dv/models/`, `dv/refmodel/` | the top-level testbenches of builds U and T, their behavioural models (with the TCP engine of build T) and the transaction-level reference model |
-| `dv/gate/` | the gate-level reset check of the synthesized netlist |
+| `dv/gate/` | the gate-level reset check, the Yosys scripts that build the cell models and the flat gate-level model, and the generators of the cell check and the unit lockstep testbenches |
 | `dv/murphi/` | protocol and pipeline models |
 | `dv/mutants/` | the mutant table and its scripts |
 | `dv/macros/` | simulation models of the ASAP7 memory macros |
