@@ -303,7 +303,7 @@ module gfh_rcv
   logic       [     ENTRIES-1:0]       merge_valid;
   seq_t       [     ENTRIES-1:0]       merge_last;
   rcv_meta_t  [     ENTRIES-1:0]       merge_meta;
-  logic       [     ENTRIES-1:0]       level_start;
+  logic       [     ENTRIES-1:0][15:0] age;
   logic                                split;
   logic       [    EntryWidth:0]       in_flight_count;
   logic       [    EntryWidth:0]       free_count;
@@ -315,6 +315,7 @@ module gfh_rcv
   logic       [     ENTRIES-1:0]       passed;
   logic       [     ENTRIES-1:0]       fill_hit;
   logic       [     ENTRIES-1:0]       due;
+  logic       [     ENTRIES-1:0]       timeout_due;
   logic       [     ENTRIES-1:0]       timeout;
   logic       [     ENTRIES-1:0]       timeout_lost;
   rcv_meta_t  [     ENTRIES-1:0]       timeout_meta;
@@ -408,6 +409,7 @@ module gfh_rcv
       .server_exhausted_i   (server_exhausted_i),
       .connection_server_i  (connection_server_i),
       .replay_down_i        (replay_down_i),
+      .due_o                (timeout_due),
       .timeout_o            (timeout),
       .timeout_lost_o       (timeout_lost),
       .timeout_meta_o       (timeout_meta),
@@ -425,6 +427,7 @@ module gfh_rcv
       .rst_ni           (rst_ni),
       .cancel_i         (cancel),
       .fill_hit_i       (fill_hit),
+      .due_i            (timeout_due),
       .passed_i         (passed),
       .timeout_i        (timeout),
       .timeout_lost_i   (timeout_lost),
@@ -475,7 +478,7 @@ module gfh_rcv
       .merge_valid_o    (merge_valid),
       .merge_last_o     (merge_last),
       .merge_meta_o     (merge_meta),
-      .level_start_o    (level_start),
+      .age_o            (age),
       .split_o          (split),
       .in_flight_count_o(in_flight_count),
       .free_count_o     (free_count),
@@ -573,7 +576,8 @@ module gfh_rcv
       .merge_valid_i     (merge_valid),
       .merge_last_i      (merge_last),
       .merge_meta_i      (merge_meta),
-      .level_start_i     (level_start),
+      .low_first_i       (low_first),
+      .age_i             (age),
       .split_i           (split),
       .in_flight_count_i (in_flight_count),
       .free_count_i      (free_count),

@@ -31,20 +31,21 @@ module gfh_rcv_issue
     input  seq_range_t offer_i,
 
     // Request table
-    input logic      [    ENTRIES-1:0] valid_i,
-    input logic      [    ENTRIES-1:0] in_flight_i,
-    input logic      [    ENTRIES-1:0] low_valid_i,
-    input logic      [    ENTRIES-1:0] lost_pending_i,
-    input rcv_meta_t [    ENTRIES-1:0] meta_i,
-    input logic      [    ENTRIES-1:0] merge_valid_i,
-    input seq_t      [    ENTRIES-1:0] merge_last_i,
-    input rcv_meta_t [    ENTRIES-1:0] merge_meta_i,
-    input logic      [    ENTRIES-1:0] level_start_i,
-    input logic                        split_i,
-    input logic      [  ENTRY_WIDTH:0] in_flight_count_i,
-    input logic      [  ENTRY_WIDTH:0] free_count_i,
-    input logic                        free_exists_i,
-    input logic      [ENTRY_WIDTH-1:0] free_index_i,
+    input logic      [    ENTRIES-1:0]       valid_i,
+    input logic      [    ENTRIES-1:0]       in_flight_i,
+    input logic      [    ENTRIES-1:0]       low_valid_i,
+    input logic      [    ENTRIES-1:0]       lost_pending_i,
+    input rcv_meta_t [    ENTRIES-1:0]       meta_i,
+    input logic      [    ENTRIES-1:0]       merge_valid_i,
+    input seq_t      [    ENTRIES-1:0]       merge_last_i,
+    input rcv_meta_t [    ENTRIES-1:0]       merge_meta_i,
+    input seq_t      [    ENTRIES-1:0]       low_first_i,
+    input logic      [    ENTRIES-1:0][15:0] age_i,
+    input logic                              split_i,
+    input logic      [  ENTRY_WIDTH:0]       in_flight_count_i,
+    input logic      [  ENTRY_WIDTH:0]       free_count_i,
+    input logic                              free_exists_i,
+    input logic      [ENTRY_WIDTH-1:0]       free_index_i,
 
     // Parts of a retry range
     output logic       expand_o,
@@ -189,32 +190,16 @@ module gfh_rcv_issue
 
   assign fresh_available = fresh_valid_q || offer_valid_i;
 
-  // Retry work age, 16-cycle units
-  logic [15:0] age_clock_q;
-  logic [ 3:0] age_divider_q;
-  logic [15:0] stamp_q       [ENTRIES];
-  logic [15:0] age_q         [ENTRIES];
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      age_clock_q   <= '0;
-      age_divider_q <= '0;
-    end else begin
-      age_divider_q <= age_divider_q + 4'd1;
-      if (age_divider_q == '1) age_clock_q <= age_clock_q + 16'd1;
-    end
-  end
+  // Sequence of each entry's retry work, as an offset from next
+  logic [31:0] offset_q[ENTRIES];
 
   always_ff @(posedge clk_i) begin
     for (int entry = 0; entry < ENTRIES; entry++) begin
-      if (level_start_i[entry] || ((split_i || park) && free_index_i == ENTRY_WIDTH'(entry))) begin
-        stamp_q[entry] <= age_clock_q;
-      end
-      age_q[entry] <= age_clock_q - stamp_q[entry];
+      offset_q[entry] <= low_first_i[entry][31:0] - next_i[31:0];
     end
   end
 
-  // Oldest retry work
+  // Oldest retry work, and of work of one age the lowest sequence
   logic [ENTRIES-1:0] hold_ready;
   logic [ENTRY_WIDTH-1:0] oldest_slot;
 
@@ -225,27 +210,27 @@ module gfh_rcv_issue
 
   always_comb begin
     logic                   level_valid[2*ENTRIES];
-    logic [           15:0] level_age  [2*ENTRIES];
+    logic [           47:0] level_key  [2*ENTRIES];
     logic [ENTRY_WIDTH-1:0] level_slot [2*ENTRIES];
     for (int entry = 0; entry < ENTRIES; entry++) begin
       level_valid[ENTRIES+entry] = hold_ready[entry];
-      level_age[ENTRIES+entry]   = age_q[entry];
+      level_key[ENTRIES+entry]   = {age_i[entry], ~offset_q[entry]};
       level_slot[ENTRIES+entry]  = ENTRY_WIDTH'(entry);
     end
     for (int node = ENTRIES - 1; node >= 1; node--) begin
       if (level_valid[2*node] && (!level_valid[2*node+1] ||
-                                  level_age[2*node] >= level_age[2*node+1])) begin
+                                  level_key[2*node] >= level_key[2*node+1])) begin
         level_valid[node] = 1'b1;
-        level_age[node]   = level_age[2*node];
+        level_key[node]   = level_key[2*node];
         level_slot[node]  = level_slot[2*node];
       end else begin
         level_valid[node] = level_valid[2*node+1];
-        level_age[node]   = level_age[2*node+1];
+        level_key[node]   = level_key[2*node+1];
         level_slot[node]  = level_slot[2*node+1];
       end
     end
     level_valid[0] = 1'b0;
-    level_age[0]   = '0;
+    level_key[0]   = '0;
     level_slot[0]  = '0;
     oldest_slot    = level_slot[1];
   end

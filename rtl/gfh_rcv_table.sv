@@ -12,6 +12,7 @@ module gfh_rcv_table
 
     // Deadlines and timeouts
     input logic      [ENTRIES-1:0]       fill_hit_i,
+    input logic      [ENTRIES-1:0]       due_i,
     input logic      [ENTRIES-1:0]       passed_i,
     input logic      [ENTRIES-1:0]       timeout_i,
     input logic      [ENTRIES-1:0]       timeout_lost_i,
@@ -50,26 +51,26 @@ module gfh_rcv_table
     input rcv_meta_t                    park_meta_i,
 
     // Entries
-    output logic      [ENTRIES-1:0] valid_o,
-    output logic      [ENTRIES-1:0] in_flight_o,
-    output logic      [ENTRIES-1:0] req_tag_o,
-    output logic      [ENTRIES-1:0] dirty_o,
-    output seq_t      [ENTRIES-1:0] req_first_o,
-    output seq_t      [ENTRIES-1:0] req_last_o,
-    output count_t    [ENTRIES-1:0] req_count_o,
-    output rcv_meta_t [ENTRIES-1:0] req_meta_o,
-    output count_t    [ENTRIES-1:0] pending_o,
-    output logic      [ENTRIES-1:0] req_end_o,
-    output logic      [ENTRIES-1:0] low_valid_o,
-    output seq_t      [ENTRIES-1:0] low_first_o,
-    output seq_t      [ENTRIES-1:0] low_last_o,
-    output rcv_meta_t [ENTRIES-1:0] meta_o,
-    output logic      [ENTRIES-1:0] lost_pending_o,
-    output logic      [ENTRIES-1:0] merge_valid_o,
-    output seq_t      [ENTRIES-1:0] merge_last_o,
-    output rcv_meta_t [ENTRIES-1:0] merge_meta_o,
-    output logic      [ENTRIES-1:0] level_start_o,
-    output logic                    split_o,
+    output logic      [ENTRIES-1:0]       valid_o,
+    output logic      [ENTRIES-1:0]       in_flight_o,
+    output logic      [ENTRIES-1:0]       req_tag_o,
+    output logic      [ENTRIES-1:0]       dirty_o,
+    output seq_t      [ENTRIES-1:0]       req_first_o,
+    output seq_t      [ENTRIES-1:0]       req_last_o,
+    output count_t    [ENTRIES-1:0]       req_count_o,
+    output rcv_meta_t [ENTRIES-1:0]       req_meta_o,
+    output count_t    [ENTRIES-1:0]       pending_o,
+    output logic      [ENTRIES-1:0]       req_end_o,
+    output logic      [ENTRIES-1:0]       low_valid_o,
+    output seq_t      [ENTRIES-1:0]       low_first_o,
+    output seq_t      [ENTRIES-1:0]       low_last_o,
+    output rcv_meta_t [ENTRIES-1:0]       meta_o,
+    output logic      [ENTRIES-1:0]       lost_pending_o,
+    output logic      [ENTRIES-1:0]       merge_valid_o,
+    output seq_t      [ENTRIES-1:0]       merge_last_o,
+    output rcv_meta_t [ENTRIES-1:0]       merge_meta_o,
+    output logic      [ENTRIES-1:0][15:0] age_o,
+    output logic                          split_o,
 
     // Occupancy
     output logic [  ENTRY_WIDTH:0] in_flight_count_o,
@@ -318,6 +319,44 @@ module gfh_rcv_table
     end
   end
 
+  // Age of retry work, in 16-cycle units and saturating. Work ages from the cycle its deadline
+  // passed or its connection failed, so the requests of one failed connection keep one age
+  // although they time out one a cycle and start their levels one a cycle.
+  logic [        3:0]       age_divider_q;
+  logic                     age_tick;
+  logic [        1:0]       due_age_q     [ENTRIES];
+  logic [       15:0]       high_age_q    [ENTRIES];
+  logic [ENTRIES-1:0][15:0] low_age_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) age_divider_q <= '0;
+    else age_divider_q <= age_divider_q + 4'd1;
+  end
+
+  assign age_tick = age_divider_q == '1;
+
+  function automatic logic [15:0] aged(logic [15:0] age, logic tick);
+    return (tick && age != '1) ? age + 16'd1 : age;
+  endfunction
+
+  always_ff @(posedge clk_i) begin
+    for (int entry = 0; entry < ENTRIES; entry++) begin
+      if (!due_i[entry]) due_age_q[entry] <= '0;
+      else if (age_tick && due_age_q[entry] != '1) due_age_q[entry] <= due_age_q[entry] + 2'd1;
+      if (timeout_i[entry] && !high_valid_q[entry]) begin
+        high_age_q[entry] <= aged(16'(due_age_q[entry]), age_tick);
+      end else begin
+        high_age_q[entry] <= aged(high_age_q[entry], age_tick);
+      end
+      if (level_start[entry]) low_age_q[entry] <= aged(high_age_q[entry], age_tick);
+      else low_age_q[entry] <= aged(low_age_q[entry], age_tick);
+    end
+    if (split) low_age_q[free_index_o] <= aged(high_age_q[split_from], age_tick);
+    if (park_i) low_age_q[free_index_o] <= '0;
+  end
+
+  assign age_o          = low_age_q;
+
   assign valid_o        = valid_q;
   assign in_flight_o    = in_flight;
   assign req_tag_o      = req_tag_q;
@@ -336,7 +375,6 @@ module gfh_rcv_table
   assign merge_valid_o  = merge_valid_q;
   assign merge_last_o   = merge_last_q;
   assign merge_meta_o   = merge_meta_q;
-  assign level_start_o  = level_start;
   assign split_o        = split;
 
   // Assertions

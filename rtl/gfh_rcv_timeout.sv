@@ -32,6 +32,7 @@ module gfh_rcv_timeout
     input server_t connection_server_i,
     input logic    replay_down_i,
 
+    output logic      [  ENTRIES-1:0]       due_o,
     output logic      [  ENTRIES-1:0]       timeout_o,
     output logic      [  ENTRIES-1:0]       timeout_lost_o,
     output rcv_meta_t [  ENTRIES-1:0]       timeout_meta_o,
@@ -113,6 +114,7 @@ module gfh_rcv_timeout
   // Take one timeout a cycle, so each is counted. The others wait at zero.
   assign timeout = timeout_due & (~timeout_due + ENTRIES'(1));
   assign timeout_o = timeout;
+  assign due_o = timeout_due;
 
   // Requests sent before the connection moved stay on the old one and keep their deadlines
   assign on_connection = in_flight_i & ~old_connection_q & ~expired_q & ~timeout;

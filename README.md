@@ -152,7 +152,7 @@ gfh_hold carries 64 macros at full size (8 of `fakeram7_256x256` and 56 of `fake
 
 ## Known issues
 
-The tests that fail on the design as it stands are listed in `dv/known_failures.txt` with their reasons. The random runs `top_u.random.3`, `top_u.random_live.10`, `top_t.random.3`, `top_t.random_all.7` and `top_t.random_all.9` read counters that differ from the counter model by a few counts (about 20 percent of line A DUPLICATES in `random_live.10`), not yet settled between the model and the design. In `top_t.server_length_misfit` the parts of a failed connection go out again on the new one out of sequence order, because the retry pick takes the oldest work and, among requests that timed out together, the lowest table entry rather than the lowest sequence. The issues below are known weaknesses, found by tests, proofs or reading, and parts not yet built.
+The tests that fail on the design as it stands are listed in `dv/known_failures.txt` with their reasons. The random runs `top_u.random.3`, `top_u.random_live.10`, `top_t.random.3`, `top_t.random_all.7` and `top_t.random_all.9` read counters that differ from the counter model by a few counts (about 20 percent of line A DUPLICATES in `random_live.10`), not yet settled between the model and the design. The issues below are known weaknesses, found by tests, proofs or reading, and parts not yet built.
 
 - The claim-once proof of property 2 (`make formal`, on gfh_seq) is undecided. Its base case passes 4 cycles, and its induction step fails from states inside a table step and from states in which `next` passes a sequence and moves back below it without a retract or a new epoch, which the block never does but the harness does not yet rule out. Both failing proofs are listed in `dv/known_failures.txt`.
 - The gap request proof of property 4 finds a fault: gfh_seq_offer marks a due gap only in a cycle without another table edit, so edits every few cycles (fills that narrow the gap itself among them) hold the mark past GAP_WAIT + 16 cycles. The offer unit's own bound of 4 cycles over quiet cycles is proved. No top-level test has shown a wait past the bound, which the concurrent checker of the offer reports at the end of every run.
