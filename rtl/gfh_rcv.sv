@@ -570,6 +570,8 @@ module gfh_rcv
       .offer_i           (offer_i),
       .valid_i           (valid),
       .in_flight_i       (in_flight),
+      .req_first_i       (req_first),
+      .req_count_i       (req_count),
       .low_valid_i       (low_valid),
       .lost_pending_i    (lost_pending),
       .meta_i            (meta),

@@ -33,6 +33,8 @@ module gfh_rcv_issue
     // Request table
     input logic      [    ENTRIES-1:0]       valid_i,
     input logic      [    ENTRIES-1:0]       in_flight_i,
+    input seq_t      [    ENTRIES-1:0]       req_first_i,
+    input count_t    [    ENTRIES-1:0]       req_count_i,
     input logic      [    ENTRIES-1:0]       low_valid_i,
     input logic      [    ENTRIES-1:0]       lost_pending_i,
     input rcv_meta_t [    ENTRIES-1:0]       meta_i,
@@ -176,6 +178,11 @@ module gfh_rcv_issue
   logic                         merge_hit;
   logic                         clamped_q;
   logic                         room_bind_q;
+  logic       [           31:0] flight_offset_q [ENTRIES];
+  logic                         inside_q;
+  count_t                       ahead_q         [ENTRIES];
+  count_t                       guard_room;
+  logic                         guard_veto;
   logic       [           32:0] last_low_q;
   logic       [           32:0] after_low_q;
   logic       [           32:0] before_low_q;
@@ -378,6 +385,9 @@ module gfh_rcv_issue
         merge_offset_q <= merge_last_i[hold_slot_q][31:0] - issue_next_q[31:0];
         merge_first_q  <= part_q.first[31:0] - merge_last_i[hold_slot_q][31:0];
         merge_beyond_q <= $signed(merge_last_i[hold_slot_q][31:0] - part_q.last[31:0]) < 0;
+        for (int entry = 0; entry < ENTRIES; entry++) begin
+          flight_offset_q[entry] <= req_first_i[entry][31:0] - issue_next_q[31:0];
+        end
       end
       ISSUE_LENGTH: begin
         // Start no lower than next
@@ -395,8 +405,11 @@ module gfh_rcv_issue
         end
       end
       ISSUE_COUNT: begin
-        limit_part_q <= (span_q < 32'(pace_burst_i)) ? count_t'(span_q) + count_t'(1) :
-            pace_burst_i;
+        if (span_q < 32'(pace_burst_i) && span_q < 32'(guard_room)) begin
+          limit_part_q <= count_t'(span_q) + count_t'(1);
+        end else begin
+          limit_part_q <= (pace_burst_i < guard_room) ? pace_burst_i : guard_room;
+        end
         limit_pace_q <= (32'(tokens_i) < window_room_q) ? count_t'(tokens_i) :
             count_t'(window_room_q);
         limit_cells_q <= (covers_next_q || admission_i > RESERVE_WIDTH'(count_t'('1))) ? '1 :
@@ -430,12 +443,49 @@ module gfh_rcv_issue
     endcase
   end
 
+  // Requests in flight that the part would ask again. A gap that the gap table lists again next
+  // to a requested one is offered again whole, so a part may start inside a request in flight
+  // or run into one. A part that starts inside one waits until that request has ended, and any
+  // other part stops below the first one above its start. A top part waits for every request in
+  // flight inside it, since it is aligned to its end.
+  always_ff @(posedge clk_i) begin
+    if (issue_q == ISSUE_LENGTH) begin
+      logic [31:0] start;
+      start = first_offset_q[31] ? '0 : first_offset_q;
+      inside_q <= 1'b0;
+      for (int entry = 0; entry < ENTRIES; entry++) begin
+        logic [31:0] into;
+        logic [31:0] ahead;
+        into  = start - flight_offset_q[entry];
+        ahead = flight_offset_q[entry] - start;
+        if (in_flight_i[entry] && into < 32'(req_count_i[entry])) inside_q <= 1'b1;
+        ahead_q[entry] <= (!in_flight_i[entry] || ahead[31] || ahead[31:16] != '0) ? '1 :
+            count_t'(ahead);
+      end
+    end
+  end
+
+  // Nearest request in flight above the start
+  always_comb begin
+    count_t level_room[2*ENTRIES];
+    for (int entry = 0; entry < ENTRIES; entry++) level_room[ENTRIES+entry] = ahead_q[entry];
+    for (int node = ENTRIES - 1; node >= 1; node--) begin
+      level_room[node] = (level_room[2*node] < level_room[2*node+1]) ? level_room[2*node] :
+          level_room[2*node+1];
+    end
+    level_room[0] = '0;
+    guard_room = level_room[1];
+  end
+
+  assign guard_veto = inside_q || guard_room == '0 ||
+      (source_q == SOURCE_TOP && 32'(guard_room) <= span_q);
+
   always_ff @(posedge clk_i) begin
     if (issue_q == ISSUE_COUNT) begin
       cells_bind_q <= !covers_next_q && admission_i == '0;
-      room_bind_q <= window_room_q == '0 || (!covers_next_q && admission_i == '0);
+      room_bind_q <= window_room_q == '0 || (!covers_next_q && admission_i == '0) || guard_veto;
       count_zero_q <= pace_burst_i == '0 || tokens_i == '0 || window_room_q == '0 ||
-          (!covers_next_q && admission_i == '0);
+          (!covers_next_q && admission_i == '0) || guard_veto;
     end
   end
 

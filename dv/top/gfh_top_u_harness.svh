@@ -113,6 +113,7 @@ function automatic void serve_request();
     sample_request(entry);
     check_pacing(entry);
     check_in_flight(entry);
+    check_asked_again(entry, farm.log.size() - 1);
   end
   foreach (answers[i]) rply_rx.schedule(answers[i]);
 endfunction
@@ -168,6 +169,43 @@ function automatic void check_in_flight(gfh_request_t entry);
   end
 endfunction
 
+
+// A request ends before its deadline only once a copy of a sequence in its range has arrived,
+// so a sequence with no copy yet is asked again only after the deadline of the request that
+// covers it. The deadline starts a few cycles before the request's frame leaves.
+localparam int unsigned AskLag = 32;
+int unsigned timeout_of[int];
+
+function automatic void check_asked_again(gfh_request_t entry, int index);
+  timeout_of[index] = timeout_cycles;
+  foreach (farm.log[i]) begin
+    gfh_request_t older = farm.log[i];
+    u64_t first, last;
+    int unsigned timeout;
+    if (!older.valid || older.cycle >= entry.cycle || i == index) continue;
+    timeout = timeout_of.exists(i) && timeout_of[i] < timeout_cycles ? timeout_of[i] :
+        timeout_cycles;
+    if (older.cycle + u64_t'(timeout) <= entry.cycle + AskLag) continue;
+    if (older.cycle <= reset_release_cycle || older.cycle <= cancel_cycle
+        || older.session != entry.session)
+      continue;
+    first = older.first > entry.first ? older.first : entry.first;
+    last = older.first + older.count < entry.first + entry.count ?
+        older.first + older.count : entry.first + entry.count;
+    for (u64_t seq = first; seq < last; seq++) begin
+      bit arrived = 1'b0;
+      if (refmodel.copies.exists(entry.session) && refmodel.copies[entry.session].exists(seq))
+        foreach (refmodel.copies[entry.session][seq][k])
+        if (refmodel.copies[entry.session][seq][k].frame.first_cycle < entry.cycle) arrived = 1'b1;
+      if (arrived) continue;
+      pacing_errors++;
+      $display("harness: ERROR request for %0d+%0d at %0d asks again for %0d, %s %0d+%0d at %0d",
+               entry.first, entry.count, entry.cycle, seq, "covered by", older.first, older.count,
+               older.cycle);
+      break;
+    end
+  end
+endfunction
 
 // Power-up: clock the block from its random state with rst_ni high, so that its reset
 // synchronizer holds a defined level, then assert reset as a real one, at a random phase. The

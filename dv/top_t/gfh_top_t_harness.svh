@@ -64,7 +64,12 @@ always @(posedge clk) begin
   while (line_a.started.size() != 0) take_frame(line_a.started.pop_front());
   while (line_b.started.size() != 0) take_frame(line_b.started.pop_front());
   while (tcp.delivered.size() != 0) take_frame(tcp.delivered.pop_front());
-  while (requests_checked < farm.log.size()) check_request(farm.log[requests_checked++]);
+  while (requests_checked < farm.log.size()) begin
+    check_request(farm.log[requests_checked]);
+    if (farm.log[requests_checked].valid)
+      check_asked_again(farm.log[requests_checked], requests_checked);
+    requests_checked++;
+  end
   while (out.records.size() != 0) begin
     gfh_record record;
     record = out.records.pop_front();
@@ -160,6 +165,45 @@ function automatic void check_in_flight(gfh_request_t entry);
   end
 endfunction
 
+
+// A request ends before its deadline only once a copy of a sequence in its range has arrived
+// or its connection has ended, so a sequence with no copy yet is asked again only after the
+// deadline of the request that covers it. The deadline starts a few cycles before the request's
+// frame leaves.
+localparam int unsigned AskLag = 32;
+int unsigned timeout_of[int];
+
+function automatic void check_asked_again(gfh_request_t entry, int index);
+  timeout_of[index] = timeout_cycles;
+  foreach (farm.log[i]) begin
+    gfh_request_t older = farm.log[i];
+    u64_t first, last;
+    int unsigned timeout;
+    if (!older.valid || older.cycle >= entry.cycle || i == index) continue;
+    timeout = timeout_of.exists(i) && timeout_of[i] < timeout_cycles ? timeout_of[i] :
+        timeout_cycles;
+    if (older.cycle + u64_t'(timeout) <= entry.cycle + AskLag) continue;
+    if (older.cycle <= reset_release_cycle || older.cycle <= cancel_cycle
+        || older.session != entry.session)
+      continue;
+    if (ended_between(older.cycle, entry.cycle)) continue;
+    first = older.first > entry.first ? older.first : entry.first;
+    last = older.first + older.count < entry.first + entry.count ?
+        older.first + older.count : entry.first + entry.count;
+    for (u64_t seq = first; seq < last; seq++) begin
+      bit arrived = 1'b0;
+      if (refmodel.copies.exists(entry.session) && refmodel.copies[entry.session].exists(seq))
+        foreach (refmodel.copies[entry.session][seq][k])
+        if (refmodel.copies[entry.session][seq][k].frame.first_cycle < entry.cycle) arrived = 1'b1;
+      if (arrived) continue;
+      pacing_errors++;
+      $display("harness: ERROR request for %0d+%0d at %0d asks again for %0d, %s %0d+%0d at %0d",
+               entry.first, entry.count, entry.cycle, seq, "covered by", older.first, older.count,
+               older.cycle);
+      break;
+    end
+  end
+endfunction
 
 // Power-up: clock the block from its random state with rst_ni high, so that its reset
 // synchronizer holds a defined level, then assert reset as a real one, at a random phase. The

@@ -158,7 +158,7 @@ The tests that fail on the design as it stands are listed in `dv/known_failures.
 - The gap request proof of property 4 finds a fault: gfh_seq_offer marks a due gap only in a cycle without another table edit, so edits every few cycles (fills that narrow the gap itself among them) hold the mark past GAP_WAIT + 16 cycles. The offer unit's own bound of 4 cycles over quiet cycles is proved. No top-level test has shown a wait past the bound, which the concurrent checker of the offer reports at the end of every run.
 - In `top_u.random_live.10` line A's copies of sequences 1,365 to 1,407 arrived about 200 cycles before line B's, in frames that passed, but line B's copies were delivered while the output waited for recovery at 1,147, and line A's were counted as duplicates some 1,100 cycles later. The output and its bytes are correct, but the first copy by stamp did not win.
 - In the build U random test on seed 2 (datagram 751, line B one cycle ahead), the output took sequences 751 to 754 and 759 to 761 from line B and 755 to 758 from line A, although every copy at or above the lowest claim of an open frame should wait for it. The output stays in order and the counter bound absorbs it, so no check fails.
-- In the build U random test on seed 3 (REQUEST_TIMEOUT 6,000, GAP_WAIT 1,200), requests asked again for a range before the earlier request's deadline could have passed, for example 263+1 three times within 64 cycles. No check of the request stream catches it yet.
+- The gap table of gfh_seq merges a range listed again after a refused fill with a touching entry that is already requested, clears the merged entry's requested mark and keeps the touching entry's immediate mark, so it offers the merged range again at once. In the build U random test on seed 3 (REQUEST_TIMEOUT 6,000, GAP_WAIT 1,200) a refusal of 246 brought back 246 to 1,328 while 247+6 was in flight, and the range was asked again within a few cycles (246+4, then 246+3). The specification allows neither the re-ask nor the missed GAP_WAIT. gfh_rcv therefore holds back a part that starts inside a request in flight until that request has ended, and ends any other part below the next request in flight. Both top-level testbenches now fail a request that asks again for a sequence of which no copy has arrived while an earlier request covering it is still within its REQUEST_TIMEOUT, in build T only while that request's connection stays up. A merged range is still asked again once the earlier request's deadline has passed, while that request's own retry asks for it too, and the merge itself is left to gfh_seq.
 - `top_u.r5_first_response_lost` passes, but a shift of one cycle in the request stream makes it end in a LOSS of 111 to 120, as registering the arbiter's learn output or gfh_rcv's offer input showed. Hold has no cell for the answers to an earlier request above `next`, so the block holds the replay stream back for good, and the answer to the request at `next` waits behind them on the same server while its deadline runs. The specification allows this outcome, the reference model does not, and the two are not yet reconciled.
 - By reading of the merge, a spill-loss run that reaches the head is never removed, also across a session change, so a later LOSS could in rare cases name a sequence that was delivered. No test reaches it.
 - By a reading of gfh_seq and gfh_arb_replay, a replay copy at or above the live head is classified DUPLICATE and so counted in replay DUPLICATES, which the Counters section counts under REPLAY_DROPS only. The random tests send no such copy, and no counter test covers it. A replay datagram dropped for lack of release buffer room, and a build T Data message that can never fit, count in no counter, which the specification does not settle.
