@@ -620,6 +620,20 @@ module gfh_rcv
   // Counters and events
   logic [31:0] requests_q;
   logic [31:0] retries_q;
+  logic        request_taken_q;
+  logic        retry_taken_q;
+
+  // Count a request in the cycle after it is taken, so that req_ready_i stops at a flop on its
+  // way to the counters. A request taken in the cycle of a join is not counted, as before.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      request_taken_q <= 1'b0;
+      retry_taken_q   <= 1'b0;
+    end else begin
+      request_taken_q <= allocate && !cmd_q.join_session;
+      retry_taken_q   <= allocate && !from_fresh && !cmd_q.join_session;
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -628,14 +642,10 @@ module gfh_rcv
       events_o   <= '0;
     end else begin
       events_o <= '0;
-      if (allocate) begin
-        requests_q <= requests_q + 32'd1;
-        events_o.request <= 1'b1;
-      end
-      if (allocate && !from_fresh) begin
-        retries_q <= retries_q + 32'd1;
-        events_o.retry <= 1'b1;
-      end
+      if (request_taken_q) requests_q <= requests_q + 32'd1;
+      if (retry_taken_q) retries_q <= retries_q + 32'd1;
+      events_o.request <= allocate;
+      events_o.retry   <= allocate && !from_fresh;
       if (cmd_q.join_session) begin
         requests_q <= '0;
         retries_q  <= '0;
