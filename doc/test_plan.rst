@@ -282,7 +282,7 @@ At the end of every random test of both builds, once the lines have gone quiet a
      - From zero to the replay messages not delivered whose sequence no earlier copy had claimed.
      - Hold runs out of cells only under a load that the model does not follow.
 
-Every test also checks the request stream: each request is a 62-byte frame in eight beats with correct checksums and addresses, asks for 1 to PACE_BURST messages, never overdraws a shadow of the token bucket by more than one tick, and never makes more requests surely in flight than PACE_OUTSTANDING. A request counts as surely in flight when it was sent less than REQUEST_TIMEOUT cycles before, after the last reset, join or leave, for the same session, and nothing of its range has arrived since.
+Every test also checks the request stream: each request is a 62-byte frame in eight beats with correct checksums and addresses, asks for 1 to PACE_BURST messages, never overdraws a shadow of the token bucket by more than one tick, and never makes more requests surely in flight than PACE_OUTSTANDING. A request counts as surely in flight when it was sent less than REQUEST_TIMEOUT cycles before, after the last reset, join or leave, for the same session, and nothing of its range has arrived since. No request asks again for a sequence that a request of less than REQUEST_TIMEOUT cycles before (less 32 cycles for the lag between taking a request and sending its frame) still covers, after the last reset, join or leave, for the same session, when no copy of that sequence has arrived since. In build T a request whose connection has ended since does not count.
 
 Protocol model cases
 --------------------

@@ -197,12 +197,15 @@ module gfh_rcv_issue
 
   assign fresh_available = fresh_valid_q || offer_valid_i;
 
-  // Sequence of each entry's retry work, as an offset from next
-  logic [31:0] offset_q[ENTRIES];
+  // Sequence of each entry's retry work, as an offset from next. The offsets only order the
+  // work, so they take next a cycle late rather than from the input.
+  logic [31:0] order_next_q;
+  logic [31:0] offset_q     [ENTRIES];
 
   always_ff @(posedge clk_i) begin
+    order_next_q <= next_i[31:0];
     for (int entry = 0; entry < ENTRIES; entry++) begin
-      offset_q[entry] <= low_first_i[entry][31:0] - next_i[31:0];
+      offset_q[entry] <= low_first_i[entry][31:0] - order_next_q;
     end
   end
 

@@ -88,7 +88,7 @@ Synthesis figures are from the OpenROAD flow at the slow corner after synthesis.
 | gfh_seq_table | unit | +103.4 ps, +138.1 ps internal | 110,316 cells, 13,216 um2, after the split and the shorter edit paths. The same run on the table before gave -145.2 ps and 107,442 cells. The 128 full-width compares of the entries remain, because a query needs both bounds of its lowest hit in the cycle that finds it |
 | gfh_merge | unit | -595.0 ps, -355.5 ps internal | 35,119 cells, after the split and with `next_o` from one flop. The worst path runs from `hold_drain_i` through a 64-bit compare into the start choice and `credit_q`, and the hold load and step outputs are combinational from it. A variant that works out the credit of each possible start in parallel reached -479.6 ps but changed the length of one store unit test run for a reason not found, so it is not in |
 | gfh_arb | unit | -365.8 ps raw, -215.0 ps after sizing, -247.0 ps internal | 134,677 cells, 53,620 um2, after the split and with the frame event and the events registered at the boundary (-451.0 ps raw and -421.4 ps after sizing before). The worst paths run from line A's message input into line B's queue and query registers (the equal-stamp order) and from `line_b_msg_valid_i` into the entry RAM write enable. This run had the learn output registered, which is not in the design |
-| gfh_rcv | unit | -61.7 ps, +128.6 ps internal | 53,427 cells, 7,306 um2, with `next_i` registered where it enters. The three failing endpoints run from `req_ready_i` into the top bits of the REQUESTS counter |
+| gfh_rcv | unit, timing of its netlist only | -153.4 ps | 62,127 cells, 8,509 um2, with REQUESTS and RETRIES counted a cycle after a request is taken and with the retry order and the hold-back of parts covered by a request in flight. The flow stopped at its 1,800-second limit on a loaded machine after writing the netlist and before its own timing step, so the figure is from OpenSTA on that netlist at the slow RVT corner with the unit SDC. No path from `req_ready_i` is among the 400 worst. The worst run from `next_i` into the retry order offsets, which now take `next` from a register, and from the issue pipeline's held entry through the table's level start into the retry ages and the low ranges (-138 ps). The run before gave -61.7 ps and +128.6 ps internal with 53,427 cells, from `req_ready_i` into the top bits of the REQUESTS counter. The two runs were timed by different scripts and are not calibrated against each other |
 | gfh_dgram | unit | +90.2 ps | with the late first-beat mark; the worst internal path is +374 ps |
 | gfh_rply_t | unit | +325 ps | with gfh_dgram and the shared release, before the late first-beat mark |
 | gfh_spill with gfh_axi | unit | +94 ps | |
@@ -166,7 +166,7 @@ The tests that fail on the design as it stands are listed in `dv/known_failures.
 - The equal-stamp correction covers one cycle. A first message that waits behind earlier small messages in its decoder leaves later than that, and a line B beat one cycle late can still lose to a line A message with a later stamp taken in the same cycle.
 - Only one earlier session is remembered, so after a third session is adopted a late datagram of the first could start a change.
 - The block never sends a COMMIT riding on a message record; every commit is a record of its own, which the specification allows. The cover point of a riding commit is an ignore bin for that reason.
-- Timing at 600 MHz is not met after three rounds of restructuring; the synthesis table gives the best figure of each unit. gfh_seq misses by 513 ps because the decision needs `next` of its own cycle and the gap table applies the change in the cycle it arrives, gfh_merge by 595 ps from `hold_drain_i` into the start choice, gfh_arb by 215 ps after sizing on the equal-stamp order from line A into line B, and gfh_rcv by 62 ps into the REQUESTS counter. The arbiter's query and learn outputs still leave combinational logic. Whole-block synthesis took 4,474 s against its 1,800-second budget in its last run, which predates this restructuring, and was not run again, because a fresh run did not fit in the memory of the machine while other work ran on it.
+- Timing at 600 MHz is not met after three rounds of restructuring; the synthesis table gives the best figure of each unit. gfh_seq misses by 513 ps because the decision needs `next` of its own cycle and the gap table applies the change in the cycle it arrives, gfh_merge by 595 ps from `hold_drain_i` into the start choice, gfh_arb by 215 ps after sizing on the equal-stamp order from line A into line B, and gfh_rcv by 153 ps in a timing run of its netlist, from `next_i` into the retry order (since registered) and from the issue pipeline's held entry into the request table. The arbiter's query and learn outputs still leave combinational logic. Whole-block synthesis took 4,474 s against its 1,800-second budget in its last run, which predates this restructuring, and was not run again, because a fresh run did not fit in the memory of the machine while other work ran on it.
 - `gfh_merge.sv` (about 950 lines, 360 of them logic statements and the rest ports, declarations and instance connections), `gfh_rcv.sv` (650 lines, about 300 of them instance connections) and `gfh_arb_line.sv` (695 lines, 110 of them ports) stay past the house size although each has been split into units of one job.
 - `.ci/run` took 1,918 s in its last clean run, over its half-hour aim. The mutants finish last, about 22 minutes after they start, and they wait about 10 minutes for the store testbench to build so that they can share its compiled objects.
 - Layout (`make pnr`) has run on two units only, gfh_out and gfh_rx, and the synthesized netlist of the whole block has not run a top-level test.
