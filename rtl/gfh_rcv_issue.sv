@@ -31,20 +31,23 @@ module gfh_rcv_issue
     input  seq_range_t offer_i,
 
     // Request table
-    input logic      [    ENTRIES-1:0] valid_i,
-    input logic      [    ENTRIES-1:0] in_flight_i,
-    input logic      [    ENTRIES-1:0] low_valid_i,
-    input logic      [    ENTRIES-1:0] lost_pending_i,
-    input rcv_meta_t [    ENTRIES-1:0] meta_i,
-    input logic      [    ENTRIES-1:0] merge_valid_i,
-    input seq_t      [    ENTRIES-1:0] merge_last_i,
-    input rcv_meta_t [    ENTRIES-1:0] merge_meta_i,
-    input logic      [    ENTRIES-1:0] level_start_i,
-    input logic                        split_i,
-    input logic      [  ENTRY_WIDTH:0] in_flight_count_i,
-    input logic      [  ENTRY_WIDTH:0] free_count_i,
-    input logic                        free_exists_i,
-    input logic      [ENTRY_WIDTH-1:0] free_index_i,
+    input logic      [    ENTRIES-1:0]       valid_i,
+    input logic      [    ENTRIES-1:0]       in_flight_i,
+    input seq_t      [    ENTRIES-1:0]       req_first_i,
+    input count_t    [    ENTRIES-1:0]       req_count_i,
+    input logic      [    ENTRIES-1:0]       low_valid_i,
+    input logic      [    ENTRIES-1:0]       lost_pending_i,
+    input rcv_meta_t [    ENTRIES-1:0]       meta_i,
+    input logic      [    ENTRIES-1:0]       merge_valid_i,
+    input seq_t      [    ENTRIES-1:0]       merge_last_i,
+    input rcv_meta_t [    ENTRIES-1:0]       merge_meta_i,
+    input seq_t      [    ENTRIES-1:0]       low_first_i,
+    input logic      [    ENTRIES-1:0][15:0] age_i,
+    input logic                              split_i,
+    input logic      [  ENTRY_WIDTH:0]       in_flight_count_i,
+    input logic      [  ENTRY_WIDTH:0]       free_count_i,
+    input logic                              free_exists_i,
+    input logic      [ENTRY_WIDTH-1:0]       free_index_i,
 
     // Parts of a retry range
     output logic       expand_o,
@@ -175,6 +178,11 @@ module gfh_rcv_issue
   logic                         merge_hit;
   logic                         clamped_q;
   logic                         room_bind_q;
+  logic       [           31:0] flight_offset_q [ENTRIES];
+  logic                         inside_q;
+  count_t                       ahead_q         [ENTRIES];
+  count_t                       guard_room;
+  logic                         guard_veto;
   logic       [           32:0] last_low_q;
   logic       [           32:0] after_low_q;
   logic       [           32:0] before_low_q;
@@ -189,32 +197,19 @@ module gfh_rcv_issue
 
   assign fresh_available = fresh_valid_q || offer_valid_i;
 
-  // Retry work age, 16-cycle units
-  logic [15:0] age_clock_q;
-  logic [ 3:0] age_divider_q;
-  logic [15:0] stamp_q       [ENTRIES];
-  logic [15:0] age_q         [ENTRIES];
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      age_clock_q   <= '0;
-      age_divider_q <= '0;
-    end else begin
-      age_divider_q <= age_divider_q + 4'd1;
-      if (age_divider_q == '1) age_clock_q <= age_clock_q + 16'd1;
-    end
-  end
+  // Sequence of each entry's retry work, as an offset from next. The offsets only order the
+  // work, so they take next a cycle late rather than from the input.
+  logic [31:0] order_next_q;
+  logic [31:0] offset_q     [ENTRIES];
 
   always_ff @(posedge clk_i) begin
+    order_next_q <= next_i[31:0];
     for (int entry = 0; entry < ENTRIES; entry++) begin
-      if (level_start_i[entry] || ((split_i || park) && free_index_i == ENTRY_WIDTH'(entry))) begin
-        stamp_q[entry] <= age_clock_q;
-      end
-      age_q[entry] <= age_clock_q - stamp_q[entry];
+      offset_q[entry] <= low_first_i[entry][31:0] - order_next_q;
     end
   end
 
-  // Oldest retry work
+  // Oldest retry work, and of work of one age the lowest sequence
   logic [ENTRIES-1:0] hold_ready;
   logic [ENTRY_WIDTH-1:0] oldest_slot;
 
@@ -225,27 +220,27 @@ module gfh_rcv_issue
 
   always_comb begin
     logic                   level_valid[2*ENTRIES];
-    logic [           15:0] level_age  [2*ENTRIES];
+    logic [           47:0] level_key  [2*ENTRIES];
     logic [ENTRY_WIDTH-1:0] level_slot [2*ENTRIES];
     for (int entry = 0; entry < ENTRIES; entry++) begin
       level_valid[ENTRIES+entry] = hold_ready[entry];
-      level_age[ENTRIES+entry]   = age_q[entry];
+      level_key[ENTRIES+entry]   = {age_i[entry], ~offset_q[entry]};
       level_slot[ENTRIES+entry]  = ENTRY_WIDTH'(entry);
     end
     for (int node = ENTRIES - 1; node >= 1; node--) begin
       if (level_valid[2*node] && (!level_valid[2*node+1] ||
-                                  level_age[2*node] >= level_age[2*node+1])) begin
+                                  level_key[2*node] >= level_key[2*node+1])) begin
         level_valid[node] = 1'b1;
-        level_age[node]   = level_age[2*node];
+        level_key[node]   = level_key[2*node];
         level_slot[node]  = level_slot[2*node];
       end else begin
         level_valid[node] = level_valid[2*node+1];
-        level_age[node]   = level_age[2*node+1];
+        level_key[node]   = level_key[2*node+1];
         level_slot[node]  = level_slot[2*node+1];
       end
     end
     level_valid[0] = 1'b0;
-    level_age[0]   = '0;
+    level_key[0]   = '0;
     level_slot[0]  = '0;
     oldest_slot    = level_slot[1];
   end
@@ -393,6 +388,9 @@ module gfh_rcv_issue
         merge_offset_q <= merge_last_i[hold_slot_q][31:0] - issue_next_q[31:0];
         merge_first_q  <= part_q.first[31:0] - merge_last_i[hold_slot_q][31:0];
         merge_beyond_q <= $signed(merge_last_i[hold_slot_q][31:0] - part_q.last[31:0]) < 0;
+        for (int entry = 0; entry < ENTRIES; entry++) begin
+          flight_offset_q[entry] <= req_first_i[entry][31:0] - issue_next_q[31:0];
+        end
       end
       ISSUE_LENGTH: begin
         // Start no lower than next
@@ -410,8 +408,11 @@ module gfh_rcv_issue
         end
       end
       ISSUE_COUNT: begin
-        limit_part_q <= (span_q < 32'(pace_burst_i)) ? count_t'(span_q) + count_t'(1) :
-            pace_burst_i;
+        if (span_q < 32'(pace_burst_i) && span_q < 32'(guard_room)) begin
+          limit_part_q <= count_t'(span_q) + count_t'(1);
+        end else begin
+          limit_part_q <= (pace_burst_i < guard_room) ? pace_burst_i : guard_room;
+        end
         limit_pace_q <= (32'(tokens_i) < window_room_q) ? count_t'(tokens_i) :
             count_t'(window_room_q);
         limit_cells_q <= (covers_next_q || admission_i > RESERVE_WIDTH'(count_t'('1))) ? '1 :
@@ -445,12 +446,49 @@ module gfh_rcv_issue
     endcase
   end
 
+  // Requests in flight that the part would ask again. A gap that the gap table lists again next
+  // to a requested one is offered again whole, so a part may start inside a request in flight
+  // or run into one. A part that starts inside one waits until that request has ended, and any
+  // other part stops below the first one above its start. A top part waits for every request in
+  // flight inside it, since it is aligned to its end.
+  always_ff @(posedge clk_i) begin
+    if (issue_q == ISSUE_LENGTH) begin
+      logic [31:0] start;
+      start = first_offset_q[31] ? '0 : first_offset_q;
+      inside_q <= 1'b0;
+      for (int entry = 0; entry < ENTRIES; entry++) begin
+        logic [31:0] into;
+        logic [31:0] ahead;
+        into  = start - flight_offset_q[entry];
+        ahead = flight_offset_q[entry] - start;
+        if (in_flight_i[entry] && into < 32'(req_count_i[entry])) inside_q <= 1'b1;
+        ahead_q[entry] <= (!in_flight_i[entry] || ahead[31] || ahead[31:16] != '0) ? '1 :
+            count_t'(ahead);
+      end
+    end
+  end
+
+  // Nearest request in flight above the start
+  always_comb begin
+    count_t level_room[2*ENTRIES];
+    for (int entry = 0; entry < ENTRIES; entry++) level_room[ENTRIES+entry] = ahead_q[entry];
+    for (int node = ENTRIES - 1; node >= 1; node--) begin
+      level_room[node] = (level_room[2*node] < level_room[2*node+1]) ? level_room[2*node] :
+          level_room[2*node+1];
+    end
+    level_room[0] = '0;
+    guard_room = level_room[1];
+  end
+
+  assign guard_veto = inside_q || guard_room == '0 ||
+      (source_q == SOURCE_TOP && 32'(guard_room) <= span_q);
+
   always_ff @(posedge clk_i) begin
     if (issue_q == ISSUE_COUNT) begin
       cells_bind_q <= !covers_next_q && admission_i == '0;
-      room_bind_q <= window_room_q == '0 || (!covers_next_q && admission_i == '0);
+      room_bind_q <= window_room_q == '0 || (!covers_next_q && admission_i == '0) || guard_veto;
       count_zero_q <= pace_burst_i == '0 || tokens_i == '0 || window_room_q == '0 ||
-          (!covers_next_q && admission_i == '0);
+          (!covers_next_q && admission_i == '0) || guard_veto;
     end
   end
 

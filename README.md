@@ -88,7 +88,7 @@ Synthesis figures are from the OpenROAD flow at the slow corner after synthesis.
 | gfh_seq_table | unit | +103.4 ps, +138.1 ps internal | 110,316 cells, 13,216 um2, after the split and the shorter edit paths. The same run on the table before gave -145.2 ps and 107,442 cells. The 128 full-width compares of the entries remain, because a query needs both bounds of its lowest hit in the cycle that finds it |
 | gfh_merge | unit | -595.0 ps, -355.5 ps internal | 35,119 cells, after the split and with `next_o` from one flop. The worst path runs from `hold_drain_i` through a 64-bit compare into the start choice and `credit_q`, and the hold load and step outputs are combinational from it. A variant that works out the credit of each possible start in parallel reached -479.6 ps but changed the length of one store unit test run for a reason not found, so it is not in |
 | gfh_arb | unit, `make synth DESIGN_NAME=gfh_arb UNIT_FILES="rtl/gfh_arb_slots.sv rtl/gfh_arb_intake.sv rtl/gfh_arb_buffer.sv rtl/gfh_arb_claims.sv rtl/gfh_arb_release.sv rtl/gfh_arb_beats.sv rtl/gfh_arb_skew.sv rtl/gfh_arb_line.sv rtl/gfh_arb_replay.sv rtl/gfh_arb.sv"` | -529.8 ps raw, -379.0 ps after sizing, -248.7 ps internal | 132,744 cells, 53,381 um2, 128 macros, with every query from the port registers of its line and the learned session combinational. The worst paths run from `line_b_msg_valid_i` through line B's staged head, whose net also loaded the write data pins of eight entry RAM macros, and line B's wait into line A's next-entry pointer and query registers (the equal-stamp order). The run predates the later steps (the entry RAM written on every cycle with room, the intake's own choice of the staged head, the query registers loaded without the port choice, the learned session without the session compares and held to its share of the period, the other line's turn applied last, the pushed and queued waits judged apart), which were not yet measured |
-| gfh_rcv | unit | -61.7 ps, +128.6 ps internal | 53,427 cells, 7,306 um2, with `next_i` registered where it enters. The three failing endpoints run from `req_ready_i` into the top bits of the REQUESTS counter |
+| gfh_rcv | unit, timing of its netlist only | -153.4 ps | 62,127 cells, 8,509 um2, with REQUESTS and RETRIES counted a cycle after a request is taken and with the retry order and the hold-back of parts covered by a request in flight. The flow stopped at its 1,800-second limit on a loaded machine after writing the netlist and before its own timing step, so the figure is from OpenSTA on that netlist at the slow RVT corner with the unit SDC. No path from `req_ready_i` is among the 400 worst. The worst run from `next_i` into the retry order offsets, which now take `next` from a register, and from the issue pipeline's held entry through the table's level start into the retry ages and the low ranges (-138 ps). The run before gave -61.7 ps and +128.6 ps internal with 53,427 cells, from `req_ready_i` into the top bits of the REQUESTS counter. The two runs were timed by different scripts and are not calibrated against each other |
 | gfh_dgram | unit | +90.2 ps | with the late first-beat mark; the worst internal path is +374 ps |
 | gfh_rply_t | unit | +325 ps | with gfh_dgram and the shared release, before the late first-beat mark |
 | gfh_spill with gfh_axi | unit | +94 ps | |
@@ -161,13 +161,13 @@ gfh_hold carries 64 macros at full size (8 of `fakeram7_256x256` and 56 of `fake
 
 ## Known issues
 
-The tests that fail on the design as it stands are listed in `dv/known_failures.txt` with their reasons. In `top_u.random_live.10`, `top_t.random_all.7` and `top_t.random_all.9` the block delivers line B's copies of messages whose line A copies came first in frames that passed, and counts line A's copies as DUPLICATES, so line A reads 26, 10 and 2 above the counter model. In `top_u.random.3` the gap table fills during the catch-up and the replay and line B counters then differ from the model, as the list below gives. In `top_t.server_length_misfit` the parts of a failed connection go out again on the new one out of sequence order, because the retry pick takes the oldest work and, among requests that timed out together, the lowest table entry rather than the lowest sequence. The issues below are known weaknesses, found by tests, proofs or reading, and parts not yet built.
+The tests that fail on the design as it stands are listed in `dv/known_failures.txt` with their reasons. In `top_u.random_live.10`, `top_t.random_all.7` and `top_t.random_all.9` the block delivers line B's copies of messages whose line A copies came first in frames that passed, and counts line A's copies as DUPLICATES, so line A reads 26, 10 and 2 above the counter model. In `top_u.random.3` the gap table fills during the catch-up and the replay and line B counters then differ from the model, as the list below gives.
 
 - The claim-once proof of property 2 (`make formal`, on gfh_seq) is undecided. Its base case passes 4 cycles, and its induction step fails from states inside a table step and from states in which `next` passes a sequence and moves back below it without a retract or a new epoch, which the block never does but the harness does not yet rule out. Both failing proofs are listed in `dv/known_failures.txt`.
 - The gap request proof of property 4 finds a fault: gfh_seq_offer marks a due gap only in a cycle without another table edit, so edits every few cycles (fills that narrow the gap itself among them) hold the mark past GAP_WAIT + 16 cycles. The offer unit's own bound of 4 cycles over quiet cycles is proved. No top-level test has shown a wait past the bound, which the concurrent checker of the offer reports at the end of every run.
 - The first copy by stamp does not always win while the block catches up. In `top_u.random_live.10`, with the output waiting for recovery at 1,147, line A's copies of 1,349 to 1,351, 1,365 to 1,368, 1,373 to 1,376, 1,381 to 1,384, 1,389 to 1,392, 1,397 to 1,400 and 1,405 to 1,407 came about 200 cycles before line B's, in frames that passed, behind line A's message held beyond the gap at 1,330. Line B's copies were delivered, and line A's were counted as duplicates between cycles 47,172 and 47,871, up to 1,000 cycles after they arrived and mostly just after line A's frame of 1,408 ended, which is line A DUPLICATES 117 against the model's 91. In `top_t.random_all.7` line A's frame of 1,904 to 1,913 lost the same way to line B's copies 900 cycles later, after line A had waited for line B to fill the range of its failed frame at 1,893, and in `top_t.random_all.9` line A's 3,063 and 3,064 lost to line B's 250 cycles later. The output and its bytes are correct.
 - In the build U random test on seed 2 (datagram 751, line B one cycle ahead), the output took sequences 751 to 754 and 759 to 761 from line B and 755 to 758 from line A, although every copy at or above the lowest claim of an open frame should wait for it. The output stays in order and the counter bound absorbs it, so no check fails.
-- In the build U random test on seed 3 (REQUEST_TIMEOUT 6,000, GAP_WAIT 1,200), requests asked again for a range before the earlier request's deadline could have passed, for example 263+1 three times within 64 cycles. No check of the request stream catches it yet.
+- The gap table of gfh_seq merges a range listed again after a refused fill with a touching entry that is already requested, clears the merged entry's requested mark and keeps the touching entry's immediate mark, so it offers the merged range again at once. In the build U random test on seed 3 (REQUEST_TIMEOUT 6,000, GAP_WAIT 1,200) a refusal of 246 brought back 246 to 1,328 while 247+6 was in flight, and the range was asked again within a few cycles (246+4, then 246+3). The specification allows neither the re-ask nor the missed GAP_WAIT. gfh_rcv therefore holds back a part that starts inside a request in flight until that request has ended, and ends any other part below the next request in flight. Both top-level testbenches now fail a request that asks again for a sequence of which no copy has arrived while an earlier request covering it is still within its REQUEST_TIMEOUT, in build T only while that request's connection stays up. A merged range is still asked again once the earlier request's deadline has passed, while that request's own retry asks for it too, and the merge itself is left to gfh_seq.
 - `top_u.r5_first_response_lost` passes, but a shift of one cycle in the request stream makes it end in a LOSS of 111 to 120, as registering the arbiter's learn output or gfh_rcv's offer input showed. Hold has no cell for the answers to an earlier request above `next`, so the block holds the replay stream back for good, and the answer to the request at `next` waits behind them on the same server while its deadline runs. The specification allows this outcome, the reference model does not, and the two are not yet reconciled. For this reason the learned session stays combinational from gfh_arb into gfh_rcv, as a path kept between units with its split of the period in the timing section of the specification.
 - By reading of the merge, a spill-loss run that reaches the head is never removed, also across a session change, so a later LOSS could in rare cases name a sequence that was delivered. No test reaches it.
 - A replay copy at or above the live head is counted in replay DUPLICATES as well as in REPLAY_DROPS, which the Counters section does not allow. `counter_replay_at_head` of both builds reads replay DUPLICATES 4 where the model expects 1.
