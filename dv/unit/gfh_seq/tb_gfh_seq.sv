@@ -405,7 +405,7 @@ module tb_gfh_seq;
           op.last = op.seq;
           entries[2].push_back(op);
         end
-        if (in_flight[2] < entries[2].size() && $urandom_range(99) < 70) begin
+        if (in_flight[2] < entries[2].size() && (replay_steady || $urandom_range(99) < 70)) begin
           now_op[2] = entries[2][in_flight[2]];
           now_valid[2] = 1;
           now_entry[2] = 1;
@@ -443,6 +443,7 @@ module tb_gfh_seq;
   // Recovery side: offers, answers to queries and lost ranges
 
   bit          offers_on;
+  bit          replay_steady;
   bit          offer_seen;
   int          offers;
   int          offer_index;
@@ -715,6 +716,7 @@ module tb_gfh_seq;
     end
     replay_seqs.delete();
     replay_taken = 0;
+    replay_steady = 0;
     relists.delete();
     relist_valid = 1'b0;
     gap_wait = stamp_t'(200);
@@ -994,6 +996,32 @@ module tb_gfh_seq;
           "offers: the join backlog is offered at once");
   endtask
 
+  // A due gap is offered in time while replay fills another gap at every chance it gets
+  task automatic test_offer_under_fills();
+    longint detected;
+    $display("test offer under fills");
+    reset_all();
+    gap_wait = stamp_t'(60);
+    start_cycle[0] = cycle;
+    add_frame(0, 1, 4);
+    add_frame(0, 10, 4);
+    add_frame(0, 80, 4);
+    wait_idle(0);
+    check(model.gaps.size() == 2, "offer under fills: two gaps listed");
+    detected = longint'(model.gaps[0].detected);
+
+    // Start the fills of the upper gap before the lower one is due
+    while (since_reset < detected + longint'(gap_wait) - 8) @(posedge clk);
+    replay_steady = 1;
+    for (u64 s = 14; s < 80; s++) replay_seqs.push_back(s);
+    wait_idle(20);
+    check(offers >= 1 && offer_rise[0] - detected <= longint'(gap_wait) + 16, $sformatf(
+          "offer under fills: offered within the gap wait plus 16 cycles (%0d offers, %0d cycles)",
+          offers, offers == 0 ? 0 : offer_rise[0] - detected));
+    check(model.gaps.size() == 1 && model.gaps[0].first == 5 && model.gaps[0].requested,
+          "offer under fills: the upper gap is filled and the lower one requested");
+  endtask
+
   // A gap that starts beyond the request window waits for next to bring it in
   task automatic test_window();
     int count;
@@ -1160,6 +1188,7 @@ module tb_gfh_seq;
     test_trim();
     test_relist();
     test_offers();
+    test_offer_under_fills();
     test_window();
     test_beyond_window();
     test_answers();
