@@ -123,7 +123,11 @@ module gfh_arb_seq
   logic                          mark_valid;
   gap_index_t                    mark_index;
   logic                          mark_taken;
+  seq_range_t                    mark_range;
   logic                          table_edit;
+  logic        [GAP_ENTRIES-1:0] moved_down;
+  logic        [GAP_ENTRIES-1:0] moved_up;
+  logic        [GAP_ENTRIES-1:0] renewed;
   logic        [GAP_ENTRIES-1:0] past;
   logic        [GAP_ENTRIES-1:0] near;
   stamp_t                        stamp;
@@ -311,7 +315,11 @@ module gfh_arb_seq
       .mark_valid_i      (mark_valid),
       .mark_index_i      (mark_index),
       .mark_taken_o      (mark_taken),
+      .mark_range_o      (mark_range),
       .edit_o            (table_edit),
+      .moved_down_o      (moved_down),
+      .moved_up_o        (moved_up),
+      .renewed_o         (renewed),
       .past_o            (past),
       .near_o            (near),
       .stamp_o           (stamp),
@@ -337,6 +345,9 @@ module gfh_arb_seq
       .past_i       (past),
       .near_i       (near),
       .edit_i       (table_edit),
+      .moved_down_i (moved_down),
+      .moved_up_i   (moved_up),
+      .renewed_i    (renewed),
       .init_i       (init_valid_i),
       .stamp_i      (stamp),
       .gap_wait_i   (stamp_t'(cfg_i.gap_wait)),
@@ -344,6 +355,7 @@ module gfh_arb_seq
       .mark_valid_o (mark_valid),
       .mark_index_o (mark_index),
       .mark_taken_i (mark_taken),
+      .mark_range_i (mark_range),
       .offer_valid_o(offer_valid_o),
       .offer_ready_i(offer_ready_i),
       .offer_o      (offer_o)

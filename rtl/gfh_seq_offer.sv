@@ -14,6 +14,9 @@ module gfh_seq_offer
     input logic     [GAP_ENTRIES-1:0] past_i,
     input logic     [GAP_ENTRIES-1:0] near_i,
     input logic                       edit_i,
+    input logic     [GAP_ENTRIES-1:0] moved_down_i,
+    input logic     [GAP_ENTRIES-1:0] moved_up_i,
+    input logic     [GAP_ENTRIES-1:0] renewed_i,
     input logic                       init_i,
 
     // Gap age
@@ -25,6 +28,7 @@ module gfh_seq_offer
     output logic       mark_valid_o,
     output gap_index_t mark_index_o,
     input  logic       mark_taken_i,
+    input  seq_range_t mark_range_i,
 
     // Offer to the recovery engine
     output logic       offer_valid_o,
@@ -36,15 +40,36 @@ module gfh_seq_offer
 
   localparam int unsigned Entries = GAP_ENTRIES;
 
+  typedef logic [Entries-1:0] slots_t;
+
+  // Follow the entries through one table edit, dropping those it adds or rewrites
+  function automatic slots_t follow(slots_t bits, slots_t down, slots_t up, slots_t renewed);
+    slots_t moved;
+    for (int slot = 0; slot < Entries; slot++) begin
+      if (down[slot]) moved[slot] = slot + 1 < Entries ? bits[(slot+1)%Entries] : 1'b0;
+      else if (up[slot]) moved[slot] = slot > 0 ? bits[(slot+Entries-1)%Entries] : 1'b0;
+      else moved[slot] = bits[slot];
+    end
+    return moved & ~renewed;
+  endfunction
+
   // Age and state of every entry
   stamp_t [Entries-1:0] elapsed_q;
-  logic   [Entries-1:0] eligible_q;
-  logic   [Entries-1:0] early_q;
-  logic   [Entries-1:0] ready_q;
+  slots_t               eligible_q;
+  slots_t               early_q;
+  slots_t               ready_q;
   stamp_t               wait_q;
+  slots_t               down_q;
+  slots_t               up_q;
+  slots_t               renewed_q;
   logic                 edit_q;
   logic                 edit_qq;
-  logic                 edit_qqq;
+  logic                 init_q;
+  logic                 init_qq;
+  logic                 init_qqq;
+  slots_t               aged;
+  slots_t               hastened;
+  logic                 quiet;
 
   always_ff @(posedge clk_i) begin
     wait_q <= gap_wait_i;
@@ -53,31 +78,55 @@ module gfh_seq_offer
     end
   end
 
+  // Judge the entries as the table held them a cycle ago
+  always_comb begin
+    for (int slot = 0; slot < Entries; slot++) begin
+      aged[slot] = eligible_q[slot] && elapsed_q[slot] >= wait_q && near_i[slot];
+      hastened[slot] = eligible_q[slot] && early_q[slot] && near_i[slot];
+    end
+  end
+
+  // The past bits come a cycle later than the entries, so an entry due only for them waits for
+  // three cycles without an edit. An entry due by its age is followed through the edits of the
+  // last cycle and of this one, so that it keeps its place whatever else the table does.
+  assign quiet = !edit_i && !edit_q && !edit_qq && !mark_taken_i && !init_i;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       eligible_q <= '0;
       early_q    <= '0;
       ready_q    <= '0;
+      down_q     <= '0;
+      up_q       <= '0;
+      renewed_q  <= '1;
       edit_q     <= 1'b1;
       edit_qq    <= 1'b1;
-      edit_qqq   <= 1'b1;
+      init_q     <= 1'b1;
+      init_qq    <= 1'b1;
+      init_qqq   <= 1'b1;
     end else begin
       for (int slot = 0; slot < Entries; slot++) begin
         eligible_q[slot] <= gaps_i[slot].valid && !gaps_i[slot].speculative &&
             !gaps_i[slot].gap.requested;
         early_q[slot] <= gaps_i[slot].immediate || past_i[slot] || hurry_i;
-        ready_q[slot] <= eligible_q[slot] && (early_q[slot] || elapsed_q[slot] >= wait_q) &&
-            near_i[slot];
       end
-      edit_q   <= edit_i || init_i;
-      edit_qq  <= edit_q;
-      edit_qqq <= edit_qq;
+      ready_q <= follow(follow(aged, down_q, up_q, renewed_q), moved_down_i, moved_up_i,
+                        renewed_i) | (quiet ? hastened : '0);
+      down_q <= moved_down_i;
+      up_q <= moved_up_i;
+      renewed_q <= renewed_i;
+      edit_q <= edit_i || mark_taken_i || init_i;
+      edit_qq <= edit_q;
+      init_q <= init_i;
+      init_qq <= init_q;
+      init_qqq <= init_qq;
     end
   end
 
-  // Pick the lowest ready entry, if the table has not moved since it was read
+  // Pick the lowest ready entry, but none in the cycles after a join, which the table clears a
+  // few cycles late
   gap_index_t pick;
-  logic       stale;
+  logic       joining;
 
   gfh_lowest_index #(
       .WIDTH(Entries)
@@ -86,9 +135,8 @@ module gfh_seq_offer
       .index_o(pick)
   );
 
-  // The past bits come a cycle later than the entries, so three quiet cycles are needed
-  assign stale = edit_q || edit_qq || edit_qqq || init_i;
-  assign mark_valid_o = !offer_valid_o && ready_q != '0 && !stale;
+  assign joining = init_i || init_q || init_qq || init_qqq;
+  assign mark_valid_o = !offer_valid_o && ready_q != '0 && !joining;
   assign mark_index_o = pick;
 
   // Hold the offer
@@ -107,11 +155,9 @@ module gfh_seq_offer
     end
   end
 
+  // Take the bounds the marked entry has after the edit of its cycle
   always_ff @(posedge clk_i) begin
-    if (mark_taken_i) begin
-      offer_q.first <= gaps_i[pick].gap.first;
-      offer_q.last  <= gaps_i[pick].gap.last;
-    end
+    if (mark_taken_i) offer_q <= mark_range_i;
   end
 
   assign offer_valid_o = offer_valid_q;
@@ -122,6 +168,6 @@ module gfh_seq_offer
   `GFH_ASSERT(offer_ordered, offer_valid_o |-> offer_o.first <= offer_o.last)
   `GFH_ASSERT(offer_handshake,
               offer_valid_o && !offer_ready_i && !init_i |=> offer_valid_o && $stable(offer_o))
-  `GFH_ASSERT(offer_not_speculative, mark_taken_i |-> !gaps_i[pick].speculative)
+  `GFH_ASSERT(no_move_both_ways, (moved_down_i & moved_up_i) == '0)
 
 endmodule

@@ -36,6 +36,7 @@ module gfh_seq_table
     input  logic       mark_valid_i,
     input  gap_index_t mark_index_i,
     output logic       mark_taken_o,
+    output seq_range_t mark_range_o,
 
     // Listed parts of a range
     input  logic       query_valid_i,
@@ -50,6 +51,9 @@ module gfh_seq_table
     output seq_gap_t    [  GAP_ENTRIES-1:0] gaps_o,
     output logic        [GAP_INDEX_WIDTH:0] count_o,
     output logic                            edit_o,
+    output logic        [  GAP_ENTRIES-1:0] moved_down_o,
+    output logic        [  GAP_ENTRIES-1:0] moved_up_o,
+    output logic        [  GAP_ENTRIES-1:0] renewed_o,
     output logic                            grows_o,
     output logic                            busy_o,
     output logic                            changed_o,
@@ -84,6 +88,9 @@ module gfh_seq_table
   logic                      step_merged;
   table_edit_t               edit;
   logic                      mark;
+  gap_index_t                mark_place;
+  logic                      rewrites;
+  logic                      mark_lost;
   seq_t                      operand_a;
   seq_t                      operand_b;
   seq_t                      operand_c;
@@ -208,8 +215,43 @@ module gfh_seq_table
 
   assign edits = core_change ? core_edits : step_edits;
 
-  // Mark an offered entry only in a cycle that edits nothing else, so its index still holds
-  assign mark  = mark_valid_i && !edits;
+  // Find where the asked entry stands after the edit of the cycle
+  always_comb begin
+    mark_place = mark_index_i;
+    if (edit.remove && mark_index_i > edit.remove_index) mark_place = mark_index_i - 1'b1;
+    if (edit.insert && mark_index_i >= edit.insert_index) mark_place = mark_index_i + 1'b1;
+  end
+
+  // Mark the asked entry whatever else the cycle edits, unless the edit drops it, rewrites it
+  // whole, ages it afresh or tags it speculative. New bounds alone are taken into the offer.
+  assign rewrites = edit.modify &&
+      (!edit.modify_local || edit.modify_detected || edit.modify_speculative);
+  assign mark_lost = init_i || edit.clear_all ||
+      (edit.remove && mark_index_i == edit.remove_index) ||
+      (rewrites && edit.modify_index == mark_place) ||
+      (edit.set_count && count_t'(mark_place) >= edit.new_count);
+  assign mark = mark_valid_i && !mark_lost;
+
+  always_comb begin
+    mark_range_o.first = entry[mark_index_i].first;
+    mark_range_o.last  = entry[mark_index_i].last;
+    if (edit.modify && edit.modify_index == mark_place) begin
+      if (edit.modify_first) mark_range_o.first = edit.modify_entry.first;
+      if (edit.modify_last) mark_range_o.last = edit.modify_entry.last;
+    end
+  end
+
+  // Tell the offer unit how the entries move, and which ones it must judge again
+  always_comb begin
+    for (int slot = 0; slot < Entries; slot++) begin
+      moved_down_o[slot] = edit.remove && slot >= int'(edit.remove_index);
+      moved_up_o[slot] = edit.insert && slot > int'(edit.insert_index);
+      renewed_o[slot] = init_i || edit.clear_all ||
+          (edit.set_count && count_t'(slot) >= edit.new_count) ||
+          (edit.insert && slot == int'(edit.insert_index)) ||
+          (rewrites && slot == int'(edit.modify_index)) || (mark && slot == int'(mark_place));
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -217,7 +259,7 @@ module gfh_seq_table
       edit_prev_q <= 1'b0;
     end else begin
       touch_q     <= touch_d;
-      edit_prev_q <= edit_o;
+      edit_prev_q <= edits || mark;
     end
   end
 
@@ -226,7 +268,7 @@ module gfh_seq_table
       .rst_ni       (rst_ni),
       .edit_i       (edit),
       .mark_i       (mark),
-      .mark_index_i (mark_index_i),
+      .mark_index_i (mark_place),
       .entry_o      (entry),
       .speculative_o(speculative),
       .immediate_o  (immediate),
@@ -339,7 +381,7 @@ module gfh_seq_table
   end
 
   assign count_o = count;
-  assign edit_o = edits || mark;
+  assign edit_o = edits;
   assign mark_taken_o = mark;
   assign grows_o = (touch_q && count != '0) || count == count_t'(Entries);
   assign changed_o = step_change;
@@ -356,6 +398,7 @@ module gfh_seq_table
       edits_match,
       edits == (edit.modify || edit.insert || edit.remove || edit.set_count || edit.clear_all))
   `GFH_ASSERT(no_core_change_while_busy, busy_o |-> !core_change)
-  `GFH_ASSERT(mark_only_listed, mark_taken_o |-> count_t'(mark_index_i) < count)
+  `GFH_ASSERT(mark_only_listed, mark_valid_i |-> count_t'(mark_index_i) < count)
+  `GFH_ASSERT(mark_not_speculative, mark_taken_o |-> !speculative[mark_index_i])
 
 endmodule

@@ -123,6 +123,6 @@ module gfh_seq_table_entries
   `GFH_ASSERT(no_insert_and_remove, !(edit_i.insert && edit_i.remove))
   `GFH_ASSERT(insert_not_full, edit_i.insert && !edit_i.remove |-> count_q != count_t'(Entries))
   `GFH_ASSERT(remove_listed, edit_i.remove |-> count_t'(edit_i.remove_index) < count_q)
-  `GFH_ASSERT(mark_alone, mark_i |-> !(edit_i.modify || edit_i.insert || edit_i.remove))
+  `GFH_ASSERT(mark_listed, mark_i |-> count_t'(mark_index_i) < count_d)
 
 endmodule

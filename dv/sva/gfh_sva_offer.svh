@@ -11,6 +11,9 @@ module gfh_sva_offer
     input seq_gap_t   [GAP_ENTRIES-1:0] gaps_i,
     input logic       [GAP_ENTRIES-1:0] near_i,
     input logic                         edit_i,
+    input logic       [GAP_ENTRIES-1:0] moved_down_i,
+    input logic       [GAP_ENTRIES-1:0] moved_up_i,
+    input logic       [GAP_ENTRIES-1:0] renewed_i,
     input stamp_t                       stamp_i,
     input logic                         mark_valid_i,
     input gap_index_t                   mark_index_i,
@@ -40,7 +43,7 @@ module gfh_sva_offer
   logic                     back;
   logic                     started_q;
 
-  assign other_edit = edit_i && !mark_taken_i;
+  assign other_edit = edit_i;
   assign back = next_i < next_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -75,6 +78,10 @@ module gfh_sva_offer
   assert property (@(posedge clk_i) disable iff (!rst_ni) mark_taken_i |-> mark_valid_i);
   MarkUnlessEdited :
   assert property (@(posedge clk_i) disable iff (!rst_ni) mark_valid_i && !mark_taken_i |-> edit_i);
+  QuietMoves :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !edit_i && !init_valid_i |-> moved_down_i == '0 && moved_up_i == '0 &&
+      renewed_i == (mark_taken_i ? GAP_ENTRIES'(1) << mark_index_i : '0));
 
   for (genvar slot = 0; slot < Entries; slot++) begin : g_slot
     EntryHeld :

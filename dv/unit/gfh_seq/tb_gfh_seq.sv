@@ -78,7 +78,11 @@ module tb_gfh_seq;
       .mark_valid_i  (mark_valid),
       .mark_index_i  (mark_index),
       .mark_taken_o  (mark_taken),
+      .mark_range_o  (mark_range),
       .edit_o        (table_edit),
+      .moved_down_o  (moved_down),
+      .moved_up_o    (moved_up),
+      .renewed_o     (renewed),
       .past_o        (past),
       .near_o        (near),
       .stamp_o       (stamp),
@@ -98,7 +102,11 @@ module tb_gfh_seq;
   logic                   mark_valid;
   gap_index_t             mark_index;
   logic                   mark_taken;
+  seq_range_t             mark_range;
   logic                   table_edit;
+  logic [GAP_ENTRIES-1:0] moved_down;
+  logic [GAP_ENTRIES-1:0] moved_up;
+  logic [GAP_ENTRIES-1:0] renewed;
   logic [GAP_ENTRIES-1:0] past;
   logic [GAP_ENTRIES-1:0] near;
   stamp_t                 stamp;
@@ -110,6 +118,9 @@ module tb_gfh_seq;
       .past_i       (past),
       .near_i       (near),
       .edit_i       (table_edit),
+      .moved_down_i (moved_down),
+      .moved_up_i   (moved_up),
+      .renewed_i    (renewed),
       .init_i       (init_valid),
       .stamp_i      (stamp),
       .gap_wait_i   (gap_wait),
@@ -117,6 +128,7 @@ module tb_gfh_seq;
       .mark_valid_o (mark_valid),
       .mark_index_o (mark_index),
       .mark_taken_i (mark_taken),
+      .mark_range_i (mark_range),
       .offer_valid_o(offer_valid),
       .offer_ready_i(offer_ready),
       .offer_o      (offer)
