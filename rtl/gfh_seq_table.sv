@@ -241,14 +241,16 @@ module gfh_seq_table
     end
   end
 
-  // Tell the offer unit how the entries move, and which ones it must judge again
+  // Tell the offer unit how the entries move, and which ones it must judge again. The upper
+  // part of a split keeps the age and tags of the entry below, so it takes that entry's verdict.
   always_comb begin
     for (int slot = 0; slot < Entries; slot++) begin
       moved_down_o[slot] = edit.remove && slot >= int'(edit.remove_index);
-      moved_up_o[slot] = edit.insert && slot > int'(edit.insert_index);
+      moved_up_o[slot] = edit.insert && (slot > int'(edit.insert_index) ||
+                                         (edit.insert_local && slot == int'(edit.insert_index)));
       renewed_o[slot] = init_i || edit.clear_all ||
           (edit.set_count && count_t'(slot) >= edit.new_count) ||
-          (edit.insert && slot == int'(edit.insert_index)) ||
+          (edit.insert && !edit.insert_local && slot == int'(edit.insert_index)) ||
           (rewrites && slot == int'(edit.modify_index)) || (mark && slot == int'(mark_place));
     end
   end

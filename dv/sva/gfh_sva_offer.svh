@@ -148,7 +148,8 @@ module gfh_sva_offer
   OfferedInTime :
   assert property (@(posedge clk_i) disable iff (!rst_ni) quiet_wait_q < 8'(Bound));
 
-  // Report the longest wait regardless of the table, which the table proof finds unbounded
+  // Report a wait past the budget whatever the table does, including the joins and failed
+  // frames that the table proof leaves out
   final begin
     if (longest_q > 32'(Budget)) begin
       $display("%m: a due gap waited %0d cycles for its offer while the table was edited",
