@@ -10,6 +10,9 @@ module gfh_seq_offer_bound
     input logic     [GAP_ENTRIES-1:0] past_i,
     input logic     [GAP_ENTRIES-1:0] near_i,
     input logic                       other_edit_i,
+    input logic     [GAP_ENTRIES-1:0] moved_down_i,
+    input logic     [GAP_ENTRIES-1:0] moved_up_i,
+    input logic     [GAP_ENTRIES-1:0] renewed_i,
     input logic                       init_i,
     input logic                       back_i,
     input stamp_t                     stamp_i,
@@ -24,10 +27,12 @@ module gfh_seq_offer_bound
   logic       mark_valid;
   gap_index_t mark_index;
   logic       mark_taken;
+  seq_range_t mark_range;
   logic       offer_valid;
   seq_range_t offer;
 
   assign mark_taken = mark_valid && !other_edit_i;
+  assign mark_range = '{first: gaps_i[mark_index].gap.first, last: gaps_i[mark_index].gap.last};
 
   gfh_seq_offer u_offer (
       .clk_i        (clk_i),
@@ -35,7 +40,10 @@ module gfh_seq_offer_bound
       .gaps_i       (gaps_i),
       .past_i       (past_i),
       .near_i       (near_i),
-      .edit_i       (other_edit_i || mark_taken),
+      .edit_i       (other_edit_i),
+      .moved_down_i (moved_down_i),
+      .moved_up_i   (moved_up_i),
+      .renewed_i    (renewed_i),
       .init_i       (init_i),
       .stamp_i      (stamp_i),
       .gap_wait_i   (gap_wait_i),
@@ -43,6 +51,7 @@ module gfh_seq_offer_bound
       .mark_valid_o (mark_valid),
       .mark_index_o (mark_index),
       .mark_taken_i (mark_taken),
+      .mark_range_i (mark_range),
       .offer_valid_o(offer_valid),
       .offer_ready_i(offer_ready_i),
       .offer_o      (offer)
@@ -50,8 +59,8 @@ module gfh_seq_offer_bound
 
   // Gap table as gfh_seq gives it: a free-running stamp, entries that change only after an edit
   // or a join (a commit clears speculative marks without one), a marked entry that reads
-  // requested from the next cycle, and window bits that fall only after an edit, a join or a
-  // step back of next
+  // requested from the next cycle and is the only one renewed, and window bits that fall only
+  // after an edit, a join or a step back of next
   logic                     first_q = 1'b1;
   seq_gap_t   [Entries-1:0] gaps_q;
   stamp_t                   stamp_q;
@@ -95,6 +104,13 @@ module gfh_seq_offer_bound
           assume (gaps_i[slot].gap.detected == gaps_q[slot].gap.detected);
         end
       end
+    end
+  end
+
+  always_comb begin
+    if (!other_edit_i && !init_i) begin
+      assume (moved_down_i == '0 && moved_up_i == '0);
+      assume (renewed_i == (mark_taken ? Entries'(1) << mark_index : '0));
     end
   end
 

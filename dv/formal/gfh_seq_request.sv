@@ -3,7 +3,7 @@
 module gfh_seq_request
   import gfh_pkg::*;
 #(
-    parameter int unsigned BOUND = 16
+    parameter int unsigned BOUND = 8
 ) (
     input logic             clk_i,
     input logic       [2:0] query_valid_i,
@@ -21,7 +21,8 @@ module gfh_seq_request
     input logic             answer_ready_i,
     input logic             offer_ready_i,
     input stamp_t           gap_wait_i,
-    input logic       [1:0] line_up_i
+    input logic       [1:0] line_up_i,
+    input seq_t             watch_i
 );
 
   localparam int unsigned Entries = GAP_ENTRIES;
@@ -34,7 +35,11 @@ module gfh_seq_request
   logic                      mark_valid;
   gap_index_t                mark_index;
   logic                      mark_taken;
+  seq_range_t                mark_range;
   logic                      table_edit;
+  logic        [Entries-1:0] moved_down;
+  logic        [Entries-1:0] moved_up;
+  logic        [Entries-1:0] renewed;
   logic        [Entries-1:0] past;
   logic        [Entries-1:0] near;
   stamp_t                    stamp;
@@ -63,7 +68,11 @@ module gfh_seq_request
       .mark_valid_i      (mark_valid),
       .mark_index_i      (mark_index),
       .mark_taken_o      (mark_taken),
+      .mark_range_o      (mark_range),
       .edit_o            (table_edit),
+      .moved_down_o      (moved_down),
+      .moved_up_o        (moved_up),
+      .renewed_o         (renewed),
       .past_o            (past),
       .near_o            (near),
       .stamp_o           (stamp),
@@ -87,6 +96,9 @@ module gfh_seq_request
       .past_i       (past),
       .near_i       (near),
       .edit_i       (table_edit),
+      .moved_down_i (moved_down),
+      .moved_up_i   (moved_up),
+      .renewed_i    (renewed),
       .init_i       (init_valid_i),
       .stamp_i      (stamp),
       .gap_wait_i   (gap_wait_i),
@@ -94,6 +106,7 @@ module gfh_seq_request
       .mark_valid_o (mark_valid),
       .mark_index_o (mark_index),
       .mark_taken_i (mark_taken),
+      .mark_range_i (mark_range),
       .offer_valid_o(offer_valid),
       .offer_ready_i(offer_ready_i),
       .offer_o      (offer)
@@ -106,9 +119,11 @@ module gfh_seq_request
   seq_range_t relist_q;
   logic       relist_wait_q = 1'b0;
   logic       relist_immediate_q;
+  seq_t       watch_q;
 
   always_ff @(posedge clk_i) begin
     first_q            <= 1'b0;
+    watch_q            <= watch_i;
     gap_wait_q         <= gap_wait_i;
     next_q             <= next_i;
     relist_wait_q      <= relist_valid_i && !relist_ready;
@@ -116,10 +131,10 @@ module gfh_seq_request
     relist_immediate_q <= relist_immediate_i;
   end
 
-  // Neighbours: GAP_WAIT holds, sequences stay clear of the top, next stays at or below the head
-  // and never moves back, and a relist waits until it is taken
+  // Neighbours: GAP_WAIT and the watched sequence hold, sequences stay clear of the top, next
+  // stays at or below the head and never moves back, and a relist waits until it is taken
   always_comb begin
-    if (!first_q) assume (gap_wait_i == gap_wait_q);
+    if (!first_q) assume (gap_wait_i == gap_wait_q && watch_i == watch_q);
     for (int port = 0; port < 3; port++) begin
       assume (query_i[port].seq < Top && query_i[port].last < Top);
     end
@@ -152,27 +167,34 @@ module gfh_seq_request
     end
   end
 
-  // Entries that are due by the specification: listed by a committed frame, not yet requested,
-  // starting inside the request window and at least GAP_WAIT old
-  logic [Entries-1:0] due;
+  // The gap that holds the watched sequence is due by the specification: listed by a committed
+  // frame, not yet requested, starting inside the request window and at least GAP_WAIT old
+  logic due;
 
   always_comb begin
+    due = 1'b0;
     for (int slot = 0; slot < Entries; slot++) begin
-      due[slot] = gaps[slot].valid && !gaps[slot].speculative && !gaps[slot].gap.requested &&
+      if (gaps[slot].valid && gaps[slot].gap.first <= watch_i && watch_i <= gaps[slot].gap.last &&
+          !gaps[slot].speculative && !gaps[slot].gap.requested &&
           {1'b0, gaps[slot].gap.first} < {1'b0, next_i} + (SEQ_WIDTH + 1)'(HOLD_WINDOW) &&
-          stamp - gaps[slot].gap.detected >= gap_wait_i;
+          stamp - gaps[slot].gap.detected >= gap_wait_i) begin
+        due = 1'b1;
+      end
     end
   end
 
-  // Count the cycles in which an entry is due, no offer waits for the recovery engine and none
-  // is made
+  // Count the cycles in which the gap is due, no offer waits for the recovery engine and no
+  // lower gap is marked ahead of it. The count starts again only once the gap is not due.
+  logic       lower_marked;
   logic [7:0] waiting_q = '0;
 
+  assign lower_marked = mark_taken && mark_range.last < watch_i;
+
   always_ff @(posedge clk_i) begin
-    if (due != '0 && !offer_valid && !mark_taken) begin
-      if (waiting_q != '1) waiting_q <= waiting_q + 8'd1;
-    end else begin
+    if (!due) begin
       waiting_q <= '0;
+    end else if (!offer_valid && !lower_marked && waiting_q != '1) begin
+      waiting_q <= waiting_q + 8'd1;
     end
   end
 
