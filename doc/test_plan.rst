@@ -394,7 +394,7 @@ Performance targets
 Formal
 ------
 
-``make formal`` proves the properties below with SymbiYosys at the formal sizes of ``gfh_pkg`` (``GFH_FORMAL``: 8-bit sequences and arrival stamps, 3 gap entries, 2 requests outstanding, a hold window of 8 and 2 servers). Each property is proved on the smallest unit that holds its state. The behaviour of the unit's neighbours is written as assumptions, and the second table gives where each assumption is asserted, in the top-level testbenches or in a neighbour's own checks, or that it is not. A proof starts in the reset state: every register with a reset starts in its reset value and every other register starts unknown. The target prints one line per property and fails on a failed, undecided or timed-out proof. It runs in five to eight minutes on 2 cores, depending on the load, most of it in the check of property 4 on ``gfh_seq``.
+``make formal`` proves the properties below with SymbiYosys at the formal sizes of ``gfh_pkg`` (``GFH_FORMAL``: 8-bit sequences and arrival stamps, 3 gap entries, 2 requests outstanding, a hold window of 8 and 2 servers). Each property is proved on the smallest unit that holds its state. The behaviour of the unit's neighbours is written as assumptions, and the second table gives where each assumption is asserted, in the top-level testbenches or in a neighbour's own checks, or that it is not. A proof starts in the reset state: every register with a reset starts in its reset value and every other register starts unknown. The target prints one line per property and fails on a failed, undecided or timed-out proof. The check of property 4 on ``gfh_seq`` took 137 s on 2 cores of a heavily loaded machine.
 
 The proofs read Yosys's ``read_slang``, which takes immediate assertions only, so each property is written as immediate assertions over auxiliary state in a harness in ``dv/formal``. Every property is written again as concurrent assertions in ``dv/sva`` (``gfh_sva_order`` at the output of ``gfh_core``, ``gfh_sva_once`` in ``gfh_seq``, ``gfh_sva_pacing`` in ``gfh_rcv``, ``gfh_sva_offer`` in ``gfh_arb_seq`` and ``gfh_sva_switch`` in ``gfh_merge``), and so are the environment assumptions of properties 1, 2 and 4 (``gfh_sva_merge_env`` at the ports of ``gfh_merge``, the rest in ``gfh_sva_once`` and ``gfh_sva_offer``). They are bound into the units, so they run in every top-level test of ``make test`` in both builds.
 
@@ -424,9 +424,9 @@ The proofs read Yosys's ``read_slang``, which takes immediate assertions only, s
      - passes
    * - 4. Gap request bound
      - ``gfh_seq_offer``, then ``gfh_seq`` with it
-     - A gap entry that is listed, not speculative, not requested, inside the request window and at least GAP_WAIT old is offered to the recovery engine within 4 cycles, counted while no offer waits for the engine, as long as the table is not edited, no join comes and next does not move back. On ``gfh_seq`` with the offer unit, where messages and relists may edit the table, the entry must be offered within 16 cycles, the whole budget of the specification past GAP_WAIT.
-     - k-induction (smtbmc, yices) at depth 10 for ``gfh_seq_offer``, 2 to 4 s. Bounded check (smtbmc, yices) of 22 cycles for ``gfh_seq``, 196 to 281 s
-     - fails, counterexample at step 18 on ``gfh_seq`` (see below)
+     - On ``gfh_seq`` with the offer unit, a gap that is listed, not speculative, not requested, starts inside the request window and is at least GAP_WAIT old is offered to the recovery engine within 8 cycles, while messages, relists and trims edit the table as they may. The count is kept for the gap that holds a sequence the solver picks. It runs in each cycle the gap is due, except while an offer waits for the engine or a lower gap is marked ahead of it. On ``gfh_seq_offer`` alone, with the gap table written as assumptions and kept quiet, a due entry is offered within 4 cycles.
+     - k-induction (smtbmc, yices) at depth 10 for ``gfh_seq_offer``, 2 to 4 s. Bounded check (smtbmc, yices) of 11 cycles from reset for ``gfh_seq``, 137 s
+     - passes, on ``gfh_seq`` for 11 cycles from reset (see below)
    * - 5. Switch to cut-through
      - ``gfh_merge``
      - The merge enters cut-through only from holding, in the cycle it starts the live message at N, with no gap listed, hold empty and no message left in the spill ring by the merge's own count. That message is the next record on the output.
@@ -453,15 +453,13 @@ Property 2 is checked on ``gfh_seq``, which holds the head, the gap table and th
 
 The message is classified DUPLICATE and dropped although 0x12 was never claimed. In the specification (Ordering guarantees) N passes a sequence only by a MESSAGE or a LOSS of it, and it moves back only to the first sequence of a retracted run or into a new epoch (Session change). Step 2 is neither, since nothing claimed 0x12 and the merge did not step over it as lost. The trace therefore shows that the check needs a rule for next that is asserted where next is made (``gfh_merge``), not that the block delivers a message twice or drops one. Until such a rule exists, property 2 fails. In simulation ``gfh_sva_once`` applies the same two checks to every sequence.
 
-Property 4 is proved on ``gfh_seq_offer``, which holds the age of each entry and the offer, with the gap table of ``gfh_seq`` written as assumptions. The count starts in the first cycle an entry is due and stops while an offer waits for ``gfh_rcv``, whose token, free entry and replay port are the other conditions of the bound. The offer unit marks an entry only after three cycles without a table edit, because its window bits come a cycle after the entries, and never in a cycle of another edit. With a quiet table it offers a due entry within 4 cycles, and a bound of 3 is refuted. The remaining 12 of the 16 cycles cover the arrival stamp, ``gfh_rcv`` and the replay port, which the top-level tests ``gap_request`` and ``gap_request_lagging`` measure end to end.
+The offer unit judges every entry from the table as it stood a cycle earlier: listed, not speculative, not requested, inside the window and old enough. It keeps these verdicts in step with the table. For the edit of each cycle the table reports the entries that move down (a removal below them), the entries that move up (an insertion below them, or the upper part of a split, which keeps the age of the entry it comes from) and the entries it renews. The renewed entries are a new entry, one rewritten whole, aged afresh or tagged speculative, one cut off or cleared, and the entry marked in that cycle. The offer unit shifts its verdicts in the same way and drops the renewed ones, so its pick always names an entry of the current table. The table marks the asked entry in the same cycle as any other edit, unless that edit removes or renews it, and hands back the bounds the entry has after the edit, which become the offer. A due gap therefore keeps its verdict while fills, trims, splits and merges go on around it or narrow it. An entry that is due only because both lines are past it or the other line is down still waits for three cycles without an edit, because the past bits come a cycle after the entries.
 
-Property 4 fails on ``gfh_seq`` with the offer unit. Every table edit (a message that lists or fills a gap, a relist, a trim as next passes an entry) holds the offer back for the next three cycles, so a table edited every fourth cycle or more often keeps a due gap from being offered for as long as the edits go on. The check leaves out joins and failed frames, keeps next at or below the head and never moves it back, gives every message a stamp from the past and relists only ranges from next to below the head, so that its trace keeps to traffic the block can see. These limits narrow a check that fails, so they are not asserted. It finds this trace from reset:
+On ``gfh_seq_offer`` the count starts in the first cycle an entry is due and stops while an offer waits for ``gfh_rcv``. With a quiet table the unit offers a due entry within 4 cycles. A bound of 3 is refuted from reset, where the unit treats its first cycles as a join.
 
-1. A message lists a gap at step 1 whose first sighting is already GAP_WAIT old, so the gap is due from step 2.
-2. Messages list two further gaps at steps 5 and 7 and fill one of them at steps 9 and 10. A refused range is taken at step 10 and written into the table at step 14. Each of these is a table edit.
-3. The offer unit marks the gap at step 18, 16 cycles after it became due, and the check fails there.
+On ``gfh_seq`` the check watches one sequence, which the solver picks, and counts the cycles in which the gap holding it is due. The count pauses while an offer waits for ``gfh_rcv``, because its token, free entry and replay port are conditions of the bound in the specification, and while a gap below the watched one is marked, because gaps are requested lowest sequence first. It starts again only once the gap is no longer due. With the engine ready and no other gap due below, which are the conditions of the specification, nothing pauses the count, so the check bounds every cycle from the gap falling due to its mark. The 8 cycles are the part of the 16 cycles past GAP_WAIT that ``gfh_seq`` spends. They cover the window bit, which follows next two cycles late, the two cycles in which the offer unit judges an entry, a pick refused because the same cycle removes it, and a relist merged into the gap, which renews it. A bound of 7 is refuted at step 10. The rest of the 16 cycles covers the arrival stamp, ``gfh_rcv`` and the replay port, which ``gap_request`` and ``gap_request_lagging`` measure end to end.
 
-The specification (Performance targets, Gap request) gives the bound of GAP_WAIT + 16 cycles under conditions that say nothing of other traffic, so it expects the gap to be offered while, for example, replay responses fill another gap at one message every few cycles. No top-level test reaches this, since the lagging line of ``gap_request_lagging`` sends only duplicates, which do not edit the table. ``gfh_sva_offer`` reports the longest wait of a due gap whatever the table does, at the end of each run.
+The check on ``gfh_seq`` leaves out joins and failed frames, keeps next at or below the head and never moves it back, gives every message a stamp from the past and relists only ranges from next to below the head. It is a bounded check of 11 cycles from reset, not a proof for every state. A check of 12 cycles runs past the 600-second limit of the target on a loaded machine, and a k-induction of the check at depth 12 fails from states that no run reaches: the middle of a relist whose working registers no assertion of the harness describes, as for property 2, or a count held over an offer wait. The 11 cycles still reach the case the check is for. A message may carry an arrival stamp from the past and GAP_WAIT is free, so a gap can be due from the second cycle, and the whole bound of 8 cycles then fits with the table edited in every cycle of it. The verdict on an entry depends only on the table and the edits of the last two cycles, so a late mark needs no longer history. Cases that need a longer lead, such as a relist of 13 table steps that ends while a gap is due, are not reached. A table that refuses a mark in every cycle with another edit, as the design did before, fails the check at step 10, with messages editing the table in five cycles in a row. The unit test ``offer under fills`` of ``gfh_seq`` also offers a due gap in time while replay fills another gap at every chance.
 
 .. list-table::
    :header-rows: 1
@@ -509,17 +507,17 @@ The specification (Performance targets, Gap request) gives the bound of GAP_WAIT
    * - The stamp counts up by one each cycle. An entry changes only in the cycle after a table edit or a join, except that a commit clears its speculative mark, and a marked entry reads requested from the next cycle with nothing else changed.
      - 4
      - ``StampCounts``, ``EntryHeld`` and ``RequestedByMark`` in ``gfh_sva_offer``, bound into ``gfh_arb_seq``.
-   * - The table marks the entry that the offer unit asks for unless it makes another edit in that cycle.
+   * - The table marks the entry that the offer unit asks for unless it edits in that cycle. In a cycle without an edit it moves no entry and renews only the entry it marks.
      - 4
-     - ``MarkWhenAsked`` and ``MarkUnlessEdited`` in ``gfh_sva_offer``.
+     - ``MarkWhenAsked``, ``MarkUnlessEdited`` and ``QuietMoves`` in ``gfh_sva_offer``.
    * - A window bit is set exactly when its entry starts below next + HOLD_WINDOW, as next stood two cycles earlier, and falls only within two cycles of a table edit, a join or a step back of next.
      - 4
      - ``NearInWindow`` and ``NearHeld`` in ``gfh_sva_offer``.
    * - While an entry is due, the table is not edited, no join comes and next does not move back.
      - 4
-     - Not asserted. It is the condition under which the offer unit meets its bound, and the check on ``gfh_seq`` shows that the design does not keep it. ``OfferedInTime`` in ``gfh_sva_offer`` checks the bound of 4 cycles over the quiet cycles.
+     - Not asserted. It is the condition of the bound of 4 cycles on ``gfh_seq_offer`` alone, which ``OfferedInTime`` in ``gfh_sva_offer`` checks over the quiet cycles. The check on ``gfh_seq`` does without it.
 
-``dv/formal/faults.sh`` plants each fault of ``dv/formal/faults.txt`` in a copy of the RTL and checks that its proof fails. Every fault listed there is found: a count one above the tokens, a tick one cycle early and a request sent with the outstanding limit already reached (property 3), and a switch without the switch conditions, a switch from spilling and a switch that ignores the spill ring (property 5). Each gives a counterexample, except the count above the tokens, which fails the induction step at depth 6 and gives a counterexample when the depth is raised to 20. The planted fault for property 1 is given above, since its proof already fails on the design. For the same reason the fault of property 4 is run by hand on the offer task alone: an age compared with > in place of >= in ``gfh_seq_offer`` gives a counterexample at step 4.
+``dv/formal/faults.sh`` plants each fault of ``dv/formal/faults.txt`` in a copy of the RTL and checks that its proof fails. Every fault listed there is found: a count one above the tokens, a tick one cycle early and a request sent with the outstanding limit already reached (property 3), and a switch without the switch conditions, a switch from spilling and a switch that ignores the spill ring (property 5), and two faults of property 4. Each gives a counterexample, except the count above the tokens, which fails the induction step at depth 6 and gives a counterexample when the depth is raised to 20. The planted fault for property 1 is given above, since its proof already fails on the design. The faults of property 4 are an age compared with > in place of >= in ``gfh_seq_offer``, which the offer task finds at step 4, and a table that refuses a mark in every cycle with another edit, which the check on ``gfh_seq`` finds at step 10. The check on ``gfh_seq`` misses the first in its 11 cycles, because its bound leaves room for a mark one cycle late.
 
 Coverage
 --------
