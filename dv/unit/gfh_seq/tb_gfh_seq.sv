@@ -78,7 +78,11 @@ module tb_gfh_seq;
       .mark_valid_i  (mark_valid),
       .mark_index_i  (mark_index),
       .mark_taken_o  (mark_taken),
+      .mark_range_o  (mark_range),
       .edit_o        (table_edit),
+      .moved_down_o  (moved_down),
+      .moved_up_o    (moved_up),
+      .renewed_o     (renewed),
       .past_o        (past),
       .near_o        (near),
       .stamp_o       (stamp),
@@ -98,7 +102,11 @@ module tb_gfh_seq;
   logic                   mark_valid;
   gap_index_t             mark_index;
   logic                   mark_taken;
+  seq_range_t             mark_range;
   logic                   table_edit;
+  logic [GAP_ENTRIES-1:0] moved_down;
+  logic [GAP_ENTRIES-1:0] moved_up;
+  logic [GAP_ENTRIES-1:0] renewed;
   logic [GAP_ENTRIES-1:0] past;
   logic [GAP_ENTRIES-1:0] near;
   stamp_t                 stamp;
@@ -110,6 +118,9 @@ module tb_gfh_seq;
       .past_i       (past),
       .near_i       (near),
       .edit_i       (table_edit),
+      .moved_down_i (moved_down),
+      .moved_up_i   (moved_up),
+      .renewed_i    (renewed),
       .init_i       (init_valid),
       .stamp_i      (stamp),
       .gap_wait_i   (gap_wait),
@@ -117,6 +128,7 @@ module tb_gfh_seq;
       .mark_valid_o (mark_valid),
       .mark_index_o (mark_index),
       .mark_taken_i (mark_taken),
+      .mark_range_i (mark_range),
       .offer_valid_o(offer_valid),
       .offer_ready_i(offer_ready),
       .offer_o      (offer)
@@ -405,7 +417,7 @@ module tb_gfh_seq;
           op.last = op.seq;
           entries[2].push_back(op);
         end
-        if (in_flight[2] < entries[2].size() && $urandom_range(99) < 70) begin
+        if (in_flight[2] < entries[2].size() && (replay_steady || $urandom_range(99) < 70)) begin
           now_op[2] = entries[2][in_flight[2]];
           now_valid[2] = 1;
           now_entry[2] = 1;
@@ -443,6 +455,7 @@ module tb_gfh_seq;
   // Recovery side: offers, answers to queries and lost ranges
 
   bit          offers_on;
+  bit          replay_steady;
   bit          offer_seen;
   int          offers;
   int          offer_index;
@@ -715,6 +728,7 @@ module tb_gfh_seq;
     end
     replay_seqs.delete();
     replay_taken = 0;
+    replay_steady = 0;
     relists.delete();
     relist_valid = 1'b0;
     gap_wait = stamp_t'(200);
@@ -994,6 +1008,32 @@ module tb_gfh_seq;
           "offers: the join backlog is offered at once");
   endtask
 
+  // A due gap is offered in time while replay fills another gap at every chance it gets
+  task automatic test_offer_under_fills();
+    longint detected;
+    $display("test offer under fills");
+    reset_all();
+    gap_wait = stamp_t'(60);
+    start_cycle[0] = cycle;
+    add_frame(0, 1, 4);
+    add_frame(0, 10, 4);
+    add_frame(0, 80, 4);
+    wait_idle(0);
+    check(model.gaps.size() == 2, "offer under fills: two gaps listed");
+    detected = longint'(model.gaps[0].detected);
+
+    // Start the fills of the upper gap before the lower one is due
+    while (since_reset < detected + longint'(gap_wait) - 8) @(posedge clk);
+    replay_steady = 1;
+    for (u64 s = 14; s < 80; s++) replay_seqs.push_back(s);
+    wait_idle(20);
+    check(offers >= 1 && offer_rise[0] - detected <= longint'(gap_wait) + 16, $sformatf(
+          "offer under fills: offered within the gap wait plus 16 cycles (%0d offers, %0d cycles)",
+          offers, offers == 0 ? 0 : offer_rise[0] - detected));
+    check(model.gaps.size() == 1 && model.gaps[0].first == 5 && model.gaps[0].requested,
+          "offer under fills: the upper gap is filled and the lower one requested");
+  endtask
+
   // A gap that starts beyond the request window waits for next to bring it in
   task automatic test_window();
     int count;
@@ -1164,6 +1204,7 @@ module tb_gfh_seq;
     test_trim();
     test_relist();
     test_offers();
+    test_offer_under_fills();
     test_window();
     test_beyond_window();
     test_answers();
