@@ -415,8 +415,8 @@ The proofs read Yosys's ``read_slang``, which takes immediate assertions only, s
    * - 2. Delivered once or dropped as a copy
      - ``gfh_seq``
      - For one sequence that the solver picks: it is never claimed (NEW, AHEAD or FILL) twice in an epoch, unless a failed frame gave the first claim back or the gap table lists it again, and two ports never claim it in one cycle. A copy of it that is dropped as a DUPLICATE, or skipped with a committed frame, inside the sequence window, at or above next, at or above the first sequence of the join, below the head and not stepped over as lost, has been claimed.
-     - k-induction (smtbmc, yices) at depth 4, 58 to 82 s
-     - undecided, no counterexample in 4 cycles and the induction fails (see below)
+     - k-induction (smtbmc, bitwuzla) at depth 6, base case about 180 s
+     - undecided, no counterexample in 6 cycles and the induction fails (see below)
    * - 3. Request pacing
      - ``gfh_rcv``
      - Every request count is at least 1, at most PACE_BURST and at most the tokens of a bucket counted as the specification defines it (empty at reset, PACE_RATE tokens at each tick, capped at PACE_BURST, debited as the request is taken). Ticks come exactly TICK_CYCLES apart. Requests in flight never exceed PACE_OUTSTANDING, and each request is sent with fewer in flight.
@@ -445,13 +445,13 @@ The specification (Special cases, End of session) sends END_OF_SESSION only once
 
 The other assertions of the harness tie N to the merge's own state, so that the induction can use them. N after the record of the cycle equals ``next_q``. Exceptions are made for a SESSION record still waiting, a RETRACT still waiting and a run of skipped sequences (``run_first_q`` to ``run_last_q``). The harness also checks that the halves kept beside each sequence (``next_hi_plus_q`` and the rest) follow it, and the bookkeeping of a join or change up to its SESSION record. All of them hold in the cycles before the failure. With END_OF_SESSION left out of the environment, a bounded check of 12 cycles finds a second case at step 10. A run is held, and the head moves back to next inside a pending loss range, so the flush of the run and the jump over the range come in the same cycle. The LOSS record then runs to the end of the range (``range_last`` follows the jump), but next is not moved (``jump_o`` is low while a run is flushed), so the sequences above next are reported again. Whether the head can move back that far is not established. The same check finds a planted fault (the live cut-through compares only the lowest bit of the sequence with next) at step 4, on the output check itself. The induction step does not close at depth 6 even then, because its traces still start from states that no assertion of the harness excludes, such as a message or a skipped run open at a join. Property 1 is therefore not proved for the other records either.
 
-Property 2 is checked on ``gfh_seq``, which holds the head, the gap table and the open frame and so decides every claim and every drop. That a claimed message then leaves the merge once is the order of property 1. The harness watches one sequence. A second claim is allowed while the gap table still lists the sequence (a refused split or a merge of a full table), because the stores then drop the second copy. A relist after a store refused the message ends the claim once the table lists the sequence again, and until then a copy may be dropped. Next is left free in this check, since a session change hands it from the old session to the new one and so moves it back without a failed frame (seen in ``session_change_recovery`` and ``rv2_session_change_drain``). The harness also asserts invariants of reachable states, which the induction may then rely on: a claimed sequence is below the head, a claim of the open frame is a claim while a frame is open, the table count, the run count and the table step stay in range, and between table steps every entry is well formed, ordered and below the head. With these the base case finds no counterexample in the first 4 cycles from reset, but the induction still fails, and abc pdr on the same harness gives no verdict in 560 s. Its counterexamples start either inside a table step (a trim, a join or a relist), whose working registers the invariants do not describe, or from a state in which next has passed the watched sequence and then moved back below it. The second is reachable in the harness, and the ``trace`` task of the proof replays it from reset in 18 cycles:
+Property 2 is checked on ``gfh_seq``, which holds the head, the gap table and the open frame and so decides every claim and every drop. That a claimed message then leaves the merge once is the order of property 1. The harness watches one sequence. A second claim is allowed while the gap table still lists the sequence (a refused split or a merge of a full table), because the stores then drop the second copy. A relist after a store refused the message ends the claim once the table lists the sequence again, and until then a copy may be dropped. In simulation ``gfh_sva_once`` applies the same two checks to every sequence.
 
-1. A join sets next and the head to 0x10, and a message of 0x14 lists 0x10 to 0x13 as a gap.
-2. Next moves to 0x14 for five cycles without a skip, so the table trims the gap although nothing claimed 0x12.
-3. Next returns to 0x10 without a join, and a copy of 0x12 arrives.
+Next is constrained as the merge moves it (Ordering guarantees). It passes a sequence only forward, and it moves back only in the cycle after a join or change, to the first sequence of the new epoch, or for the RETRACT of a failed frame. A retract comes at most 4 cycles after the sequencer decides the failure, once for each failure, and moves next back only over sequences that the failed frame had claimed. The bound matters because the gap table trims below next: from the fifth cycle after a failure the table may read next again, and a trim with next still above the frame's runs would remove the runs it has just listed again. In every top-level run the retract comes 3 cycles after the failure. Without these rules the harness replayed a drop of 0x12 after next had passed it without a claim and returned to 0x10 without a retract, which the merge never does. The other new rules are that nothing comes before the first join, that a line with the open frame asks only speculatively or to resolve it, that a relist lies below the head and that no sequence is zero. ``gfh_sva_once`` asserts each of them in every top-level test of both builds (see the assumption table).
 
-The message is classified DUPLICATE and dropped although 0x12 was never claimed. In the specification (Ordering guarantees) N passes a sequence only by a MESSAGE or a LOSS of it, and it moves back only to the first sequence of a retracted run or into a new epoch (Session change). Step 2 is neither, since nothing claimed 0x12 and the merge did not step over it as lost. The trace therefore shows that the check needs a rule for next that is asserted where next is made (``gfh_merge``), not that the block delivers a message twice or drops one. Until such a rule exists, property 2 fails. In simulation ``gfh_sva_once`` applies the same two checks to every sequence.
+The harness asserts invariants of the reachable states, which the induction may then rely on. Before the first join the unit is idle. A claim lies below the head, and below the head to which the open frame returns unless the frame made it. A claim of the open frame lies in one of its fill runs, or at or above the point to which a failure would return the head. The runs, the table entries and the range under undo are well formed and stay clear of zero and the top. Entries are ordered and below the head, except those above the bound of a pending cut, those a join is about to clear, and a merged entry that may overlap the next one until the merge repeats. A near-entry step holds a full table and a range that touches no entry, and knows the entries below it. A trim reads a next that is not above the current one, and a retract window lies inside an undo. Above all, an unclaimed sequence at or above next and the first sequence wanted and below the head is listed, or lies in the run being listed again or in a run still to come.
+
+With these the base case passes 6 cycles from reset (bitwuzla, about 3 minutes on a loaded machine). The induction step at depth 6 still fails, each time from a state that breaks a relation between the open frame, the runs and the head that no invariant yet states, so the proof is undecided and stays listed as a known failure. The last counterexample starts with a frame open at an ``open_head_q`` of zero, which the invariants now exclude.
 
 Property 4 is proved on ``gfh_seq_offer``, which holds the age of each entry and the offer, with the gap table of ``gfh_seq`` written as assumptions. The count starts in the first cycle an entry is due and stops while an offer waits for ``gfh_rcv``, whose token, free entry and replay port are the other conditions of the bound. The offer unit marks an entry only after three cycles without a table edit, because its window bits come a cycle after the entries, and never in a cycle of another edit. With a quiet table it offers a due entry within 4 cycles, and a bound of 3 is refuted. The remaining 12 of the 16 cycles cover the arrival stamp, ``gfh_rcv`` and the replay port, which the top-level tests ``gap_request`` and ``gap_request_lagging`` measure end to end.
 
@@ -497,12 +497,24 @@ The specification (Performance targets, Gap request) gives the bound of GAP_WAIT
    * - Sequences stay 16 below the top of the 8-bit range, and the classification of property 2 sees arrival stamps of zero.
      - 2, 4
      - A condition of the proof. The 64-bit sequences of the design never wrap, and the classification does not read the stamps.
+   * - No sequence of property 2 is zero.
+     - 2
+     - A condition of the proof. Sequences start at 1 in every session (Message format of the specification).
    * - A message asks about its own sequence and a last sequence at or above it. Replay carries messages only, and never speculative ones.
      - 2, 4
      - ``QueryRange`` and ``ReplayMessages`` in ``gfh_sva_once``, bound into ``gfh_seq``.
    * - A relist is ordered and stays offered, unchanged, until it is taken.
      - 2, 4
      - ``relist_ordered`` and ``relist_handshake`` in ``gfh_seq``.
+   * - A relist is taken only below the head, and nothing is asked or relisted before the first join.
+     - 2
+     - ``RelistBelowHead`` and ``QuietBeforeJoin`` in ``gfh_sva_once``.
+   * - While a line has the open frame, it asks only speculatively or to resolve the frame.
+     - 2
+     - ``OpenFrameOnly`` in ``gfh_sva_once``.
+   * - Next moves back only in the cycle after a join or change, to its first sequence, or for the RETRACT of a failed frame. A retract comes at most 4 cycles after the sequencer decides the failure, once, and moves next back only over sequences that the frame claimed.
+     - 2
+     - ``NextBack`` in ``gfh_sva_once``. In the top-level tests every retract comes 3 cycles after the failure. The bound of 4 cycles is what the proof needs, because from the fifth cycle the gap table may trim below next.
    * - GAP_WAIT does not change after the first cycle.
      - 4
      - A condition of the proof, as for the pacing registers. A new GAP_WAIT applies to timers started after the write.

@@ -1,24 +1,14 @@
 # Every message claimed once or dropped as a copy, on gfh_seq at the formal sizes
 
-# The proof stays undecided, and the trace task replays a counterexample in which next passes
-# an unclaimed sequence without a skip and then moves back below it without a join.
-
-[tasks]
-proof
-trace
-
 [options]
-proof: mode prove
-proof: depth 4
-trace: mode bmc
-trace: depth 20
+mode prove
+depth 6
 
 [engines]
-smtbmc yices
+smtbmc bitwuzla
 
 [script]
-proof: read_slang -D SYNTHESIS -D GFH_FORMAL -I rtl rtl/gfh_pkg.sv rtl/common/gfh_lowest_index.sv rtl/gfh_seq_pkg.sv rtl/gfh_seq_table_entries.sv rtl/gfh_seq_table_compare.sv rtl/gfh_seq_table_steps.sv rtl/gfh_seq_table_query.sv rtl/gfh_seq_table.sv rtl/gfh_seq_compare.sv rtl/gfh_seq_decide.sv rtl/gfh_seq.sv gfh_seq_once.sv --top gfh_seq_once
-trace: read_slang -D SYNTHESIS -D GFH_ONCE_TRACE -D GFH_FORMAL -I rtl rtl/gfh_pkg.sv rtl/common/gfh_lowest_index.sv rtl/gfh_seq_pkg.sv rtl/gfh_seq_table_entries.sv rtl/gfh_seq_table_compare.sv rtl/gfh_seq_table_steps.sv rtl/gfh_seq_table_query.sv rtl/gfh_seq_table.sv rtl/gfh_seq_compare.sv rtl/gfh_seq_decide.sv rtl/gfh_seq.sv gfh_seq_once.sv --top gfh_seq_once
+read_slang -D SYNTHESIS -D GFH_FORMAL -I rtl rtl/gfh_pkg.sv rtl/common/gfh_lowest_index.sv rtl/gfh_seq_pkg.sv rtl/gfh_seq_table_entries.sv rtl/gfh_seq_table_compare.sv rtl/gfh_seq_table_steps.sv rtl/gfh_seq_table_query.sv rtl/gfh_seq_table.sv rtl/gfh_seq_compare.sv rtl/gfh_seq_decide.sv rtl/gfh_seq.sv gfh_seq_once.sv --top gfh_seq_once
 hierarchy -top gfh_seq_once
 proc
 memory

@@ -89,7 +89,9 @@ bind gfh_seq gfh_sva_once u_sva_once (
     .relist_i      (relist),
     .relist_range_i(relist_i),
     .fail_i        (fail),
-    .commit_i      (commit)
+    .commit_i      (commit),
+    .open_valid_i  (open_valid_q),
+    .open_line_i   (open_line_q)
 );
 
 bind gfh_arb_seq gfh_sva_offer u_sva_offer (

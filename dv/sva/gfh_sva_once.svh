@@ -20,7 +20,9 @@ module gfh_sva_once
     input logic                          relist_i,
     input seq_range_t                    relist_range_i,
     input logic                          fail_i,
-    input logic                          commit_i
+    input logic                          commit_i,
+    input logic                          open_valid_i,
+    input logic                          open_line_i
 );
 
   localparam int unsigned BlockBits = SEQ_WIDTH >= 32 ? 12 : 3;
@@ -39,6 +41,18 @@ module gfh_sva_once
   logic lost_q;
   seq_t twice_seq_q;
   seq_t lost_seq_q;
+
+  // Next as the merge moves it: the claims the last failed frame gave back, the cycles since it
+  // failed, and the cycle after a join or change
+  localparam int unsigned RetractCycles = 8;
+  bit          returned    [seq_t];
+  int unsigned retract_age_q;
+  logic        init_q;
+  seq_t        init_next_q;
+  logic        next_known_q;
+  logic        back_q;
+  seq_t        back_from_q;
+  seq_t        back_to_q;
 
   function automatic logic listed(seq_t value);
     for (int slot = 0; slot < GAP_ENTRIES; slot++) begin
@@ -60,15 +74,57 @@ module gfh_sva_once
       claimed.delete();
       open_keys.delete();
       relist_keys.delete();
-      joined_q <= 1'b0;
-      wanted_q <= '0;
-      twice_q  <= 1'b0;
-      lost_q   <= 1'b0;
+      returned.delete();
+      joined_q      <= 1'b0;
+      wanted_q      <= '0;
+      twice_q       <= 1'b0;
+      lost_q        <= 1'b0;
+      retract_age_q <= RetractCycles;
+      init_q        <= 1'b0;
+      next_known_q  <= 1'b0;
+      back_q        <= 1'b0;
     end else begin
       logic [2:0] decided;
       logic [2:0] claims;
+      logic       moved_back;
       twice_q <= 1'b0;
       lost_q  <= 1'b0;
+      back_q  <= 1'b0;
+
+      // Next goes back only to the first sequence of a join or change, or for a retract over the
+      // claims of the last failed frame, once and soon after it failed
+      moved_back = next_known_q && !init_q && next_i < next_q;
+      if (init_q && next_i != init_next_q) begin
+        back_q      <= 1'b1;
+        back_from_q <= next_q;
+        back_to_q   <= next_i;
+      end
+      if (moved_back) begin
+        logic given;
+        given = retract_age_q < RetractCycles && next_q - next_i <= seq_t'(4096);
+        for (seq_t value = next_i; given && value != next_q; value++) begin
+          given = returned.exists(value);
+        end
+        if (!given) begin
+          back_q      <= 1'b1;
+          back_from_q <= next_q;
+          back_to_q   <= next_i;
+        end
+      end
+      init_q       <= init_valid_i;
+      init_next_q  <= init_next_i;
+      next_known_q <= 1'b1;
+      if (init_valid_i) begin
+        retract_age_q <= RetractCycles;
+        returned.delete();
+      end else if (fail_i) begin
+        retract_age_q <= 0;
+      end else if (moved_back) begin
+        retract_age_q <= RetractCycles;
+        returned.delete();
+      end else if (retract_age_q < RetractCycles) begin
+        retract_age_q <= retract_age_q + 1;
+      end
       for (int port = 0; port < 3; port++) begin
         decided[port] = held_i[port] && !kill_i[port] && !result_i[port].retry &&
             query_i[port].op == SEQ_OP_MESSAGE;
@@ -132,8 +188,12 @@ module gfh_sva_once
           end
         end
       end
-      if (fail_i) begin
-        foreach (open_keys[index]) claimed.delete(open_keys[index]);
+      if (fail_i && !init_valid_i) begin
+        returned.delete();
+        foreach (open_keys[index]) begin
+          claimed.delete(open_keys[index]);
+          returned[open_keys[index]] = 1'b1;
+        end
       end
       if (fail_i || commit_i) open_keys.delete();
       for (int port = 0; port < 3; port++) begin
@@ -183,6 +243,28 @@ module gfh_sva_once
           query_valid_i[port] |->
           query_in_i[port].op == SEQ_OP_MESSAGE && !query_in_i[port].speculative);
     end
+  end
+
+  NextBack :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !back_q)
+  else $error("%m: next moved back from %0d to %0d", back_from_q, back_to_q);
+
+  // Nothing is asked before the first join
+  QuietBeforeJoin :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !joined_q && !init_valid_i |-> query_valid_i == '0 && !relist_i);
+
+  // A range listed again lies below the head
+  RelistBelowHead :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      relist_i |-> relist_range_i.last < head_i);
+
+  // A line with an open frame asks only for that frame until it resolves it
+  for (genvar line = 0; line < 2; line++) begin : g_line
+    OpenFrameOnly :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        held_i[line] && open_valid_i && open_line_i == 1'(line) &&
+        query_i[line].op inside {SEQ_OP_MESSAGE, SEQ_OP_HEARTBEAT} |-> query_i[line].speculative);
   end
 
   ClaimedOnce :
