@@ -415,8 +415,8 @@ The proofs read Yosys's ``read_slang``, which takes immediate assertions only, s
    * - 2. Delivered once or dropped as a copy
      - ``gfh_seq``
      - For one sequence that the solver picks: it is never claimed (NEW, AHEAD or FILL) twice in an epoch, unless a failed frame gave the first claim back or the gap table lists it again, and two ports never claim it in one cycle. A copy of it that is dropped as a DUPLICATE, or skipped with a committed frame, inside the sequence window, at or above next, at or above the first sequence of the join, below the head and not stepped over as lost, has been claimed.
-     - k-induction (smtbmc, bitwuzla) at depth 6, base case about 180 s
-     - undecided, no counterexample in 6 cycles and the induction fails (see below)
+     - k-induction (smtbmc, bitwuzla) at depth 6, about 7 minutes on a loaded machine
+     - passes
    * - 3. Request pacing
      - ``gfh_rcv``
      - Every request count is at least 1, at most PACE_BURST and at most the tokens of a bucket counted as the specification defines it (empty at reset, PACE_RATE tokens at each tick, capped at PACE_BURST, debited as the request is taken). Ticks come exactly TICK_CYCLES apart. Requests in flight never exceed PACE_OUTSTANDING, and each request is sent with fewer in flight.
@@ -447,11 +447,11 @@ The other assertions of the harness tie N to the merge's own state, so that the 
 
 Property 2 is checked on ``gfh_seq``, which holds the head, the gap table and the open frame and so decides every claim and every drop. That a claimed message then leaves the merge once is the order of property 1. The harness watches one sequence. A second claim is allowed while the gap table still lists the sequence (a refused split or a merge of a full table), because the stores then drop the second copy. A relist after a store refused the message ends the claim once the table lists the sequence again, and until then a copy may be dropped. In simulation ``gfh_sva_once`` applies the same two checks to every sequence.
 
-Next is constrained as the merge moves it (Ordering guarantees). It passes a sequence only forward, and it moves back only in the cycle after a join or change, to the first sequence of the new epoch, or for the RETRACT of a failed frame. A retract comes at most 4 cycles after the sequencer decides the failure, once for each failure, and moves next back only over sequences that the failed frame had claimed. The bound matters because the gap table trims below next: from the fifth cycle after a failure the table may read next again, and a trim with next still above the frame's runs would remove the runs it has just listed again. In every top-level run the retract comes 3 cycles after the failure. Without these rules the harness replayed a drop of 0x12 after next had passed it without a claim and returned to 0x10 without a retract, which the merge never does. The other new rules are that nothing comes before the first join, that a line with the open frame asks only speculatively or to resolve it, that a relist lies below the head and that no sequence is zero. ``gfh_sva_once`` asserts each of them in every top-level test of both builds (see the assumption table).
+Next is constrained as the merge moves it (Ordering guarantees). It passes a sequence only forward, and it moves back only in the cycle after a join or change, to the first sequence of the new epoch, or for the RETRACT of a failed frame. A retract comes at most 4 cycles after the sequencer decides the failure, once for each failure, and moves next back only over sequences that the failed frame had claimed. The bound matters because the gap table trims below next: from the fifth cycle after a failure the table may read next again, and a trim with next still above the frame's runs would remove the runs it has just listed again. In every top-level run the retract comes 3 cycles after the failure. Without the rule for next, the harness admits a drop of 0x12 after next has passed it without a claim and returned to 0x10 without a retract, which the merge never does. The other rules are that nothing comes before the first join, that a line with the open frame asks only speculatively or to resolve it, that a relist lies below the head and that no sequence is zero. ``gfh_sva_once`` asserts each of them in every top-level test of both builds (see the assumption table).
 
 The harness asserts invariants of the reachable states, which the induction may then rely on. Before the first join the unit is idle. A claim lies below the head, and below the head to which the open frame returns unless the frame made it. A claim of the open frame lies in one of its fill runs, or at or above the point to which a failure would return the head. The runs, the table entries and the range under undo are well formed and stay clear of zero and the top. Entries are ordered and below the head, except those above the bound of a pending cut, those a join is about to clear, and a merged entry that may overlap the next one until the merge repeats. A near-entry step holds a full table and a range that touches no entry, and knows the entries below it. A trim reads a next that is not above the current one, and a retract window lies inside an undo. Above all, an unclaimed sequence at or above next and the first sequence wanted and below the head is listed, or lies in the run being listed again or in a run still to come.
 
-With these the base case passes 6 cycles from reset (bitwuzla, about 3 minutes on a loaded machine). The induction step at depth 6 still fails, each time from a state that breaks a relation between the open frame, the runs and the head that no invariant yet states, so the proof is undecided and stays listed as a known failure. The last counterexample starts with a frame open at an ``open_head_q`` of zero, which the invariants now exclude.
+With these, k-induction at depth 6 proves the property and every invariant. The base case finds no counterexample in the first 6 cycles from reset, and the induction step shows that 6 consecutive cycles that keep every assertion and assumption are followed by a seventh that keeps them too. Together they cover every cycle from reset, for every sequence that the solver may pick as the watched one, every order of messages on the three ports and every table step. The depth of 6 spans the pipeline of the gap table (compare, select, apply) and the compare and decision stages of the unit, whose registers the invariants do not describe, so that a state with inconsistent pipeline registers breaks an invariant within the 6 cycles. The invariants name registers of ``gfh_seq`` and its table steps: ``head_q``, ``open_valid_q``, ``open_line_q``, ``open_low_q``, ``open_head_q``, ``open_top_q``, ``runs_q``, ``run_count_q``, ``run_next_q``, ``held_q``, ``kill_q``, ``query_q``, ``table_gaps``, ``table_count``, ``table_busy``, ``fail``, ``commit`` and ``relist``, and in ``u_table.u_steps`` ``step_q`` (by its encoding), ``operand_a_q`` to ``operand_d_q``, ``range_first_q``, ``range_last_q``, ``runs_q``, ``run_at_q``, ``runs_left_q``, ``cut_q``, ``bound_q`` and the ``near_`` registers. A change to those registers or to the step encoding needs the harness to follow.
 
 Property 4 is proved on ``gfh_seq_offer``, which holds the age of each entry and the offer, with the gap table of ``gfh_seq`` written as assumptions. The count starts in the first cycle an entry is due and stops while an offer waits for ``gfh_rcv``, whose token, free entry and replay port are the other conditions of the bound. The offer unit marks an entry only after three cycles without a table edit, because its window bits come a cycle after the entries, and never in a cycle of another edit. With a quiet table it offers a due entry within 4 cycles, and a bound of 3 is refuted. The remaining 12 of the 16 cycles cover the arrival stamp, ``gfh_rcv`` and the replay port, which the top-level tests ``gap_request`` and ``gap_request_lagging`` measure end to end.
 

@@ -44,7 +44,7 @@ module gfh_sva_once
 
   // Next as the merge moves it: the claims the last failed frame gave back, the cycles since it
   // failed, and the cycle after a join or change
-  localparam int unsigned RetractCycles = 8;
+  localparam int unsigned RetractCycles = 4;
   bit          returned    [seq_t];
   int unsigned retract_age_q;
   logic        init_q;

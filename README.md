@@ -73,7 +73,7 @@ The proofs of `make formal`, at an 8-bit sequence with the formal sizes of the p
 | property | proof | units | result |
 |---|---|---|---|
 | 1, output order between recovery records | `merge_order` | gfh_merge | proved, k-induction at depth 12, 44 s |
-| 2, every accepted message delivered once or dropped as a copy | `seq_once` | gfh_seq | undecided, base case 6 cycles, induction at depth 6 fails (listed known failure) |
+| 2, every accepted message delivered once or dropped as a copy | `seq_once` | gfh_seq | passes, k-induction at depth 6 |
 | 3, token bucket, tick period and requests in flight (R9, R14) | `rcv_bucket` | gfh_rcv, at the full sequence width | proved, 152 s |
 | 4, gap requested within GAP_WAIT + 16 cycles | `seq_request` | gfh_seq_offer, and gfh_seq with it | the offer bound of 4 quiet cycles proved, the whole check fails (listed known failure) |
 | 5, switch to cut-through | `merge_switch` | gfh_merge | proved, 9 s |
@@ -154,7 +154,7 @@ gfh_hold carries 64 macros at full size (8 of `fakeram7_256x256` and 56 of `fake
 
 The tests that fail on the design as it stands are listed in `dv/known_failures.txt` with their reasons. The random runs `top_u.random.3`, `top_u.random_live.10`, `top_t.random.3`, `top_t.random_all.7` and `top_t.random_all.9` read counters that differ from the counter model by a few counts (about 20 percent of line A DUPLICATES in `random_live.10`), not yet settled between the model and the design. In `top_t.server_length_misfit` the parts of a failed connection go out again on the new one out of sequence order, because the retry pick takes the oldest work and, among requests that timed out together, the lowest table entry rather than the lowest sequence. The issues below are known weaknesses, found by tests, proofs or reading, and parts not yet built.
 
-- The claim-once proof of property 2 (`make formal`, on gfh_seq) is undecided. Its harness now moves `next` as the merge does (back only for a join, a change or a retract within 4 cycles of the failure) and asserts invariants of the gap table steps and the open frame. The base case passes 6 cycles, but the induction step still fails from unreachable states. Both failing proofs are listed in `dv/known_failures.txt`.
+- The claim-once proof of property 2 (`make formal`, on gfh_seq) passes only with `next` moved as the merge moves it, and one of those rules is a timing bound: a retract must reach the sequencer within 4 cycles of the failure, before the gap table trims below `next` again. Every top-level run keeps it (3 cycles), and `NextBack` in `gfh_sva_once` checks it, but the merge does not bound the delay by design, since it takes the frame event only once its lanes are quiet. The failing proof of property 4 is listed in `dv/known_failures.txt`.
 - The gap request proof of property 4 finds a fault: gfh_seq_offer marks a due gap only in a cycle without another table edit, so edits every few cycles (fills that narrow the gap itself among them) hold the mark past GAP_WAIT + 16 cycles. The offer unit's own bound of 4 cycles over quiet cycles is proved. No top-level test has shown a wait past the bound, which the concurrent checker of the offer reports at the end of every run.
 - In `top_u.random_live.10` line A's copies of sequences 1,365 to 1,407 arrived about 200 cycles before line B's, in frames that passed, but line B's copies were delivered while the output waited for recovery at 1,147, and line A's were counted as duplicates some 1,100 cycles later. The output and its bytes are correct, but the first copy by stamp did not win.
 - In the build U random test on seed 2 (datagram 751, line B one cycle ahead), the output took sequences 751 to 754 and 759 to 761 from line B and 755 to 758 from line A, although every copy at or above the lowest claim of an open frame should wait for it. The output stays in order and the counter bound absorbs it, so no check fails.
