@@ -394,7 +394,7 @@ Performance targets
 Formal
 ------
 
-``make formal`` proves the properties below with SymbiYosys at the formal sizes of ``gfh_pkg`` (``GFH_FORMAL``: 8-bit sequences and arrival stamps, 3 gap entries, 2 requests outstanding, a hold window of 8 and 2 servers). Each property is proved on the smallest unit that holds its state. The behaviour of the unit's neighbours is written as assumptions, and the second table gives where each assumption is asserted, in the top-level testbenches or in a neighbour's own checks, or that it is not. A proof starts in the reset state: every register with a reset starts in its reset value and every other register starts unknown. The target prints one line per property and fails on a failed, undecided or timed-out proof. It runs in five to eight minutes on 2 cores, depending on the load, most of it in the check of property 4 on ``gfh_seq``.
+``make formal`` proves the properties below with SymbiYosys at the formal sizes of ``gfh_pkg`` (``GFH_FORMAL``: 8-bit sequences and arrival stamps, 3 gap entries, 2 requests outstanding, a hold window of 8 and 2 servers). Each property is proved on the smallest unit that holds its state. The behaviour of the unit's neighbours is written as assumptions, and the second table gives where each assumption is asserted, in the top-level testbenches or in a neighbour's own checks, or that it is not. A proof starts in the reset state: every register with a reset starts in its reset value and every other register starts unknown. The target prints one line per property and fails on a failed, undecided or timed-out proof. The proof of property 2 took 523 s of its limit of 600 s on a machine with a load average of about 30 on 8 cores, and the others take five to eight minutes together, most of it in the check of property 4 on ``gfh_seq``.
 
 The proofs read Yosys's ``read_slang``, which takes immediate assertions only, so each property is written as immediate assertions over auxiliary state in a harness in ``dv/formal``. Every property is written again as concurrent assertions in ``dv/sva`` (``gfh_sva_order`` at the output of ``gfh_core``, ``gfh_sva_once`` in ``gfh_seq``, ``gfh_sva_pacing`` in ``gfh_rcv``, ``gfh_sva_offer`` in ``gfh_arb_seq`` and ``gfh_sva_switch`` in ``gfh_merge``), and so are the environment assumptions of properties 1, 2 and 4 (``gfh_sva_merge_env`` at the ports of ``gfh_merge``, the rest in ``gfh_sva_once`` and ``gfh_sva_offer``). They are bound into the units, so they run in every top-level test of ``make test`` in both builds.
 
@@ -415,7 +415,7 @@ The proofs read Yosys's ``read_slang``, which takes immediate assertions only, s
    * - 2. Delivered once or dropped as a copy
      - ``gfh_seq``
      - For one sequence that the solver picks: it is never claimed (NEW, AHEAD or FILL) twice in an epoch, unless a failed frame gave the first claim back or the gap table lists it again, and two ports never claim it in one cycle. A copy of it that is dropped as a DUPLICATE, or skipped with a committed frame, inside the sequence window, at or above next, at or above the first sequence of the join, below the head and not stepped over as lost, has been claimed.
-     - k-induction (smtbmc, bitwuzla) at depth 6, about 7 minutes on a loaded machine
+     - k-induction (smtbmc, bitwuzla) at depth 6, 523 s
      - passes
    * - 3. Request pacing
      - ``gfh_rcv``
