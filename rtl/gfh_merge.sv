@@ -381,6 +381,10 @@ module gfh_merge
 
   // Recovery records
   logic        record_valid;
+  logic        record_due;
+  logic        record_run;
+  logic        record_room;
+  logic        record_bar;
   out_item_t   record_item;
   logic        record_take;
   logic        skip;
@@ -445,8 +449,12 @@ module gfh_merge
       (spill_drained || (spill_valid && spill_beat.first && spill_new)) :
       (spill_drained && lane_empty && (lane_route_q == ROUTE_NONE) &&
       (live_route_q == ROUTE_NONE) && !live_valid_i));
-  assign record_take = record_valid && chan_free && !fe_take && !bar_q && !resolve_pending_q &&
-      !stop_q && (credit_q != '0);
+  // Weigh a start against the record without the candidates. A held run goes out ahead of any
+  // candidate, so a start is barred whenever a run is open and a record could be taken.
+  assign record_room = chan_free && !fe_take && !bar_q && !resolve_pending_q && !stop_q &&
+      (credit_q != '0);
+  assign record_take = record_room && (record_due || (record_run && candidate));
+  assign record_bar = record_room && (record_due || record_run);
 
   // Step over an unclaimed sequence only a cycle after announcing it to the sequencer, which
   // from then takes a copy of it as below next. A fill claimed in the cycle before the
@@ -454,8 +462,8 @@ module gfh_merge
   logic skip_ok;
   logic skip_armed_q;
 
-  assign skip_ok = skip && chan_free && !fe_take && !record_take && !candidate && !bar_q &&
-      !resolve_pending_q && !stop_q && !rejoin && !claim_wait_i;
+  assign skip_ok = skip && chan_free && !fe_take && !(record_room && record_due) && !candidate &&
+      !bar_q && !resolve_pending_q && !stop_q && !rejoin && !claim_wait_i;
   assign skip_take = skip_armed_q && skip_ok;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -503,6 +511,8 @@ module gfh_merge
       .missing_i         (missing),
       .quiet_i           (quiet),
       .record_valid_o    (record_valid),
+      .record_due_o      (record_due),
+      .run_o             (record_run),
       .record_o          (record_item),
       .record_take_i     (record_take),
       .skip_o            (skip),
@@ -515,29 +525,37 @@ module gfh_merge
   );
 
   // Start the next message
+  logic start_ok;
+  logic start_live;
+  logic start_hold;
+  logic start_spill;
+  logic start_replay;
+
+  assign start_ok = chan_free && !fe_take && !record_bar && !resolve_pending_q && !stop_q &&
+      !rejoin;
+  assign start_live = start_ok && live_cut;
+  assign start_hold = start_ok && !live_cut && hold_cand;
+  assign start_spill = start_ok && !live_cut && !hold_cand && spill_cand;
+  assign start_replay = start_ok && !live_cut && !hold_cand && !spill_cand && replay_cand;
+
   always_comb begin
     start = SEL_NONE;
-    if (chan_free && !fe_take && !record_take && !resolve_pending_q && !stop_q && !rejoin) begin
-      if (live_cut) begin
-        start = SEL_LIVE;
-      end else if (hold_cand) begin
-        start = SEL_HOLD;
-      end else if (spill_cand) begin
-        start = SEL_SPILL;
-      end else if (replay_cand) begin
-        start = SEL_REPLAY;
-      end
+    if (start_live) begin
+      start = SEL_LIVE;
+    end else if (start_hold) begin
+      start = SEL_HOLD;
+    end else if (start_spill) begin
+      start = SEL_SPILL;
+    end else if (start_replay) begin
+      start = SEL_REPLAY;
     end
   end
 
-  always_comb begin
-    unique case (start)
-      SEL_LIVE:  start_beat = live_i;
-      SEL_HOLD:  start_beat = hold_drain_i;
-      SEL_SPILL: start_beat = spill_beat;
-      default:   start_beat = replay_beat;
-    endcase
-  end
+  // Select with the one-hot starts, so the beat does not wait for the encoded choice
+  assign start_beat = ({$bits(msg_beat_t){start_live}} & live_i) |
+      ({$bits(msg_beat_t){start_hold}} & hold_drain_i) |
+      ({$bits(msg_beat_t){start_spill}} & spill_beat) |
+      ({$bits(msg_beat_t){!start_live && !start_hold && !start_spill}} & replay_beat);
 
   assign start_spec = start_beat.desc.flags.speculative &&
       ((start == SEL_LIVE) || (start == SEL_HOLD));
@@ -623,6 +641,7 @@ module gfh_merge
       .rst_ni           (rst_ni),
       .join_i           (join_i),
       .start_i          (start),
+      .start_select_i   ({start_replay, start_spill, start_hold, start_live}),
       .start_beat_i     (start_beat),
       .start_spec_i     (start_spec),
       .live_valid_i     (live_valid_i),
@@ -789,7 +808,7 @@ module gfh_merge
       .new_first_i    (new_first_q),
       .new_plus_i     (new_plus_q),
       .new_minus_i    (new_minus_q),
-      .jump_i         (record_take && jump),
+      .jump_i         (record_room && jump),
       .jump_value_i   (jump_value),
       .jump_plus_i    (jump_hi_plus),
       .jump_minus_i   (jump_hi_minus),
@@ -924,6 +943,7 @@ module gfh_merge
 `endif
   `GFH_ASSERT(next_out_follows, next_out == (draining_q ? new_first_q : next_q))
   `GFH_ASSERT(output_at_next, (start != SEL_NONE) |-> (start_beat.desc.seq == next_q))
+  `GFH_ASSERT(record_take_offered, record_take == (record_valid && record_room))
   `GFH_ASSERT(
       only_open_frame_follows,
       bar_q |-> !record_take && !skip_take && ((start == SEL_NONE) || (start_spec && (start_beat.desc.source == bar_source_q) && (start_beat.desc.frame == bar_frame_q))))

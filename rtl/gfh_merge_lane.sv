@@ -103,6 +103,21 @@ module gfh_merge_lane
     end
   end
 
+  // Keep the empty flag in a flop of its own, away from the fanout of the spare select
+  logic empty_q;
+  logic pad_d;
+
+  assign pad_d = !lane_take ? pad_q : (pad_q ? (left_q != MSG_BEATS_WIDTH'(1)) :
+      (in_i.last && (left_after != '0)));
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      empty_q <= 1'b1;
+    end else begin
+      empty_q <= !pad_d && !lane_take && (load_out ? !spare_valid_q : !out_valid_q);
+    end
+  end
+
   always_ff @(posedge clk_i) begin
     if (load_out) begin
       out_q <= spare_valid_q ? spare_q : lane_beat;
@@ -179,7 +194,7 @@ module gfh_merge_lane
   assign out_valid_o      = out_valid_q;
   assign out_o            = out_q;
   assign out_above_mark_o = above_q;
-  assign empty_o          = !out_valid_q && !spare_valid_q && !pad_q;
+  assign empty_o          = empty_q;
 
   // Checks
   `GFH_ASSERT_HANDSHAKE(in_stable, in_valid_i, in_ready_o, in_i)
@@ -187,6 +202,7 @@ module gfh_merge_lane
   `GFH_ASSERT(no_long_message, !(in_valid_i && !pad_q && !in_i.first && (left_q == '0)))
   `GFH_ASSERT(first_opens_message, in_valid_i && !pad_q && in_i.first |-> (left_q == '0))
   `GFH_ASSERT(spare_only_when_full, spare_valid_q |-> out_valid_q)
+  `GFH_ASSERT(empty_follows, empty_q == (!out_valid_q && !spare_valid_q && !pad_q))
   `GFH_ASSERT_KNOWN(valid_known, {in_ready_o, out_valid_o})
 
 endmodule

@@ -11,6 +11,8 @@ module gfh_merge_output
     input  logic                                 join_i,
     // Message start
     input  merge_source_e                        start_i,
+    // One-hot start: replay, spill, hold, live
+    input  logic          [                 3:0] start_select_i,
     input  msg_beat_t                            start_beat_i,
     input  logic                                 start_spec_i,
     // Channel beats
@@ -178,6 +180,35 @@ module gfh_merge_output
 
   assign record_out = resolve_take || record_take_i;
 
+  // Work out the credit after each possible start beside the choice, since a start is decided
+  // late in the cycle. A start takes no record and no channel beat in the same cycle.
+  function automatic credit_t credit_after(credit_t credit, logic pop, msg_len_t len, logic last);
+    logic [MSG_BEATS_WIDTH-1:0] beats;
+    logic [MSG_BEATS_WIDTH-1:0] back;
+    beats = msg_beats(len);
+    back = last ? beats - 1'b1 : '0;
+    return credit + credit_t'(pop) + credit_t'(back) - credit_t'(beats);
+  endfunction
+
+  credit_t credit_idle;
+  credit_t credit_live;
+  credit_t credit_hold;
+  credit_t credit_spill;
+  credit_t credit_replay;
+  credit_t credit_d;
+
+  assign credit_idle = credit_q + credit_t'(out_pop_i) + credit_t'(reclaim) -
+      credit_t'(record_out);
+  assign credit_live = credit_after(credit_q, out_pop_i, live_i.desc.len, live_i.last);
+  assign credit_hold = credit_after(credit_q, out_pop_i, hold_i.desc.len, hold_i.last);
+  assign credit_spill = credit_after(credit_q, out_pop_i, spill_i.desc.len, spill_i.last);
+  assign credit_replay = credit_after(credit_q, out_pop_i, replay_i.desc.len, replay_i.last);
+  assign credit_d = ({OUT_CREDIT_WIDTH{start_select_i[0]}} & credit_live) |
+      ({OUT_CREDIT_WIDTH{start_select_i[1]}} & credit_hold) |
+      ({OUT_CREDIT_WIDTH{start_select_i[2]}} & credit_spill) |
+      ({OUT_CREDIT_WIDTH{start_select_i[3]}} & credit_replay) |
+      ({OUT_CREDIT_WIDTH{!starting}} & credit_idle);
+
   // Count credits and register
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -187,10 +218,7 @@ module gfh_merge_output
       credit_q     <= CreditFull;
       out_valid_q  <= 1'b0;
     end else begin
-      credit_q <= credit_q + credit_t'(out_pop_i) + credit_t'(reclaim) -
-          (starting ? credit_t'(msg_beats(
-          start_beat_i.desc.len
-      )) : '0) - credit_t'(record_out);
+      credit_q <= credit_d;
       out_valid_q <= record_out || beat_out;
       if (beat_out) begin
         chan_bytes_q <= (beat_bytes > msg_len_t'(MSG_KEEP_WIDTH)) ?
@@ -289,6 +317,10 @@ module gfh_merge_output
   `GFH_ASSERT(record_at_boundary, record_out |-> chan_free)
   `GFH_ASSERT(resolve_first, starting || record_take_i |-> !resolve_pending_q)
   `GFH_ASSERT(credit_bound, credit_q <= CreditFull)
+  `GFH_ASSERT(start_one_hot, $onehot0(start_select_i) && (starting == (start_select_i != '0)))
+  `GFH_ASSERT(
+      credit_as_counted,
+      credit_d == credit_t'(credit_q + credit_t'(out_pop_i) + credit_t'(reclaim) - (starting ? credit_t'(msg_beats(start_beat_i.desc.len)) : '0) - credit_t'(record_out)))
   `GFH_ASSERT(channel_owner, chan_beat_valid |-> !starting)
   `GFH_ASSERT(start_is_first, starting |-> start_beat_i.first)
   `GFH_ASSERT_KNOWN(valid_known, {out_valid_o, bar_o, resolve_pending_o})

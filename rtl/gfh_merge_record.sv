@@ -36,6 +36,8 @@ module gfh_merge_record
     input  logic           quiet_i,
     // Requests to the merge
     output logic           record_valid_o,
+    output logic           record_due_o,
+    output logic           run_o,
     output out_item_t      record_o,
     input  logic           record_take_i,
     output logic           skip_o,
@@ -189,6 +191,9 @@ module gfh_merge_record
   end
 
   assign record_valid_o = flush_run || jump || session_due;
+  // Offer the record without the candidate term, so the merge can weigh a start against it early
+  assign record_due_o = (run_q && (past_range || at_head_i || end_due)) || jump || session_due;
+  assign run_o = run_q;
   // A run held below a range goes out with it as one LOSS, and next moves past both
   assign jump_o = jump;
   assign jump_value_o = after_q;
@@ -277,6 +282,7 @@ module gfh_merge_record
   // Checks
   `GFH_ASSERT(skip_only_missing, skip_take_i |-> skip_o)
   `GFH_ASSERT(take_only_offered, record_take_i |-> record_valid_o)
+  `GFH_ASSERT(due_and_run, record_valid_o == (record_due_o || (run_q && candidate_i)))
   `GFH_ASSERT(spill_runs_fit,
               spill_loss_valid_i |-> (spill_count_q < (SpillPtrWidth + 1)'(SpillRuns)))
   `GFH_ASSERT(range_ordered, loss_valid_i && loss_ready_o |-> !seq_greater(
