@@ -385,6 +385,7 @@ module gfh_merge
   logic        record_run;
   logic        record_room;
   logic        record_bar;
+  logic        record_settle;
   out_item_t   record_item;
   logic        record_take;
   logic        skip;
@@ -454,7 +455,7 @@ module gfh_merge
   assign record_room = chan_free && !fe_take && !bar_q && !resolve_pending_q && !stop_q &&
       (credit_q != '0);
   assign record_take = record_room && (record_due || (record_run && candidate));
-  assign record_bar = record_room && (record_due || record_run);
+  assign record_bar = record_room && (record_settle || record_run);
 
   // Step over an unclaimed sequence only a cycle after announcing it to the sequencer, which
   // from then takes a copy of it as below next. A fill claimed in the cycle before the
@@ -512,6 +513,7 @@ module gfh_merge
       .quiet_i           (quiet),
       .record_valid_o    (record_valid),
       .record_due_o      (record_due),
+      .record_settle_o   (record_settle),
       .run_o             (record_run),
       .record_o          (record_item),
       .record_take_i     (record_take),
@@ -531,11 +533,13 @@ module gfh_merge
   logic start_spill;
   logic start_replay;
 
+  // A jump needs nothing at next, which rules out a live, hold or replay candidate by their own
+  // terms, so only the spill candidate waits for it
   assign start_ok = chan_free && !fe_take && !record_bar && !resolve_pending_q && !stop_q &&
       !rejoin;
   assign start_live = start_ok && live_cut;
   assign start_hold = start_ok && !live_cut && hold_cand;
-  assign start_spill = start_ok && !live_cut && !hold_cand && spill_cand;
+  assign start_spill = start_ok && !(record_room && jump) && !live_cut && !hold_cand && spill_cand;
   assign start_replay = start_ok && !live_cut && !hold_cand && !spill_cand && replay_cand;
 
   always_comb begin
@@ -944,6 +948,7 @@ module gfh_merge
   `GFH_ASSERT(next_out_follows, next_out == (draining_q ? new_first_q : next_q))
   `GFH_ASSERT(output_at_next, (start != SEL_NONE) |-> (start_beat.desc.seq == next_q))
   `GFH_ASSERT(record_take_offered, record_take == (record_valid && record_room))
+  `GFH_ASSERT(jump_without_candidate, jump |-> !live_cut && !hold_cand && !replay_cand)
   `GFH_ASSERT(
       only_open_frame_follows,
       bar_q |-> !record_take && !skip_take && ((start == SEL_NONE) || (start_spec && (start_beat.desc.source == bar_source_q) && (start_beat.desc.frame == bar_frame_q))))

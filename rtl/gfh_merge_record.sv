@@ -37,6 +37,7 @@ module gfh_merge_record
     // Requests to the merge
     output logic           record_valid_o,
     output logic           record_due_o,
+    output logic           record_settle_o,
     output logic           run_o,
     output out_item_t      record_o,
     input  logic           record_take_i,
@@ -193,6 +194,7 @@ module gfh_merge_record
   assign record_valid_o = flush_run || jump || session_due;
   // Offer the record without the candidate term, so the merge can weigh a start against it early
   assign record_due_o = (run_q && (past_range || at_head_i || end_due)) || jump || session_due;
+  assign record_settle_o = (run_q && (past_range || at_head_i || end_due)) || session_due;
   assign run_o = run_q;
   // A run held below a range goes out with it as one LOSS, and next moves past both
   assign jump_o = jump;
