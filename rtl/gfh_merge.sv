@@ -326,6 +326,12 @@ module gfh_merge
   assign frame_ready_o = fe_take;
   assign frame_record = fe_take && fe_bar;
 
+  // Test the room for a whole message against its length directly, without counting its beats
+  function automatic logic credit_fits(msg_len_t len);
+    return (len == '0) ? (credit_q != '0) :
+        ({credit_q, 4'b0000} >= (OUT_CREDIT_WIDTH + 4)'(len));
+  endfunction
+
   // Find candidates at next
   logic          live_new;
   logic          live_cut;
@@ -357,27 +363,19 @@ module gfh_merge
       ((mode_q == MODE_HOLDING) && ((live_i.desc.cls == CLS_FILL) || switch_ok)));
   assign live_cut = live_new && lane_in_ready && (live_i.desc.seq == next_q) && cut_allowed &&
       live_bar_ok &&
-      !hold_has_next_i && (credit_q >= credit_t'(msg_beats(
-      live_i.desc.len
-  )));
+      !hold_has_next_i && credit_fits(live_i.desc.len);
 
   assign hold_cand = hold_drain_valid_i && hold_drain_i.first && (hold_drain_i.desc.seq == next_q) &&
       (!bar_q || hold_drain_i.desc.flags.speculative) &&
-      (credit_q >= credit_t'(msg_beats(
-      hold_drain_i.desc.len
-  )));
+      credit_fits(hold_drain_i.desc.len);
   assign spill_cand = spill_valid && spill_beat.first && (spill_route_q == ROUTE_NONE) &&
       !spill_new && spill_pos_valid && pos_at(
       spill_pos
-  ) && !bar_q && !hold_has_next_i && (credit_q >= credit_t'(msg_beats(
-      spill_beat.desc.len
-  )));
+  ) && !bar_q && !hold_has_next_i && credit_fits(spill_beat.desc.len);
   assign replay_cand = replay_valid && replay_beat.first && (replay_route_q == ROUTE_NONE) &&
       !replay_new && replay_pos_valid && pos_at(
       replay_pos
-  ) && !bar_q && !hold_has_next_i && !frame_valid_i && (credit_q >= credit_t'(msg_beats(
-      replay_beat.desc.len
-  )));
+  ) && !bar_q && !hold_has_next_i && !frame_valid_i && credit_fits(replay_beat.desc.len);
 
   // Recovery records
   logic        record_valid;
@@ -948,6 +946,8 @@ module gfh_merge
   `GFH_ASSERT(next_out_follows, next_out == (draining_q ? new_first_q : next_q))
   `GFH_ASSERT(output_at_next, (start != SEL_NONE) |-> (start_beat.desc.seq == next_q))
   `GFH_ASSERT(record_take_offered, record_take == (record_valid && record_room))
+  `GFH_ASSERT(credit_fits_beats,
+              credit_fits(hold_drain_i.desc.len) == (credit_q >= credit_t'(msg_beats(hold_drain_i.desc.len))))
   `GFH_ASSERT(jump_without_candidate, jump |-> !live_cut && !hold_cand && !replay_cand)
   `GFH_ASSERT(
       only_open_frame_follows,
