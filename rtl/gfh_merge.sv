@@ -384,6 +384,8 @@ module gfh_merge
   logic        record_room;
   logic        record_bar;
   logic        record_settle;
+  logic        record_in_range;
+  logic        jump_now;
   out_item_t   record_item;
   logic        record_take;
   logic        skip;
@@ -455,6 +457,10 @@ module gfh_merge
   assign record_take = record_room && (record_due || (record_run && candidate));
   assign record_bar = record_room && (record_settle || record_run);
 
+  // Work out the jump here as well, so the start and the load of next see it without the
+  // fanout of the record fields
+  assign jump_now = record_in_range && quiet && missing;
+
   // Step over an unclaimed sequence only a cycle after announcing it to the sequencer, which
   // from then takes a copy of it as below next. A fill claimed in the cycle before the
   // announcement shows in claim_wait_i and holds the step back.
@@ -513,6 +519,7 @@ module gfh_merge
       .record_due_o      (record_due),
       .record_settle_o   (record_settle),
       .run_o             (record_run),
+      .in_range_o        (record_in_range),
       .record_o          (record_item),
       .record_take_i     (record_take),
       .skip_o            (skip),
@@ -537,7 +544,8 @@ module gfh_merge
       !rejoin;
   assign start_live = start_ok && live_cut;
   assign start_hold = start_ok && !live_cut && hold_cand;
-  assign start_spill = start_ok && !(record_room && jump) && !live_cut && !hold_cand && spill_cand;
+  assign start_spill = start_ok && !(record_room && jump_now) && !live_cut && !hold_cand &&
+      spill_cand;
   assign start_replay = start_ok && !live_cut && !hold_cand && !spill_cand && replay_cand;
 
   always_comb begin
@@ -569,7 +577,7 @@ module gfh_merge
       .stop_i              (stop_q),
       .draining_i          (draining_q),
       .mode_i              (mode_q),
-      .start_i             (start),
+      .start_select_i      ({start_replay, start_spill, start_hold, start_live}),
       .chan_i              (chan_q),
       .bar_i               (bar_q),
       .bar_span_i          (bar_span_q),
@@ -638,12 +646,32 @@ module gfh_merge
       .spill_route_o       (spill_route_q)
   );
 
+  // Work out the credit after each possible start here, beside the choice. In the output unit
+  // the start would be an early input, and synthesis would share one adder behind the choice.
+  typedef logic [MSG_BEATS_WIDTH-1:0] beats_t;
+
+  function automatic credit_t credit_after(msg_len_t len, logic last);
+    beats_t beats;
+    beats_t back;
+    beats = msg_beats(len);
+    back = last ? beats - 1'b1 : '0;
+    return credit_q + credit_t'(out_pop_i) + credit_t'(back) - credit_t'(beats);
+  endfunction
+
+  credit_t [3:0] start_credit;
+
+  assign start_credit[0] = credit_after(live_i.desc.len, live_i.last);
+  assign start_credit[1] = credit_after(hold_drain_i.desc.len, hold_drain_i.last);
+  assign start_credit[2] = credit_after(spill_beat.desc.len, spill_beat.last);
+  assign start_credit[3] = credit_after(replay_beat.desc.len, replay_beat.last);
+
   gfh_merge_output u_output (
       .clk_i            (clk_i),
       .rst_ni           (rst_ni),
       .join_i           (join_i),
       .start_i          (start),
       .start_select_i   ({start_replay, start_spill, start_hold, start_live}),
+      .start_credit_i   (start_credit),
       .start_beat_i     (start_beat),
       .start_spec_i     (start_spec),
       .live_valid_i     (live_valid_i),
@@ -742,7 +770,7 @@ module gfh_merge
         spill_held_q <= '0;
       end else begin
         spill_held_q <= spill_held_q + 32'(lane_spill_first) -
-            32'((start == SEL_SPILL) || spill_discard) - (fe_retract ? spill_open_q : '0) -
+            32'(start_spill || spill_discard) - (fe_retract ? spill_open_q : '0) -
             32'(skip_take && spill_step && (spill_held_q > 32'(spill_discard)));
       end
       if (fe_take) begin
@@ -798,7 +826,7 @@ module gfh_merge
   assign lane_next_load = next_load || drain_lane_load;
 
   // Move next
-  assign next_step = (start != SEL_NONE) || skip_take;
+  assign next_step = start_live || start_hold || start_spill || start_replay || skip_take;
 
   gfh_merge_next u_next (
       .clk_i          (clk_i),
@@ -810,7 +838,7 @@ module gfh_merge
       .new_first_i    (new_first_q),
       .new_plus_i     (new_plus_q),
       .new_minus_i    (new_minus_q),
-      .jump_i         (record_room && jump),
+      .jump_i         (record_room && jump_now),
       .jump_value_i   (jump_value),
       .jump_plus_i    (jump_hi_plus),
       .jump_minus_i   (jump_hi_minus),
@@ -833,7 +861,7 @@ module gfh_merge
     if (live_to_lane && live_take && (mode_q == MODE_CUT_THROUGH)) begin
       mode_d = MODE_HOLDING;
     end
-    if ((start == SEL_LIVE) && (mode_q == MODE_HOLDING) && switch_ok) begin
+    if (start_live && (mode_q == MODE_HOLDING) && switch_ok) begin
       mode_d = MODE_CUT_THROUGH;
     end
     if (lane_to_spill) begin
@@ -948,6 +976,7 @@ module gfh_merge
   `GFH_ASSERT(record_take_offered, record_take == (record_valid && record_room))
   `GFH_ASSERT(credit_fits_beats,
               credit_fits(hold_drain_i.desc.len) == (credit_q >= credit_t'(msg_beats(hold_drain_i.desc.len))))
+  `GFH_ASSERT(jump_here, jump_now == jump)
   `GFH_ASSERT(jump_without_candidate, jump |-> !live_cut && !hold_cand && !replay_cand)
   `GFH_ASSERT(
       only_open_frame_follows,

@@ -13,6 +13,8 @@ module gfh_merge_output
     input  merge_source_e                        start_i,
     // One-hot start: replay, spill, hold, live
     input  logic          [                 3:0] start_select_i,
+    // Credit after each possible start, in the same order
+    input  logic          [3:0][OUT_CREDIT_WIDTH-1:0] start_credit_i,
     input  msg_beat_t                            start_beat_i,
     input  logic                                 start_spec_i,
     // Channel beats
@@ -96,7 +98,7 @@ module gfh_merge_output
   logic                                starting;
 
   assign chan_free = chan_q == SEL_NONE;
-  assign starting = start_i != SEL_NONE;
+  assign starting = start_select_i != '0;
   assign resolve_take = resolve_pending_q && chan_free && (credit_q != '0);
 
   // Select the channel beat
@@ -180,34 +182,19 @@ module gfh_merge_output
 
   assign record_out = resolve_take || record_take_i;
 
-  // Work out the credit after each possible start beside the choice, since a start is decided
-  // late in the cycle. A start takes no record and no channel beat in the same cycle.
-  function automatic credit_t credit_after(credit_t credit, logic pop, msg_len_t len, logic last);
-    logic [MSG_BEATS_WIDTH-1:0] beats;
-    logic [MSG_BEATS_WIDTH-1:0] back;
-    beats = msg_beats(len);
-    back = last ? beats - 1'b1 : '0;
-    return credit + credit_t'(pop) + credit_t'(back) - credit_t'(beats);
-  endfunction
+  // Pick the credit of the start, worked out beside the choice
+  logic    [MSG_BEATS_WIDTH-1:0] reclaim_chan;
+  credit_t                       credit_idle;
+  credit_t                       credit_d;
 
-  credit_t credit_idle;
-  credit_t credit_live;
-  credit_t credit_hold;
-  credit_t credit_spill;
-  credit_t credit_replay;
-  credit_t credit_d;
-
-  assign credit_idle = credit_q + credit_t'(out_pop_i) + credit_t'(reclaim) -
+  assign reclaim_chan = (chan_beat_valid && chan_last) ? chan_left_q - 1'b1 : '0;
+  assign credit_idle = credit_q + credit_t'(out_pop_i) + credit_t'(reclaim_chan) -
       credit_t'(record_out);
-  assign credit_live = credit_after(credit_q, out_pop_i, live_i.desc.len, live_i.last);
-  assign credit_hold = credit_after(credit_q, out_pop_i, hold_i.desc.len, hold_i.last);
-  assign credit_spill = credit_after(credit_q, out_pop_i, spill_i.desc.len, spill_i.last);
-  assign credit_replay = credit_after(credit_q, out_pop_i, replay_i.desc.len, replay_i.last);
-  assign credit_d = ({OUT_CREDIT_WIDTH{start_select_i[0]}} & credit_live) |
-      ({OUT_CREDIT_WIDTH{start_select_i[1]}} & credit_hold) |
-      ({OUT_CREDIT_WIDTH{start_select_i[2]}} & credit_spill) |
-      ({OUT_CREDIT_WIDTH{start_select_i[3]}} & credit_replay) |
-      ({OUT_CREDIT_WIDTH{!starting}} & credit_idle);
+  assign credit_d = ({OUT_CREDIT_WIDTH{start_select_i[0]}} & start_credit_i[0]) |
+      ({OUT_CREDIT_WIDTH{start_select_i[1]}} & start_credit_i[1]) |
+      ({OUT_CREDIT_WIDTH{start_select_i[2]}} & start_credit_i[2]) |
+      ({OUT_CREDIT_WIDTH{start_select_i[3]}} & start_credit_i[3]) |
+      ({OUT_CREDIT_WIDTH{start_select_i == '0}} & credit_idle);
 
   // Count credits and register
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -317,7 +304,7 @@ module gfh_merge_output
   `GFH_ASSERT(record_at_boundary, record_out |-> chan_free)
   `GFH_ASSERT(resolve_first, starting || record_take_i |-> !resolve_pending_q)
   `GFH_ASSERT(credit_bound, credit_q <= CreditFull)
-  `GFH_ASSERT(start_one_hot, $onehot0(start_select_i) && (starting == (start_select_i != '0)))
+  `GFH_ASSERT(start_one_hot, $onehot0(start_select_i) && (starting == (start_i != SEL_NONE)))
   `GFH_ASSERT(
       credit_as_counted,
       credit_d == credit_t'(credit_q + credit_t'(out_pop_i) + credit_t'(reclaim) - (starting ? credit_t'(msg_beats(start_beat_i.desc.len)) : '0) - credit_t'(record_out)))

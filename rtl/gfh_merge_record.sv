@@ -39,6 +39,7 @@ module gfh_merge_record
     output logic           record_due_o,
     output logic           record_settle_o,
     output logic           run_o,
+    output logic           in_range_o,
     output out_item_t      record_o,
     input  logic           record_take_i,
     output logic           skip_o,
@@ -196,6 +197,7 @@ module gfh_merge_record
   assign record_due_o = (run_q && (past_range || at_head_i || end_due)) || jump || session_due;
   assign record_settle_o = (run_q && (past_range || at_head_i || end_due)) || session_due;
   assign run_o = run_q;
+  assign in_range_o = in_range;
   // A run held below a range goes out with it as one LOSS, and next moves past both
   assign jump_o = jump;
   assign jump_value_o = after_q;

@@ -12,7 +12,8 @@ module gfh_merge_steer
     input  logic                               stop_i,
     input  logic                               draining_i,
     input  mode_e                              mode_i,
-    input  merge_source_e                      start_i,
+    // One-hot start: replay, spill, hold, live
+    input  logic          [               3:0] start_select_i,
     input  merge_source_e                      chan_i,
     input  logic                               bar_i,
     input  logic          [HOLD_INDEX_WIDTH:0] bar_span_i,
@@ -101,12 +102,19 @@ module gfh_merge_steer
   merge_route_e replay_route_q;
   merge_route_e spill_route_q;
 
+  logic start_live;
+  logic start_hold;
+  logic start_spill;
+  logic start_replay;
+
+  assign {start_replay, start_spill, start_hold, start_live} = start_select_i;
+
   // Cut through or queue live
   logic         live_to_lane;
   logic         live_ready;
   logic         live_take;
 
-  assign live_to_lane = live_new_i && (start_i != SEL_LIVE) && lane_in_ready_i && !stop_i;
+  assign live_to_lane = live_new_i && !start_live && lane_in_ready_i && !stop_i;
   assign lane_in_valid_o = live_valid_i &&
       (live_to_lane || ((live_route_q == ROUTE_LANE) && !live_i.first));
 
@@ -290,7 +298,7 @@ module gfh_merge_steer
       ROUTE_OUTPUT: replay_ready = 1'b1;
       ROUTE_DROP:   replay_ready = 1'b1;
       default: begin
-        replay_ready = (start_i == SEL_REPLAY) || replay_drop ||
+        replay_ready = start_replay || replay_drop ||
             (replay_to_hold && !hold_replay_refuse_i && hold_replay_ready_i);
       end
     endcase
@@ -312,14 +320,14 @@ module gfh_merge_steer
     unique case (spill_route_q)
       ROUTE_OUTPUT: spill_ready = 1'b1;
       ROUTE_DROP:   spill_ready = 1'b1;
-      default:      spill_ready = (start_i == SEL_SPILL) || spill_discard;
+      default:      spill_ready = start_spill || spill_discard;
     endcase
   end
 
   assign spill_take = spill_valid_i && spill_ready;
 
   // Take hold beats for the channel
-  assign hold_drain_ready_o = (start_i == SEL_HOLD) || (chan_i == SEL_HOLD);
+  assign hold_drain_ready_o = start_hold || (chan_i == SEL_HOLD);
 
   // Keep routes of open messages
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -333,7 +341,7 @@ module gfh_merge_steer
         if (live_i.last) begin
           live_route_q <= ROUTE_NONE;
         end else if (live_i.first) begin
-          live_route_q <= (start_i == SEL_LIVE) ? ROUTE_OUTPUT : (stop_i ? ROUTE_DROP : ROUTE_LANE);
+          live_route_q <= start_live ? ROUTE_OUTPUT : (stop_i ? ROUTE_DROP : ROUTE_LANE);
         end
       end
 
@@ -347,7 +355,7 @@ module gfh_merge_steer
         if (replay_i.last) begin
           replay_route_q <= ROUTE_NONE;
         end else if (replay_route_q == ROUTE_NONE) begin
-          replay_route_q <= (start_i == SEL_REPLAY) ? ROUTE_OUTPUT :
+          replay_route_q <= start_replay ? ROUTE_OUTPUT :
               (replay_drop ? ROUTE_DROP : ROUTE_HOLD);
         end
       end
@@ -356,7 +364,7 @@ module gfh_merge_steer
         if (spill_i.last) begin
           spill_route_q <= ROUTE_NONE;
         end else if (spill_route_q == ROUTE_NONE) begin
-          spill_route_q <= (start_i == SEL_SPILL) ? ROUTE_OUTPUT : ROUTE_DROP;
+          spill_route_q <= start_spill ? ROUTE_OUTPUT : ROUTE_DROP;
         end
       end
     end
