@@ -46,14 +46,45 @@ module tb_gfh_store;
     end
   endfunction
 
-  // Random numbers from a fixed seed
-  u64_t rng_state;
+  // Random numbers from a fixed seed, in one stream for each process that draws them. The
+  // simulator may run the processes of one time step in another order when the design changes,
+  // and a shared stream would then hand them other numbers.
+  typedef enum int unsigned {
+    RngMain,
+    RngReplay,
+    RngStall,
+    RngOut,
+    RngSpillWrite,
+    RngSpillRead,
+    RngStreams
+  } rng_stream_e;
+
+  u64_t rng_state[RngStreams];
+
+  function automatic u64_t mix(input u64_t value);
+    value = (value ^ (value >> 30)) * 64'hbf58_476d_1ce4_e5b9;
+    value = (value ^ (value >> 27)) * 64'h94d0_49bb_1331_11eb;
+    return value ^ (value >> 31);
+  endfunction
+
+  function automatic void seed_streams(input u64_t seed);
+    for (int unsigned i = 0; i < RngStreams; i++) begin
+      rng_state[i] = mix(seed + u64_t'(i) * 64'h9e37_79b9_7f4a_7c15) | 64'd1;
+    end
+  endfunction
+
+  function automatic int unsigned rnd_in(input rng_stream_e stream, input int unsigned range);
+    u64_t state;
+    state = rng_state[stream];
+    state ^= state << 13;
+    state ^= state >> 7;
+    state ^= state << 17;
+    rng_state[stream] = state;
+    return (range == 0) ? 0 : int'(state % u64_t'(range));
+  endfunction
 
   function automatic int unsigned rnd(input int unsigned range);
-    rng_state ^= rng_state << 13;
-    rng_state ^= rng_state >> 7;
-    rng_state ^= rng_state << 17;
-    return (range == 0) ? 0 : int'(rng_state % u64_t'(range));
+    return rnd_in(RngMain, range);
   endfunction
 
   // Device under test
@@ -340,14 +371,8 @@ module tb_gfh_store;
         b.desc.flags.aborted = n < beats_of(c.len);
         b.desc.flags.replayed = c.source == SRC_REPLAY;
       end else begin
-        logic [159:0] junk;
-        junk = {
-          rnd(32'hffff_ffff),
-          rnd(32'hffff_ffff),
-          rnd(32'hffff_ffff),
-          rnd(32'hffff_ffff),
-          rnd(32'hffff_ffff)
-        };
+        logic [191:0] junk;
+        junk = {mix(tag * 3 + 1), mix(tag * 3 + 2), mix(tag * 3 + u64_t'(k) + 3)};
         b.desc = junk[$bits(msg_desc_t)-1:0];
       end
       beats.push_back(b);
@@ -494,7 +519,7 @@ module tb_gfh_store;
     if (seq == chk_next) replay_straight[tag] = 1'b1;
     make_beats(beats, tag, cls, 1'b0, '0);
     foreach (beats[b]) begin
-      if (replay_bubble != 0) repeat (rnd(replay_bubble + 1)) @(negedge clk);
+      if (replay_bubble != 0) repeat (rnd_in(RngReplay, replay_bubble + 1)) @(negedge clk);
       replay_put(beats[b]);
     end
     sent = 1'b1;
@@ -529,7 +554,7 @@ module tb_gfh_store;
         for (int k = list.size() - 1; k > 0; k--) begin
           int   j;
           u64_t t;
-          j = int'(rnd(k + 1));
+          j = int'(rnd_in(RngReplay, k + 1));
           t = list[k];
           list[k] = list[j];
           list[j] = t;
@@ -583,7 +608,7 @@ module tb_gfh_store;
   bit          out_stall;
 
   always @(negedge clk) begin
-    out_tready <= rst_n && !out_stall && (rnd(100) < out_ready_percent);
+    out_tready <= rst_n && !out_stall && (rnd_in(RngOut, 100) < out_ready_percent);
   end
 
   // Spill stand-in: an open frame buffer, blocks published at a break, at 64 messages or when
@@ -693,7 +718,7 @@ module tb_gfh_store;
   end
 
   always @(negedge clk) begin
-    spill_wr_ready <= rst_n && (rnd(100) < spill_wr_percent);
+    spill_wr_ready <= rst_n && (rnd_in(RngSpillWrite, 100) < spill_wr_percent);
   end
 
   // Read side of the stand-in; the ready sampled at the last edge keeps a beat until taken
@@ -722,9 +747,8 @@ module tb_gfh_store;
     if (!rst_n) begin
       spill_rd_valid <= 1'b0;
     end else if (!(spill_rd_valid && !spill_rd_ready_q)) begin
-      if ((sp_store.size() != 0) && (sp_ready_at[0] >= 0) && (cycle >= sp_ready_at[0]) && (rnd(
-              100
-          ) < spill_rd_percent)) begin
+      if ((sp_store.size() != 0) && (sp_ready_at[0] >= 0) && (cycle >= sp_ready_at[0]) &&
+          (rnd_in(RngSpillRead, 100) < spill_rd_percent)) begin
         spill_rd_valid <= 1'b1;
         spill_rd       <= sp_store[0];
       end else begin
@@ -1111,7 +1135,7 @@ module tb_gfh_store;
   task automatic reset_all(input string name);
     scenario = name;
     scenario_number++;
-    rng_state = 64'h1234_5678_9abc_def1 ^ (u64_t'(scenario_number) * 64'h9e37_79b9_7f4a_7c15);
+    seed_streams(64'h1234_5678_9abc_def1 ^ (u64_t'(scenario_number) * 64'h9e37_79b9_7f4a_7c15));
     $display("gfh_store: cycle %0d: %s", cycle, name);
     rst_n = 1'b0;
     live_valid = 1'b0;
@@ -1843,14 +1867,12 @@ module tb_gfh_store;
   task automatic stall_loop();
     stalls_running = 1'b1;
     while (stalls_on) begin
-      repeat (2000 + rnd(
-          6000
-      )) begin
+      repeat (2000 + rnd_in(RngStall, 6000)) begin
         if (stalls_on) @(negedge clk);
       end
       if (!stalls_on) break;
       out_stall = 1'b1;
-      repeat (rnd(1500)) @(negedge clk);
+      repeat (rnd_in(RngStall, 1500)) @(negedge clk);
       out_stall = 1'b0;
     end
     stalls_running = 1'b0;
@@ -1864,7 +1886,7 @@ module tb_gfh_store;
   task automatic scenario_random(input int unsigned seed);
     u64_t backlog;
     reset_all($sformatf("random traffic, seed %0d", seed));
-    rng_state = u64_t'(seed) * 64'h9e37_79b9_7f4a_7c15 + 1;
+    seed_streams(u64_t'(seed) * 64'h9e37_79b9_7f4a_7c15 + 1);
     backlog   = (rnd(2) == 0) ? 0 : u64_t'(rnd(1200)) + 200;
     join_at(1, backlog + 1);
     len_mode = 0;
@@ -1929,7 +1951,7 @@ module tb_gfh_store;
     if (!$value$plusargs("seeds=%d", seeds)) seeds = 6;
     if (!$value$plusargs("only=%d", only)) only = 0;
     if (!$value$plusargs("seed_base=%d", seed_base)) seed_base = 1;
-    rng_state = 64'h1234_5678_9abc_def1;
+    seed_streams(64'h1234_5678_9abc_def1);
     rst_n = 1'b0;
     out_stall = 1'b0;
     out_ready_percent = 100;
