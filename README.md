@@ -86,7 +86,7 @@ Synthesis figures are from the OpenROAD flow at the slow corner after synthesis.
 | gfh_top_u, reset release | `make synth` (`syn/reset.tcl`) | +1,168 ps slow, +29 ps fast | recovery and removal from each branch of the reset synchronizer, after gain buffering, on the same netlist |
 | gfh_seq | unit | -512.9 ps, -231.8 ps internal | 176,277 cells (gfh_seq with its compare and decision stages 68,017, gap table 108,260), 21,090 um2, after the split into compare and decision stages. The run before the split gave -560.8 ps and 166,433 cells. Every one of the ten worst paths runs from `next_i` through a 64-bit equality and the pick between the two readings of `next` into the gap table's edit, which takes about 840 ps of the period on its own |
 | gfh_seq_table | unit | +103.4 ps, +138.1 ps internal | 110,316 cells, 13,216 um2, after the split and the shorter edit paths. The same run on the table before gave -145.2 ps and 107,442 cells. The 128 full-width compares of the entries remain, because a query needs both bounds of its lowest hit in the cycle that finds it |
-| gfh_merge | unit | -298.1 ps, -199.8 ps internal | 35,788 cells, 4,843 um2, with the start weighed against the records without the candidates, the loss jump left out of the live, hold and replay starts, the room of a message tested against its length and the credit of each possible start worked out beside the choice (-595.0 ps and 35,119 cells before). The worst path runs from the sequence of `live_i` through the 64-bit compare with `next`, the jump and its fanout in the record unit, and the encoded start into `hold_drain_ready_o`, and the credit and output register endpoints fail by up to 295 ps behind the same start. The run was made before the steering took the one-hot start and before the credit was worked out in gfh_merge, and these two changes have not been synthesized yet. The unit files were the eight `rtl/gfh_merge*.sv` files. The length change of a store unit test run that an earlier credit variant showed came from the testbench, whose processes shared one random stream |
+| gfh_merge | unit | -59.9 ps, +110.1 ps internal | 35,567 cells, 4,807 um2, 116 failing endpoints, all of them from input ports. The start is weighed against the records without the candidates, the loss jump is left out of the live, hold and replay starts, the room of a message is tested against its length, the steering takes the one-hot start, and the credit of each possible start is worked out in gfh_merge and only picked in the output unit (-595.0 ps and 35,119 cells before, -298.1 ps without the last two changes). The worst paths run from `hold_live_idle_i` through the frame event take and the drain's rejoin into the start, then into the step of `next` (its high-half neighbours and `next_o`) and out on `hold_step_o`, and a few end in the channel byte count. The unit files were the eight `rtl/gfh_merge*.sv` files. The length change of a store unit test run that an earlier credit variant showed came from the testbench, whose processes shared one random stream |
 | gfh_arb | unit | -365.8 ps raw, -215.0 ps after sizing, -247.0 ps internal | 134,677 cells, 53,620 um2, after the split and with the frame event and the events registered at the boundary (-451.0 ps raw and -421.4 ps after sizing before). The worst paths run from line A's message input into line B's queue and query registers (the equal-stamp order) and from `line_b_msg_valid_i` into the entry RAM write enable. This run had the learn output registered, which is not in the design |
 | gfh_rcv | unit | -61.7 ps, +128.6 ps internal | 53,427 cells, 7,306 um2, with `next_i` registered where it enters. The three failing endpoints run from `req_ready_i` into the top bits of the REQUESTS counter |
 | gfh_dgram | unit | +90.2 ps | with the late first-beat mark; the worst internal path is +374 ps |
@@ -166,7 +166,7 @@ The tests that fail on the design as it stands are listed in `dv/known_failures.
 - The equal-stamp correction covers one cycle. A first message that waits behind earlier small messages in its decoder leaves later than that, and a line B beat one cycle late can still lose to a line A message with a later stamp taken in the same cycle.
 - Only one earlier session is remembered, so after a third session is adopted a late datagram of the first could start a change.
 - The block never sends a COMMIT riding on a message record; every commit is a record of its own, which the specification allows. The cover point of a riding commit is an ignore bin for that reason.
-- Timing at 600 MHz is not met after three rounds of restructuring; the synthesis table gives the best figure of each unit. gfh_seq misses by 513 ps because the decision needs `next` of its own cycle and the gap table applies the change in the cycle it arrives, gfh_merge by 298 ps (`make synth DESIGN_NAME=gfh_merge` with the merge files as `UNIT_FILES`) from `live_i` through the jump into the hold drain ready and the credit, gfh_arb by 215 ps after sizing on the equal-stamp order from line A into line B, and gfh_rcv by 62 ps into the REQUESTS counter. The arbiter's query and learn outputs still leave combinational logic. Whole-block synthesis took 4,474 s against its 1,800-second budget in its last run, which predates this restructuring, and was not run again, because a fresh run did not fit in the memory of the machine while other work ran on it.
+- Timing at 600 MHz is not met after three rounds of restructuring; the synthesis table gives the best figure of each unit. gfh_seq misses by 513 ps because the decision needs `next` of its own cycle and the gap table applies the change in the cycle it arrives, gfh_merge by 60 ps (`make synth DESIGN_NAME=gfh_merge` with the merge files as `UNIT_FILES`) from `hold_live_idle_i` through the frame event take into the step of `next` and `hold_step_o`, gfh_arb by 215 ps after sizing on the equal-stamp order from line A into line B, and gfh_rcv by 62 ps into the REQUESTS counter. The arbiter's query and learn outputs still leave combinational logic. Whole-block synthesis took 4,474 s against its 1,800-second budget in its last run, which predates this restructuring, and was not run again, because a fresh run did not fit in the memory of the machine while other work ran on it.
 - `gfh_merge.sv` (about 950 lines, 360 of them logic statements and the rest ports, declarations and instance connections), `gfh_rcv.sv` (650 lines, about 300 of them instance connections) and `gfh_arb_line.sv` (695 lines, 110 of them ports) stay past the house size although each has been split into units of one job.
 - `.ci/run` took 1,918 s in its last clean run, over its half-hour aim. The mutants finish last, about 22 minutes after they start, and they wait about 10 minutes for the store testbench to build so that they can share its compiled objects.
 - Layout (`make pnr`) has run on two units only, gfh_out and gfh_rx, and the synthesized netlist of the whole block has not run a top-level test.
