@@ -326,6 +326,12 @@ module gfh_merge
   assign frame_ready_o = fe_take;
   assign frame_record = fe_take && fe_bar;
 
+  // Test the room for a whole message against its length directly, without counting its beats
+  function automatic logic credit_fits(msg_len_t len);
+    return (len == '0) ? (credit_q != '0) :
+        ({credit_q, 4'b0000} >= (OUT_CREDIT_WIDTH + 4)'(len));
+  endfunction
+
   // Find candidates at next
   logic          live_new;
   logic          live_cut;
@@ -357,30 +363,29 @@ module gfh_merge
       ((mode_q == MODE_HOLDING) && ((live_i.desc.cls == CLS_FILL) || switch_ok)));
   assign live_cut = live_new && lane_in_ready && (live_i.desc.seq == next_q) && cut_allowed &&
       live_bar_ok &&
-      !hold_has_next_i && (credit_q >= credit_t'(msg_beats(
-      live_i.desc.len
-  )));
+      !hold_has_next_i && credit_fits(live_i.desc.len);
 
   assign hold_cand = hold_drain_valid_i && hold_drain_i.first && (hold_drain_i.desc.seq == next_q) &&
       (!bar_q || hold_drain_i.desc.flags.speculative) &&
-      (credit_q >= credit_t'(msg_beats(
-      hold_drain_i.desc.len
-  )));
+      credit_fits(hold_drain_i.desc.len);
   assign spill_cand = spill_valid && spill_beat.first && (spill_route_q == ROUTE_NONE) &&
       !spill_new && spill_pos_valid && pos_at(
       spill_pos
-  ) && !bar_q && !hold_has_next_i && (credit_q >= credit_t'(msg_beats(
-      spill_beat.desc.len
-  )));
+  ) && !bar_q && !hold_has_next_i && credit_fits(spill_beat.desc.len);
   assign replay_cand = replay_valid && replay_beat.first && (replay_route_q == ROUTE_NONE) &&
       !replay_new && replay_pos_valid && pos_at(
       replay_pos
-  ) && !bar_q && !hold_has_next_i && !frame_valid_i && (credit_q >= credit_t'(msg_beats(
-      replay_beat.desc.len
-  )));
+  ) && !bar_q && !hold_has_next_i && !frame_valid_i && credit_fits(replay_beat.desc.len);
 
   // Recovery records
   logic        record_valid;
+  logic        record_due;
+  logic        record_run;
+  logic        record_room;
+  logic        record_bar;
+  logic        record_settle;
+  logic        record_in_range;
+  logic        jump_now;
   out_item_t   record_item;
   logic        record_take;
   logic        skip;
@@ -445,8 +450,16 @@ module gfh_merge
       (spill_drained || (spill_valid && spill_beat.first && spill_new)) :
       (spill_drained && lane_empty && (lane_route_q == ROUTE_NONE) &&
       (live_route_q == ROUTE_NONE) && !live_valid_i));
-  assign record_take = record_valid && chan_free && !fe_take && !bar_q && !resolve_pending_q &&
-      !stop_q && (credit_q != '0);
+  // Weigh a start against the record without the candidates. A held run goes out ahead of any
+  // candidate, so a start is barred whenever a run is open and a record could be taken.
+  assign record_room = chan_free && !fe_take && !bar_q && !resolve_pending_q && !stop_q &&
+      (credit_q != '0);
+  assign record_take = record_room && (record_due || (record_run && candidate));
+  assign record_bar = record_room && (record_settle || record_run);
+
+  // Work out the jump here as well, so the start and the load of next see it without the
+  // fanout of the record fields
+  assign jump_now = record_in_range && quiet && missing;
 
   // Step over an unclaimed sequence only a cycle after announcing it to the sequencer, which
   // from then takes a copy of it as below next. A fill claimed in the cycle before the
@@ -454,8 +467,8 @@ module gfh_merge
   logic skip_ok;
   logic skip_armed_q;
 
-  assign skip_ok = skip && chan_free && !fe_take && !record_take && !candidate && !bar_q &&
-      !resolve_pending_q && !stop_q && !rejoin && !claim_wait_i;
+  assign skip_ok = skip && chan_free && !fe_take && !(record_room && record_due) && !candidate &&
+      !bar_q && !resolve_pending_q && !stop_q && !rejoin && !claim_wait_i;
   assign skip_take = skip_armed_q && skip_ok;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -503,6 +516,10 @@ module gfh_merge
       .missing_i         (missing),
       .quiet_i           (quiet),
       .record_valid_o    (record_valid),
+      .record_due_o      (record_due),
+      .record_settle_o   (record_settle),
+      .run_o             (record_run),
+      .in_range_o        (record_in_range),
       .record_o          (record_item),
       .record_take_i     (record_take),
       .skip_o            (skip),
@@ -515,29 +532,40 @@ module gfh_merge
   );
 
   // Start the next message
+  logic start_ok;
+  logic start_live;
+  logic start_hold;
+  logic start_spill;
+  logic start_replay;
+
+  // A jump needs nothing at next, which rules out a live, hold or replay candidate by their own
+  // terms, so only the spill candidate waits for it
+  assign start_ok = chan_free && !fe_take && !record_bar && !resolve_pending_q && !stop_q &&
+      !rejoin;
+  assign start_live = start_ok && live_cut;
+  assign start_hold = start_ok && !live_cut && hold_cand;
+  assign start_spill = start_ok && !(record_room && jump_now) && !live_cut && !hold_cand &&
+      spill_cand;
+  assign start_replay = start_ok && !live_cut && !hold_cand && !spill_cand && replay_cand;
+
   always_comb begin
     start = SEL_NONE;
-    if (chan_free && !fe_take && !record_take && !resolve_pending_q && !stop_q && !rejoin) begin
-      if (live_cut) begin
-        start = SEL_LIVE;
-      end else if (hold_cand) begin
-        start = SEL_HOLD;
-      end else if (spill_cand) begin
-        start = SEL_SPILL;
-      end else if (replay_cand) begin
-        start = SEL_REPLAY;
-      end
+    if (start_live) begin
+      start = SEL_LIVE;
+    end else if (start_hold) begin
+      start = SEL_HOLD;
+    end else if (start_spill) begin
+      start = SEL_SPILL;
+    end else if (start_replay) begin
+      start = SEL_REPLAY;
     end
   end
 
-  always_comb begin
-    unique case (start)
-      SEL_LIVE:  start_beat = live_i;
-      SEL_HOLD:  start_beat = hold_drain_i;
-      SEL_SPILL: start_beat = spill_beat;
-      default:   start_beat = replay_beat;
-    endcase
-  end
+  // Select with the one-hot starts, so the beat does not wait for the encoded choice
+  assign start_beat = ({$bits(msg_beat_t){start_live}} & live_i) |
+      ({$bits(msg_beat_t){start_hold}} & hold_drain_i) |
+      ({$bits(msg_beat_t){start_spill}} & spill_beat) |
+      ({$bits(msg_beat_t){!start_live && !start_hold && !start_spill}} & replay_beat);
 
   assign start_spec = start_beat.desc.flags.speculative &&
       ((start == SEL_LIVE) || (start == SEL_HOLD));
@@ -549,7 +577,7 @@ module gfh_merge
       .stop_i              (stop_q),
       .draining_i          (draining_q),
       .mode_i              (mode_q),
-      .start_i             (start),
+      .start_select_i      ({start_replay, start_spill, start_hold, start_live}),
       .chan_i              (chan_q),
       .bar_i               (bar_q),
       .bar_span_i          (bar_span_q),
@@ -618,11 +646,32 @@ module gfh_merge
       .spill_route_o       (spill_route_q)
   );
 
+  // Work out the credit after each possible start here, beside the choice. In the output unit
+  // the start would be an early input, and synthesis would share one adder behind the choice.
+  typedef logic [MSG_BEATS_WIDTH-1:0] beats_t;
+
+  function automatic credit_t credit_after(msg_len_t len, logic last);
+    beats_t beats;
+    beats_t back;
+    beats = msg_beats(len);
+    back = last ? beats - 1'b1 : '0;
+    return credit_q + credit_t'(out_pop_i) + credit_t'(back) - credit_t'(beats);
+  endfunction
+
+  credit_t [3:0] start_credit;
+
+  assign start_credit[0] = credit_after(live_i.desc.len, live_i.last);
+  assign start_credit[1] = credit_after(hold_drain_i.desc.len, hold_drain_i.last);
+  assign start_credit[2] = credit_after(spill_beat.desc.len, spill_beat.last);
+  assign start_credit[3] = credit_after(replay_beat.desc.len, replay_beat.last);
+
   gfh_merge_output u_output (
       .clk_i            (clk_i),
       .rst_ni           (rst_ni),
       .join_i           (join_i),
       .start_i          (start),
+      .start_select_i   ({start_replay, start_spill, start_hold, start_live}),
+      .start_credit_i   (start_credit),
       .start_beat_i     (start_beat),
       .start_spec_i     (start_spec),
       .live_valid_i     (live_valid_i),
@@ -721,7 +770,7 @@ module gfh_merge
         spill_held_q <= '0;
       end else begin
         spill_held_q <= spill_held_q + 32'(lane_spill_first) -
-            32'((start == SEL_SPILL) || spill_discard) - (fe_retract ? spill_open_q : '0) -
+            32'(start_spill || spill_discard) - (fe_retract ? spill_open_q : '0) -
             32'(skip_take && spill_step && (spill_held_q > 32'(spill_discard)));
       end
       if (fe_take) begin
@@ -777,7 +826,7 @@ module gfh_merge
   assign lane_next_load = next_load || drain_lane_load;
 
   // Move next
-  assign next_step = (start != SEL_NONE) || skip_take;
+  assign next_step = start_live || start_hold || start_spill || start_replay || skip_take;
 
   gfh_merge_next u_next (
       .clk_i          (clk_i),
@@ -789,7 +838,7 @@ module gfh_merge
       .new_first_i    (new_first_q),
       .new_plus_i     (new_plus_q),
       .new_minus_i    (new_minus_q),
-      .jump_i         (record_take && jump),
+      .jump_i         (record_room && jump_now),
       .jump_value_i   (jump_value),
       .jump_plus_i    (jump_hi_plus),
       .jump_minus_i   (jump_hi_minus),
@@ -812,7 +861,7 @@ module gfh_merge
     if (live_to_lane && live_take && (mode_q == MODE_CUT_THROUGH)) begin
       mode_d = MODE_HOLDING;
     end
-    if ((start == SEL_LIVE) && (mode_q == MODE_HOLDING) && switch_ok) begin
+    if (start_live && (mode_q == MODE_HOLDING) && switch_ok) begin
       mode_d = MODE_CUT_THROUGH;
     end
     if (lane_to_spill) begin
@@ -924,6 +973,11 @@ module gfh_merge
 `endif
   `GFH_ASSERT(next_out_follows, next_out == (draining_q ? new_first_q : next_q))
   `GFH_ASSERT(output_at_next, (start != SEL_NONE) |-> (start_beat.desc.seq == next_q))
+  `GFH_ASSERT(record_take_offered, record_take == (record_valid && record_room))
+  `GFH_ASSERT(credit_fits_beats,
+              credit_fits(hold_drain_i.desc.len) == (credit_q >= credit_t'(msg_beats(hold_drain_i.desc.len))))
+  `GFH_ASSERT(jump_here, jump_now == jump)
+  `GFH_ASSERT(jump_without_candidate, jump |-> !live_cut && !hold_cand && !replay_cand)
   `GFH_ASSERT(
       only_open_frame_follows,
       bar_q |-> !record_take && !skip_take && ((start == SEL_NONE) || (start_spec && (start_beat.desc.source == bar_source_q) && (start_beat.desc.frame == bar_frame_q))))

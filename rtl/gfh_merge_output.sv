@@ -11,6 +11,10 @@ module gfh_merge_output
     input  logic                                 join_i,
     // Message start
     input  merge_source_e                        start_i,
+    // One-hot start: replay, spill, hold, live
+    input  logic          [                 3:0] start_select_i,
+    // Credit after each possible start, in the same order
+    input  logic          [3:0][OUT_CREDIT_WIDTH-1:0] start_credit_i,
     input  msg_beat_t                            start_beat_i,
     input  logic                                 start_spec_i,
     // Channel beats
@@ -94,7 +98,7 @@ module gfh_merge_output
   logic                                starting;
 
   assign chan_free = chan_q == SEL_NONE;
-  assign starting = start_i != SEL_NONE;
+  assign starting = start_select_i != '0;
   assign resolve_take = resolve_pending_q && chan_free && (credit_q != '0);
 
   // Select the channel beat
@@ -178,6 +182,20 @@ module gfh_merge_output
 
   assign record_out = resolve_take || record_take_i;
 
+  // Pick the credit of the start, worked out beside the choice
+  logic    [MSG_BEATS_WIDTH-1:0] reclaim_chan;
+  credit_t                       credit_idle;
+  credit_t                       credit_d;
+
+  assign reclaim_chan = (chan_beat_valid && chan_last) ? chan_left_q - 1'b1 : '0;
+  assign credit_idle = credit_q + credit_t'(out_pop_i) + credit_t'(reclaim_chan) -
+      credit_t'(record_out);
+  assign credit_d = ({OUT_CREDIT_WIDTH{start_select_i[0]}} & start_credit_i[0]) |
+      ({OUT_CREDIT_WIDTH{start_select_i[1]}} & start_credit_i[1]) |
+      ({OUT_CREDIT_WIDTH{start_select_i[2]}} & start_credit_i[2]) |
+      ({OUT_CREDIT_WIDTH{start_select_i[3]}} & start_credit_i[3]) |
+      ({OUT_CREDIT_WIDTH{start_select_i == '0}} & credit_idle);
+
   // Count credits and register
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -187,10 +205,7 @@ module gfh_merge_output
       credit_q     <= CreditFull;
       out_valid_q  <= 1'b0;
     end else begin
-      credit_q <= credit_q + credit_t'(out_pop_i) + credit_t'(reclaim) -
-          (starting ? credit_t'(msg_beats(
-          start_beat_i.desc.len
-      )) : '0) - credit_t'(record_out);
+      credit_q <= credit_d;
       out_valid_q <= record_out || beat_out;
       if (beat_out) begin
         chan_bytes_q <= (beat_bytes > msg_len_t'(MSG_KEEP_WIDTH)) ?
@@ -289,6 +304,10 @@ module gfh_merge_output
   `GFH_ASSERT(record_at_boundary, record_out |-> chan_free)
   `GFH_ASSERT(resolve_first, starting || record_take_i |-> !resolve_pending_q)
   `GFH_ASSERT(credit_bound, credit_q <= CreditFull)
+  `GFH_ASSERT(start_one_hot, $onehot0(start_select_i) && (starting == (start_i != SEL_NONE)))
+  `GFH_ASSERT(
+      credit_as_counted,
+      credit_d == credit_t'(credit_q + credit_t'(out_pop_i) + credit_t'(reclaim) - (starting ? credit_t'(msg_beats(start_beat_i.desc.len)) : '0) - credit_t'(record_out)))
   `GFH_ASSERT(channel_owner, chan_beat_valid |-> !starting)
   `GFH_ASSERT(start_is_first, starting |-> start_beat_i.first)
   `GFH_ASSERT_KNOWN(valid_known, {out_valid_o, bar_o, resolve_pending_o})

@@ -86,7 +86,7 @@ Synthesis figures are from the OpenROAD flow at the slow corner after synthesis.
 | gfh_top_u, reset release | `make synth` (`syn/reset.tcl`) | +1,168 ps slow, +29 ps fast | recovery and removal from each branch of the reset synchronizer, after gain buffering, on the same netlist |
 | gfh_seq | unit | -512.9 ps, -231.8 ps internal | 176,277 cells (gfh_seq with its compare and decision stages 68,017, gap table 108,260), 21,090 um2, after the split into compare and decision stages. The run before the split gave -560.8 ps and 166,433 cells. Every one of the ten worst paths runs from `next_i` through a 64-bit equality and the pick between the two readings of `next` into the gap table's edit, which takes about 840 ps of the period on its own. These figures predate the hold on a late step of `next`, after which the decision reads `next` only as the compare stage registered it, and `next_i` of the cycle only holds every port and cancels the cycle's writes at the flops. The unit run of that design (`make synth DESIGN_NAME=gfh_seq UNIT_FILES=...` with the nine gfh_seq files that the `seq_once` proof reads) stopped at its 1,800-second limit while Yosys was still optimizing, on a host under a load of about 30, so it has no figure yet |
 | gfh_seq_table | unit | +103.4 ps, +138.1 ps internal | 110,316 cells, 13,216 um2, after the split and the shorter edit paths. The same run on the table before gave -145.2 ps and 107,442 cells. The 128 full-width compares of the entries remain, because a query needs both bounds of its lowest hit in the cycle that finds it |
-| gfh_merge | unit | -595.0 ps, -355.5 ps internal | 35,119 cells, after the split and with `next_o` from one flop. The worst path runs from `hold_drain_i` through a 64-bit compare into the start choice and `credit_q`, and the hold load and step outputs are combinational from it. A variant that works out the credit of each possible start in parallel reached -479.6 ps but changed the length of one store unit test run for a reason not found, so it is not in |
+| gfh_merge | unit | -59.9 ps, +110.1 ps internal | 35,567 cells, 4,807 um2, 116 failing endpoints, all of them from input ports. The start is weighed against the records without the candidates, the loss jump is left out of the live, hold and replay starts, the room of a message is tested against its length, the steering takes the one-hot start, and the credit of each possible start is worked out in gfh_merge and only picked in the output unit (-595.0 ps and 35,119 cells before, -298.1 ps without the last two changes). The worst paths run from `hold_live_idle_i` through the frame event take and the drain's rejoin into the start, then into the step of `next` (its high-half neighbours and `next_o`) and out on `hold_step_o`, and a few end in the channel byte count. The unit files were the eight `rtl/gfh_merge*.sv` files. The length change of a store unit test run that an earlier credit variant showed came from the testbench, whose processes shared one random stream |
 | gfh_arb | unit, `make synth DESIGN_NAME=gfh_arb UNIT_FILES="rtl/gfh_arb_slots.sv rtl/gfh_arb_intake.sv rtl/gfh_arb_buffer.sv rtl/gfh_arb_claims.sv rtl/gfh_arb_release.sv rtl/gfh_arb_beats.sv rtl/gfh_arb_skew.sv rtl/gfh_arb_line.sv rtl/gfh_arb_replay.sv rtl/gfh_arb.sv"` | -529.8 ps raw, -379.0 ps after sizing, -248.7 ps internal | 132,744 cells, 53,381 um2, 128 macros, with every query from the port registers of its line and the learned session combinational. The worst paths run from `line_b_msg_valid_i` through line B's staged head, whose net also loaded the write data pins of eight entry RAM macros, and line B's wait into line A's next-entry pointer and query registers (the equal-stamp order). The run predates the later steps (the entry RAM written on every cycle with room, the intake's own choice of the staged head, the query registers loaded without the port choice, the learned session without the session compares and held to its share of the period, the other line's turn applied last, the pushed and queued waits judged apart), which were not yet measured |
 | gfh_rcv | unit, timing of its netlist only | -153.4 ps | 62,127 cells, 8,509 um2, with REQUESTS and RETRIES counted a cycle after a request is taken and with the retry order and the hold-back of parts covered by a request in flight. The flow stopped at its 1,800-second limit on a loaded machine after writing the netlist and before its own timing step, so the figure is from OpenSTA on that netlist at the slow RVT corner with the unit SDC. No path from `req_ready_i` is among the 400 worst. The worst run from `next_i` into the retry order offsets, which now take `next` from a register, and from the issue pipeline's held entry through the table's level start into the retry ages and the low ranges (-138 ps). The run before gave -61.7 ps and +128.6 ps internal with 53,427 cells, from `req_ready_i` into the top bits of the REQUESTS counter. The two runs were timed by different scripts and are not calibrated against each other |
 | gfh_dgram | unit | +90.2 ps | with the late first-beat mark; the worst internal path is +374 ps |
@@ -178,7 +178,7 @@ The tests that fail on the design as it stands are listed in `dv/known_failures.
 - The equal-stamp correction covers one cycle. A first message that waits behind earlier small messages in its decoder leaves later than that, and a line B beat one cycle late can still lose to a line A message with a later stamp taken in the same cycle. In `top_u.counter_first_copy_after_hold`, 1,951 to 1,955 come from line A although line B's frames were stamped 3 and 2 cycles earlier, with the first beats of both lines in one cycle.
 - Only one earlier session is remembered, so after a third session is adopted a late datagram of the first could start a change.
 - The block never sends a COMMIT riding on a message record; every commit is a record of its own, which the specification allows. The cover point of a riding commit is an ignore bin for that reason.
-- Timing at 600 MHz is not met after three rounds of restructuring; the synthesis table gives the best figure of each unit. gfh_seq misses by 513 ps because the decision needs `next` of its own cycle and the gap table applies the change in the cycle it arrives, gfh_merge by 595 ps from `hold_drain_i` into the start choice, gfh_arb by 379 ps after sizing on the equal-stamp order from line B into line A, and gfh_rcv by 62 ps into the REQUESTS counter. The arbiter's queries leave the port registers of each line, which costs a cycle of live latency (10 cycles worst against the target of 10). Its learned session stays combinational into gfh_rcv as a path kept between units, and its adoption valid (compared with `epoch_i`), its replay fill report and its replay drop event still leave combinational logic, while the answers of gfh_seq enter its line logic without a flop. Whole-block synthesis took 4,474 s against its 1,800-second budget in its last run, which predates this restructuring, and was not run again, because a fresh run did not fit in the memory of the machine while other work ran on it.
+- Timing at 600 MHz is not met after three rounds of restructuring; the synthesis table gives the best figure of each unit. gfh_seq misses by 513 ps because the decision needs `next` of its own cycle and the gap table applies the change in the cycle it arrives, gfh_merge by 60 ps (`make synth DESIGN_NAME=gfh_merge` with the merge files as `UNIT_FILES`) from `hold_live_idle_i` through the frame event take into the step of `next` and `hold_step_o`, gfh_arb by 215 ps after sizing on the equal-stamp order from line A into line B, and gfh_rcv by 62 ps into the REQUESTS counter. The arbiter's query and learn outputs still leave combinational logic. Whole-block synthesis took 4,474 s against its 1,800-second budget in its last run, which predates this restructuring, and was not run again, because a fresh run did not fit in the memory of the machine while other work ran on it.
 - `gfh_merge.sv` (about 950 lines, 360 of them logic statements and the rest ports, declarations and instance connections), `gfh_rcv.sv` (650 lines, about 300 of them instance connections) and `gfh_arb_line.sv` (669 lines, 100 of them ports) stay past the house size although each has been split into units of one job.
 - `.ci/run` took 1,918 s in its last clean run, over its half-hour aim. The mutants finish last, about 22 minutes after they start, and they wait about 10 minutes for the store testbench to build so that they can share its compiled objects.
 - Layout (`make pnr`) has run on two units only, gfh_out and gfh_rx, and the synthesized netlist of the whole block has not run a top-level test.
