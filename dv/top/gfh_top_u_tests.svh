@@ -1606,6 +1606,9 @@ task run();
     "cover_replay_fcs_checksum": test_cover_replay_fcs_checksum();
     "cover_server_3": test_cover_server_3();
     "random_live": test_random_live();
+    "short_300_live": test_short_300_live();
+    "short_20_live": test_short_20_live();
+    "short_300_replay": test_short_300_replay();
     default: check(1'b0, $sformatf("test %s exists", test_name));
   endcase
   end_test();
@@ -1616,3 +1619,4 @@ endtask
 `include "gfh_top_u_seq_tests.svh"
 `include "gfh_top_u_merge_tests.svh"
 `include "gfh_top_u_cover_tests.svh"
+`include "gfh_top_u_dgram_tests.svh"
