@@ -1609,6 +1609,9 @@ task run();
     "counter_replay_at_head": test_counter_replay_at_head();
     "counter_replay_never_fits": test_counter_replay_never_fits();
     "counter_first_copy_after_hold": test_counter_first_copy_after_hold();
+    "short_300_live": test_short_300_live();
+    "short_20_live": test_short_20_live();
+    "short_300_replay": test_short_300_replay();
     default: check(1'b0, $sformatf("test %s exists", test_name));
   endcase
   end_test();
@@ -1619,3 +1622,4 @@ endtask
 `include "gfh_top_u_seq_tests.svh"
 `include "gfh_top_u_merge_tests.svh"
 `include "gfh_top_u_cover_tests.svh"
+`include "gfh_top_u_dgram_tests.svh"
