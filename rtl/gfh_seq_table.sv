@@ -90,7 +90,9 @@ module gfh_seq_table
   logic                      step_merged;
   table_edit_t               edit;
   logic                      mark;
+  gap_index_t                edit_place;
   gap_index_t                mark_place;
+  logic                      edit_drops_mark;
   logic                      rewrites;
   logic                      mark_lost;
   seq_t                      operand_a;
@@ -218,28 +220,31 @@ module gfh_seq_table
 
   assign edits = core_change ? core_edits : step_edits;
 
-  // Find where the asked entry stands after the edit of the cycle
+  // Find where the asked entry stands after the edit of the cycle. A cancelled edit leaves
+  // every entry in place, and the cancel comes late, so it picks between the two places last.
   always_comb begin
-    mark_place = mark_index_i;
-    if (edit.remove && mark_index_i > edit.remove_index) mark_place = mark_index_i - 1'b1;
-    if (edit.insert && mark_index_i >= edit.insert_index) mark_place = mark_index_i + 1'b1;
+    edit_place = mark_index_i;
+    if (edit.remove && mark_index_i > edit.remove_index) edit_place = mark_index_i - 1'b1;
+    if (edit.insert && mark_index_i >= edit.insert_index) edit_place = mark_index_i + 1'b1;
   end
+
+  assign mark_place = core_cancel ? mark_index_i : edit_place;
 
   // Mark the asked entry whatever else the cycle edits, unless the edit drops it, rewrites it
   // whole, ages it afresh or tags it speculative. New bounds alone are taken into the offer.
   assign rewrites = edit.modify &&
       (!edit.modify_local || edit.modify_detected || edit.modify_speculative);
-  assign mark_lost = init_i || edit.clear_all ||
+  assign edit_drops_mark = edit.clear_all ||
       (edit.remove && mark_index_i == edit.remove_index) ||
-      (rewrites && edit.modify_index == mark_place) ||
-      (edit.set_count && count_t'(mark_place) >= edit.new_count);
-  // A cancelled edit leaves every entry in place, so the mark waits a cycle
-  assign mark = mark_valid_i && !mark_lost && !core_cancel;
+      (rewrites && edit.modify_index == edit_place) ||
+      (edit.set_count && count_t'(edit_place) >= edit.new_count);
+  assign mark_lost = init_i || (edit_drops_mark && !core_cancel);
+  assign mark = mark_valid_i && !mark_lost;
 
   always_comb begin
     mark_range_o.first = entry[mark_index_i].first;
     mark_range_o.last  = entry[mark_index_i].last;
-    if (edit.modify && edit.modify_index == mark_place) begin
+    if (!core_cancel && edit.modify && edit.modify_index == edit_place) begin
       if (edit.modify_first) mark_range_o.first = edit.modify_entry.first;
       if (edit.modify_last) mark_range_o.last = edit.modify_entry.last;
     end
