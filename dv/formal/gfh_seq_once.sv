@@ -94,9 +94,8 @@ module gfh_seq_once
   end
 
   // Neighbours: sequences stay clear of the top, replay is never speculative, a message asks about
-  // itself and the rest of its frame, a relist waits until it is taken, a line with an open
-  // frame sends only that frame's messages until it resolves the frame, and nothing comes before
-  // the first join
+  // itself and the rest of its frame, a relist waits until it is taken, and nothing comes
+  // before the first join
   always_comb begin
     if (!first_q) assume (watch_i == watch_q);
     for (int port = 0; port < 3; port++) begin
@@ -115,12 +114,6 @@ module gfh_seq_once
     if (relist_valid_i) assume (relist_i.first <= relist_i.last);
     if (u_seq.relist) assume (relist_i.last < u_seq.head_q);
     if (!joined_q && !init_valid_i) assume (query_valid_i == '0 && !u_seq.relist);
-    for (int line = 0; line < 2; line++) begin
-      if (u_seq.held_q[line] && u_seq.open_valid_q && u_seq.open_line_q == line[0] &&
-          u_seq.query_q[line].op inside {SEQ_OP_MESSAGE, SEQ_OP_HEARTBEAT}) begin
-        assume (u_seq.query_q[line].speculative);
-      end
-    end
     if (relist_wait_q) begin
       assume (relist_valid_i);
       assume (relist_i == relist_q);

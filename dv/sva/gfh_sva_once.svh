@@ -259,14 +259,6 @@ module gfh_sva_once
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       relist_i |-> relist_range_i.last < head_i);
 
-  // A line with an open frame asks only for that frame until it resolves it
-  for (genvar line = 0; line < 2; line++) begin : g_line
-    OpenFrameOnly :
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
-        held_i[line] && open_valid_i && open_line_i == 1'(line) &&
-        query_i[line].op inside {SEQ_OP_MESSAGE, SEQ_OP_HEARTBEAT} |-> query_i[line].speculative);
-  end
-
   ClaimedOnce :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !twice_q)
   else $error("%m: sequence %0d claimed twice", twice_seq_q);

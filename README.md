@@ -73,7 +73,7 @@ The proofs of `make formal`, at an 8-bit sequence with the formal sizes of the p
 | property | proof | units | result |
 |---|---|---|---|
 | 1, output order between recovery records | `merge_order` | gfh_merge | proved, k-induction at depth 12, 44 s |
-| 2, every accepted message delivered once or dropped as a copy | `seq_once` | gfh_seq | passes, k-induction at depth 6 |
+| 2, every accepted message delivered once or dropped as a copy | `seq_once` | gfh_seq | undecided, the induction step at depth 6 fails (listed known failure) |
 | 3, token bucket, tick period and requests in flight (R9, R14) | `rcv_bucket` | gfh_rcv, at the full sequence width | proved, 152 s |
 | 4, gap requested within GAP_WAIT + 16 cycles | `seq_request` | gfh_seq_offer, and gfh_seq with it | the offer bound of 4 quiet cycles proved, and on gfh_seq a due gap offered within 8 cycles whatever the table edits, checked for 11 cycles from reset |
 | 5, switch to cut-through | `merge_switch` | gfh_merge | proved, 9 s |
@@ -87,7 +87,7 @@ Synthesis figures are from the OpenROAD flow at the slow corner after synthesis.
 | gfh_seq | unit | -512.9 ps, -231.8 ps internal | 176,277 cells (gfh_seq with its compare and decision stages 68,017, gap table 108,260), 21,090 um2, after the split into compare and decision stages. The run before the split gave -560.8 ps and 166,433 cells. Every one of the ten worst paths runs from `next_i` through a 64-bit equality and the pick between the two readings of `next` into the gap table's edit, which takes about 840 ps of the period on its own. These figures predate the hold on a late step of `next`, after which the decision reads `next` only as the compare stage registered it, and `next_i` of the cycle only holds every port and cancels the cycle's writes at the flops. The unit run of that design (`make synth DESIGN_NAME=gfh_seq UNIT_FILES=...` with the nine gfh_seq files that the `seq_once` proof reads) stopped at its 1,800-second limit while Yosys was still optimizing, on a host under a load of about 30, so it has no figure yet |
 | gfh_seq_table | unit | +103.4 ps, +138.1 ps internal | 110,316 cells, 13,216 um2, after the split and the shorter edit paths. The same run on the table before gave -145.2 ps and 107,442 cells. The 128 full-width compares of the entries remain, because a query needs both bounds of its lowest hit in the cycle that finds it |
 | gfh_merge | unit | -59.9 ps, +110.1 ps internal | 35,567 cells, 4,807 um2, 116 failing endpoints, all of them from input ports. The start is weighed against the records without the candidates, the loss jump is left out of the live, hold and replay starts, the room of a message is tested against its length, the steering takes the one-hot start, and the credit of each possible start is worked out in gfh_merge and only picked in the output unit (-595.0 ps and 35,119 cells before, -298.1 ps without the last two changes). The worst paths run from `hold_live_idle_i` through the frame event take and the drain's rejoin into the start, then into the step of `next` (its high-half neighbours and `next_o`) and out on `hold_step_o`, and a few end in the channel byte count. The unit files were the eight `rtl/gfh_merge*.sv` files. The length change of a store unit test run that an earlier credit variant showed came from the testbench, whose processes shared one random stream |
-| gfh_arb | unit, `make synth DESIGN_NAME=gfh_arb UNIT_FILES="rtl/gfh_arb_slots.sv rtl/gfh_arb_intake.sv rtl/gfh_arb_buffer.sv rtl/gfh_arb_claims.sv rtl/gfh_arb_release.sv rtl/gfh_arb_beats.sv rtl/gfh_arb_skew.sv rtl/gfh_arb_line.sv rtl/gfh_arb_replay.sv rtl/gfh_arb.sv"` | -529.8 ps raw, -379.0 ps after sizing, -248.7 ps internal | 132,744 cells, 53,381 um2, 128 macros, with every query from the port registers of its line and the learned session combinational. The worst paths run from `line_b_msg_valid_i` through line B's staged head, whose net also loaded the write data pins of eight entry RAM macros, and line B's wait into line A's next-entry pointer and query registers (the equal-stamp order). The run predates the later steps (the entry RAM written on every cycle with room, the intake's own choice of the staged head, the query registers loaded without the port choice, the learned session without the session compares and held to its share of the period, the other line's turn applied last, the pushed and queued waits judged apart), which were not yet measured |
+| gfh_arb | unit, `make synth DESIGN_NAME=gfh_arb UNIT_FILES="rtl/gfh_arb_slots.sv rtl/gfh_arb_intake.sv rtl/gfh_arb_buffer.sv rtl/gfh_arb_claims.sv rtl/gfh_arb_release.sv rtl/gfh_arb_beats.sv rtl/gfh_arb_skew.sv rtl/gfh_arb_line.sv rtl/gfh_arb_replay.sv rtl/gfh_arb.sv"` | -478.9 ps raw, -116.8 ps after sizing | 134,453 cells, 53,534 um2, 128 macros, with every query from the port registers of its line and the learned session held to its share of the period. After sizing the worst paths run from `line_b_msg_valid_i` through line B's wait into line A's next-entry pointer (the equal-stamp order, 30 cells deep) and from line A's message input into line B's, and the learned session leaves 68 ps short of its share. The raw worst paths are the entry read address counters of the intake, which sizing repairs. The run of an earlier step of the same restructuring gave -379.0 ps after sizing, and the design before it -215.0 ps with the learn output registered |
 | gfh_rcv | unit, timing of its netlist only | -153.4 ps | 62,127 cells, 8,509 um2, with REQUESTS and RETRIES counted a cycle after a request is taken and with the retry order and the hold-back of parts covered by a request in flight. The flow stopped at its 1,800-second limit on a loaded machine after writing the netlist and before its own timing step, so the figure is from OpenSTA on that netlist at the slow RVT corner with the unit SDC. No path from `req_ready_i` is among the 400 worst. The worst run from `next_i` into the retry order offsets, which now take `next` from a register, and from the issue pipeline's held entry through the table's level start into the retry ages and the low ranges (-138 ps). The run before gave -61.7 ps and +128.6 ps internal with 53,427 cells, from `req_ready_i` into the top bits of the REQUESTS counter. The two runs were timed by different scripts and are not calibrated against each other |
 | gfh_dgram | unit | +90.2 ps | with the late first-beat mark; the worst internal path is +374 ps |
 | gfh_rply_t | unit | +325 ps | with gfh_dgram and the shared release, before the late first-beat mark |
@@ -145,7 +145,7 @@ The target runs the flow to its final report, then `syn/signoff.tcl` on the rout
 
 Slack is the worst slack over every timed path of the unit, ports included, after extraction. Cells leave out fillers, decaps and tap cells. Area is the standard cell and macro area, and utilization is that area over the core area. Run time is the flow's own elapsed time summed over its steps. Both runs shared the host with several other jobs (a load average of 20 to 40 on 8 cores), so their run times say little about the design. Detailed routing took 71 minutes of the gfh_out run and 23 minutes of the gfh_rx run, and pin access took about 4 to 6.5 minutes each time global and detailed routing started.
 
-The other units that meet 600 MHz in unit synthesis have not been laid out yet. A first run of gfh_csr was stopped in global routing, where it had 25,382 placed instances (tap cells included) and the flow's estimate gave +272.8 ps of setup slack with no setup or hold violation. The runs are:
+The other units that meet 600 MHz in unit synthesis have not been laid out yet. gfh_csr was tried twice and missed both times. The first run was stopped in global routing, where it had 25,382 placed instances (tap cells included) and the flow's estimate gave +272.8 ps of setup slack with no setup or hold violation. The second ran past the 7,200-second limit of `make pnr` in detailed routing, on a host under a load average of 10 to 35, so it gives no signed-off figure. It is left at that, with its best figure the placement estimate above. The runs are:
 
 | unit | run |
 |---|---|
@@ -155,15 +155,15 @@ The other units that meet 600 MHz in unit synthesis have not been laid out yet. 
 | gfh_dgram | `make pnr DESIGN_NAME=gfh_dgram UNIT_FILES="rtl/gfh_dgram_parse.sv rtl/gfh_dgram.sv"` |
 | gfh_rply_t | `make pnr DESIGN_NAME=gfh_rply_t UNIT_FILES="rtl/gfh_dgram_parse.sv rtl/gfh_dgram.sv rtl/gfh_rply_release.sv rtl/gfh_rply_t_rx.sv rtl/gfh_rply_t.sv"` |
 | gfh_spill with gfh_axi | `make pnr DESIGN_NAME=gfh_spill UNIT_FILES="rtl/gfh_axi.sv rtl/gfh_spill_entry.sv rtl/gfh_spill_front.sv rtl/gfh_spill_pack.sv rtl/gfh_spill_span.sv rtl/gfh_spill_read.sv rtl/gfh_spill_unpack.sv rtl/gfh_spill_write.sv rtl/gfh_spill.sv"` |
-| gfh_hold | `make pnr DESIGN_NAME=gfh_hold UNIT_FILES="rtl/gfh_hold_banks.sv rtl/gfh_hold_discard.sv rtl/gfh_hold_drain.sv rtl/gfh_hold_free.sv rtl/gfh_hold_write.sv rtl/gfh_hold.sv"` |
+| gfh_hold, reduced | `make pnr DESIGN_NAME=gfh_hold UNIT_DEFINES="-D GFH_HOLD_REDUCED" UNIT_FILES="rtl/gfh_hold_banks.sv rtl/gfh_hold_discard.sv rtl/gfh_hold_drain.sv rtl/gfh_hold_free.sv rtl/gfh_hold_write.sv rtl/gfh_hold.sv"` |
 
-gfh_hold carries 64 macros at full size (8 of `fakeram7_256x256` and 56 of `fakeregfile_128x64`). The package gives `HOLD_WINDOW` and `HOLD_CELLS` reduced values only under `GFH_FORMAL`, so a layout of gfh_hold at reduced sizes would first need those two parameters to be settable on their own.
+gfh_hold carries 64 macros at full size (8 of `fakeram7_256x256` and 56 of `fakeregfile_128x64`). For its layout you set a reduced hold of 256 sequences and 256 cells with `UNIT_DEFINES="-D GFH_HOLD_REDUCED"`, which leaves 14 macros (8 of `fakeram7_64x256` and 6 of `fakeregfile_128x64`). That layout has not been run.
 
 ## Known issues
 
 The tests that fail on the design as it stands are listed in `dv/known_failures.txt` with their reasons. In `top_u.random_live.10`, `top_t.random_all.7` and `top_t.random_all.9` the block delivers line B's copies of messages whose line A copies came first in frames that passed, and counts line A's copies as DUPLICATES, so line A reads 26, 10 and 2 above the counter model. In `top_u.random.3` the gap table fills during the catch-up and the replay and line B counters then differ from the model, as the list below gives.
 
-- The claim-once proof of property 2 (`make formal`, on gfh_seq) passes only with `next` moved as the merge moves it, and one of those rules is a timing bound: a retract must reach the sequencer within 4 cycles of the failure, before the gap table trims below `next` again. Every top-level run keeps it (3 cycles), and `NextBack` in `gfh_sva_once` checks it, but the merge does not bound the delay by design, since it takes the frame event only once its lanes are quiet. The failing proof of property 4 is listed in `dv/known_failures.txt`.
+- The claim-once proof of property 2 (`make formal`, on gfh_seq) is undecided. It closed by k-induction at depth 6 only with a rule that a line with the open frame asks only speculatively or to resolve the frame, and the block breaks that rule: a line with the open frame also asks about non-speculative fills below the head, in eleven top-level runs of both builds. Without the rule the induction step fails on the invariant that a claim lies below the head to which the open frame returns. The proof also needs a retract to reach the sequencer within 4 cycles of the failure, before the gap table trims below `next` again. Every top-level run keeps that bound (3 cycles) and `NextBack` in `gfh_sva_once` checks it, but nothing in the merge bounds the delay.
 - The gap request check of property 4 on gfh_seq is a bounded check of 11 cycles from reset, not a proof for every state. Its k-induction fails from states that no run reaches, such as the middle of a relist, as for property 2. It leaves out joins and failed frames, whose waits the concurrent checker of the offer still reports at the end of every top-level run.
 - The first copy by stamp does not always win while the block catches up. In `top_u.random_live.10`, with the output waiting for recovery at 1,147, line A's copies of 1,349 to 1,351, 1,365 to 1,368, 1,373 to 1,376, 1,381 to 1,384, 1,389 to 1,392, 1,397 to 1,400 and 1,405 to 1,407 came about 200 cycles before line B's, in frames that passed, behind line A's message held beyond the gap at 1,330. Line B's copies were delivered, and line A's were counted as duplicates between cycles 47,172 and 47,871, up to 1,000 cycles after they arrived and mostly just after line A's frame of 1,408 ended, which is line A DUPLICATES 117 against the model's 91. In `top_t.random_all.7` line A's frame of 1,904 to 1,913 lost the same way to line B's copies 900 cycles later, after line A had waited for line B to fill the range of its failed frame at 1,893, and in `top_t.random_all.9` line A's 3,063 and 3,064 lost to line B's 250 cycles later. The output and its bytes are correct.
 - In the build U random test on seed 2 (datagram 751, line B one cycle ahead), the output took sequences 751 to 754 and 759 to 761 from line B and 755 to 758 from line A, although every copy at or above the lowest claim of an open frame should wait for it. The output stays in order and the counter bound absorbs it, so no check fails.
@@ -178,10 +178,13 @@ The tests that fail on the design as it stands are listed in `dv/known_failures.
 - The equal-stamp correction covers one cycle. A first message that waits behind earlier small messages in its decoder leaves later than that, and a line B beat one cycle late can still lose to a line A message with a later stamp taken in the same cycle. In `top_u.counter_first_copy_after_hold`, 1,951 to 1,955 come from line A although line B's frames were stamped 3 and 2 cycles earlier, with the first beats of both lines in one cycle.
 - Only one earlier session is remembered, so after a third session is adopted a late datagram of the first could start a change.
 - The block never sends a COMMIT riding on a message record; every commit is a record of its own, which the specification allows. The cover point of a riding commit is an ignore bin for that reason.
-- Timing at 600 MHz is not met after three rounds of restructuring; the synthesis table gives the best figure of each unit. gfh_seq misses by 513 ps because the decision needs `next` of its own cycle and the gap table applies the change in the cycle it arrives, gfh_merge by 60 ps (`make synth DESIGN_NAME=gfh_merge` with the merge files as `UNIT_FILES`) from `hold_live_idle_i` through the frame event take into the step of `next` and `hold_step_o`, gfh_arb by 215 ps after sizing on the equal-stamp order from line A into line B, and gfh_rcv by 62 ps into the REQUESTS counter. The arbiter's query and learn outputs still leave combinational logic. Whole-block synthesis took 4,474 s against its 1,800-second budget in its last run, which predates this restructuring, and was not run again, because a fresh run did not fit in the memory of the machine while other work ran on it.
+- gfh_dgram takes at most one message a cycle and queues the messages it has parsed in eight places, while a line beat can hold up to three one-byte messages. A datagram of many messages shorter than about 6 bytes therefore overflows the queue and fails as a framing error on both lines, although it passed its checks. `top_u.short_20_live` (frames of 20 one-byte messages, 40 cycles apart) and `top_u.short_300_live` (one frame of 300) end in a RETRACT of the good frame, and `top_u.short_300_replay` in LOSS of 33 to 332 while both servers answer, because the replay decoder overflows the same way. The specification sets no limit on messages per datagram, so this is a fault. A fix needs a message queue of about 512 places and a beat buffer of 256 to 512 beats behind RAM wrappers, more than two datagram records, and the stamp carried with a message that waits in the queue. In a copy with a queue of 256 and a buffer of 256 beats, `short_20_live` and `short_300_replay` passed and `short_300_live` then ran out of datagram records.
+- By a reading of gfh_merge_record, the list of spill-loss runs is cleared only by a join or a leave. A run left over at the rejoin after a session change stays until `next` of the new session reaches its first sequence, and if that sequence is then missing while later messages wait, it is stepped over as LOSS rather than recovered. No test reaches it.
+- gfh_merge still takes `live_i` and `hold_drain_i` straight into its start choice and drives `hold_step_o`, `hold_load_o`, `hold_drain_ready_o`, `frame_ready_o` and `live_ready_o` from logic, and the timing section of the specification does not list these paths.
+- Timing at 600 MHz is not met after four rounds of restructuring, and the synthesis table gives the best figure of each unit. gfh_seq missed by 513 ps while its decision needed `next` of its own cycle. Its decision now reads `next` only as the compare stage registered it, and `next_i` of the cycle only holds the ports and cancels the cycle's writes at the flops, and no unit run of that design has finished yet. gfh_merge misses by 60 ps from `hold_live_idle_i` through the frame event take into the step of `next`, with every internal path met, gfh_arb by 117 ps after sizing on the equal-stamp order between the lines, and gfh_rcv by 153 ps (timing of its netlist only) from `next_i` into the retry order offsets and from the issue pipeline's held entry into the table's retry ages. Registering the arbiter's queries cost a cycle of live latency, which is now 10 cycles worst against the target of 10. The arbiter's learned session stays combinational into gfh_rcv as a path kept between units, listed with its split of the period in the timing section of the specification, and its adoption valid, replay fill report and replay drop event still leave logic. A fresh whole-block `make synth` was stopped at the 7,000-second limit it was given, in technology mapping, on a host under a load average of 10 to 35, so the whole-block figures in the synthesis table are still those of the last finished run, which predates these changes.
 - `gfh_merge.sv` (about 950 lines, 360 of them logic statements and the rest ports, declarations and instance connections), `gfh_rcv.sv` (650 lines, about 300 of them instance connections) and `gfh_arb_line.sv` (669 lines, 100 of them ports) stay past the house size although each has been split into units of one job.
 - `.ci/run` took 1,918 s in its last clean run, over its half-hour aim. The mutants finish last, about 22 minutes after they start, and they wait about 10 minutes for the store testbench to build so that they can share its compiled objects.
-- Layout (`make pnr`) has run on two units only, gfh_out and gfh_rx, and the synthesized netlist of the whole block has not run a top-level test.
+- Layout (`make pnr`) has passed on two units only, gfh_out and gfh_rx, and gfh_csr missed twice (see Layout). The units that miss 600 MHz in synthesis (gfh_seq, gfh_merge, gfh_arb, gfh_rcv) have not been laid out. `make gate_top` is built and checked on unit netlists, but no whole-block netlist of the current RTL exists yet, so the gate-level top-level test has not run.
 
 ## Running the checks
 
