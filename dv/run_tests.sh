@@ -46,14 +46,22 @@ known() {
   grep -qE "^$1([[:space:]]|$)" dv/known_failures.txt 2>/dev/null
 }
 
+# Tests that simulate longest, started first and given a longer wall-clock limit
+long=" catchup r4_double_loss_catchup random_reset random_all r3_low_rate_switchover random "
+
 # Run one test and record its verdict
 run() {
   local id=$1 sim=$2
   shift 2
   local log="$build/$id.log"
+  local name=${id#*.}
+  local limit=${TEST_TIMEOUT:-600}
+  # Give the long runs three times the wall-clock limit, since a loaded host can take past ten
+  # minutes to simulate their million cycles. The cycle watchdog of each test still bounds them.
+  [[ "$long" == *" ${name%.*} "* ]] && limit=$((3 * limit))
   if [ ! -x "$sim" ]; then
     echo "no-build" >"$build/$id.result"
-  elif timeout "${TEST_TIMEOUT:-600}" "$sim" +verilator+rand+reset+2 \
+  elif timeout "$limit" "$sim" +verilator+rand+reset+2 \
     "+verilator+coverage+file+$coverage/$id.dat" "$@" >"$log" 2>&1 \
     && ! grep -qE '^%(Error|Fatal)|[1-9][0-9]* failed' "$log" \
     && grep -qE ' [0-9]+ passed, 0 failed' "$log"; then
@@ -94,7 +102,6 @@ done
 
 # Run every top-level test once its testbench is built. The longest runs start first, so
 # that none of them is left to run alone at the end.
-long=" catchup r4_double_loss_catchup random_reset random_all r3_low_rate_switchover random "
 for pid in "${top_builds[@]}"; do wait "$pid" 2>/dev/null; done
 first=()
 later=()
