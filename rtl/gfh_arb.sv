@@ -123,7 +123,14 @@ module gfh_arb
   logic          [Lines-1:0]                       line_frame_ready;
   logic          [Lines-1:0]                       good_frame;
   logic          [Lines-1:0]                       line_wait;
-  logic          [Lines-1:0][                11:0] wait_stamp;
+  stamp_t        [Lines-1:0]                       wait_stamp;
+  seq_half_t     [Lines-1:0]                       wait_seq;
+  // Only line A's open frame holds the other line's first beats
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic          [Lines-1:0]                       line_open;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic          [Lines-1:0]                       start;
+  stamp_t        [Lines-1:0]                       start_stamp;
   seq_t          [Lines-1:0]                       progress;
   logic          [Lines-1:0]                       claim_sample;
   logic          [Lines-1:0]                       copy_sample;
@@ -269,6 +276,15 @@ module gfh_arb
 
   // Lines
 
+  // First beats that may reach the tracker before the other line's entry of the same cycle
+  // Line A takes line B's late first beats, which carry the stamp of the previous cycle. Line B
+  // takes line A's first beats while line A has a frame open, since line A may hold them for its
+  // resolution and equal stamps go to line A.
+  assign start[0] = msg_valid[1] && msg[1].first && msg_late_i[1];
+  assign start[1] = msg_valid[0] && msg[0].first && line_open[0];
+  assign start_stamp[0] = stamp_previous_q;
+  assign start_stamp[1] = msg_late_i[0] ? stamp_previous_q : stamp_q;
+
   for (genvar line = 0; line < Lines; line++) begin : g_line
     gfh_arb_line #(
         .SOURCE(line == 0 ? SRC_LINE_A : SRC_LINE_B)
@@ -296,10 +312,16 @@ module gfh_arb
         .other_up_i          (up_q[1-line]),
         .other_progress_i    (progress[1-line]),
         .other_wait_i        (line_wait[1-line]),
-        .other_stamp_i       (wait_stamp[1-line]),
-        .other_late_i        (line == 1 && line_a_late_next_i),
+        .other_wait_stamp_i  (wait_stamp[1-line]),
+        .other_wait_seq_i    (wait_seq[1-line]),
         .wait_o              (line_wait[line]),
         .wait_stamp_o        (wait_stamp[line]),
+        .wait_seq_o          (wait_seq[line]),
+        .open_o              (line_open[line]),
+        .other_start_i       (start[line]),
+        .other_start_stamp_i (start_stamp[line]),
+        .other_start_seq_i   (msg[1-line].desc.seq[SEQ_HALF-1:0]),
+        .other_late_i        (line == 1 && line_a_late_next_i),
         .report_judged_o     (report_judged[line]),
         .report_valid_o      (report_valid[line]),
         .report_o            (report[line]),

@@ -44,6 +44,9 @@ module gfh_arb_buffer
     input  logic        queue_full_i,
     output logic        queue_push_o,
     output line_entry_t intake_o,
+    output logic        intake_valid_o,
+    output logic        intake_take_o,
+    output logic        backlog_o,
     output entry_id_t   intake_next_id_o,
     input  logic        skip_start_i,
     input  frame_slot_t skip_slot_i,
@@ -150,6 +153,7 @@ module gfh_arb_buffer
   /* verilator lint_on UNUSEDSIGNAL */
   entry_ptr_t        entries_used;
   logic              intake_valid;
+  logic              intake_stored;
   line_entry_t       intake;
 
   assign beats_used = write_ptr_q - free_ptr_q;
@@ -350,6 +354,8 @@ module gfh_arb_buffer
       .queue_full_i    (queue_full_i),
       .queue_push_o    (queue_push_o),
       .intake_valid_o  (intake_valid),
+      .intake_stored_o (intake_stored),
+      .intake_take_o   (intake_take_o),
       .intake_o        (intake),
       .intake_next_id_o(intake_next_id_o),
       .skip_start_i    (skip_start_i),
@@ -364,8 +370,12 @@ module gfh_arb_buffer
       .end_time_o      (end_time_o)
   );
 
-  assign intake_o     = intake;
-  assign good_frame_o = done_valid_i && done_i.ok;
+  assign intake_o       = intake;
+  assign intake_valid_o = intake_valid;
+  assign good_frame_o   = done_valid_i && done_i.ok;
+
+  // Count entries behind the intake, in the entry buffer or staged
+  assign backlog_o = entries_used != '0 || stage_count_q > (intake_stored ? 3'd0 : 3'd1);
 
   // Free up to the oldest holder
   always_comb begin

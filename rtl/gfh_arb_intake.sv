@@ -43,6 +43,8 @@ module gfh_arb_intake
     input  logic        queue_full_i,
     output logic        queue_push_o,
     output logic        intake_valid_o,
+    output logic        intake_stored_o,
+    output logic        intake_take_o,
     output line_entry_t intake_o,
     output entry_id_t   intake_next_id_o,
     input  logic        skip_start_i,
@@ -215,6 +217,8 @@ module gfh_arb_intake
 
   assign queue_push_o = queue_push;
   assign intake_valid_o = intake_valid;
+  assign intake_stored_o = entry_rdata_valid_q;
+  assign intake_take_o = intake_take;
   assign intake_o = intake;
   assign intake_next_id_o = intake_next_id_q;
 

@@ -3,7 +3,6 @@
 module gfh_arb_line
   import gfh_pkg::*;
 #(
-    parameter int unsigned WaitStampWidth = 12,
     parameter source_e     SOURCE         = SRC_LINE_A,
     parameter int unsigned HIGH_WATER     = 896,
     parameter int unsigned MESSAGE_ROOM   = 128
@@ -43,11 +42,19 @@ module gfh_arb_line
     input logic other_up_i,
     input seq_t other_progress_i,
 
-    // Entries held back by a frame
-    input  logic                      other_wait_i,
-    input  logic [WaitStampWidth-1:0] other_stamp_i,
-    output logic                      wait_o,
-    output logic [WaitStampWidth-1:0] wait_stamp_o,
+    // Oldest entry of the other line that was not presented last cycle
+    input  logic      other_wait_i,
+    input  stamp_t    other_wait_stamp_i,
+    input  seq_half_t other_wait_seq_i,
+    output logic      wait_o,
+    output stamp_t    wait_stamp_o,
+    output seq_half_t wait_seq_o,
+    output logic      open_o,
+
+    // First beat of the other line arriving now that may reach the tracker before this line
+    input logic      other_start_i,
+    input stamp_t    other_start_stamp_i,
+    input seq_half_t other_start_seq_i,
 
     // First beat of the other line due next cycle with the stamp of this one
     input logic other_late_i,
@@ -111,11 +118,12 @@ module gfh_arb_line
   typedef logic [BeatPtrWidth-1:0] beat_ptr_t;
   typedef logic [2:0] ring_t;
 
-  // Queued entry and its epoch
+  // Queued entry, its epoch and the stamp that orders it against the other line
   typedef struct packed {
     line_entry_t entry;
     epoch_t      epoch;
     logic        dead;
+    stamp_t      order;
   } queued_t;
 
   // Classification port operation
@@ -160,6 +168,9 @@ module gfh_arb_line
   frame_id_t                     head_frame;
   entry_id_t                     head_end_id;
   line_entry_t                   intake;
+  logic                          intake_valid;
+  logic                          intake_take;
+  logic                          backlog;
   entry_id_t                     intake_next_id;
   logic                          written;
   beat_addr_t                    written_addr;
@@ -167,6 +178,11 @@ module gfh_arb_line
   beat_addr_t                    write_addr;
   beat_ptr_t                     beats_used;
   logic                          high_water;
+
+  // Stamp of the first message of the datagram being pushed
+  logic                          datagram_fresh_q;
+  stamp_t                        datagram_stamp_q;
+  stamp_t                        push_order;
 
   // Classification queue
   queued_t                       queue_q            [QueueDepth];
@@ -183,6 +199,7 @@ module gfh_arb_line
   assign queue_push_entry.entry = intake;
   assign queue_push_entry.epoch = epoch_i;
   assign queue_push_entry.dead = 1'b0;
+  assign queue_push_entry.order = push_order;
 
   gfh_arb_buffer #(
       .SOURCE      (SOURCE),
@@ -212,6 +229,9 @@ module gfh_arb_line
       .queue_full_i     (queue_full),
       .queue_push_o     (queue_push),
       .intake_o         (intake),
+      .intake_valid_o   (intake_valid),
+      .intake_take_o    (intake_take),
+      .backlog_o        (backlog),
       .intake_next_id_o (intake_next_id),
       .skip_start_i     (skip_start),
       .skip_slot_i      (skip_start_slot),
@@ -252,6 +272,25 @@ module gfh_arb_line
       .overflow_o       (overflow_o)
   );
 
+  // Order the messages of a datagram by the stamp of its first message
+  // A frame that claims first holds the other line's later copies of its range until it
+  // resolves, so the whole datagram goes to the line whose first message came first. Its later
+  // messages keep that order even when they reach the tracker after the frame has resolved.
+  assign push_order = intake.kind == ENTRY_MESSAGE && !datagram_fresh_q ? datagram_stamp_q :
+      intake.stamp;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      datagram_fresh_q <= 1'b1;
+      datagram_stamp_q <= '0;
+    end else if (intake_take && intake.kind == ENTRY_DATA) begin
+      datagram_fresh_q <= 1'b1;
+    end else if (queue_push && intake.kind == ENTRY_MESSAGE && datagram_fresh_q) begin
+      datagram_fresh_q <= 1'b0;
+      datagram_stamp_q <= intake.stamp;
+    end
+  end
+
   // Classification
 
   port_e                            port_q;
@@ -287,9 +326,15 @@ module gfh_arb_line
   logic                             present_ready;
   ring_t                            queue_next_stay;
   ring_t                            queue_next_step;
-  logic                             held_back;
+  logic                             yield_push;
+  logic                             yield_queued;
   logic                             yield_turn;
-  logic        [WaitStampWidth-1:0] stamp_gap;
+  logic                             candidate_live;
+  logic                             candidate_behind;
+  logic                             wait_d;
+  logic                             wait_q;
+  stamp_t                           wait_stamp_q;
+  seq_half_t                        wait_seq_q;
   logic                             head_droppable;
   ring_t                            queue_next_after;
   logic        [               1:0] in_flight;
@@ -340,27 +385,49 @@ module gfh_arb_line
       2'(port_q == PORT_ENTRY && !rewind);
   assign claims_pending = claim_count + 3'(in_flight);
 
+  // Only the fields that mark an entry dead are read
+  /* verilator lint_off UNUSEDSIGNAL */
   function automatic logic entry_dead(queued_t candidate);
     return candidate.dead || candidate.epoch != epoch_i ||
         (slot_resolved[candidate.entry.slot] && !slot_ok[candidate.entry.slot]);
   endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
 
   function automatic logic frame_holds(frame_slot_t slot);
     return resolve_due || (open_valid_q && open_slot_q != slot);
   endfunction
 
+  // An entry is later than a copy of the other line if its order is later, or equal on line B,
+  // and its sequence is not below that copy. A lower sequence is a fill or a copy of what the
+  // other line has already classified, so it passes, as the fills of a gap beneath a held
+  // message must.
+  function automatic logic after_other(stamp_t own_stamp, seq_half_t own_seq, stamp_t stamp,
+                                       seq_half_t seq);
+    stamp_t    stamp_distance;
+    seq_half_t seq_distance;
+    stamp_distance = own_stamp - stamp;
+    seq_distance   = own_seq - seq;
+    return !stamp_distance[STAMP_WIDTH-1] && (stamp_distance != '0 || SOURCE == SRC_LINE_B) &&
+        !seq_distance[SEQ_HALF-1];
+  endfunction
+
+  // Yield to an earlier copy of the other line, unless the entry belongs to the open frame
+  // The other line's copies at or above the open frame's lowest claim wait for it anyway, and
+  // waiting here as well would hold both.
+  function automatic logic yields(frame_slot_t slot, stamp_t stamp, seq_half_t seq);
+    return !(open_valid_q && open_slot_q == slot) &&
+        ((other_wait_i && after_other(stamp, seq, other_wait_stamp_i, other_wait_seq_i)) ||
+         (other_start_i && after_other(stamp, seq, other_start_stamp_i, other_start_seq_i)));
+  endfunction
+
   assign present_droppable = entry_dead(present_entry);
-  // A copy never overtakes an earlier one of the other line that waits only for its own frame
-  // to resolve. Equal stamps go to line A.
-  // Judge the pushed and the queued entry apart and choose last, since the push arrives late.
-  assign held_back = present_from_push ?
-      queue_push && !entry_dead(queue_push_entry) && frame_holds(intake.slot) :
-      !entry_dead(queue_present) && frame_holds(queue_present.entry.slot);
-  assign wait_o = held_back;
-  assign wait_stamp_o = present_entry.entry.stamp[WaitStampWidth-1:0];
-  assign stamp_gap = present_entry.entry.stamp[WaitStampWidth-1:0] - other_stamp_i;
-  assign yield_turn = other_wait_i && (stamp_gap == '0 ? SOURCE == SRC_LINE_B :
-      !stamp_gap[WaitStampWidth-1]);
+
+  // Judge the pushed and the queued entry apart and choose last, since the push arrives late
+  assign yield_push = yields(intake.slot, push_order, intake.seq[SEQ_HALF-1:0]);
+  assign yield_queued = yields(
+      queue_present.entry.slot, queue_present.order, queue_present.entry.seq[SEQ_HALF-1:0]
+  );
+  assign yield_turn = present_from_push ? yield_push : yield_queued;
 
   // An entry arriving now waits a cycle when the other line warns of a first beat stamped with
   // this cycle, so both reach the tracker together and line A goes first.
@@ -370,8 +437,38 @@ module gfh_arb_line
       !(port_q == PORT_ENTRY && !rewind && port_entry_q.entry.slot != present_entry.entry.slot) &&
       !(answer_entry && shadow_entry_q.entry.slot != present_entry.entry.slot) &&
       claims_pending < 3'(ClaimDepth);
-  // Apply the turn of the other line last, since its wait arrives late
   assign present_ready = present_free && !yield_turn;
+
+  // Show the other line the oldest entry still to be presented, from a register
+  // The order is that of the entry left waiting, or of the one presented now while more follow,
+  // which is a bound below theirs. Both lines then decide from registers and from the raw first
+  // beats of their decoders, and no path runs from one line's intake into the other's choice. A
+  // marker that waits for its session verdict is not shown, since the other line may have to
+  // finish the old session first.
+  assign candidate_live = present_valid && !present_droppable;
+  assign candidate_behind = (!present_from_push && (queue_tail_q - queue_next_after > 3'd1 ||
+      intake_valid)) || backlog;
+  assign wait_d = candidate_live ? !present_ready || candidate_behind :
+      backlog && (!intake_valid || intake_take);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wait_q       <= 1'b0;
+      wait_stamp_q <= '0;
+      wait_seq_q   <= '0;
+    end else begin
+      wait_q <= wait_d;
+      if (candidate_live) begin
+        wait_stamp_q <= present_entry.order;
+        wait_seq_q   <= present_entry.entry.seq[SEQ_HALF-1:0];
+      end
+    end
+  end
+
+  assign wait_o       = wait_q;
+  assign wait_stamp_o = wait_stamp_q;
+  assign wait_seq_o   = wait_seq_q;
+  assign open_o       = open_valid_q;
 
   // The queue head is dropped only while nothing of the line is in flight
   assign head_droppable = queue_count != '0 && queue_next_q == queue_head_q &&
@@ -662,8 +759,8 @@ module gfh_arb_line
   `GFH_ASSERT_HANDSHAKE(frame_handshake, frame_valid_o, frame_ready_i, frame_o)
   `GFH_ASSERT_KNOWN(query_known, query_valid_o)
   `GFH_ASSERT(entry_when_ready, (port_d == PORT_ENTRY) == present_ready)
-  `GFH_ASSERT(held_back_of_present,
-              held_back == (present_valid && !present_droppable &&
-                            frame_holds(present_entry.entry.slot)))
+  `GFH_ASSERT(wait_shown_when_held,
+              present_valid && !present_droppable && frame_holds(present_entry.entry.slot) |=>
+              wait_q)
 
 endmodule

@@ -483,6 +483,7 @@ module tb_gfh_arb;
   // Merge stand-in: take the streams, follow speculation and record what was delivered
 
   int        delivered         [u64];
+  source_e   delivered_from    [u64];
   u64        pending           [  $];
   bit        owner_valid;
   source_e   owner_source;
@@ -574,6 +575,7 @@ module tb_gfh_arb;
         end
         if (message_desc.seq != last_live_seq + 1) order_broken = 1'b1;
         last_live_seq = message_desc.seq;
+        delivered_from[message_desc.seq] = message_desc.source;
         if (message_desc.flags.speculative) pending.push_back(message_desc.seq);
         else deliver(message_desc.seq);
       end
@@ -731,6 +733,7 @@ module tb_gfh_arb;
     length_of.delete();
     expected.delete();
     delivered.delete();
+    delivered_from.delete();
     pending.delete();
     for (int line = 0; line < 2; line++) begin
       beat_at[line].delete();
@@ -939,6 +942,31 @@ module tb_gfh_arb;
     check(gap_count() == 0, $sformatf("%s: no gap left", name));
   endtask
 
+  // Both lines carry every datagram, the output takes a quarter of the cycles, so the claim
+  // queues fill and each line waits in turn. The earlier line's copy of every message wins, line A
+  // on equal stamps.
+  task automatic test_first_copy(int skew);
+    string   name = $sformatf("first copy under back-pressure, skew %0d", skew);
+    source_e winner = skew < 0 ? SRC_LINE_B : SRC_LINE_A;
+    int      lost = 0;
+    u64      first_lost = 0;
+    clear_test();
+    skew_b = skew;
+    ready_pct = 25;
+    start_test();
+    add_datagrams(30, 2, 10, 8, 120);
+    run_traffic(name);
+    check_delivery(name);
+    foreach (delivered_from[seq]) begin
+      if (delivered_from[seq] != winner) begin
+        if (lost == 0) first_lost = seq;
+        lost++;
+      end
+    end
+    check(lost == 0, $sformatf("%s: %0d messages came from the later line, the first %0d", name,
+                               lost, first_lost));
+  endtask
+
   // Case 1: a flipped sequence bit that only the frame check reveals
   task automatic test_corrupt_seq();
     clear_test();
@@ -1097,6 +1125,11 @@ module tb_gfh_arb;
     test_fcs_on_winner(1);
     test_fcs_on_winner(2);
     test_late_line_loss();
+    test_first_copy(0);
+    test_first_copy(1);
+    test_first_copy(-1);
+    test_first_copy(40);
+    test_first_copy(-40);
     test_window(8);
     test_window(17);
     test_corrupt_seq();
