@@ -129,6 +129,8 @@ Directed tests
      - Register accesses in the first cycles after a LEAVE and after the JOIN that follows. STATE and LEAVING hold until the output is empty and the DRAM has answered, IDLE is raised only then, and JOIN is refused while LEAVING is set.
    * - ``equal_stamp_framings``
      - Both lines carry the same datagram over each ordered pair of four framings (none, an 802.1Q tag, one IPv4 option word, a tag with three option words), with a first message of 1 to 24 bytes, and the frames are timed so that the line beats completing the first 16 bytes of the first message come in the same cycle. Line A wins every such pair.
+   * - ``first_copy_by_stamp``
+     - Both lines carry 300 datagrams at 60 percent duty each, so either line may come first, during a late join with the output at half rate and short stalls. The line whose copy of a datagram's first message came first delivers the whole datagram, by the exact winners of the reference model, and the line counters follow the counter model. Build T has the same test.
    * - ``end_after_spill_loss``
      - The spill ring fills during a slow catch-up and the session ends while it is still full. The LOSS of the dropped run leaves before END_OF_SESSION, which carries E.
    * - ``cover_replay_fcs_checksum``

@@ -169,3 +169,28 @@ task test_counter_first_copy_after_hold();
   check(refmodel.losses == 0, "no LOSS");
   check_random_counters(build.tcp_replay);
 endtask
+
+// Both lines carry every datagram with gaps of their own between beats, so either line's copy of
+// a datagram may come first, while the block catches up and the output stalls, so that the
+// claims of each line wait in turn. The line whose copy of a datagram's first message came first
+// delivers the whole datagram, line A on equal stamps.
+task test_first_copy_by_stamp();
+  gfh_counter_model build = new_counter_model();
+  start();
+  refmodel.strict_source = 1'b1;
+  line_a.duty_percent = 60;
+  line_b.duty_percent = 60;
+  out.ready_percent = 50;
+  out.stall_per_mille = 2;
+  out.stall_max = 400;
+  prepublish(800);
+  join_session(1'b1, '0, 1, 4'b0011);
+  for (int i = 0; i < 300; i++) begin
+    send_both(publisher.datagram(rng.range(1, 12)), cycle);
+    wait_cycles(rng.range(10, 120));
+  end
+  $display("[%0d] 300 datagrams on both lines at 60 percent duty", cycle);
+  expect_complete(400_000);
+  check(refmodel.losses == 0, "no LOSS");
+  check_random_counters(build.tcp_replay);
+endtask

@@ -1609,6 +1609,7 @@ task run();
     "counter_replay_at_head": test_counter_replay_at_head();
     "counter_replay_never_fits": test_counter_replay_never_fits();
     "counter_first_copy_after_hold": test_counter_first_copy_after_hold();
+    "first_copy_by_stamp": test_first_copy_by_stamp();
     "short_300_live": test_short_300_live();
     "short_20_live": test_short_20_live();
     "short_300_replay": test_short_300_replay();

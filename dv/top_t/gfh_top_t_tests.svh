@@ -1102,6 +1102,7 @@ task run();
     "counter_replay_at_head": test_counter_replay_at_head();
     "counter_replay_never_fits": test_counter_replay_never_fits();
     "counter_first_copy_after_hold": test_counter_first_copy_after_hold();
+    "first_copy_by_stamp": test_first_copy_by_stamp();
     default: check(1'b0, $sformatf("test %s exists", test_name));
   endcase
   end_test();
