@@ -25,7 +25,7 @@ Every unit of both builds is written and wired into `gfh_top_u` and `gfh_top_t`,
 
 - Ethernet, 802.1Q, IPv4 (with options) and UDP parsing on both lines, with group, port and VLAN filters and the IPv4 header checksum checked before any payload passes.
 - House datagram decoding into 128-bit message-aligned beats, heartbeats and end of session. A message whose length prefix overruns its datagram leaves with the bytes that are there and the aborted flag on every beat.
-- First-copy-wins arbitration with 16 KiB line buffers, the skew window, PENDING copies, duplicate drop and whole-frame skip. Line A wins on equal arrival stamps whatever the framing of the two lines, because a first message that leaves its decoder a cycle late is stamped with the cycle of its line beat.
+- First-copy-wins arbitration with 16 KiB line buffers, the skew window, PENDING copies, duplicate drop and whole-frame skip. The line whose copy of a datagram's first message came first delivers the whole datagram, also when its copies wait behind a held message or for room to leave while the other line's later copies arrive. Line A wins on equal arrival stamps whatever the framing of the two lines, because a first message that leaves its decoder a cycle late is stamped with the cycle of its line beat.
 - Speculative release before a frame ends, with COMMIT and RETRACT records and refill from the other line when a frame fails its FCS or UDP checksum, or carries a corrupted sequence.
 - Gap recovery. Copies are looked up in the gap table inside a sequence window of two aligned 4,096-sequence blocks around `next`, and a copy outside it is classified against `next` and the head alone. The gap table offers each gap once it is due, answers retries with the parts still listed, relists what the stores refuse and what a DRAM error loses, and hands every lost range to the merge. The merge delivers what hold or spill has, waits for a fill that a line holds claimed anywhere in its buffer, and sends LOSS for the rest.
 - Late join from any sequence, with the live feed spilled to DRAM, paced replay, the drain of the spill and the switch to cut-through at the live head.
@@ -161,12 +161,10 @@ gfh_hold carries 64 macros at full size (8 of `fakeram7_256x256` and 56 of `fake
 
 ## Known issues
 
-The tests that fail on the design as it stands are listed in `dv/known_failures.txt` with their reasons. In `top_u.random_live.10`, `top_t.random_all.7` and `top_t.random_all.9` the block delivers line B's copies of messages whose line A copies came first in frames that passed, and counts line A's copies as DUPLICATES, so line A reads 26, 10 and 2 above the counter model. In `top_u.random.3` the gap table fills during the catch-up and the replay and line B counters then differ from the model, as the list below gives.
+The tests that fail on the design as it stands are listed in `dv/known_failures.txt` with their reasons. In `top_u.random.3` the gap table fills during the catch-up and the replay and line B counters then differ from the model, as the list below gives.
 
 - The claim-once proof of property 2 (`make formal`, on gfh_seq) is undecided. It closed by k-induction at depth 6 only with a rule that a line with the open frame asks only speculatively or to resolve the frame, and the block breaks that rule: a line with the open frame also asks about non-speculative fills below the head, in eleven top-level runs of both builds. Without the rule the induction step fails on the invariant that a claim lies below the head to which the open frame returns. The proof also needs a retract to reach the sequencer within 4 cycles of the failure, before the gap table trims below `next` again. Every top-level run keeps that bound (3 cycles) and `NextBack` in `gfh_sva_once` checks it, but nothing in the merge bounds the delay.
 - The gap request check of property 4 on gfh_seq is a bounded check of 11 cycles from reset, not a proof for every state. Its k-induction fails from states that no run reaches, such as the middle of a relist, as for property 2. It leaves out joins and failed frames, whose waits the concurrent checker of the offer still reports at the end of every top-level run.
-- The first copy by stamp does not always win while the block catches up. In `top_u.random_live.10`, with the output waiting for recovery at 1,147, line A's copies of 1,349 to 1,351, 1,365 to 1,368, 1,373 to 1,376, 1,381 to 1,384, 1,389 to 1,392, 1,397 to 1,400 and 1,405 to 1,407 came about 200 cycles before line B's, in frames that passed, behind line A's message held beyond the gap at 1,330. Line B's copies were delivered, and line A's were counted as duplicates between cycles 47,172 and 47,871, up to 1,000 cycles after they arrived and mostly just after line A's frame of 1,408 ended, which is line A DUPLICATES 117 against the model's 91. In `top_t.random_all.7` line A's frame of 1,904 to 1,913 lost the same way to line B's copies 900 cycles later, after line A had waited for line B to fill the range of its failed frame at 1,893, and in `top_t.random_all.9` line A's 3,063 and 3,064 lost to line B's 250 cycles later. The output and its bytes are correct.
-- In the build U random test on seed 2 (datagram 751, line B one cycle ahead), the output took sequences 751 to 754 and 759 to 761 from line B and 755 to 758 from line A, although every copy at or above the lowest claim of an open frame should wait for it. The output stays in order and the counter bound absorbs it, so no check fails.
 - The gap table of gfh_seq merges a range listed again after a refused fill with a touching entry that is already requested, clears the merged entry's requested mark and keeps the touching entry's immediate mark, so it offers the merged range again at once. In the build U random test on seed 3 (REQUEST_TIMEOUT 6,000, GAP_WAIT 1,200) a refusal of 246 brought back 246 to 1,328 while 247+6 was in flight, and the range was asked again within a few cycles (246+4, then 246+3). The specification allows neither the re-ask nor the missed GAP_WAIT. gfh_rcv therefore holds back a part that starts inside a request in flight until that request has ended, and ends any other part below the next request in flight. Both top-level testbenches now fail a request that asks again for a sequence of which no copy has arrived while an earlier request covering it is still within its REQUEST_TIMEOUT, in build T only while that request's connection stays up. A merged range is still asked again once the earlier request's deadline has passed, while that request's own retry asks for it too, and the merge itself is left to gfh_seq.
 - `top_u.r5_first_response_lost` passes, but a shift of one cycle in the request stream makes it end in a LOSS of 111 to 120, as registering the arbiter's learn output or gfh_rcv's offer input showed. Hold has no cell for the answers to an earlier request above `next`, so the block holds the replay stream back for good, and the answer to the request at `next` waits behind them on the same server while its deadline runs. The specification allows this outcome, the reference model does not, and the two are not yet reconciled. For this reason the learned session stays combinational from gfh_arb into gfh_rcv, as a path kept between units with its split of the period in the timing section of the specification.
 - By reading of the merge, a spill-loss run that reaches the head is never removed, also across a session change, so a later LOSS could in rare cases name a sequence that was delivered. No test reaches it.
@@ -175,13 +173,13 @@ The tests that fail on the design as it stands are listed in `dv/known_failures.
 - Build U takes no replay datagram of many one-byte messages. In `top_u.counter_replay_never_fits` every answer, of 300 and then of 100 one-byte messages, counts under replay FAIL_FRAMING, and 33 to 332 are declared lost in three LOSS records while both servers answer. An earlier form of the test, with line frames of 20 and of 300 one-byte messages, lost those messages on both lines and in one case retracted a frame that passed.
 - The Counters section now counts each message of a replay datagram that the release buffer cannot take, and each replay copy that arrives after a refused copy of its sequence and before the sequence is listed again, under REPLAY_REFUSALS. The counter model follows both. Build T follows the second in `top_t.random.3`, which now passes, and neither build follows the first (`counter_replay_never_fits`).
 - A refused fill is listed again some cycles after the refusal, and touching gap entries are separate parts of a retry, as the specification and the protocol model now say. A request can therefore retire before its refused sequence is listed again, and the sequence is then requested as a new gap. The pipeline model with the relist took 851 s on a loaded machine, and 2,999 s on two threads with the hold of rule 17 as well, past the five-minute limit both times, and was not run on a quiet one.
-- The equal-stamp correction covers one cycle. A first message that waits behind earlier small messages in its decoder leaves later than that, and a line B beat one cycle late can still lose to a line A message with a later stamp taken in the same cycle. In `top_u.counter_first_copy_after_hold`, 1,951 to 1,955 come from line A although line B's frames were stamped 3 and 2 cycles earlier, with the first beats of both lines in one cycle.
+- The stamp correction for a first message that leaves its decoder late covers one cycle. A first message that waits longer behind earlier small messages in gfh_dgram is stamped one cycle before it leaves, later than its line beat, because the decoder does not carry the stamp. No test shows a different winner from it.
 - Only one earlier session is remembered, so after a third session is adopted a late datagram of the first could start a change.
 - The block never sends a COMMIT riding on a message record; every commit is a record of its own, which the specification allows. The cover point of a riding commit is an ignore bin for that reason.
 - gfh_dgram takes at most one message a cycle and queues the messages it has parsed in eight places, while a line beat can hold up to three one-byte messages. A datagram of many messages shorter than about 6 bytes therefore overflows the queue and fails as a framing error on both lines, although it passed its checks. `top_u.short_20_live` (frames of 20 one-byte messages, 40 cycles apart) and `top_u.short_300_live` (one frame of 300) end in a RETRACT of the good frame, and `top_u.short_300_replay` in LOSS of 33 to 332 while both servers answer, because the replay decoder overflows the same way. The specification sets no limit on messages per datagram, so this is a fault. A fix needs a message queue of about 512 places and a beat buffer of 256 to 512 beats behind RAM wrappers, more than two datagram records, and the stamp carried with a message that waits in the queue. In a copy with a queue of 256 and a buffer of 256 beats, `short_20_live` and `short_300_replay` passed and `short_300_live` then ran out of datagram records.
 - By a reading of gfh_merge_record, the list of spill-loss runs is cleared only by a join or a leave. A run left over at the rejoin after a session change stays until `next` of the new session reaches its first sequence, and if that sequence is then missing while later messages wait, it is stepped over as LOSS rather than recovered. No test reaches it.
 - gfh_merge still takes `live_i` and `hold_drain_i` straight into its start choice and drives `hold_step_o`, `hold_load_o`, `hold_drain_ready_o`, `frame_ready_o` and `live_ready_o` from logic, and the timing section of the specification does not list these paths.
-- Timing at 600 MHz is not met after four rounds of restructuring, and the synthesis table gives the best figure of each unit. gfh_seq missed by 513 ps while its decision needed `next` of its own cycle. Its decision now reads `next` only as the compare stage registered it, and `next_i` of the cycle only holds the ports and cancels the cycle's writes at the flops, and no unit run of that design has finished yet. gfh_merge misses by 60 ps from `hold_live_idle_i` through the frame event take into the step of `next`, with every internal path met, gfh_arb by 117 ps after sizing on the equal-stamp order between the lines, and gfh_rcv by 153 ps (timing of its netlist only) from `next_i` into the retry order offsets and from the issue pipeline's held entry into the table's retry ages. Registering the arbiter's queries cost a cycle of live latency, which is now 10 cycles worst against the target of 10. The arbiter's learned session stays combinational into gfh_rcv as a path kept between units, listed with its split of the period in the timing section of the specification, and its adoption valid, replay fill report and replay drop event still leave logic. A fresh whole-block `make synth` was stopped at the 7,000-second limit it was given, in technology mapping, on a host under a load average of 10 to 35, so the whole-block figures in the synthesis table are still those of the last finished run, which predates these changes.
+- Timing at 600 MHz is not met after four rounds of restructuring, and the synthesis table gives the best figure of each unit. gfh_seq missed by 513 ps while its decision needed `next` of its own cycle. Its decision now reads `next` only as the compare stage registered it, and `next_i` of the cycle only holds the ports and cancels the cycle's writes at the flops, and no unit run of that design has finished yet. gfh_merge misses by 60 ps from `hold_live_idle_i` through the frame event take into the step of `next`, with every internal path met, gfh_arb by 117 ps after sizing on the order between the lines, and gfh_rcv by 153 ps (timing of its netlist only) from `next_i` into the retry order offsets and from the issue pipeline's held entry into the table's retry ages. The arbiter's order between the lines now takes the other line's oldest waiting entry from registers, and from the other decoder only a first beat with its stamp and sequence, so no path runs from one line's intake into the other's choice. No unit run of that design has finished yet. Registering the arbiter's queries cost a cycle of live latency, which is now 10 cycles worst against the target of 10. The arbiter's learned session stays combinational into gfh_rcv as a path kept between units, listed with its split of the period in the timing section of the specification, and its adoption valid, replay fill report and replay drop event still leave logic. A fresh whole-block `make synth` was stopped at the 7,000-second limit it was given, in technology mapping, on a host under a load average of 10 to 35, so the whole-block figures in the synthesis table are still those of the last finished run, which predates these changes.
 - `gfh_merge.sv` (about 950 lines, 360 of them logic statements and the rest ports, declarations and instance connections), `gfh_rcv.sv` (650 lines, about 300 of them instance connections) and `gfh_arb_line.sv` (669 lines, 100 of them ports) stay past the house size although each has been split into units of one job.
 - `.ci/run` took 1,918 s in its last clean run, over its half-hour aim. The mutants finish last, about 22 minutes after they start, and they wait about 10 minutes for the store testbench to build so that they can share its compiled objects.
 - Layout (`make pnr`) has passed on two units only, gfh_out and gfh_rx, and gfh_csr missed twice (see Layout). The units that miss 600 MHz in synthesis (gfh_seq, gfh_merge, gfh_arb, gfh_rcv) have not been laid out. `make gate_top` is built and checked on unit netlists, but no whole-block netlist of the current RTL exists yet, so the gate-level top-level test has not run.
