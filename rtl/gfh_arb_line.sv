@@ -42,7 +42,7 @@ module gfh_arb_line
     input logic other_up_i,
     input seq_t other_progress_i,
 
-    // Oldest entry of the other line that was not presented last cycle
+    // Order and sequence of the oldest entry each line has still to present, from registers
     input  logic      other_wait_i,
     input  stamp_t    other_wait_stamp_i,
     input  seq_half_t other_wait_seq_i,
