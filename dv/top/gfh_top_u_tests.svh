@@ -1612,6 +1612,9 @@ task run();
     "short_300_live": test_short_300_live();
     "short_20_live": test_short_20_live();
     "short_300_replay": test_short_300_replay();
+    "session_late_first": test_session_late_first();
+    "leave_each_state": test_leave_each_state();
+    "end_repeat_first_time": test_end_repeat_first_time();
     default: check(1'b0, $sformatf("test %s exists", test_name));
   endcase
   end_test();
@@ -1623,3 +1626,4 @@ endtask
 `include "gfh_top_u_merge_tests.svh"
 `include "gfh_top_u_cover_tests.svh"
 `include "gfh_top_u_dgram_tests.svh"
+`include "gfh_top_session_tests.svh"

@@ -1102,6 +1102,14 @@ task run();
     "counter_replay_at_head": test_counter_replay_at_head();
     "counter_replay_never_fits": test_counter_replay_never_fits();
     "counter_first_copy_after_hold": test_counter_first_copy_after_hold();
+    "end_repeat_same_line": test_end_repeat(1'b0);
+    "end_repeat_other_line": test_end_repeat(1'b1);
+    "leave_register_states": test_leave_register_states();
+    "session_change_mid_drain": test_session_change_mid_drain();
+    "equal_stamp_framings": test_equal_stamp_framings();
+    "session_late_first": test_session_late_first();
+    "leave_each_state": test_leave_each_state();
+    "end_repeat_first_time": test_end_repeat_first_time();
     default: check(1'b0, $sformatf("test %s exists", test_name));
   endcase
   end_test();
