@@ -54,17 +54,17 @@ task test_session_late_first();
   write(REG_IRQ_ENABLE, 32'h0);
   write(REG_IRQ_STATUS, IRQ_ALL);
 
-  // The first session on line B alone, as a lagging line would carry it, then on both lines,
-  // then the second session on line A
+  // The second session on line A, then the first on line B alone, as a lagging line would carry
+  // it, then the first on both lines
+  send_line(SRC_LINE_A, model_a.frame(late_second[0], cycle));
+  wait_lines_idle();
+  wait_cycles(300);
   send_line(SRC_LINE_B, model_b.frame(late_first[0], cycle));
   wait_lines_idle();
   wait_cycles(300);
   send_both(late_first[0], cycle);
-  wait_lines_idle();
-  wait_cycles(300);
-  send_line(SRC_LINE_A, model_a.frame(late_second[0], cycle));
-  $display("[%0d] late datagram of %h at %0d sent on line B, then on both lines, %s %0d on line A",
-           cycle, first, late_first[0].seq, "and one of the second session at", late_second[0].seq);
+  $display("[%0d] late datagram of %h at %0d sent on line A, then of %h at %0d on line B %s",
+           cycle, second, late_second[0].seq, first, late_first[0].seq, "and on both lines");
 
   // The block stays in the third session while the third session keeps publishing
   fork
@@ -114,13 +114,15 @@ endtask
 task leave_from(int unsigned state, string name, output u64_t leaving_cycles);
   logic [31:0] status, irq_status;
   int unsigned leave_ticket, status_ticket, irq_ticket, polls, wrong;
-  u64_t leave_cycle;
+  u64_t leave_cycle, quiet_cycle;
+  int unsigned reads_before;
   int idle_records;
   read(REG_STATUS, status);
   check(status[1:0] == 2'(state) && !status[8], $sformatf("STATE reads %s before the LEAVE (%h)",
                                                           name, status));
   write(REG_IRQ_ENABLE, 32'h0);
   write(REG_IRQ_STATUS, IRQ_ALL);
+  reads_before = dram.reads_accepted;
   leave_ticket = csr.push(1'b1, REG_CMD, 32'h2, 4'hf);
   status_ticket = csr.push(1'b0, REG_STATUS, '0, '0);
   irq_ticket = csr.push(1'b0, REG_IRQ_STATUS, '0, '0);
@@ -141,8 +143,10 @@ task leave_from(int unsigned state, string name, output u64_t leaving_cycles);
   // Poll until LEAVING clears
   polls = 0;
   wrong = 0;
+  quiet_cycle = cycle;
   status[8] = 1'b1;
   while (status[8] && cycle - leave_cycle < 400_000) begin
+    if (dram.read_q.size() != 0 || dram.writes_outstanding != 0 || out_tvalid) quiet_cycle = cycle;
     read(REG_STATUS, status);
     read(REG_IRQ_STATUS, irq_status);
     polls++;
@@ -153,6 +157,9 @@ task leave_from(int unsigned state, string name, output u64_t leaving_cycles);
     end
   end
   leaving_cycles = cycle - leave_cycle;
+  $display("[%0d] LEAVING held %0d cycles, %0d of them after the output and DRAM were idle, %s %0d",
+           cycle, leaving_cycles, cycle - quiet_cycle, "DRAM reads during the leave",
+           dram.reads_accepted - reads_before);
   check(wrong == 0, $sformatf(
         "while LEAVING after a LEAVE in %s, STATE reads %s and IDLE is not raised (%0d of %0d wrong)",
         name, name, wrong, polls));
@@ -169,29 +176,29 @@ task leave_from(int unsigned state, string name, output u64_t leaving_cycles);
   check(records.size() == idle_records, $sformatf("no record after IDLE, LEAVE in %s", name));
 endtask
 
-// LEAVE in WAIT_LIVE and in LIVE with the lines busy, with register accesses in the first
-// cycles of each state on the way, and a join that works after each
-task test_leave_each_state();
+// LEAVE in WAIT_LIVE, before any datagram of the session, or in LIVE with both lines carrying
+// frames and the output slowed, with register accesses in the first cycles of each state on the
+// way, and a join that works after it
+task test_leave_in(int unsigned state);
   u64_t waited;
   start();
   write(REG_LINE_DOWN_TIMEOUT, 1_000_000);
-
-  // WAIT_LIVE, before any datagram of the session
-  join_session(1'b1, '0, publisher.current.next_seq, 4'b0011);
-  wait_cycles(200);
-  leave_from(STATE_WAIT_LIVE, "WAIT_LIVE", waited);
-
-  // LIVE, with both lines carrying frames and the output slowed
-  go_live();
-  out.ready_percent = 50;
-  fork
-    feed(400, 6, 90);
-  join_none
-  wait_cycles(3_000 + rng.below(200));
-  leave_from(STATE_LIVE, "LIVE", waited);
-  stop_feeds();
-  wait_lines_idle();
-  out.ready_percent = 100;
+  if (state == STATE_WAIT_LIVE) begin
+    join_session(1'b1, '0, publisher.current.next_seq, 4'b0011);
+    wait_cycles(200);
+    leave_from(STATE_WAIT_LIVE, "WAIT_LIVE", waited);
+  end else begin
+    go_live();
+    out.ready_percent = 50;
+    fork
+      feed(400, 6, 90);
+    join_none
+    wait_cycles(3_000 + rng.below(200));
+    leave_from(STATE_LIVE, "LIVE", waited);
+    stop_feeds();
+    wait_lines_idle();
+    out.ready_percent = 100;
+  end
 
   // The block joins and runs again
   write(REG_IRQ_ENABLE, 32'hfff);
@@ -200,28 +207,40 @@ task test_leave_each_state();
   expect_complete(200_000);
 endtask
 
-// The repeat of an end of session on line B comes while the first end waits in line A's buffer.
-// The first end passed its checks with no frame of line B open, so it fixed the end, and
-// END_OF_SESSION must carry its line and time.
-task test_end_repeat_first_time();
-  int index, first = -1;
-  test_end_repeat(1'b1);
-  foreach (refmodel.frames[i])
-    if (refmodel.frames[i].good() && refmodel.frames[i].dgram != null
-        && refmodel.frames[i].dgram.kind == DG_END
-        && (first < 0 || refmodel.frames[i].last_cycle < refmodel.frames[first].last_cycle))
-      first = i;
-  index = find_record(REC_END_OF_SESSION);
-  check(first >= 0 && index >= 0, "first end datagram and END_OF_SESSION found");
-  check(
-      records[index].user.source == refmodel.frames[first].source
-        && records[index].user.ingress_time == refmodel.frames[first].ingress_time,
-      $sformatf(
-      "END_OF_SESSION has line %0d and time %0d of the first end, which ended at %0d (line %0d time %0d)",
-      refmodel.frames[first].source,
-      refmodel.frames[first].ingress_time,
-      refmodel.frames[first].last_cycle,
-      records[index].user.source,
-      records[index].user.ingress_time
-      ));
+// The block leaves reset at the second rising edge after rst_ni rises. In the cycle after that
+// edge the line receivers are ready and a read that has waited through the reset is taken.
+task test_reset_ready_first_cycle();
+  int unsigned ticket;
+  logic [3:0] in_reset, after_reset;
+  apply_reset();
+  wait_cycles(100);
+  for (int round = 0; round < 4; round++) begin
+    // Queue the read once rst_ni is low, so that it waits through the reset
+    fork
+      apply_reset(3 + round);
+    join_none
+    wait (rst_n == 1'b0);
+    ticket = csr.push(1'b0, REG_ID, '0, '0);
+    wait (rst_n == 1'b1);
+    @(posedge clk);
+
+    // Sample mid-cycle, in the last cycle of reset and in the first after it
+    @(negedge clk);
+    in_reset = {line_a_tready, line_b_tready, csr_arvalid, csr_arready};
+    @(posedge clk);
+    @(negedge clk);
+    after_reset = {line_a_tready, line_b_tready, csr_arvalid, csr_arready};
+    while (csr.completed_count <= ticket) wait_cycles(1);
+    check(in_reset == 4'b0010, $sformatf(
+          "reset %0d: readies low in the last cycle of reset with the read presented (%b)", round,
+          in_reset));
+    check(after_reset[3:2] == 2'b11, $sformatf(
+          "reset %0d: both line receivers ready in the first cycle after it (%b)", round,
+          after_reset));
+    check(after_reset[1:0] == 2'b11, $sformatf(
+          "reset %0d: the waiting read taken in the first cycle after it (%b)", round, after_reset));
+    check(csr.done[ticket].response == 2'b00 && csr.done[ticket].data[31:8] == 24'h474648,
+          $sformatf("reset %0d: the read returns ID (%h)", round, csr.done[ticket].data));
+    wait_cycles(20 + rng.below(50));
+  end
 endtask

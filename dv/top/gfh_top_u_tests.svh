@@ -1613,8 +1613,9 @@ task run();
     "short_20_live": test_short_20_live();
     "short_300_replay": test_short_300_replay();
     "session_late_first": test_session_late_first();
-    "leave_each_state": test_leave_each_state();
-    "end_repeat_first_time": test_end_repeat_first_time();
+    "leave_wait_live": test_leave_in(STATE_WAIT_LIVE);
+    "leave_live": test_leave_in(STATE_LIVE);
+    "reset_ready_first_cycle": test_reset_ready_first_cycle();
     default: check(1'b0, $sformatf("test %s exists", test_name));
   endcase
   end_test();

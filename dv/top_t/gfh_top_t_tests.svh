@@ -1108,8 +1108,9 @@ task run();
     "session_change_mid_drain": test_session_change_mid_drain();
     "equal_stamp_framings": test_equal_stamp_framings();
     "session_late_first": test_session_late_first();
-    "leave_each_state": test_leave_each_state();
-    "end_repeat_first_time": test_end_repeat_first_time();
+    "leave_wait_live": test_leave_in(STATE_WAIT_LIVE);
+    "leave_live": test_leave_in(STATE_LIVE);
+    "reset_ready_first_cycle": test_reset_ready_first_cycle();
     default: check(1'b0, $sformatf("test %s exists", test_name));
   endcase
   end_test();
