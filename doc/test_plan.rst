@@ -129,6 +129,12 @@ Directed tests
      - Register accesses in the first cycles after a LEAVE and after the JOIN that follows. STATE and LEAVING hold until the output is empty and the DRAM has answered, IDLE is raised only then, and JOIN is refused while LEAVING is set.
    * - ``equal_stamp_framings``
      - Both lines carry the same datagram over each ordered pair of four framings (none, an 802.1Q tag, one IPv4 option word, a tag with three option words), with a first message of 1 to 24 bytes, and the frames are timed so that the line beats completing the first 16 bytes of the first message come in the same cycle. Line A wins every such pair.
+   * - ``session_late_first``
+     - Three sessions are adopted in turn, then late datagrams of the second and the first session arrive, on one line and on both. Each is dropped and counted in OTHER_SESSION, and none starts a session change, raises SESSION, sets DRAINING or moves EPOCH.
+   * - ``leave_wait_live``, ``leave_live``
+     - LEAVE in WAIT_LIVE before any datagram, and in LIVE with both lines busy and the output slowed, with a STATUS and an IRQ_STATUS read queued behind it and STATUS polled back to back. STATE keeps its value while LEAVING is set, IDLE is raised only with STATE IDLE once the output is empty and the DRAM has answered, and the next join starts at epoch 1 after the leave in WAIT_LIVE.
+   * - ``reset_ready_first_cycle``
+     - Four resets of different lengths, each with a register read queued while ``rst_ni`` is low. Both line receivers are ready and the read is taken in the first cycle after the block leaves reset, and neither in the cycle before.
    * - ``end_after_spill_loss``
      - The spill ring fills during a slow catch-up and the session ends while it is still full. The LOSS of the dropped run leaves before END_OF_SESSION, which carries E.
    * - ``cover_replay_fcs_checksum``
@@ -367,6 +373,8 @@ The testbench of build T (``dv/top_t``) shares the models, the reference model a
      - A server message whose length does not fit its type fails the connection, which is closed at once without Logout. Data between Login and Login accepted is skipped and the connection stays up.
    * - ``random``, ``random_reset``, ``random_all``
      - Random traffic over a session split at random bytes, with the faults of the build U random tests.
+   * - ``end_repeat_same_line``, ``end_repeat_other_line``, ``leave_register_states``, ``leave_wait_live``, ``leave_live``, ``session_change_mid_drain``, ``session_late_first``, ``equal_stamp_framings``, ``reset_ready_first_cycle``
+     - As in build U.
 
 Performance targets
 -------------------

@@ -211,7 +211,8 @@ endtask
 // edge the line receivers are ready and a read that has waited through the reset is taken.
 task test_reset_ready_first_cycle();
   int unsigned ticket;
-  logic [3:0] in_reset, after_reset;
+  logic [3:0] in_reset;
+  int ready_at, taken_at;
   apply_reset();
   wait_cycles(100);
   for (int round = 0; round < 4; round++) begin
@@ -224,21 +225,29 @@ task test_reset_ready_first_cycle();
     wait (rst_n == 1'b1);
     @(posedge clk);
 
-    // Sample mid-cycle, in the last cycle of reset and in the first after it
+    // Sample mid-cycle, in the last cycle of reset and in the first cycles after it
     @(negedge clk);
     in_reset = {line_a_tready, line_b_tready, csr_arvalid, csr_arready};
     @(posedge clk);
-    @(negedge clk);
-    after_reset = {line_a_tready, line_b_tready, csr_arvalid, csr_arready};
+    ready_at = -1;
+    taken_at = -1;
+    for (int after = 0; after < 8; after++) begin
+      @(negedge clk);
+      if (ready_at < 0 && line_a_tready && line_b_tready) ready_at = after;
+      if (taken_at < 0 && csr_arvalid && csr_arready) taken_at = after;
+    end
     while (csr.completed_count <= ticket) wait_cycles(1);
+    $display("[%0d] reset %0d: receivers ready in cycle %0d and the read taken in cycle %0d %s",
+             cycle, round, ready_at, taken_at, "after the block left reset");
     check(in_reset == 4'b0010, $sformatf(
           "reset %0d: readies low in the last cycle of reset with the read presented (%b)", round,
           in_reset));
-    check(after_reset[3:2] == 2'b11, $sformatf(
-          "reset %0d: both line receivers ready in the first cycle after it (%b)", round,
-          after_reset));
-    check(after_reset[1:0] == 2'b11, $sformatf(
-          "reset %0d: the waiting read taken in the first cycle after it (%b)", round, after_reset));
+    check(ready_at == 0, $sformatf(
+          "reset %0d: both line receivers ready in the first cycle after it (cycle %0d)", round,
+          ready_at));
+    check(taken_at == 0, $sformatf(
+          "reset %0d: the waiting read taken in the first cycle after it (cycle %0d)", round,
+          taken_at));
     check(csr.done[ticket].response == 2'b00 && csr.done[ticket].data[31:8] == 24'h474648,
           $sformatf("reset %0d: the read returns ID (%h)", round, csr.done[ticket].data));
     wait_cycles(20 + rng.below(50));
