@@ -1613,6 +1613,10 @@ task run();
     "short_300_live": test_short_300_live();
     "short_20_live": test_short_20_live();
     "short_300_replay": test_short_300_replay();
+    "session_late_first": test_session_late_first();
+    "leave_wait_live": test_leave_in(STATE_WAIT_LIVE);
+    "leave_live": test_leave_in(STATE_LIVE);
+    "reset_ready_first_cycle": test_reset_ready_first_cycle();
     default: check(1'b0, $sformatf("test %s exists", test_name));
   endcase
   end_test();
@@ -1624,3 +1628,4 @@ endtask
 `include "gfh_top_u_merge_tests.svh"
 `include "gfh_top_u_cover_tests.svh"
 `include "gfh_top_u_dgram_tests.svh"
+`include "gfh_top_session_tests.svh"

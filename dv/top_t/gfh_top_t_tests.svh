@@ -1103,6 +1103,15 @@ task run();
     "counter_replay_never_fits": test_counter_replay_never_fits();
     "counter_first_copy_after_hold": test_counter_first_copy_after_hold();
     "first_copy_by_stamp": test_first_copy_by_stamp();
+    "end_repeat_same_line": test_end_repeat(1'b0);
+    "end_repeat_other_line": test_end_repeat(1'b1);
+    "leave_register_states": test_leave_register_states();
+    "session_change_mid_drain": test_session_change_mid_drain();
+    "equal_stamp_framings": test_equal_stamp_framings();
+    "session_late_first": test_session_late_first();
+    "leave_wait_live": test_leave_in(STATE_WAIT_LIVE);
+    "leave_live": test_leave_in(STATE_LIVE);
+    "reset_ready_first_cycle": test_reset_ready_first_cycle();
     default: check(1'b0, $sformatf("test %s exists", test_name));
   endcase
   end_test();
