@@ -803,6 +803,34 @@ A line frame that fails has the messages it released retracted, and its sequence
 
 A datagram that passed every check and carries a session other than the current one is dropped and counted (OTHER_SESSION), unless it starts a session change. While the block is IDLE every datagram is dropped after its checks. The checks still keep the line state up to date.
 
+Short messages
+~~~~~~~~~~~~~~
+
+Each receiver has its own datagram decoder (gfh_dgram), which sends one step a cycle: a datagram header, a 16-byte beat of a message, or a datagram result. A message of L bytes takes (L - 1) / 16 + 1 steps. A line beat can complete three messages of one byte, so messages of one or two bytes can arrive faster than the decoder sends them. The line is never stalled for this. Messages that cannot leave at once wait in the decoder, which holds the following.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 12 48
+
+   * - Store
+     - Size
+     - Taken up by
+   * - Message queue
+     - 520
+     - Each message from its length prefix until its last beat has been sent.
+   * - Beat buffer
+     - 512 beats
+     - Each line beat from its arrival until every message in it has been sent. Only beats behind the oldest waiting message count.
+   * - Datagram records
+     - 32
+     - Each datagram from its header until its result has been sent.
+
+A datagram that finds the message queue or the records full fails as a framing error and counts under FAIL_FRAMING, and the messages it queued before are still sent. When the oldest waiting message falls 510 line beats behind the newest beat, its bytes are about to be written over. Every message that waits at that moment is then sent closed with ``flags.aborted``, each datagram it belongs to fails in the same way, and no further message is queued until the queue is empty.
+
+A decoder that holds nothing takes any datagram of up to 1,472 bytes whole, since every message has at least one byte. The largest case is 484 one-byte messages in 184 line beats, of which about 300 wait at once when the beats arrive back to back. Over a longer run the decoder sends at most one message a cycle. A line that carries full-size datagrams of one-byte messages at 25 Gb/s brings about 1.6 messages a cycle, so two such datagrams in a row are taken and a longer run overflows the decoder. Messages of 3 bytes or more arrive at less than one a cycle on average at 25 Gb/s.
+
+Every message keeps the ``ingress_time`` of its own frame and the ``frame`` of its own datagram while it waits. A message of 8 bytes or more that does not follow a waiting message leaves the decoder within the latency budget, which the Live latency target relies on.
+
 Output records
 --------------
 

@@ -38,51 +38,74 @@ module gfh_dgram
 
   `include "gfh_assert.svh"
 
-  localparam int unsigned Depth = DGRAM_QUEUE_DEPTH;
-  localparam int unsigned PointerWidth = $clog2(Depth);
-  localparam int unsigned CountWidth = $clog2(Depth + 1);
+  localparam int unsigned Pushes = 4;
+  localparam int unsigned QueueBack = 512;
+  localparam int unsigned BufferBeats = 512;
+  localparam int unsigned Records = 32;
+  localparam int unsigned RecordWidth = $clog2(Records);
   localparam int unsigned BeatNumberWidth = DGRAM_ADDR_WIDTH - 3;
-  localparam int unsigned BufferBeats = 16;
-  localparam int unsigned BufferIndexWidth = $clog2(BufferBeats);
-  localparam int unsigned Records = 2;
   localparam int unsigned SeqLow = SEQ_WIDTH / 2;
   localparam int unsigned SeqHigh = SEQ_WIDTH - SeqLow;
 
   typedef logic [BeatNumberWidth-1:0] beat_number_t;
+  typedef logic [RecordWidth-1:0] record_t;
+
+  // Queued message, bytes from start up to limit (exclusive)
+  typedef struct packed {
+    dgram_addr_t start;
+    dgram_addr_t limit;
+    dgram_addr_t first_limit;
+    msg_len_t    len;
+    record_t     tag;
+    logic        aborted;
+  } entry_t;
 
   // Beat buffer
   beat_number_t                      write_beat_q;
-  logic          [   LINE_WIDTH-1:0] buffer_q           [BufferBeats];
   logic          [              3:0] in_end_lane;
   dgram_addr_t                       avail;
   dgram_addr_t                       avail_q;
+  beat_number_t                      fetch;
+  logic          [   LINE_WIDTH-1:0] window_word        [          3];
+  logic                              window_ready;
+  logic                              buffer_overrun;
+  logic                              overrun_q;
 
   // Parser results
   logic                              open_valid;
   dgram_header_t                     open;
   logic          [              2:0] push_count;
-  dgram_msg_t                        push               [          4];
-  logic          [              3:0] push_aborted;
+  dgram_addr_t                       push_start         [     Pushes];
+  dgram_addr_t                       push_limit         [     Pushes];
+  dgram_addr_t                       push_first_limit   [     Pushes];
+  msg_len_t                          push_len           [     Pushes];
+  logic          [       Pushes-1:0] push_aborted;
+  record_t                           push_tag;
   logic                              push_early;
   logic                              close_valid;
   logic                              close_record;
-  logic                              close_slot;
+  record_t                           close_slot;
   dgram_addr_t                       close_end;
   logic                              close_framing;
   logic                              close_overflow;
 
   // Message queue
-  dgram_msg_t                        queue_q            [      Depth];
-  logic          [        Depth-1:0] queue_aborted_q;
-  logic          [ PointerWidth-1:0] queue_read_q;
-  logic          [ PointerWidth-1:0] queue_write_q;
-  logic          [   CountWidth-1:0] queue_count_q;
-  logic          [   CountWidth-1:0] queue_free;
-  dgram_msg_t                        head;
-  logic                              head_aborted;
+  logic          [$bits(entry_t)-1:0] push_entry        [     Pushes];
+  logic          [              2:0] queue_room;
+  logic          [$bits(entry_t)-1:0] head_bits;
+  logic          [$bits(entry_t)-1:0] next_bits;
+  logic                              head_valid;
+  logic                              next_valid;
+  logic                              queue_empty;
+  logic                              queue_single;
+  entry_t                            head;
+  // Only the start of the next message is read, to fetch its beats a cycle ahead
+  /* verilator lint_off UNUSEDSIGNAL */
+  entry_t                            next_entry;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic                              head_here;
 
-  // Datagram records, one being parsed and one being sent at most
+  // Datagram records, the header of each in RAM
   logic          [      Records-1:0] record_valid_q;
   logic          [      Records-1:0] record_sent_q;
   logic          [      Records-1:0] record_ended_q;
@@ -92,26 +115,33 @@ module gfh_dgram
   logic          [      Records-1:0] record_fcs_q;
   logic          [      Records-1:0] record_checksum_q;
   logic          [      Records-1:0] record_length_q;
-  dgram_header_t                     record_header_q    [    Records];
   dgram_addr_t                       record_end_q       [    Records];
-  logic                              record_write_q;
-  logic                              record_read_q;
+  record_t                           record_write_q;
+  record_t                           record_read_q;
+  record_t                           next_record;
   frame_id_t                         frame_q;
   logic                              await_q;
-  logic                              await_slot_q;
+  record_t                           await_slot_q;
+  logic                              header_fetch;
+  logic                              header_bypass;
+  logic                              header_load_q;
+  dgram_header_t                     header_data;
+  dgram_header_t                     current_header_q;
   logic                              swallow_q;
   logic                              swallow_overflow_q;
   logic                              short_pending_q;
   dgram_count_t                      short_events_q;
 
   // Output stage
-  logic                              current;
+  record_t                           current;
   logic                              live;
   logic                              send_header;
   logic                              send_open;
   dgram_header_t                     open_header;
   dgram_header_t                     out_header;
   logic                              try_beat;
+  logic                              ready_held;
+  logic                              emit_held;
   logic                              send_done;
   logic                              first_q;
   dgram_addr_t                       next_start_q;
@@ -130,7 +160,6 @@ module gfh_dgram
   logic                              emit;
   logic                              pop;
   logic          [              4:0] byte_count;
-  logic          [   LINE_WIDTH-1:0] window_word        [          3];
   logic          [ 3*LINE_WIDTH-1:0] window;
   logic          [    MSG_WIDTH-1:0] shifted;
   logic          [    MSG_WIDTH-1:0] masked;
@@ -153,28 +182,72 @@ module gfh_dgram
     return (difference != '0) && !difference[DGRAM_ADDR_WIDTH-1];
   endfunction
 
-  gfh_dgram_parse u_parse (
-      .clk_i           (clk_i),
-      .rst_ni          (rst_ni),
-      .beat_valid_i    (beat_valid_i),
-      .beat_i          (beat_i),
-      .beat_number_i   (write_beat_q),
-      .queue_free_i    (queue_free),
-      .record_free_i   (!record_valid_q[record_write_q]),
-      .record_slot_i   (record_write_q),
-      .open_valid_o    (open_valid),
-      .open_o          (open),
-      .push_count_o    (push_count),
-      .push_o          (push),
-      .push_aborted_o  (push_aborted),
-      .push_early_o    (push_early),
-      .close_valid_o   (close_valid),
-      .close_record_o  (close_record),
-      .close_slot_o    (close_slot),
-      .close_end_o     (close_end),
-      .close_framing_o (close_framing),
-      .close_overflow_o(close_overflow)
+  gfh_dgram_parse #(
+      .RECORD_WIDTH(RecordWidth)
+  ) u_parse (
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .beat_valid_i      (beat_valid_i),
+      .beat_i            (beat_i),
+      .beat_number_i     (write_beat_q),
+      .queue_room_i      (overrun_q ? 3'd0 : queue_room),
+      .record_free_i     (!record_valid_q[record_write_q]),
+      .record_slot_i     (record_write_q),
+      .open_valid_o      (open_valid),
+      .open_o            (open),
+      .push_count_o      (push_count),
+      .push_start_o      (push_start),
+      .push_limit_o      (push_limit),
+      .push_first_limit_o(push_first_limit),
+      .push_len_o        (push_len),
+      .push_aborted_o    (push_aborted),
+      .push_tag_o        (push_tag),
+      .push_early_o      (push_early),
+      .close_valid_o     (close_valid),
+      .close_record_o    (close_record),
+      .close_slot_o      (close_slot),
+      .close_end_o       (close_end),
+      .close_framing_o   (close_framing),
+      .close_overflow_o  (close_overflow)
   );
+
+  // Queue the parsed messages
+  always_comb begin
+    for (int k = 0; k < Pushes; k++) begin
+      entry_t entry;
+      entry.start       = push_start[k];
+      entry.limit       = push_limit[k];
+      entry.first_limit = push_first_limit[k];
+      entry.len         = push_len[k];
+      entry.tag         = push_tag;
+      entry.aborted     = push_aborted[k];
+      push_entry[k]     = entry;
+    end
+  end
+
+  gfh_dgram_queue #(
+      .WIDTH ($bits(entry_t)),
+      .FRONT (DGRAM_QUEUE_DEPTH),
+      .BACK  (QueueBack),
+      .PUSHES(Pushes)
+  ) u_queue (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .push_valid_i(beat_valid_i),
+      .push_count_i(push_count),
+      .push_i      (push_entry),
+      .room_o      (queue_room),
+      .pop_i       (pop),
+      .head_valid_o(head_valid),
+      .head_o      (head_bits),
+      .next_valid_o(next_valid),
+      .next_o      (next_bits),
+      .empty_o     (queue_empty),
+      .single_o    (queue_single)
+  );
+
+  assign head       = entry_t'(head_bits);
+  assign next_entry = entry_t'(next_bits);
 
   // Find the end of the arriving beat
   always_comb begin
@@ -190,7 +263,7 @@ module gfh_dgram
       (beat_i.last ? {write_beat_q, 3'b000} + DGRAM_ADDR_WIDTH'(in_end_lane) :
                      {write_beat_q + 1'b1, 3'b000});
 
-  // Store every beat in the buffer
+  // Number the beats as they are stored
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       write_beat_q <= '0;
@@ -201,19 +274,25 @@ module gfh_dgram
     end
   end
 
-  always_ff @(posedge clk_i) begin
-    if (beat_valid_i) begin
-      buffer_q[write_beat_q[BufferIndexWidth-1:0]] <= beat_i.data;
-    end
-  end
+  gfh_dgram_buffer #(
+      .BEATS(BufferBeats)
+  ) u_buffer (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .beat_valid_i(beat_valid_i),
+      .beat_data_i (beat_i.data),
+      .write_beat_i(write_beat_q),
+      .fetch_beat_i(fetch),
+      .read_beat_i (start[DGRAM_ADDR_WIDTH-1:3]),
+      .window_o    (window_word),
+      .ready_o     (window_ready),
+      .overrun_o   (buffer_overrun)
+  );
 
   // Choose the next output step for the datagram being sent
   assign current = record_read_q;
-  assign current_header = record_header_q[current];
   assign live = record_valid_q[current];
-  assign head = queue_q[queue_read_q];
-  assign head_aborted = queue_aborted_q[queue_read_q];
-  assign head_here = (queue_count_q != '0) && (head.tag == current);
+  assign head_here = head_valid && (head.tag == current);
   assign send_header = live && !record_sent_q[current];
   assign try_beat = live && record_sent_q[current] && head_here;
   assign send_done = live && record_sent_q[current] && !head_here && record_ended_q[current] &&
@@ -263,15 +342,41 @@ module gfh_dgram
 
   assign closing = ended && later(limit, end_address);
   assign beat_last = closing || (limit == head.limit);
-  assign aborted = head_aborted || (ended && later(head.limit, end_address));
-  assign emit = try_beat && ready;
+  assign aborted = head.aborted || (ended && later(head.limit, end_address)) || overrun_q;
+  assign emit = try_beat && ready && window_ready;
   assign pop = emit && beat_last;
+
+  // Fetch the beats of the step that follows, judged without the arriving beat
+  // A step that the arriving beat makes ready reads recent beats, which the banks never serve.
+  assign ready_held = ended || !later(limit, avail_q);
+  assign emit_held = try_beat && ready_held && window_ready;
+
+  always_comb begin
+    if (emit_held && beat_last) begin
+      fetch = next_valid ? next_entry.start[DGRAM_ADDR_WIDTH-1:3] : start[DGRAM_ADDR_WIDTH-1:3];
+    end else if (emit_held) begin
+      fetch = start[DGRAM_ADDR_WIDTH-1:3] + beat_number_t'(MSG_KEEP_WIDTH / 8);
+    end else begin
+      fetch = start[DGRAM_ADDR_WIDTH-1:3];
+    end
+  end
+
+  // Fail everything queued once the line is about to write over a waiting beat
+  // The flag holds until the queue is empty, and no message is queued meanwhile.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      overrun_q <= 1'b0;
+    end else if (head_valid && buffer_overrun) begin
+      overrun_q <= 1'b1;
+    end else if (queue_empty) begin
+      overrun_q <= 1'b0;
+    end
+  end
 
   // A message found in the beat that completes its first 16 bytes enters the queue a cycle too
   // late to leave with that beat. Mark its first beat so the arbiter stamps it with the line beat.
   assign late = first_q && !later(head.first_limit, avail_q);
-  assign late_next = push_early &&
-      ((queue_count_q == '0) || ((queue_count_q == CountWidth'(1)) && pop));
+  assign late_next = push_early && (queue_empty || (queue_single && pop));
 
   assign data_end = closing ? end_address : limit;
   assign byte_span = data_end - start;
@@ -279,19 +384,7 @@ module gfh_dgram
       ((byte_span > DGRAM_ADDR_WIDTH'(MSG_KEEP_WIDTH)) ? 5'(MSG_KEEP_WIDTH) : 5'(byte_span));
   assign rest = head.limit - start;
 
-  // Read the three buffer beats under the message and shift its bytes to lane 0
-  always_comb begin
-    for (int i = 0; i < 3; i++) begin
-      beat_number_t number;
-      number = start[DGRAM_ADDR_WIDTH-1:3] + beat_number_t'(i);
-      if (beat_valid_i && (number == write_beat_q)) begin
-        window_word[i] = beat_i.data;
-      end else begin
-        window_word[i] = buffer_q[number[BufferIndexWidth-1:0]];
-      end
-    end
-  end
-
+  // Shift the bytes of the three beats under the message to lane 0
   assign window  = {window_word[2], window_word[1], window_word[0]};
   assign shifted = MSG_WIDTH'(window >> {start[2:0], 3'b000});
 
@@ -332,33 +425,6 @@ module gfh_dgram
     end
   end
 
-  // Queue the parsed messages
-  assign queue_free = CountWidth'(Depth) - queue_count_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      queue_read_q  <= '0;
-      queue_write_q <= '0;
-      queue_count_q <= '0;
-    end else begin
-      queue_write_q <= queue_write_q + PointerWidth'(push_count);
-      queue_count_q <= queue_count_q + CountWidth'(push_count) - CountWidth'(pop);
-      if (pop) begin
-        queue_read_q <= queue_read_q + 1'b1;
-      end
-    end
-  end
-
-  // Write every free slot the parser could fill, so the late push count only moves the pointer
-  always_ff @(posedge clk_i) begin
-    for (int k = 0; k < 4; k++) begin
-      if (beat_valid_i && (CountWidth'(k) < queue_free)) begin
-        queue_q[queue_write_q+PointerWidth'(k)] <= push[k];
-        queue_aborted_q[queue_write_q+PointerWidth'(k)] <= push_aborted[k];
-      end
-    end
-  end
-
   // Open, close and resolve datagram records
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -371,29 +437,32 @@ module gfh_dgram
       record_fcs_q       <= '0;
       record_checksum_q  <= '0;
       record_length_q    <= '0;
-      record_write_q     <= 1'b0;
-      record_read_q      <= 1'b0;
+      record_write_q     <= '0;
+      record_read_q      <= '0;
       frame_q            <= '0;
       await_q            <= 1'b0;
-      await_slot_q       <= 1'b0;
+      await_slot_q       <= '0;
       swallow_q          <= 1'b0;
       swallow_overflow_q <= 1'b0;
     end else begin
       if (open_valid) begin
         record_valid_q[record_write_q] <= 1'b1;
         record_sent_q[record_write_q]  <= send_open;
-        record_ended_q[record_write_q] <= 1'b0;
-        record_seen_q[record_write_q]  <= 1'b0;
-        record_write_q                 <= !record_write_q;
-        frame_q                        <= frame_q + 1'b1;
+        record_ended_q[record_write_q]    <= 1'b0;
+        record_seen_q[record_write_q]     <= 1'b0;
+        record_overflow_q[record_write_q] <= 1'b0;
+        record_write_q                    <= record_write_q + 1'b1;
+        frame_q                           <= frame_q + 1'b1;
       end
 
       if (close_valid && close_record) begin
-        record_ended_q[close_slot]    <= 1'b1;
-        record_framing_q[close_slot]  <= close_framing;
-        record_overflow_q[close_slot] <= close_overflow;
-        await_q                       <= 1'b1;
-        await_slot_q                  <= close_slot;
+        record_ended_q[close_slot]   <= 1'b1;
+        record_framing_q[close_slot] <= close_framing;
+        if (close_overflow) begin
+          record_overflow_q[close_slot] <= 1'b1;
+        end
+        await_q      <= 1'b1;
+        await_slot_q <= close_slot;
       end else if (close_valid) begin
         swallow_q          <= 1'b1;
         swallow_overflow_q <= close_overflow;
@@ -409,24 +478,63 @@ module gfh_dgram
         await_q                         <= 1'b0;
       end
 
+      if (emit && overrun_q) begin
+        record_overflow_q[current] <= 1'b1;
+      end
       if (send_header) begin
         record_sent_q[current] <= 1'b1;
       end
       if (send_done) begin
         record_valid_q[current] <= 1'b0;
-        record_read_q           <= !record_read_q;
+        record_read_q           <= next_record;
       end
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (open_valid) begin
-      record_header_q[record_write_q] <= open_header;
-    end
     if (close_valid && close_record) begin
       record_end_q[close_slot] <= close_end;
     end
   end
+
+  // Keep the headers in RAM and the header being sent in flops
+  // The next header is read as the current datagram ends. One opened in that same cycle is
+  // taken from the parser, since the RAM would return it only a cycle later.
+  assign next_record = record_read_q + 1'b1;
+  assign header_fetch = send_done && record_valid_q[next_record];
+  assign header_bypass = send_done && !record_valid_q[next_record] && open_valid &&
+      (record_write_q == next_record);
+
+  gfh_ram_1r1w #(
+      .WIDTH($bits(dgram_header_t)),
+      .DEPTH(Records)
+  ) u_headers (
+      .clk_i  (clk_i),
+      .we_i   (open_valid),
+      .waddr_i(record_write_q),
+      .wdata_i(open_header),
+      .re_i   (header_fetch),
+      .raddr_i(next_record),
+      .rdata_o(header_data)
+  );
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      header_load_q <= 1'b0;
+    end else begin
+      header_load_q <= header_fetch;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (send_open || header_bypass) begin
+      current_header_q <= open_header;
+    end else if (header_load_q) begin
+      current_header_q <= header_data;
+    end
+  end
+
+  assign current_header = header_load_q ? header_data : current_header_q;
 
   // Register the outputs
   assign frame_failed = record_framing_q[current] || record_overflow_q[current] ||
@@ -517,21 +625,17 @@ module gfh_dgram
   logic         in_message_q;
   logic         frame_open_q;
   frame_id_t    frame_open_id_q;
-  beat_number_t newest;
-  beat_number_t behind;
   logic         record_open;
   logic         ready_direct;
   logic         late_next_direct;
 
-  assign newest = beat_valid_i ? write_beat_q : write_beat_q - 1'b1;
-  assign behind = newest - start[DGRAM_ADDR_WIDTH-1:3];
   assign record_open = record_valid_q[close_slot] || (open_valid && (record_write_q == close_slot));
 
   // Form ready and the late warning from the beat end address
   assign ready_direct = ended || !later(limit, avail);
   assign late_next_direct = beat_valid_i && (push_count != '0) && !later(
-      push[0].first_limit, avail
-  ) && ((queue_count_q == '0) || ((queue_count_q == CountWidth'(1)) && pop));
+      push_first_limit[0], avail
+  ) && (queue_empty || (queue_single && pop));
 
   // Follow the output stream
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -560,12 +664,11 @@ module gfh_dgram
   `GFH_ASSERT(message_inside_frame,
               msg_valid_o |-> frame_open_q && (msg_o.desc.frame == frame_open_id_q))
   `GFH_ASSERT(done_matches_frame, done_valid_o |-> done_o.frame == frame_open_id_q)
-  `GFH_ASSERT(queue_bound, queue_count_q <= CountWidth'(Depth))
   `GFH_ASSERT(ready_by_lane, ready == ready_direct)
   `GFH_ASSERT(late_next_by_lane, late_next == late_next_direct)
   `GFH_ASSERT(open_header_alone, send_open |-> !live && !record_valid_q[record_write_q])
-  `GFH_ASSERT(buffer_holds_message,
-              emit && (byte_count != '0) |-> behind < beat_number_t'(BufferBeats))
+  `GFH_ASSERT(header_one_source, !(header_load_q && (send_open || header_bypass)))
+  `GFH_ASSERT(header_fetch_written, header_fetch |-> !(open_valid && record_write_q == next_record))
   `GFH_ASSERT(result_expected, done_valid_i |-> swallow_q || await_q)
   `GFH_ASSERT(result_after_close, done_valid_i |-> !close_valid)
   `GFH_ASSERT(close_has_record, close_valid && close_record |-> record_open)

@@ -2,7 +2,9 @@
 
 module gfh_dgram_parse
   import gfh_pkg::*;
-(
+#(
+    parameter int unsigned RECORD_WIDTH = 5
+) (
     input logic clk_i,
     // Assertions sample rst_ni in disable iff
     /* verilator lint_off SYNCASYNCNET */
@@ -12,30 +14,34 @@ module gfh_dgram_parse
     // Payload beats and the buffer beat they are written to
     input logic                                       beat_valid_i,
     input rx_beat_t                                   beat_i,
-    input logic     [           DGRAM_ADDR_WIDTH-4:0] beat_number_i,
-    input logic     [$clog2(DGRAM_QUEUE_DEPTH+1)-1:0] queue_free_i,
+    input logic     [DGRAM_ADDR_WIDTH-4:0] beat_number_i,
+    input logic     [                 2:0] queue_room_i,
 
     // Datagram record allocation
-    input  logic          record_free_i,
-    input  logic          record_slot_i,
-    output logic          open_valid_o,
-    output dgram_header_t open_o,
+    input  logic                    record_free_i,
+    input  logic [RECORD_WIDTH-1:0] record_slot_i,
+    output logic                    open_valid_o,
+    output dgram_header_t           open_o,
 
-    // Messages found in this beat, in order
-    output logic       [2:0] push_count_o,
-    output dgram_msg_t       push_o        [4],
-    output logic       [3:0] push_aborted_o,
+    // Messages found in this beat, in order, and the record they belong to
+    output logic        [             2:0] push_count_o,
+    output dgram_addr_t                    push_start_o      [4],
+    output dgram_addr_t                    push_limit_o      [4],
+    output dgram_addr_t                    push_first_limit_o[4],
+    output msg_len_t                       push_len_o        [4],
+    output logic        [             3:0] push_aborted_o,
+    output logic        [RECORD_WIDTH-1:0] push_tag_o,
 
     // First message pushed, with its first 16 bytes inside this beat
     output logic push_early_o,
 
     // Datagram end
-    output logic        close_valid_o,
-    output logic        close_record_o,
-    output logic        close_slot_o,
-    output dgram_addr_t close_end_o,
-    output logic        close_framing_o,
-    output logic        close_overflow_o
+    output logic                    close_valid_o,
+    output logic                    close_record_o,
+    output logic [RECORD_WIDTH-1:0] close_slot_o,
+    output dgram_addr_t             close_end_o,
+    output logic                    close_framing_o,
+    output logic                    close_overflow_o
 );
 
   `include "gfh_assert.svh"
@@ -43,7 +49,6 @@ module gfh_dgram_parse
   localparam int unsigned Lanes = LINE_KEEP_WIDTH;
   localparam int unsigned Chain = 4;
   localparam int unsigned SkipWidth = 12;
-  localparam int unsigned FreeWidth = $clog2(DGRAM_QUEUE_DEPTH + 1);
   localparam logic [15:0] MaxLength = 16'((1 << MSG_LEN_WIDTH) - 1);
 
   typedef logic [SkipWidth-1:0] skip_t;
@@ -59,7 +64,7 @@ module gfh_dgram_parse
   logic               header_done_q;
   logic               record_q;
   logic               discard_q;
-  logic               tag_q;
+  logic [RECORD_WIDTH-1:0] tag_q;
   skip_t              skip_q;
   logic               pending_q;
   logic        [ 7:0] pending_byte_q;
@@ -333,32 +338,36 @@ module gfh_dgram_parse
   end
 
   // Push only what the queue can take. A datagram that overflows pushes nothing more.
-  assign allowed = (FreeWidth'(found) > queue_free_i) ? 3'(queue_free_i) : found;
+  assign allowed = (found > queue_room_i) ? queue_room_i : found;
   assign overflow_now = (overflow_q && !beat_i.first) || (allowed != found);
   assign push_count_o = (overflow_q && !beat_i.first) ? '0 : allowed;
 
   // Flag a first message that can leave with this beat
   // A push of at least one message needs only the first prefix and a free queue slot, so this
   // skips the walk and the push count.
-  assign push_early_o = taken[0] && !(overflow_q && !beat_i.first) && (queue_free_i != '0) &&
+  assign push_early_o = taken[0] && !(overflow_q && !beat_i.first) && (queue_room_i != '0) &&
       |(visit[0][Lanes-1:0] & early_at);
 
   always_comb begin
     for (int k = 0; k < Chain; k++) begin
-      push_o[k] = '0;
+      push_start_o[k] = '0;
+      push_limit_o[k] = '0;
+      push_first_limit_o[k] = '0;
+      push_len_o[k] = '0;
       push_aborted_o[k] = 1'b0;
       for (int q = 0; q < Lanes; q++) begin
         if (visit[k][q]) begin
-          push_o[k].start       = push_o[k].start | start_at[q];
-          push_o[k].limit       = push_o[k].limit | limit_at[q];
-          push_o[k].first_limit = push_o[k].first_limit | first_limit_at[q];
-          push_o[k].len         = push_o[k].len | cut_at[q];
+          push_start_o[k]       = push_start_o[k] | start_at[q];
+          push_limit_o[k]       = push_limit_o[k] | limit_at[q];
+          push_first_limit_o[k] = push_first_limit_o[k] | first_limit_at[q];
+          push_len_o[k]         = push_len_o[k] | cut_at[q];
           push_aborted_o[k]     = push_aborted_o[k] | over_at[q];
         end
       end
-      push_o[k].tag = create ? record_slot_i : tag_q;
     end
   end
+
+  assign push_tag_o = create ? record_slot_i : tag_q;
 
   // Report the datagram end
   assign close_valid_o = beat_valid_i && beat_i.last;
@@ -382,7 +391,7 @@ module gfh_dgram_parse
       header_done_q  <= 1'b0;
       record_q       <= 1'b0;
       discard_q      <= 1'b0;
-      tag_q          <= 1'b0;
+      tag_q          <= '0;
       skip_q         <= '0;
       pending_q      <= 1'b0;
       pending_byte_q <= '0;

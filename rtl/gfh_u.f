@@ -7,6 +7,8 @@ rtl/common/gfh_fifo.sv
 rtl/common/gfh_lowest_index.sv
 rtl/gfh_rx.sv
 rtl/gfh_dgram_parse.sv
+rtl/gfh_dgram_queue.sv
+rtl/gfh_dgram_buffer.sv
 rtl/gfh_dgram.sv
 rtl/gfh_arb_slots.sv
 rtl/gfh_arb_intake.sv

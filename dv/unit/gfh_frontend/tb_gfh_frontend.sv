@@ -9,6 +9,7 @@ module tb_gfh_frontend;
   localparam int LatencyLimit = 4;
   localparam int MaxLength = 2047;
   localparam int ShortLength = 6;
+  localparam int QueueMessages = 520;
   localparam int MaxReports = 30;
   localparam longint unsigned TimeBase = 64'h0123_4567_89AB_0000;
 
@@ -154,6 +155,7 @@ module tb_gfh_frontend;
     bit                     framing;
     bit                     may_overflow;
     bit                     has_short;
+    bit                     backlogged;
     int                     frame_id;
     bit              [79:0] session;
     longint unsigned        seq;
@@ -244,6 +246,7 @@ module tb_gfh_frontend;
   int cover_aborted;
   int cover_cut;
   int cover_overflow;
+  int cover_backlog;
   int cover_queued;
   int cover_double_beat;
 
@@ -731,6 +734,12 @@ module tb_gfh_frontend;
         ));
     f.header_seen = 1'b1;
     cover_kind[f.kind]++;
+
+    // A header that leaves late waited behind the messages of earlier frames, which the
+    // latency limit does not cover
+    f.backlogged = int'(cycle - f.accept[(f.payload_offset + DGRAM_HEADER_BYTES - 1) / 8]) >
+        LatencyLimit;
+    if (f.backlogged) cover_backlog++;
   endfunction
 
   // Check one message beat
@@ -844,7 +853,8 @@ module tb_gfh_frontend;
 
     // Measure from the ingress beat that held the last byte
     latency = int'(cycle - m.frame.accept[m.last_byte/8]);
-    strict  = (m.len >= ShortLength) && !m.frame.has_short && !m.frame.may_overflow;
+    strict  = (m.len >= ShortLength) && !m.frame.has_short && !m.frame.may_overflow &&
+        !m.frame.backlogged;
     latency_count++;
     latency_histogram[(latency>15)?15 : latency]++;
     if (latency > worst_latency) worst_latency = latency;
@@ -885,7 +895,7 @@ module tb_gfh_frontend;
 
     // A datagram that overflows the message queue emits only its first messages
     if (f.may_overflow) begin
-      check((f.emitted >= DGRAM_QUEUE_DEPTH) && (f.emitted < f.msgs.size()), $sformatf(
+      check((f.emitted >= QueueMessages) && (f.emitted < f.msgs.size()), $sformatf(
             "chain %0d %s: %0d of %0d messages before the overflow",
             c,
             f.name,
@@ -1287,11 +1297,21 @@ module tb_gfh_frontend;
   // Short messages that the queue absorbs, and a run that overflows it
   task automatic phase_short_messages();
     for (int c = 0; c < Chains; c++) begin
-      Knobs   k;
-      Dgram   d;
-      TbFrame overflow;
+      Knobs k;
+      Dgram d;
       k = good_knobs(c);
       k.duty = 100;
+
+      // An empty decoder takes a full datagram of one-byte messages whole
+      k.header_length = 5;
+      d = new();
+      while (3 * (d.lens.size() + 1) <= MTU_BYTES - 20 - 8 - DGRAM_HEADER_BYTES) begin
+        d.lens.push_back(1);
+      end
+      send_dgram(c, "full datagram of one-byte messages", k, d);
+      k = good_knobs(c);
+      k.duty = 100;
+
       d = new();
       // Each burst of six is followed by enough bytes to repay the output cycles it took
       for (int r = 0; r < 10; r++) begin
@@ -1299,9 +1319,22 @@ module tb_gfh_frontend;
         d.lens.push_back($urandom_range(120, 100));
       end
       send_dgram(c, "short messages absorbed", k, d);
+    end
+    drain("short messages absorbed");
+
+    for (int c = 0; c < Chains; c++) begin
+      Knobs   k;
+      Dgram   d;
+      TbFrame overflow;
+      k = good_knobs(c);
+      k.duty = 100;
+
+      // A full datagram of empty messages leaves more than the queue can hold waiting
+      k.header_length = 5;
       d = new();
-      for (int i = 0; i < 200; i++) d.lens.push_back(0);
-      d.lens.push_back(40);
+      while (2 * (d.lens.size() + 1) <= MTU_BYTES - 20 - 8 - DGRAM_HEADER_BYTES) begin
+        d.lens.push_back(0);
+      end
       overflow = build_frame("short messages overflow", k, build_payload(d));
       overflow.may_overflow = 1'b1;
       send(c, overflow);
@@ -1510,6 +1543,7 @@ module tb_gfh_frontend;
     check(cover_aborted != 0, "no aborted message seen");
     check(cover_cut != 0, "no message cut at its UDP length seen");
     check(cover_overflow != 0, "no queue overflow seen");
+    check(cover_backlog != 0, "no frame waited behind the messages of earlier frames");
     check(cover_double_beat != 0, "no input beat that completed two output beats");
     check(latency_count != 0, "no latency measured");
 

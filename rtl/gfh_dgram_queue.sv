@@ -1,0 +1,205 @@
+// Datagram message queue
+
+module gfh_dgram_queue
+  import gfh_pkg::*;
+#(
+    parameter int unsigned WIDTH      = 64,
+    parameter int unsigned FRONT      = 8,
+    parameter int unsigned BACK       = 512,
+    parameter int unsigned PUSHES     = 4,
+    parameter int unsigned ROOM_WIDTH = $clog2(PUSHES + 1)
+) (
+    input logic clk_i,
+    // Assertions sample rst_ni in disable iff
+    /* verilator lint_off SYNCASYNCNET */
+    input logic rst_ni,
+    /* verilator lint_on SYNCASYNCNET */
+
+    // Messages found in one line beat, in order, and how many of them to keep
+    input logic                  push_valid_i,
+    input logic [ROOM_WIDTH-1:0] push_count_i,
+    input logic [     WIDTH-1:0] push_i      [PUSHES],
+
+    // Slots the next push may fill
+    output logic [ROOM_WIDTH-1:0] room_o,
+
+    // Oldest two messages
+    input  logic             pop_i,
+    output logic             head_valid_o,
+    output logic [WIDTH-1:0] head_o,
+    output logic             next_valid_o,
+    output logic [WIDTH-1:0] next_o,
+
+    // Nothing queued, or exactly one message
+    output logic empty_o,
+    output logic single_o
+);
+
+  `include "gfh_assert.svh"
+
+  localparam int unsigned Banks = PUSHES;
+  localparam int unsigned BankDepth = BACK / Banks;
+  localparam int unsigned BankIndexWidth = $clog2(Banks);
+  localparam int unsigned BankAddrWidth = $clog2(BankDepth);
+  localparam int unsigned FrontWidth = $clog2(FRONT);
+  localparam int unsigned FrontCountWidth = $clog2(FRONT + 1);
+  localparam int unsigned BackWidth = $clog2(BACK);
+  localparam int unsigned BackCountWidth = $clog2(BACK + 1);
+  localparam int unsigned TotalWidth = $clog2(FRONT + BACK + 2);
+
+  typedef logic [BackWidth-1:0] back_index_t;
+
+  // Front entries in flops
+  logic [          WIDTH-1:0] front_q            [ FRONT];
+  logic [     FrontWidth-1:0] front_read_q;
+  logic [     FrontWidth-1:0] front_write_q;
+  logic [FrontCountWidth-1:0] front_count_q;
+  logic [FrontCountWidth-1:0] front_free;
+  logic                       to_front;
+
+  // Back entries in RAM banks, one push slot to a bank
+  back_index_t                back_read_q;
+  back_index_t                back_write_q;
+  logic [ BackCountWidth-1:0] back_count_q;
+  logic [ BackCountWidth-1:0] back_free;
+  logic                       refill;
+  logic                       refill_q;
+  logic [ BankIndexWidth-1:0] refill_bank_q;
+  logic                       bank_write         [ Banks];
+  logic [  BankAddrWidth-1:0] bank_write_address [ Banks];
+  logic [          WIDTH-1:0] bank_write_data    [ Banks];
+  logic [  BankAddrWidth-1:0] bank_read_address;
+  logic [          WIDTH-1:0] bank_read_data     [ Banks];
+  logic [          WIDTH-1:0] refill_data;
+
+  logic [     TotalWidth-1:0] total_q;
+
+  // Send pushes to the front while the back is empty and nothing is on its way from it
+  // The choice uses registers only, because the push count settles late in the cycle.
+  assign front_free = FrontCountWidth'(FRONT) - front_count_q;
+  assign back_free = BackCountWidth'(BACK) - back_count_q;
+  assign to_front = (back_count_q == '0) && !refill_q &&
+      (front_free >= FrontCountWidth'(PUSHES));
+
+  always_comb begin
+    if (to_front) begin
+      room_o = ROOM_WIDTH'(PUSHES);
+    end else if (back_free >= BackCountWidth'(PUSHES)) begin
+      room_o = ROOM_WIDTH'(PUSHES);
+    end else begin
+      room_o = ROOM_WIDTH'(back_free);
+    end
+  end
+
+  // Move one entry a cycle from the back while the front has room for it
+  assign refill = (back_count_q != '0) &&
+      ((front_count_q + FrontCountWidth'(refill_q)) < FrontCountWidth'(FRONT));
+  assign bank_read_address = back_read_q[BackWidth-1:BankIndexWidth];
+
+  // Write every push slot, so the late push count only moves the pointers
+  always_comb begin
+    for (int b = 0; b < Banks; b++) begin
+      logic [BankIndexWidth-1:0] k;
+      logic [ BankAddrWidth-1:0] row;
+      k = BankIndexWidth'(b) - back_write_q[BankIndexWidth-1:0];
+      row = back_write_q[BackWidth-1:BankIndexWidth];
+      bank_write[b] = push_valid_i && !to_front && (BackCountWidth'(k) < back_free);
+      bank_write_address[b] = (BankIndexWidth'(b) < back_write_q[BankIndexWidth-1:0]) ? row + 1'b1 : row;
+      bank_write_data[b] = push_i[k];
+    end
+  end
+
+  for (genvar b = 0; b < Banks; b++) begin : g_bank
+    gfh_ram_1r1w #(
+        .WIDTH(WIDTH),
+        .DEPTH(BankDepth)
+    ) u_bank (
+        .clk_i  (clk_i),
+        .we_i   (bank_write[b]),
+        .waddr_i(bank_write_address[b]),
+        .wdata_i(bank_write_data[b]),
+        .re_i   (refill && (back_read_q[BankIndexWidth-1:0] == BankIndexWidth'(b))),
+        .raddr_i(bank_read_address),
+        .rdata_o(bank_read_data[b])
+    );
+  end
+
+  assign refill_data = bank_read_data[refill_bank_q];
+
+  // Track the pointers and counts
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      front_read_q  <= '0;
+      front_write_q <= '0;
+      front_count_q <= '0;
+      back_read_q   <= '0;
+      back_write_q  <= '0;
+      back_count_q  <= '0;
+      refill_q      <= 1'b0;
+      refill_bank_q <= '0;
+      total_q       <= '0;
+    end else begin
+      logic [FrontCountWidth-1:0] front_in;
+      logic [ BackCountWidth-1:0] back_in;
+      front_in = '0;
+      back_in  = '0;
+      if (push_valid_i && to_front) begin
+        front_in = FrontCountWidth'(push_count_i);
+      end else if (push_valid_i) begin
+        back_in = BackCountWidth'(push_count_i);
+      end
+      if (refill_q) begin
+        front_in = FrontCountWidth'(1);
+      end
+
+      front_write_q <= front_write_q + FrontWidth'(front_in);
+      front_count_q <= front_count_q + front_in - FrontCountWidth'(pop_i);
+      if (pop_i) begin
+        front_read_q <= front_read_q + 1'b1;
+      end
+
+      back_write_q <= back_write_q + back_index_t'(back_in);
+      back_count_q <= back_count_q + back_in - BackCountWidth'(refill);
+      if (refill) begin
+        back_read_q   <= back_read_q + 1'b1;
+        refill_bank_q <= back_read_q[BankIndexWidth-1:0];
+      end
+      refill_q <= refill;
+
+      total_q <= total_q + TotalWidth'(push_valid_i ? push_count_i : '0) - TotalWidth'(pop_i);
+    end
+  end
+
+  // Fill the front from the pushes or from the back
+  always_ff @(posedge clk_i) begin
+    if (refill_q) begin
+      front_q[front_write_q] <= refill_data;
+    end else if (push_valid_i && to_front) begin
+      for (int k = 0; k < PUSHES; k++) begin
+        front_q[front_write_q+FrontWidth'(k)] <= push_i[k];
+      end
+    end
+  end
+
+  assign head_valid_o = front_count_q != '0;
+  assign head_o       = front_q[front_read_q];
+  assign next_valid_o = front_count_q > FrontCountWidth'(1);
+  assign next_o       = front_q[front_read_q+1'b1];
+  assign empty_o      = total_q == '0;
+  assign single_o     = total_q == TotalWidth'(1);
+
+  // Checks
+  `GFH_ASSERT(pop_when_queued, pop_i |-> head_valid_o)
+  `GFH_ASSERT(push_fits, push_valid_i |-> push_count_i <= room_o)
+  `GFH_ASSERT(front_bound, front_count_q <= FrontCountWidth'(FRONT))
+  `GFH_ASSERT(back_bound, back_count_q <= BackCountWidth'(BACK))
+  `GFH_ASSERT(front_exclusive, refill_q |-> !(push_valid_i && to_front))
+  `GFH_ASSERT(total_matches, 32'(total_q) == 32'(front_count_q) + 32'(back_count_q) +
+              32'(refill_q))
+  `GFH_ASSERT(order_kept, front_count_q == '0 && !refill_q |-> back_count_q == '0 || refill)
+
+  if (BACK % PUSHES != 0 || (1 << BackWidth) != BACK || (1 << FrontWidth) != FRONT) begin : g_size_check
+    $error("gfh_dgram_queue: FRONT and BACK must be powers of two, BACK a multiple of PUSHES");
+  end
+
+endmodule

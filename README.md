@@ -175,10 +175,9 @@ The tests that fail on the design as it stands are listed in `dv/known_failures.
 - Build U takes no replay datagram of many one-byte messages. In `top_u.counter_replay_never_fits` every answer, of 300 and then of 100 one-byte messages, counts under replay FAIL_FRAMING, and 33 to 332 are declared lost in three LOSS records while both servers answer. An earlier form of the test, with line frames of 20 and of 300 one-byte messages, lost those messages on both lines and in one case retracted a frame that passed.
 - The Counters section now counts each message of a replay datagram that the release buffer cannot take, and each replay copy that arrives after a refused copy of its sequence and before the sequence is listed again, under REPLAY_REFUSALS. The counter model follows both. Build T follows the second in `top_t.random.3`, which now passes, and neither build follows the first (`counter_replay_never_fits`).
 - A refused fill is listed again some cycles after the refusal, and touching gap entries are separate parts of a retry, as the specification and the protocol model now say. A request can therefore retire before its refused sequence is listed again, and the sequence is then requested as a new gap. The pipeline model with the relist took 851 s on a loaded machine, and 2,999 s on two threads with the hold of rule 17 as well, past the five-minute limit both times, and was not run on a quiet one.
-- The equal-stamp correction covers one cycle. A first message that waits behind earlier small messages in its decoder leaves later than that, and a line B beat one cycle late can still lose to a line A message with a later stamp taken in the same cycle. In `top_u.counter_first_copy_after_hold`, 1,951 to 1,955 come from line A although line B's frames were stamped 3 and 2 cycles earlier, with the first beats of both lines in one cycle.
+- The equal-stamp correction covers one cycle. A first message that waits behind earlier small messages in its decoder leaves later than that, and a line B beat one cycle late can still lose to a line A message with a later stamp taken in the same cycle. In `top_u.counter_first_copy_after_hold`, 1,951 to 1,955 come from line A although line B's frames were stamped 3 and 2 cycles earlier, with the first beats of both lines in one cycle. A message that waits in its decoder behind messages of one or two bytes (see Short messages in the specification) is stamped when it leaves the decoder, because gfh_arb takes the stamp at its input. Carrying the arrival stamp with the queued message needs a stamp input on gfh_arb.
 - Only one earlier session is remembered, so after a third session is adopted a late datagram of the first could start a change.
 - The block never sends a COMMIT riding on a message record; every commit is a record of its own, which the specification allows. The cover point of a riding commit is an ignore bin for that reason.
-- gfh_dgram takes at most one message a cycle and queues the messages it has parsed in eight places, while a line beat can hold up to three one-byte messages. A datagram of many messages shorter than about 6 bytes therefore overflows the queue and fails as a framing error on both lines, although it passed its checks. `top_u.short_20_live` (frames of 20 one-byte messages, 40 cycles apart) and `top_u.short_300_live` (one frame of 300) end in a RETRACT of the good frame, and `top_u.short_300_replay` in LOSS of 33 to 332 while both servers answer, because the replay decoder overflows the same way. The specification sets no limit on messages per datagram, so this is a fault. A fix needs a message queue of about 512 places and a beat buffer of 256 to 512 beats behind RAM wrappers, more than two datagram records, and the stamp carried with a message that waits in the queue. In a copy with a queue of 256 and a buffer of 256 beats, `short_20_live` and `short_300_replay` passed and `short_300_live` then ran out of datagram records.
 - By a reading of gfh_merge_record, the list of spill-loss runs is cleared only by a join or a leave. A run left over at the rejoin after a session change stays until `next` of the new session reaches its first sequence, and if that sequence is then missing while later messages wait, it is stepped over as LOSS rather than recovered. No test reaches it.
 - gfh_merge still takes `live_i` and `hold_drain_i` straight into its start choice and drives `hold_step_o`, `hold_load_o`, `hold_drain_ready_o`, `frame_ready_o` and `live_ready_o` from logic, and the timing section of the specification does not list these paths.
 - Timing at 600 MHz is not met after four rounds of restructuring, and the synthesis table gives the best figure of each unit. gfh_seq missed by 513 ps while its decision needed `next` of its own cycle. Its decision now reads `next` only as the compare stage registered it, and `next_i` of the cycle only holds the ports and cancels the cycle's writes at the flops, and no unit run of that design has finished yet. gfh_merge misses by 60 ps from `hold_live_idle_i` through the frame event take into the step of `next`, with every internal path met, gfh_arb by 117 ps after sizing on the equal-stamp order between the lines, and gfh_rcv by 153 ps (timing of its netlist only) from `next_i` into the retry order offsets and from the issue pipeline's held entry into the table's retry ages. Registering the arbiter's queries cost a cycle of live latency, which is now 10 cycles worst against the target of 10. The arbiter's learned session stays combinational into gfh_rcv as a path kept between units, listed with its split of the period in the timing section of the specification, and its adoption valid, replay fill report and replay drop event still leave logic. A fresh whole-block `make synth` was stopped at the 7,000-second limit it was given, in technology mapping, on a host under a load average of 10 to 35, so the whole-block figures in the synthesis table are still those of the last finished run, which predates these changes.
