@@ -172,7 +172,7 @@ The tests that fail on the design as it stands are listed in `dv/known_failures.
 - By reading of the merge, a spill-loss run that reaches the head is never removed, also across a session change, so a later LOSS could in rare cases name a sequence that was delivered. No test reaches it.
 - A replay copy at or above the live head is counted in replay DUPLICATES as well as in REPLAY_DROPS, which the Counters section does not allow. `counter_replay_at_head` of both builds reads replay DUPLICATES 4 where the model expects 1.
 - In `top_u.random.3` the gap table is full (STATUS RECOVERY.GAPS reads 32) at each of the 384 refused splits, and REPLAY_REFUSALS rises almost only while it holds 31 or 32 entries. Replay DUPLICATES then reads 569 against the model's 761 and REPLAY_REFUSALS 221 against at most 94, which fits copies of sequences that a full table still lists although they are stored being refused rather than counted as duplicates, as the Counters section counts them. Line B DUPLICATES reads 1,171 against at least 1,207, and 66 replay messages that passed every check are counted neither in REPLAY_DROPS nor in REPLAY_REFUSALS. Which messages they are is not yet traced.
-- Build U takes no replay datagram of many one-byte messages. In `top_u.counter_replay_never_fits` every answer, of 300 and then of 100 one-byte messages, counts under replay FAIL_FRAMING, and 33 to 332 are declared lost in three LOSS records while both servers answer. An earlier form of the test, with line frames of 20 and of 300 one-byte messages, lost those messages on both lines and in one case retracted a frame that passed.
+- In `top_u.counter_replay_never_fits` the answer of 300 one-byte messages, which needs more than the 256 beats of the release buffer, is dropped whole but not counted under REPLAY_REFUSALS (0 against the model's 300), as in build T. The retries of 100 messages fill the range without a LOSS.
 - The Counters section now counts each message of a replay datagram that the release buffer cannot take, and each replay copy that arrives after a refused copy of its sequence and before the sequence is listed again, under REPLAY_REFUSALS. The counter model follows both. Build T follows the second in `top_t.random.3`, which now passes, and neither build follows the first (`counter_replay_never_fits`).
 - A refused fill is listed again some cycles after the refusal, and touching gap entries are separate parts of a retry, as the specification and the protocol model now say. A request can therefore retire before its refused sequence is listed again, and the sequence is then requested as a new gap. The pipeline model with the relist took 851 s on a loaded machine, and 2,999 s on two threads with the hold of rule 17 as well, past the five-minute limit both times, and was not run on a quiet one.
 - The equal-stamp correction covers one cycle. A first message that waits behind earlier small messages in its decoder leaves later than that, and a line B beat one cycle late can still lose to a line A message with a later stamp taken in the same cycle. In `top_u.counter_first_copy_after_hold`, 1,951 to 1,955 come from line A although line B's frames were stamped 3 and 2 cycles earlier, with the first beats of both lines in one cycle. A message that waits in its decoder behind messages of one or two bytes (see Short messages in the specification) is stamped when it leaves the decoder, because gfh_arb takes the stamp at its input. Carrying the arrival stamp with the queued message needs a stamp input on gfh_arb.
