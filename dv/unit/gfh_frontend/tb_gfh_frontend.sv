@@ -1309,6 +1309,15 @@ module tb_gfh_frontend;
         d.lens.push_back(1);
       end
       send_dgram(c, "full datagram of one-byte messages", k, d);
+
+      // A second one follows at 25 Gb/s, a frame of 1,538 byte times every 295 cycles
+      k.gap = 295 - (MTU_BYTES + 14 + 7) / 8;
+      d = new();
+      d.seq = 64'd5000;
+      while (3 * (d.lens.size() + 1) <= MTU_BYTES - 20 - 8 - DGRAM_HEADER_BYTES) begin
+        d.lens.push_back(1);
+      end
+      send_dgram(c, "second full datagram at line rate", k, d);
       k = good_knobs(c);
       k.duty = 100;
 
