@@ -61,119 +61,119 @@ module gfh_dgram
   } entry_t;
 
   // Beat buffer
-  beat_number_t                      write_beat_q;
-  logic          [              3:0] in_end_lane;
-  dgram_addr_t                       avail;
-  dgram_addr_t                       avail_q;
-  beat_number_t                      fetch;
-  logic          [   LINE_WIDTH-1:0] window_word        [          3];
-  logic                              window_ready;
-  logic                              buffer_overrun;
-  logic                              overrun_q;
+  beat_number_t                       write_beat_q;
+  logic          [               3:0] in_end_lane;
+  dgram_addr_t                        avail;
+  dgram_addr_t                        avail_q;
+  beat_number_t                       fetch;
+  logic          [    LINE_WIDTH-1:0] window_word        [      3];
+  logic                               window_ready;
+  logic                               buffer_overrun;
+  logic                               overrun_q;
 
   // Parser results
-  logic                              open_valid;
-  dgram_header_t                     open;
-  logic          [              2:0] push_count;
-  dgram_addr_t                       push_start         [     Pushes];
-  dgram_addr_t                       push_limit         [     Pushes];
-  dgram_addr_t                       push_first_limit   [     Pushes];
-  msg_len_t                          push_len           [     Pushes];
-  logic          [       Pushes-1:0] push_aborted;
-  record_t                           push_tag;
-  logic                              push_early;
-  logic                              close_valid;
-  logic                              close_record;
-  record_t                           close_slot;
-  dgram_addr_t                       close_end;
-  logic                              close_framing;
-  logic                              close_overflow;
+  logic                               open_valid;
+  dgram_header_t                      open;
+  logic          [               2:0] push_count;
+  dgram_addr_t                        push_start         [ Pushes];
+  dgram_addr_t                        push_limit         [ Pushes];
+  dgram_addr_t                        push_first_limit   [ Pushes];
+  msg_len_t                           push_len           [ Pushes];
+  logic          [        Pushes-1:0] push_aborted;
+  record_t                            push_tag;
+  logic                               push_early;
+  logic                               close_valid;
+  logic                               close_record;
+  record_t                            close_slot;
+  dgram_addr_t                        close_end;
+  logic                               close_framing;
+  logic                               close_overflow;
 
   // Message queue
-  logic          [$bits(entry_t)-1:0] push_entry        [     Pushes];
-  logic          [              2:0] queue_room;
+  logic          [$bits(entry_t)-1:0] push_entry         [ Pushes];
+  logic          [               2:0] queue_room;
   logic          [$bits(entry_t)-1:0] head_bits;
   logic          [$bits(entry_t)-1:0] next_bits;
-  logic                              head_valid;
-  logic                              next_valid;
-  logic                              queue_empty;
-  logic                              queue_single;
-  entry_t                            head;
+  logic                               head_valid;
+  logic                               next_valid;
+  logic                               queue_empty;
+  logic                               queue_single;
+  entry_t                             head;
   // Only the start of the next message is read, to fetch its beats a cycle ahead
   /* verilator lint_off UNUSEDSIGNAL */
-  entry_t                            next_entry;
+  entry_t                             next_entry;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic                              head_here;
+  logic                               head_here;
 
   // Datagram records, the header of each in RAM
-  logic          [      Records-1:0] record_valid_q;
-  logic          [      Records-1:0] record_sent_q;
-  logic          [      Records-1:0] record_ended_q;
-  logic          [      Records-1:0] record_seen_q;
-  logic          [      Records-1:0] record_framing_q;
-  logic          [      Records-1:0] record_overflow_q;
-  logic          [      Records-1:0] record_fcs_q;
-  logic          [      Records-1:0] record_checksum_q;
-  logic          [      Records-1:0] record_length_q;
-  dgram_addr_t                       record_end_q       [    Records];
-  record_t                           record_write_q;
-  record_t                           record_read_q;
-  record_t                           next_record;
-  frame_id_t                         frame_q;
-  logic                              await_q;
-  record_t                           await_slot_q;
-  logic                              header_fetch;
-  logic                              header_bypass;
-  logic                              header_load_q;
-  dgram_header_t                     header_data;
-  dgram_header_t                     current_header_q;
-  logic                              swallow_q;
-  logic                              swallow_overflow_q;
-  logic                              short_pending_q;
-  dgram_count_t                      short_events_q;
+  logic          [       Records-1:0] record_valid_q;
+  logic          [       Records-1:0] record_sent_q;
+  logic          [       Records-1:0] record_ended_q;
+  logic          [       Records-1:0] record_seen_q;
+  logic          [       Records-1:0] record_framing_q;
+  logic          [       Records-1:0] record_overflow_q;
+  logic          [       Records-1:0] record_fcs_q;
+  logic          [       Records-1:0] record_checksum_q;
+  logic          [       Records-1:0] record_length_q;
+  dgram_addr_t                        record_end_q       [Records];
+  record_t                            record_write_q;
+  record_t                            record_read_q;
+  record_t                            next_record;
+  frame_id_t                          frame_q;
+  logic                               await_q;
+  record_t                            await_slot_q;
+  logic                               header_fetch;
+  logic                               header_bypass;
+  logic                               header_load_q;
+  dgram_header_t                      header_data;
+  dgram_header_t                      current_header_q;
+  logic                               swallow_q;
+  logic                               swallow_overflow_q;
+  logic                               short_pending_q;
+  dgram_count_t                       short_events_q;
 
   // Output stage
-  record_t                           current;
-  logic                              live;
-  logic                              send_header;
-  logic                              send_open;
-  dgram_header_t                     open_header;
-  dgram_header_t                     out_header;
-  logic                              try_beat;
-  logic                              ready_held;
-  logic                              emit_held;
-  logic                              send_done;
-  logic                              first_q;
-  dgram_addr_t                       next_start_q;
-  dgram_addr_t                       next_limit_q;
-  dgram_addr_t                       start;
-  dgram_addr_t                       limit;
-  dgram_addr_t                       end_address;
-  dgram_addr_t                       data_end;
-  dgram_addr_t                       byte_span;
-  dgram_addr_t                       rest;
-  logic                              ended;
-  logic                              ready;
-  logic                              closing;
-  logic                              beat_last;
-  logic                              aborted;
-  logic                              emit;
-  logic                              pop;
-  logic          [              4:0] byte_count;
-  logic          [ 3*LINE_WIDTH-1:0] window;
-  logic          [    MSG_WIDTH-1:0] shifted;
-  logic          [    MSG_WIDTH-1:0] masked;
-  logic          [       SeqLow-1:0] seq_low_q;
-  logic          [      SeqHigh-1:0] seq_high_q;
-  logic                              seq_low_full_q;
-  logic                              frame_failed;
-  dgram_header_t                     current_header;
-  logic                              late;
-  logic                              late_next;
+  record_t                            current;
+  logic                               live;
+  logic                               send_header;
+  logic                               send_open;
+  dgram_header_t                      open_header;
+  dgram_header_t                      out_header;
+  logic                               try_beat;
+  logic                               ready_held;
+  logic                               emit_held;
+  logic                               send_done;
+  logic                               first_q;
+  dgram_addr_t                        next_start_q;
+  dgram_addr_t                        next_limit_q;
+  dgram_addr_t                        start;
+  dgram_addr_t                        limit;
+  dgram_addr_t                        end_address;
+  dgram_addr_t                        data_end;
+  dgram_addr_t                        byte_span;
+  dgram_addr_t                        rest;
+  logic                               ended;
+  logic                               ready;
+  logic                               closing;
+  logic                               beat_last;
+  logic                               aborted;
+  logic                               emit;
+  logic                               pop;
+  logic          [               4:0] byte_count;
+  logic          [  3*LINE_WIDTH-1:0] window;
+  logic          [     MSG_WIDTH-1:0] shifted;
+  logic          [     MSG_WIDTH-1:0] masked;
+  logic          [        SeqLow-1:0] seq_low_q;
+  logic          [       SeqHigh-1:0] seq_high_q;
+  logic                               seq_low_full_q;
+  logic                               frame_failed;
+  dgram_header_t                      current_header;
+  logic                               late;
+  logic                               late_next;
 
   // Step limit against each end of the arriving beat
-  dgram_addr_t                       limit_offset;
-  logic          [LINE_KEEP_WIDTH:0] reached;
+  dgram_addr_t                        limit_offset;
+  logic          [ LINE_KEEP_WIDTH:0] reached;
 
   // Compare buffer addresses that may have wrapped
   function automatic logic later(input dgram_addr_t a, input dgram_addr_t b);
@@ -385,7 +385,7 @@ module gfh_dgram
   assign rest = head.limit - start;
 
   // Shift the bytes of the three beats under the message to lane 0
-  assign window  = {window_word[2], window_word[1], window_word[0]};
+  assign window = {window_word[2], window_word[1], window_word[0]};
   assign shifted = MSG_WIDTH'(window >> {start[2:0], 3'b000});
 
   always_comb begin
@@ -446,8 +446,8 @@ module gfh_dgram
       swallow_overflow_q <= 1'b0;
     end else begin
       if (open_valid) begin
-        record_valid_q[record_write_q] <= 1'b1;
-        record_sent_q[record_write_q]  <= send_open;
+        record_valid_q[record_write_q]    <= 1'b1;
+        record_sent_q[record_write_q]     <= send_open;
         record_ended_q[record_write_q]    <= 1'b0;
         record_seen_q[record_write_q]     <= 1'b0;
         record_overflow_q[record_write_q] <= 1'b0;
@@ -622,12 +622,12 @@ module gfh_dgram
 
   // Checks
 `ifndef SYNTHESIS
-  logic         in_message_q;
-  logic         frame_open_q;
-  frame_id_t    frame_open_id_q;
-  logic         record_open;
-  logic         ready_direct;
-  logic         late_next_direct;
+  logic      in_message_q;
+  logic      frame_open_q;
+  frame_id_t frame_open_id_q;
+  logic      record_open;
+  logic      ready_direct;
+  logic      late_next_direct;
 
   assign record_open = record_valid_q[close_slot] || (open_valid && (record_write_q == close_slot));
 

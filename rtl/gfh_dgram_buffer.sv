@@ -37,12 +37,12 @@ module gfh_dgram_buffer
 
   typedef logic [NUMBER_WIDTH-1:0] number_t;
 
-  logic    [   LINE_WIDTH-1:0] recent_q     [RECENT];
-  logic    [BankAddrWidth-1:0] bank_address [ Banks];
-  logic    [   LINE_WIDTH-1:0] bank_data    [ Banks];
+  logic    [   LINE_WIDTH-1:0] recent_q        [RECENT];
+  logic    [BankAddrWidth-1:0] bank_address    [ Banks];
+  logic    [   LINE_WIDTH-1:0] bank_data       [ Banks];
   number_t                     fetched_q;
   logic                        fetched_valid_q;
-  number_t                     distance     [     3];
+  number_t                     distance        [     3];
   logic    [              2:0] old;
 
   // Keep the last beats in flops for messages that leave at once
@@ -105,15 +105,18 @@ module gfh_dgram_buffer
   end
 
   // Wait a cycle for the banks when the fetch went elsewhere
-  assign ready_o = !old[0] || (fetched_valid_q && (fetched_q == read_beat_i));
+  assign ready_o   = !old[0] || (fetched_valid_q && (fetched_q == read_beat_i));
 
   // Flag a first beat about to be written over, with a margin for the read a cycle earlier
   // The distance grows by one beat a cycle at most, so the flag rises before it wraps.
   assign overrun_o = old[0] && (distance[0] >= number_t'(BEATS - 2));
 
-  if ((1 << $clog2(BEATS)) != BEATS || BEATS < 4 * RECENT || (1 << NUMBER_WIDTH) < 2 * BEATS)
-  begin : g_size_check
-    $error("gfh_dgram_buffer: BEATS must be a power of two, above the recent beats and half the numbers");
+  if ((1 << $clog2(
+          BEATS
+      )) != BEATS || BEATS < 4 * RECENT || (1 << NUMBER_WIDTH) < 2 * BEATS) begin : g_size_check
+    $error(
+        "gfh_dgram_buffer: BEATS must be a power of two, above the recent beats and half the numbers"
+    );
   end
 
 endmodule

@@ -12,16 +12,16 @@ module gfh_dgram_parse
     /* verilator lint_on SYNCASYNCNET */
 
     // Payload beats and the buffer beat they are written to
-    input logic                                       beat_valid_i,
-    input rx_beat_t                                   beat_i,
+    input logic                            beat_valid_i,
+    input rx_beat_t                        beat_i,
     input logic     [DGRAM_ADDR_WIDTH-4:0] beat_number_i,
     input logic     [                 2:0] queue_room_i,
 
     // Datagram record allocation
-    input  logic                    record_free_i,
-    input  logic [RECORD_WIDTH-1:0] record_slot_i,
-    output logic                    open_valid_o,
-    output dgram_header_t           open_o,
+    input  logic                             record_free_i,
+    input  logic          [RECORD_WIDTH-1:0] record_slot_i,
+    output logic                             open_valid_o,
+    output dgram_header_t                    open_o,
 
     // Messages found in this beat, in order, and the record they belong to
     output logic        [             2:0] push_count_o,
@@ -36,12 +36,12 @@ module gfh_dgram_parse
     output logic push_early_o,
 
     // Datagram end
-    output logic                    close_valid_o,
-    output logic                    close_record_o,
-    output logic [RECORD_WIDTH-1:0] close_slot_o,
-    output dgram_addr_t             close_end_o,
-    output logic                    close_framing_o,
-    output logic                    close_overflow_o
+    output logic                           close_valid_o,
+    output logic                           close_record_o,
+    output logic        [RECORD_WIDTH-1:0] close_slot_o,
+    output dgram_addr_t                    close_end_o,
+    output logic                           close_framing_o,
+    output logic                           close_overflow_o
 );
 
   `include "gfh_assert.svh"
@@ -57,70 +57,70 @@ module gfh_dgram_parse
   typedef logic [Chain-1:0] links_t;
 
   // Datagram state
-  logic               open_q;
-  logic        [ 2:0] first_lane_q;
-  logic        [ 1:0] header_beat_q;
-  logic        [ 7:0] header_q             [DGRAM_HEADER_BYTES];
-  logic               header_done_q;
-  logic               record_q;
-  logic               discard_q;
-  logic [RECORD_WIDTH-1:0] tag_q;
-  skip_t              skip_q;
-  logic               pending_q;
-  logic        [ 7:0] pending_byte_q;
-  count_t             remaining_q;
-  logic               overflow_q;
-  dgram_addr_t        end_q;
+  logic                           open_q;
+  logic        [             2:0] first_lane_q;
+  logic        [             1:0] header_beat_q;
+  logic        [             7:0] header_q             [DGRAM_HEADER_BYTES];
+  logic                           header_done_q;
+  logic                           record_q;
+  logic                           discard_q;
+  logic        [RECORD_WIDTH-1:0] tag_q;
+  skip_t                          skip_q;
+  logic                           pending_q;
+  logic        [             7:0] pending_byte_q;
+  count_t                         remaining_q;
+  logic                           overflow_q;
+  dgram_addr_t                    end_q;
 
   // Beat view
-  logic        [ 7:0] lane_byte            [             Lanes];
-  logic        [ 2:0] low_lane;
-  logic        [ 3:0] end_lane;
-  logic        [ 2:0] first_lane;
-  logic        [ 1:0] header_beat;
-  dgram_addr_t        beat_base;
-  dgram_addr_t        payload_end;
+  logic        [             7:0] lane_byte            [             Lanes];
+  logic        [             2:0] low_lane;
+  logic        [             3:0] end_lane;
+  logic        [             2:0] first_lane;
+  logic        [             1:0] header_beat;
+  dgram_addr_t                    beat_base;
+  dgram_addr_t                    payload_end;
 
   // Header
-  logic        [ 7:0] header_now           [DGRAM_HEADER_BYTES];
-  logic        [ 4:0] header_last_position;
-  logic               header_complete;
-  logic               create;
-  logic               record_now;
-  count_t             count_now;
-  count_t             expected;
-  count_t             remaining_now;
+  logic        [             7:0] header_now           [DGRAM_HEADER_BYTES];
+  logic        [             4:0] header_last_position;
+  logic                           header_complete;
+  logic                           create;
+  logic                           record_now;
+  count_t                         count_now;
+  count_t                         expected;
+  count_t                         remaining_now;
 
   // Prefix ending in lane q, begun in lane q-1 or in the held byte
-  logic        [15:0] length_at            [             Lanes];
-  msg_len_t           clamped_at           [             Lanes];
-  lanes_t             near;
-  positions_t         step_at              [             Lanes];
-  positions_t         jump_at              [             Lanes];
-  skip_t              skip_at              [             Lanes];
-  dgram_addr_t        start_at             [             Lanes];
-  dgram_addr_t        limit_at             [             Lanes];
-  dgram_addr_t        first_limit_at       [             Lanes];
-  dgram_addr_t        room_at              [             Lanes];
-  lanes_t             over_at;
-  msg_len_t           cut_at               [             Lanes];
-  lanes_t             early_at;
+  logic        [            15:0] length_at            [             Lanes];
+  msg_len_t                       clamped_at           [             Lanes];
+  lanes_t                         near;
+  positions_t                     step_at              [             Lanes];
+  positions_t                     jump_at              [             Lanes];
+  skip_t                          skip_at              [             Lanes];
+  dgram_addr_t                    start_at             [             Lanes];
+  dgram_addr_t                    limit_at             [             Lanes];
+  dgram_addr_t                    first_limit_at       [             Lanes];
+  dgram_addr_t                    room_at              [             Lanes];
+  lanes_t                         over_at;
+  msg_len_t                       cut_at               [             Lanes];
+  lanes_t                         early_at;
 
   // Chain through the beat
-  logic               chain_start;
-  positions_t         below_end;
-  positions_t         visit                [           Chain+1];
-  links_t             taken;
-  positions_t         found_set;
-  positions_t         stop_set;
-  lanes_t             far_set;
-  logic        [ 2:0] found;
-  logic               exit_far;
-  skip_t              exit_skip;
-  logic               count_reached;
-  logic               at_end;
-  logic               overflow_now;
-  logic        [ 2:0] allowed;
+  logic                           chain_start;
+  positions_t                     below_end;
+  positions_t                     visit                [           Chain+1];
+  links_t                         taken;
+  positions_t                     found_set;
+  positions_t                     stop_set;
+  lanes_t                         far_set;
+  logic        [             2:0] found;
+  logic                           exit_far;
+  skip_t                          exit_skip;
+  logic                           count_reached;
+  logic                           at_end;
+  logic                           overflow_now;
+  logic        [             2:0] allowed;
 
   for (genvar lane = 0; lane < Lanes; lane++) begin : g_lane
     assign lane_byte[lane] = beat_i.data[8*lane+:8];

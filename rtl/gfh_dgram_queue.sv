@@ -50,36 +50,35 @@ module gfh_dgram_queue
   typedef logic [BackWidth-1:0] back_index_t;
 
   // Front entries in flops
-  logic [          WIDTH-1:0] front_q            [ FRONT];
-  logic [     FrontWidth-1:0] front_read_q;
-  logic [     FrontWidth-1:0] front_write_q;
-  logic [FrontCountWidth-1:0] front_count_q;
-  logic [FrontCountWidth-1:0] front_free;
-  logic                       to_front;
+  logic        [          WIDTH-1:0] front_q           [FRONT];
+  logic        [     FrontWidth-1:0] front_read_q;
+  logic        [     FrontWidth-1:0] front_write_q;
+  logic        [FrontCountWidth-1:0] front_count_q;
+  logic        [FrontCountWidth-1:0] front_free;
+  logic                              to_front;
 
   // Back entries in RAM banks, one push slot to a bank
-  back_index_t                back_read_q;
-  back_index_t                back_write_q;
-  logic [ BackCountWidth-1:0] back_count_q;
-  logic [ BackCountWidth-1:0] back_free;
-  logic                       refill;
-  logic                       refill_q;
-  logic [ BankIndexWidth-1:0] refill_bank_q;
-  logic                       bank_write         [ Banks];
-  logic [  BankAddrWidth-1:0] bank_write_address [ Banks];
-  logic [          WIDTH-1:0] bank_write_data    [ Banks];
-  logic [  BankAddrWidth-1:0] bank_read_address;
-  logic [          WIDTH-1:0] bank_read_data     [ Banks];
-  logic [          WIDTH-1:0] refill_data;
+  back_index_t                       back_read_q;
+  back_index_t                       back_write_q;
+  logic        [ BackCountWidth-1:0] back_count_q;
+  logic        [ BackCountWidth-1:0] back_free;
+  logic                              refill;
+  logic                              refill_q;
+  logic        [ BankIndexWidth-1:0] refill_bank_q;
+  logic                              bank_write        [Banks];
+  logic        [  BankAddrWidth-1:0] bank_write_address[Banks];
+  logic        [          WIDTH-1:0] bank_write_data   [Banks];
+  logic        [  BankAddrWidth-1:0] bank_read_address;
+  logic        [          WIDTH-1:0] bank_read_data    [Banks];
+  logic        [          WIDTH-1:0] refill_data;
 
-  logic [     TotalWidth-1:0] total_q;
+  logic        [     TotalWidth-1:0] total_q;
 
   // Send pushes to the front while the back is empty and nothing is on its way from it
   // The choice uses registers only, because the push count settles late in the cycle.
   assign front_free = FrontCountWidth'(FRONT) - front_count_q;
-  assign back_free = BackCountWidth'(BACK) - back_count_q;
-  assign to_front = (back_count_q == '0) && !refill_q &&
-      (front_free >= FrontCountWidth'(PUSHES));
+  assign back_free  = BackCountWidth'(BACK) - back_count_q;
+  assign to_front   = (back_count_q == '0) && !refill_q && (front_free >= FrontCountWidth'(PUSHES));
 
   always_comb begin
     if (to_front) begin
@@ -166,7 +165,7 @@ module gfh_dgram_queue
       end
       refill_q <= refill;
 
-      total_q <= total_q + TotalWidth'(push_valid_i ? push_count_i : '0) - TotalWidth'(pop_i);
+      total_q  <= total_q + TotalWidth'(push_valid_i ? push_count_i : '0) - TotalWidth'(pop_i);
     end
   end
 
@@ -194,8 +193,7 @@ module gfh_dgram_queue
   `GFH_ASSERT(front_bound, front_count_q <= FrontCountWidth'(FRONT))
   `GFH_ASSERT(back_bound, back_count_q <= BackCountWidth'(BACK))
   `GFH_ASSERT(front_exclusive, refill_q |-> !(push_valid_i && to_front))
-  `GFH_ASSERT(total_matches, 32'(total_q) == 32'(front_count_q) + 32'(back_count_q) +
-              32'(refill_q))
+  `GFH_ASSERT(total_matches, 32'(total_q) == 32'(front_count_q) + 32'(back_count_q) + 32'(refill_q))
   `GFH_ASSERT(order_kept, front_count_q == '0 && !refill_q |-> back_count_q == '0 || refill)
 
   if (BACK % PUSHES != 0 || (1 << BackWidth) != BACK || (1 << FrontWidth) != FRONT) begin : g_size_check

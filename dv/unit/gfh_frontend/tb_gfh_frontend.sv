@@ -737,8 +737,7 @@ module tb_gfh_frontend;
 
     // A header that leaves late waited behind the messages of earlier frames, which the
     // latency limit does not cover
-    f.backlogged = int'(cycle - f.accept[(f.payload_offset + DGRAM_HEADER_BYTES - 1) / 8]) >
-        LatencyLimit;
+    f.backlogged = int'(cycle - f.accept[(f.payload_offset+DGRAM_HEADER_BYTES-1)/8]) > LatencyLimit;
     if (f.backlogged) cover_backlog++;
   endfunction
 
