@@ -2,7 +2,9 @@
 
 module gfh_dgram_parse
   import gfh_pkg::*;
-(
+#(
+    parameter int unsigned RECORD_WIDTH = 5
+) (
     input logic clk_i,
     // Assertions sample rst_ni in disable iff
     /* verilator lint_off SYNCASYNCNET */
@@ -10,32 +12,36 @@ module gfh_dgram_parse
     /* verilator lint_on SYNCASYNCNET */
 
     // Payload beats and the buffer beat they are written to
-    input logic                                       beat_valid_i,
-    input rx_beat_t                                   beat_i,
-    input logic     [           DGRAM_ADDR_WIDTH-4:0] beat_number_i,
-    input logic     [$clog2(DGRAM_QUEUE_DEPTH+1)-1:0] queue_free_i,
+    input logic                            beat_valid_i,
+    input rx_beat_t                        beat_i,
+    input logic     [DGRAM_ADDR_WIDTH-4:0] beat_number_i,
+    input logic     [                 2:0] queue_room_i,
 
     // Datagram record allocation
-    input  logic          record_free_i,
-    input  logic          record_slot_i,
-    output logic          open_valid_o,
-    output dgram_header_t open_o,
+    input  logic                             record_free_i,
+    input  logic          [RECORD_WIDTH-1:0] record_slot_i,
+    output logic                             open_valid_o,
+    output dgram_header_t                    open_o,
 
-    // Messages found in this beat, in order
-    output logic       [2:0] push_count_o,
-    output dgram_msg_t       push_o        [4],
-    output logic       [3:0] push_aborted_o,
+    // Messages found in this beat, in order, and the record they belong to
+    output logic        [             2:0] push_count_o,
+    output dgram_addr_t                    push_start_o      [4],
+    output dgram_addr_t                    push_limit_o      [4],
+    output dgram_addr_t                    push_first_limit_o[4],
+    output msg_len_t                       push_len_o        [4],
+    output logic        [             3:0] push_aborted_o,
+    output logic        [RECORD_WIDTH-1:0] push_tag_o,
 
     // First message pushed, with its first 16 bytes inside this beat
     output logic push_early_o,
 
     // Datagram end
-    output logic        close_valid_o,
-    output logic        close_record_o,
-    output logic        close_slot_o,
-    output dgram_addr_t close_end_o,
-    output logic        close_framing_o,
-    output logic        close_overflow_o
+    output logic                           close_valid_o,
+    output logic                           close_record_o,
+    output logic        [RECORD_WIDTH-1:0] close_slot_o,
+    output dgram_addr_t                    close_end_o,
+    output logic                           close_framing_o,
+    output logic                           close_overflow_o
 );
 
   `include "gfh_assert.svh"
@@ -43,7 +49,6 @@ module gfh_dgram_parse
   localparam int unsigned Lanes = LINE_KEEP_WIDTH;
   localparam int unsigned Chain = 4;
   localparam int unsigned SkipWidth = 12;
-  localparam int unsigned FreeWidth = $clog2(DGRAM_QUEUE_DEPTH + 1);
   localparam logic [15:0] MaxLength = 16'((1 << MSG_LEN_WIDTH) - 1);
 
   typedef logic [SkipWidth-1:0] skip_t;
@@ -52,70 +57,70 @@ module gfh_dgram_parse
   typedef logic [Chain-1:0] links_t;
 
   // Datagram state
-  logic               open_q;
-  logic        [ 2:0] first_lane_q;
-  logic        [ 1:0] header_beat_q;
-  logic        [ 7:0] header_q             [DGRAM_HEADER_BYTES];
-  logic               header_done_q;
-  logic               record_q;
-  logic               discard_q;
-  logic               tag_q;
-  skip_t              skip_q;
-  logic               pending_q;
-  logic        [ 7:0] pending_byte_q;
-  count_t             remaining_q;
-  logic               overflow_q;
-  dgram_addr_t        end_q;
+  logic                           open_q;
+  logic        [             2:0] first_lane_q;
+  logic        [             1:0] header_beat_q;
+  logic        [             7:0] header_q             [DGRAM_HEADER_BYTES];
+  logic                           header_done_q;
+  logic                           record_q;
+  logic                           discard_q;
+  logic        [RECORD_WIDTH-1:0] tag_q;
+  skip_t                          skip_q;
+  logic                           pending_q;
+  logic        [             7:0] pending_byte_q;
+  count_t                         remaining_q;
+  logic                           overflow_q;
+  dgram_addr_t                    end_q;
 
   // Beat view
-  logic        [ 7:0] lane_byte            [             Lanes];
-  logic        [ 2:0] low_lane;
-  logic        [ 3:0] end_lane;
-  logic        [ 2:0] first_lane;
-  logic        [ 1:0] header_beat;
-  dgram_addr_t        beat_base;
-  dgram_addr_t        payload_end;
+  logic        [             7:0] lane_byte            [             Lanes];
+  logic        [             2:0] low_lane;
+  logic        [             3:0] end_lane;
+  logic        [             2:0] first_lane;
+  logic        [             1:0] header_beat;
+  dgram_addr_t                    beat_base;
+  dgram_addr_t                    payload_end;
 
   // Header
-  logic        [ 7:0] header_now           [DGRAM_HEADER_BYTES];
-  logic        [ 4:0] header_last_position;
-  logic               header_complete;
-  logic               create;
-  logic               record_now;
-  count_t             count_now;
-  count_t             expected;
-  count_t             remaining_now;
+  logic        [             7:0] header_now           [DGRAM_HEADER_BYTES];
+  logic        [             4:0] header_last_position;
+  logic                           header_complete;
+  logic                           create;
+  logic                           record_now;
+  count_t                         count_now;
+  count_t                         expected;
+  count_t                         remaining_now;
 
   // Prefix ending in lane q, begun in lane q-1 or in the held byte
-  logic        [15:0] length_at            [             Lanes];
-  msg_len_t           clamped_at           [             Lanes];
-  lanes_t             near;
-  positions_t         step_at              [             Lanes];
-  positions_t         jump_at              [             Lanes];
-  skip_t              skip_at              [             Lanes];
-  dgram_addr_t        start_at             [             Lanes];
-  dgram_addr_t        limit_at             [             Lanes];
-  dgram_addr_t        first_limit_at       [             Lanes];
-  dgram_addr_t        room_at              [             Lanes];
-  lanes_t             over_at;
-  msg_len_t           cut_at               [             Lanes];
-  lanes_t             early_at;
+  logic        [            15:0] length_at            [             Lanes];
+  msg_len_t                       clamped_at           [             Lanes];
+  lanes_t                         near;
+  positions_t                     step_at              [             Lanes];
+  positions_t                     jump_at              [             Lanes];
+  skip_t                          skip_at              [             Lanes];
+  dgram_addr_t                    start_at             [             Lanes];
+  dgram_addr_t                    limit_at             [             Lanes];
+  dgram_addr_t                    first_limit_at       [             Lanes];
+  dgram_addr_t                    room_at              [             Lanes];
+  lanes_t                         over_at;
+  msg_len_t                       cut_at               [             Lanes];
+  lanes_t                         early_at;
 
   // Chain through the beat
-  logic               chain_start;
-  positions_t         below_end;
-  positions_t         visit                [           Chain+1];
-  links_t             taken;
-  positions_t         found_set;
-  positions_t         stop_set;
-  lanes_t             far_set;
-  logic        [ 2:0] found;
-  logic               exit_far;
-  skip_t              exit_skip;
-  logic               count_reached;
-  logic               at_end;
-  logic               overflow_now;
-  logic        [ 2:0] allowed;
+  logic                           chain_start;
+  positions_t                     below_end;
+  positions_t                     visit                [           Chain+1];
+  links_t                         taken;
+  positions_t                     found_set;
+  positions_t                     stop_set;
+  lanes_t                         far_set;
+  logic        [             2:0] found;
+  logic                           exit_far;
+  skip_t                          exit_skip;
+  logic                           count_reached;
+  logic                           at_end;
+  logic                           overflow_now;
+  logic        [             2:0] allowed;
 
   for (genvar lane = 0; lane < Lanes; lane++) begin : g_lane
     assign lane_byte[lane] = beat_i.data[8*lane+:8];
@@ -333,32 +338,36 @@ module gfh_dgram_parse
   end
 
   // Push only what the queue can take. A datagram that overflows pushes nothing more.
-  assign allowed = (FreeWidth'(found) > queue_free_i) ? 3'(queue_free_i) : found;
+  assign allowed = (found > queue_room_i) ? queue_room_i : found;
   assign overflow_now = (overflow_q && !beat_i.first) || (allowed != found);
   assign push_count_o = (overflow_q && !beat_i.first) ? '0 : allowed;
 
   // Flag a first message that can leave with this beat
   // A push of at least one message needs only the first prefix and a free queue slot, so this
   // skips the walk and the push count.
-  assign push_early_o = taken[0] && !(overflow_q && !beat_i.first) && (queue_free_i != '0) &&
+  assign push_early_o = taken[0] && !(overflow_q && !beat_i.first) && (queue_room_i != '0) &&
       |(visit[0][Lanes-1:0] & early_at);
 
   always_comb begin
     for (int k = 0; k < Chain; k++) begin
-      push_o[k] = '0;
+      push_start_o[k] = '0;
+      push_limit_o[k] = '0;
+      push_first_limit_o[k] = '0;
+      push_len_o[k] = '0;
       push_aborted_o[k] = 1'b0;
       for (int q = 0; q < Lanes; q++) begin
         if (visit[k][q]) begin
-          push_o[k].start       = push_o[k].start | start_at[q];
-          push_o[k].limit       = push_o[k].limit | limit_at[q];
-          push_o[k].first_limit = push_o[k].first_limit | first_limit_at[q];
-          push_o[k].len         = push_o[k].len | cut_at[q];
+          push_start_o[k]       = push_start_o[k] | start_at[q];
+          push_limit_o[k]       = push_limit_o[k] | limit_at[q];
+          push_first_limit_o[k] = push_first_limit_o[k] | first_limit_at[q];
+          push_len_o[k]         = push_len_o[k] | cut_at[q];
           push_aborted_o[k]     = push_aborted_o[k] | over_at[q];
         end
       end
-      push_o[k].tag = create ? record_slot_i : tag_q;
     end
   end
+
+  assign push_tag_o = create ? record_slot_i : tag_q;
 
   // Report the datagram end
   assign close_valid_o = beat_valid_i && beat_i.last;
@@ -382,7 +391,7 @@ module gfh_dgram_parse
       header_done_q  <= 1'b0;
       record_q       <= 1'b0;
       discard_q      <= 1'b0;
-      tag_q          <= 1'b0;
+      tag_q          <= '0;
       skip_q         <= '0;
       pending_q      <= 1'b0;
       pending_byte_q <= '0;
