@@ -84,7 +84,7 @@ Synthesis figures are from the OpenROAD flow at the slow corner after synthesis.
 |---|---|---|---|
 | gfh_top_u, whole block | `make synth` | -12,602 ps raw, -2,103 ps after `repair_design`, -1,107 ps on logic paths after sizing | 737,199 cells, 181,992 um2, 232 macros. 4,474 s to the netlist. The raw worst paths started at the reset branch of gfh_seq, where the reset was still used as data (since removed). The worst logic path ran from a claim count of line B in gfh_arb into the hold drain fetch index, 61 cells deep. This run predates the session change, counter, spill and sequence window work |
 | gfh_top_u, reset release | `make synth` (`syn/reset.tcl`) | +1,168 ps slow, +29 ps fast | recovery and removal from each branch of the reset synchronizer, after gain buffering, on the same netlist |
-| gfh_seq | unit | -512.9 ps, -231.8 ps internal | 176,277 cells (gfh_seq with its compare and decision stages 68,017, gap table 108,260), 21,090 um2, after the split into compare and decision stages. The run before the split gave -560.8 ps and 166,433 cells. Every one of the ten worst paths runs from `next_i` through a 64-bit equality and the pick between the two readings of `next` into the gap table's edit, which takes about 840 ps of the period on its own. These figures predate the hold on a late step of `next`, after which the decision reads `next` only as the compare stage registered it, and `next_i` of the cycle only holds every port and cancels the cycle's writes at the flops. The unit run of that design (`make synth DESIGN_NAME=gfh_seq UNIT_FILES=...` with the nine gfh_seq files that the `seq_once` proof reads) stopped at its 1,800-second limit while Yosys was still optimizing, on a host under a load of about 30, so it has no figure yet |
+| gfh_seq | unit | -512.9 ps, -231.8 ps internal | 176,277 cells (gfh_seq with its compare and decision stages 68,017, gap table 108,260), 21,090 um2, after the split into compare and decision stages. The run before the split gave -560.8 ps and 166,433 cells. Every one of the ten worst paths runs from `next_i` through a 64-bit equality and the pick between the two readings of `next` into the gap table's edit, which takes about 840 ps of the period on its own. These figures predate the hold on a late step of `next`, after which the decision reads `next` only as the compare stage registered it, and `next_i` of the cycle only holds every port and cancels the cycle's writes at the flops. The unit run of that design (`make synth DESIGN_NAME=gfh_seq UNIT_FILES=...` with the nine gfh_seq files that the `seq_once` proof reads) stopped at its 1,800-second limit while Yosys was still optimizing, on a host under a load of about 30. A second run with a limit of 5,400 s stopped in technology mapping (ABC on the compare stage), on a host under a load of about 20, so that design has no figure and the best figure of gfh_seq stays the one above |
 | gfh_seq_table | unit | +103.4 ps, +138.1 ps internal | 110,316 cells, 13,216 um2, after the split and the shorter edit paths. The same run on the table before gave -145.2 ps and 107,442 cells. The 128 full-width compares of the entries remain, because a query needs both bounds of its lowest hit in the cycle that finds it |
 | gfh_merge | unit | -59.9 ps, +110.1 ps internal | 35,567 cells, 4,807 um2, 116 failing endpoints, all of them from input ports. The start is weighed against the records without the candidates, the loss jump is left out of the live, hold and replay starts, the room of a message is tested against its length, the steering takes the one-hot start, and the credit of each possible start is worked out in gfh_merge and only picked in the output unit (-595.0 ps and 35,119 cells before, -298.1 ps without the last two changes). The worst paths run from `hold_live_idle_i` through the frame event take and the drain's rejoin into the start, then into the step of `next` (its high-half neighbours and `next_o`) and out on `hold_step_o`, and a few end in the channel byte count. The unit files were the eight `rtl/gfh_merge*.sv` files. The length change of a store unit test run that an earlier credit variant showed came from the testbench, whose processes shared one random stream |
 | gfh_arb | unit, `make synth DESIGN_NAME=gfh_arb UNIT_FILES="rtl/gfh_arb_slots.sv rtl/gfh_arb_intake.sv rtl/gfh_arb_buffer.sv rtl/gfh_arb_claims.sv rtl/gfh_arb_release.sv rtl/gfh_arb_beats.sv rtl/gfh_arb_skew.sv rtl/gfh_arb_line.sv rtl/gfh_arb_replay.sv rtl/gfh_arb.sv"` | -478.9 ps raw, -116.8 ps after sizing | 134,453 cells, 53,534 um2, 128 macros, with every query from the port registers of its line and the learned session held to its share of the period. After sizing the worst paths run from `line_b_msg_valid_i` through line B's wait into line A's next-entry pointer (the equal-stamp order, 30 cells deep) and from line A's message input into line B's, and the learned session leaves 68 ps short of its share. The raw worst paths are the entry read address counters of the intake, which sizing repairs. The run of an earlier step of the same restructuring gave -379.0 ps after sizing, and the design before it -215.0 ps with the learn output registered |
@@ -178,7 +178,7 @@ The tests that fail on the design as it stands are listed in `dv/known_failures.
 - The block never sends a COMMIT riding on a message record; every commit is a record of its own, which the specification allows. The cover point of a riding commit is an ignore bin for that reason.
 - By a reading of gfh_merge_record, the list of spill-loss runs is cleared only by a join or a leave. A run left over at the rejoin after a session change stays until `next` of the new session reaches its first sequence, and if that sequence is then missing while later messages wait, it is stepped over as LOSS rather than recovered. No test reaches it.
 - gfh_merge still takes `live_i` and `hold_drain_i` straight into its start choice and drives `hold_step_o`, `hold_load_o`, `hold_drain_ready_o`, `frame_ready_o` and `live_ready_o` from logic, and the timing section of the specification does not list these paths.
-- Timing at 600 MHz is not met after four rounds of restructuring, and the synthesis table gives the best figure of each unit. gfh_seq missed by 513 ps while its decision needed `next` of its own cycle. Its decision now reads `next` only as the compare stage registered it, and `next_i` of the cycle only holds the ports and cancels the cycle's writes at the flops, and no unit run of that design has finished yet. gfh_merge misses by 60 ps from `hold_live_idle_i` through the frame event take into the step of `next`, with every internal path met, gfh_arb by 117 ps after sizing on the order between the lines, and gfh_rcv by 153 ps (timing of its netlist only) from `next_i` into the retry order offsets and from the issue pipeline's held entry into the table's retry ages. The arbiter's order between the lines now takes the other line's oldest waiting entry from registers, and from the other decoder only a first beat with its stamp and sequence, so no path runs from one line's intake into the other's choice. No unit run of that design has finished yet. Registering the arbiter's queries cost a cycle of live latency, which is now 10 cycles worst against the target of 10. The arbiter's learned session stays combinational into gfh_rcv as a path kept between units, listed with its split of the period in the timing section of the specification, and its adoption valid, replay fill report and replay drop event still leave logic. A fresh whole-block `make synth` was stopped at the 7,000-second limit it was given, in technology mapping, on a host under a load average of 10 to 35, so the whole-block figures in the synthesis table are still those of the last finished run, which predates these changes.
+- Timing at 600 MHz is not met after four rounds of restructuring, and the synthesis table gives the best figure of each unit. gfh_seq missed by 513 ps while its decision needed `next` of its own cycle. Its decision now reads `next` only as the compare stage registered it, and `next_i` of the cycle only holds the ports and cancels the cycle's writes at the flops. Two unit runs of that design stopped at their limits (1,800 s and 5,400 s) on a loaded host before the netlist, so its best figure stays -512.9 ps. gfh_merge misses by 60 ps from `hold_live_idle_i` through the frame event take into the step of `next`, with every internal path met, gfh_arb by 117 ps after sizing on the order between the lines, and gfh_rcv by 153 ps (timing of its netlist only) from `next_i` into the retry order offsets and from the issue pipeline's held entry into the table's retry ages. The arbiter's order between the lines now takes the other line's oldest waiting entry from registers, and from the other decoder only a first beat with its stamp and sequence, so no path runs from one line's intake into the other's choice. No unit run of that design has finished yet. Registering the arbiter's queries cost a cycle of live latency, which is now 10 cycles worst against the target of 10. The arbiter's learned session stays combinational into gfh_rcv as a path kept between units, listed with its split of the period in the timing section of the specification, and its adoption valid, replay fill report and replay drop event still leave logic. A fresh whole-block `make synth` was stopped at the 7,000-second limit it was given, in technology mapping, on a host under a load average of 10 to 35, so the whole-block figures in the synthesis table are still those of the last finished run, which predates these changes.
 - `gfh_merge.sv` (about 950 lines, 360 of them logic statements and the rest ports, declarations and instance connections), `gfh_rcv.sv` (650 lines, about 300 of them instance connections) and `gfh_arb_line.sv` (669 lines, 100 of them ports) stay past the house size although each has been split into units of one job.
 - `.ci/run` took 1,918 s in its last clean run, over its half-hour aim. The mutants finish last, about 22 minutes after they start, and they wait about 10 minutes for the store testbench to build so that they can share its compiled objects.
 - Layout (`make pnr`) has passed on two units only, gfh_out and gfh_rx, and gfh_csr missed twice (see Layout). The units that miss 600 MHz in synthesis (gfh_seq, gfh_merge, gfh_arb, gfh_rcv) have not been laid out. `make gate_top` is built and checked on unit netlists, but no whole-block netlist of the current RTL exists yet, so the gate-level top-level test has not run.
