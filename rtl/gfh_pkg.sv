@@ -82,7 +82,9 @@ package gfh_pkg;
     CLS_AHEAD     = 3'd2,
     CLS_FILL      = 3'd3,
     CLS_PENDING   = 3'd4,
-    CLS_DUPLICATE = 3'd5
+    CLS_DUPLICATE = 3'd5,
+    // Replay at or above the head, dropped without a claim
+    CLS_ABOVE     = 3'd6
   } class_e;
 
   typedef struct packed {
@@ -897,8 +899,8 @@ package gfh_pkg;
     seq_t                                           spill_loss_seq;
     logic                                           retract;
     logic [1:0]                                     frames_failed;
-    logic                                           replay_drop;
-    logic                                           replay_refusal;
+    logic [1:0]                                     replay_drop;
+    count_t                                         replay_refusal;
     logic [1:0]                                     dram_errors;
     logic                                           session_change;
     logic                                           line_a_down;

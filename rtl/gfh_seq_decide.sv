@@ -194,6 +194,7 @@ module gfh_seq_decide
     logic          wants_change;
     logic          extend_here;
     logic          start_here;
+    logic          above;
     class_e        cls;
 
     query                 = query_i[port];
@@ -214,6 +215,7 @@ module gfh_seq_decide
     wants_change          = 1'b0;
     extend_here           = 1'b0;
     start_here            = 1'b0;
+    above                 = 1'b0;
     cls                   = CLS_NONE;
 
     if (view.active) begin
@@ -258,6 +260,10 @@ module gfh_seq_decide
         end
       end
 
+      // Replay at or above the head finds no copy to duplicate
+      above = !line && query.op == SEQ_OP_MESSAGE && cls == CLS_DUPLICATE && !view.below_next &&
+          !copy && !view.head_less;
+
       // Flag a claim of the sequence at next, which a step of next makes a copy
       decision.claims_next = view.at_next && query.op == SEQ_OP_MESSAGE &&
           (cls == CLS_NEW || cls == CLS_AHEAD || cls == CLS_FILL);
@@ -286,6 +292,10 @@ module gfh_seq_decide
         decision.result.retry = 1'b0;
         decision.result.cls =
             (query.op == SEQ_OP_MESSAGE || query.op == SEQ_OP_HEARTBEAT) ? cls : CLS_NONE;
+        // Report replay above the head apart from the duplicates
+        if (above) begin
+          decision.result.cls = CLS_ABOVE;
+        end
         decision.result.committed = cls == CLS_DUPLICATE && view.committed && !earlier.changed;
         decision.stop = cls == CLS_PENDING;
         if (wants_change) begin

@@ -251,6 +251,7 @@ class gfh_seq_model;
       claim(port, seq, speculative, 1, frame, head_before);
       return CLS_AHEAD;
     end
+    if (seq >= head) return CLS_ABOVE;
     if (seq < head && in_window(seq) && listed(seq, index)) begin
       fill(index, seq);
       claim(port, seq, speculative && port != 2, 0, frame, head_before);
