@@ -594,8 +594,8 @@ module gfh_arb
   end
 
   // Register the events, all but the replay drops
-  // The core merges a replay drop with the replay unit's own drop of the same cycle into one
-  // count, so that event keeps its cycle.
+  // The core adds a replay drop to the merge's own replay drop of the same cycle, so that event
+  // keeps its cycle.
   arb_events_t events_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin

@@ -36,6 +36,7 @@ module gfh_core
     output logic           replay_ready_o,
     input  msg_beat_t      replay_i,
     input  logic           replay_refusing_i,
+    input  count_t         replay_refused_i,
     input  csr_rx_events_t replay_rx_events_i,
 
     // Session client of build T
@@ -448,6 +449,7 @@ module gfh_core
   logic                                  replay_drop_event;
   logic                                  replay_refuse_event;
   logic                                  replay_copy_event;
+  logic                  [           1:0] lane_copy_event;
 
   // A session learned since the join makes the next adoption a session change
   always_ff @(posedge clk_i or negedge unit_rst_n[RST_CORE]) begin
@@ -517,7 +519,8 @@ module gfh_core
       .loss_event_o         (loss_event),
       .replay_drop_event_o  (replay_drop_event),
       .replay_refuse_event_o(replay_refuse_event),
-      .replay_copy_event_o  (replay_copy_event)
+      .replay_copy_event_o  (replay_copy_event),
+      .lane_copy_event_o    (lane_copy_event)
   );
 
   // Spill ring in DRAM
@@ -907,7 +910,9 @@ module gfh_core
         arb_events.other_session[line]
       );
     end
-    events.skipped[1:0] = arb_events.skipped;
+    for (int line = 0; line < 2; line++) begin
+      events.skipped[line] = arb_events.skipped[line] + SKIP_COUNT_WIDTH'(lane_copy_event[line]);
+    end
     events.skipped[2]        = SKIP_COUNT_WIDTH'(arb_events.replay_duplicate) +
         SKIP_COUNT_WIDTH'(replay_copy_event);
     events.rx[2] = replay_rx_events_i;
@@ -926,8 +931,8 @@ module gfh_core
     events.spill_loss_seq = spill_loss_seq;
     events.retract = record_sent && out_user.kind == REC_RETRACT;
     events.frames_failed = 2'(arb_events.frame_failed);
-    events.replay_drop = replay_drop_event || arb_events.replay_drop;
-    events.replay_refusal = replay_refuse_event;
+    events.replay_drop = 2'(replay_drop_event) + 2'(arb_events.replay_drop);
+    events.replay_refusal = count_t'(replay_refuse_event) + replay_refused_i;
     events.dram_errors = 2'(dram_error_valid);
     events.session_change = arb_events.session_change;
     events.line_a_down = arb_events.went_down[0];

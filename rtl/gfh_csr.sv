@@ -580,8 +580,8 @@ module gfh_csr
         assign flags = events_q.rx[Block];
         assign carry = 1'b0;
 
-        // Add the copies a line drops with a whole-frame skip, and the replay copies that the
-        // arbiter and the merge drop, to DUPLICATES
+        // Add the copies a line drops with a whole-frame skip or hold drops as held already, and
+        // the replay copies that the arbiter and the merge drop, to DUPLICATES
         if (Index == RxDuplicates) begin : g_skipped
           assign increment = word_t'(flags[RxCounters-1-Index]) + word_t'(events_q.skipped[Block]);
         end else begin : g_single

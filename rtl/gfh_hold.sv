@@ -15,12 +15,14 @@ module gfh_hold
     input  logic                             live_valid_i,
     output logic                             live_ready_o,
     output logic                             live_refuse_o,
+    output logic                             live_stored_o,
     input  msg_beat_t                        live_i,
     input  logic                             live_window_i,
     // Replay writes
     input  logic                             replay_valid_i,
     output logic                             replay_ready_o,
     output logic                             replay_refuse_o,
+    output logic                             replay_stored_o,
     input  msg_beat_t                        replay_i,
     input  logic                             replay_window_i,
     // Drain at next
@@ -66,6 +68,7 @@ module gfh_hold
   index_t      [               1:0]                           wr_new_idx;
   logic        [               1:0][     MSG_CELLS_WIDTH-1:0] wr_need;
   logic        [               1:0]                           wr_admit;
+  logic        [               1:0]                           wr_stored;
   logic        [               1:0]                           wr_map_grant;
   logic        [               1:0]                           wr_start_ready;
   logic        [               1:0]                           wr_start_ok;
@@ -146,6 +149,13 @@ module gfh_hold
   assign wr_start_ok = wr_admit & wr_start_ready;
   assign live_refuse_o = wr_first[0] && !wr_admit[0] && !retract_busy_q;
   assign replay_refuse_o = wr_first[1] && !wr_admit[1] && !retract_busy_q;
+
+  // Tell a refused copy of a sequence already held, or being written, from one without room
+  for (genvar p = 0; p < 2; p++) begin : g_stored
+    assign wr_stored[p] = wr_window[p] && (valid_q[wr_new_idx[p]] || pending_hit[p]);
+  end
+  assign live_stored_o = live_refuse_o && wr_stored[0];
+  assign replay_stored_o = replay_refuse_o && wr_stored[1];
   assign live_ready_o = wr_ready[0];
   assign replay_ready_o = wr_ready[1];
 

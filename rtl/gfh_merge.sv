@@ -46,11 +46,13 @@ module gfh_merge
     output logic                  hold_live_valid_o,
     input  logic                  hold_live_ready_i,
     input  logic                  hold_live_refuse_i,
+    input  logic                  hold_live_stored_i,
     output msg_beat_t             hold_live_o,
     output logic                  hold_live_window_o,
     output logic                  hold_replay_valid_o,
     input  logic                  hold_replay_ready_i,
     input  logic                  hold_replay_refuse_i,
+    input  logic                  hold_replay_stored_i,
     output msg_beat_t             hold_replay_o,
     output logic                  hold_replay_window_o,
     input  logic                  hold_drain_valid_i,
@@ -89,7 +91,8 @@ module gfh_merge
     output logic                  loss_event_o,
     output logic                  replay_drop_event_o,
     output logic                  replay_refuse_event_o,
-    output logic                  replay_copy_event_o
+    output logic                  replay_copy_event_o,
+    output logic [1:0]            lane_copy_event_o
 );
 
   `include "gfh_assert.svh"
@@ -168,12 +171,14 @@ module gfh_merge
   logic                 lane_take;
   logic                 lane_to_spill;
   logic                 lane_refuse;
+  logic                 lane_copy;
   merge_route_e         lane_dest;
   logic                 leave_spill;
   logic                 replay_take;
   logic                 replay_to_hold;
   logic                 replay_drop;
   logic                 replay_refuse;
+  logic                 replay_copy;
   logic                 spill_discard;
   logic                 spill_skid_busy;
 
@@ -604,6 +609,7 @@ module gfh_merge
       .lane_take_o         (lane_take),
       .lane_to_spill_o     (lane_to_spill),
       .lane_refuse_o       (lane_refuse),
+      .lane_copy_o         (lane_copy),
       .lane_dest_o         (lane_dest),
       .leave_spill_o       (leave_spill),
       .replay_valid_i      (replay_valid),
@@ -616,6 +622,7 @@ module gfh_merge
       .replay_to_hold_o    (replay_to_hold),
       .replay_drop_o       (replay_drop),
       .replay_refuse_o     (replay_refuse),
+      .replay_copy_o       (replay_copy),
       .spill_valid_i       (spill_valid),
       .spill_ready_o       (spill_ready),
       .spill_i             (spill_beat),
@@ -626,11 +633,13 @@ module gfh_merge
       .hold_live_valid_o   (hold_live_valid_o),
       .hold_live_ready_i   (hold_live_ready_i),
       .hold_live_refuse_i  (hold_live_refuse_i),
+      .hold_live_stored_i  (hold_live_stored_i),
       .hold_live_o         (hold_live_o),
       .hold_live_window_o  (hold_live_window_o),
       .hold_replay_valid_o (hold_replay_valid_o),
       .hold_replay_ready_i (hold_replay_ready_i),
       .hold_replay_refuse_i(hold_replay_refuse_i),
+      .hold_replay_stored_i(hold_replay_stored_i),
       .hold_replay_o       (hold_replay_o),
       .hold_replay_window_o(hold_replay_window_o),
       .hold_drain_ready_o  (hold_drain_ready_o),
@@ -910,6 +919,7 @@ module gfh_merge
       replay_drop_event_o   <= 1'b0;
       replay_refuse_event_o <= 1'b0;
       replay_copy_event_o   <= 1'b0;
+      lane_copy_event_o     <= '0;
     end else begin
       spill_frame_valid_o <= fe_take;
       if (fe_take) begin
@@ -924,9 +934,13 @@ module gfh_merge
       retract_event_o <= resolve_retract;
       loss_event_o <= record_take && (record_item.kind == REC_LOSS);
       end_sent_o <= end_sent;
-      replay_drop_event_o <= replay_take && replay_drop && !replay_to_hold && !stop_q;
-      replay_refuse_event_o <= replay_take && replay_refuse && replay_to_hold;
-      replay_copy_event_o <= replay_take && replay_drop && !replay_refuse && !stop_q;
+      // Count a replay copy that hold had no cell for as a refusal alone
+      replay_drop_event_o <= replay_take && replay_drop && !stop_q &&
+          (!replay_to_hold || replay_copy);
+      replay_refuse_event_o <= replay_take && replay_drop && replay_to_hold && !replay_copy;
+      replay_copy_event_o <= replay_take && replay_copy;
+      lane_copy_event_o <= {2{lane_take && lane_copy}} &
+          {lane_beat.desc.source == SRC_LINE_B, lane_beat.desc.source == SRC_LINE_A};
     end
   end
 

@@ -45,6 +45,7 @@ module gfh_merge_steer
     output logic                               lane_take_o,
     output logic                               lane_to_spill_o,
     output logic                               lane_refuse_o,
+    output logic                               lane_copy_o,
     output merge_route_e                       lane_dest_o,
     output logic                               leave_spill_o,
     // Replay lane
@@ -58,6 +59,7 @@ module gfh_merge_steer
     output logic                               replay_to_hold_o,
     output logic                               replay_drop_o,
     output logic                               replay_refuse_o,
+    output logic                               replay_copy_o,
     // Spill lane
     input  logic                               spill_valid_i,
     output logic                               spill_ready_o,
@@ -72,11 +74,13 @@ module gfh_merge_steer
     output logic                               hold_live_valid_o,
     input  logic                               hold_live_ready_i,
     input  logic                               hold_live_refuse_i,
+    input  logic                               hold_live_stored_i,
     output msg_beat_t                          hold_live_o,
     output logic                               hold_live_window_o,
     output logic                               hold_replay_valid_o,
     input  logic                               hold_replay_ready_i,
     input  logic                               hold_replay_refuse_i,
+    input  logic                               hold_replay_stored_i,
     output msg_beat_t                          hold_replay_o,
     output logic                               hold_replay_window_o,
     output logic                               hold_drain_ready_o,
@@ -143,6 +147,7 @@ module gfh_merge_steer
   logic lane_to_hold;
   logic lane_drop;
   logic lane_refuse;
+  logic lane_copy;
 
   assign lane_first = lane_valid_i && lane_i.first && (lane_route_q == ROUTE_NONE);
   assign lane_boundary = !(lane_open_i && lane_i.desc.flags.speculative &&
@@ -174,6 +179,7 @@ module gfh_merge_steer
     lane_to_hold  = 1'b0;
     lane_drop     = 1'b0;
     lane_refuse   = 1'b0;
+    lane_copy     = 1'b0;
     if (lane_decide) begin
       if (stop_i) begin
         lane_drop = 1'b1;
@@ -190,6 +196,7 @@ module gfh_merge_steer
           lane_to_spill = lane_above_i;
           lane_drop     = !lane_above_i;
           lane_refuse   = !lane_above_i;
+          lane_copy     = !lane_above_i && hold_live_stored_i;
         end
       end
     end
@@ -256,6 +263,7 @@ module gfh_merge_steer
   logic replay_to_hold;
   logic replay_drop;
   logic replay_refuse;
+  logic replay_copy;
   logic replay_ready;
   logic replay_take;
 
@@ -270,9 +278,11 @@ module gfh_merge_steer
     replay_to_hold = 1'b0;
     replay_drop    = 1'b0;
     replay_refuse  = 1'b0;
+    replay_copy    = 1'b0;
     if (replay_decide) begin
       if (stop_i || (!replay_new_i && pos_before(replay_pos_i))) begin
         replay_drop = 1'b1;
+        replay_copy = !stop_i;
       end else if (replay_new_i || !replay_window) begin
         replay_drop   = !lane_refuse;
         replay_refuse = !lane_refuse;
@@ -280,6 +290,7 @@ module gfh_merge_steer
         replay_to_hold = 1'b1;
         replay_drop    = hold_replay_refuse_i && !lane_refuse;
         replay_refuse  = hold_replay_refuse_i && !lane_refuse;
+        replay_copy    = hold_replay_refuse_i && hold_replay_stored_i && !lane_refuse;
       end
       // The new session's gaps are listed again, never the old one's
       if (draining_i && !replay_new_i) begin
@@ -376,6 +387,7 @@ module gfh_merge_steer
   assign lane_take_o = lane_take;
   assign lane_to_spill_o = lane_to_spill;
   assign lane_refuse_o = lane_refuse;
+  assign lane_copy_o = lane_copy;
   assign lane_dest_o = lane_dest;
   assign leave_spill_o = (lane_decide && lane_leave_spill && lane_take) || quiet_leave_spill;
   assign replay_ready_o = replay_ready;
@@ -383,6 +395,7 @@ module gfh_merge_steer
   assign replay_to_hold_o = replay_to_hold;
   assign replay_drop_o = replay_drop;
   assign replay_refuse_o = replay_refuse;
+  assign replay_copy_o = replay_copy;
   assign spill_ready_o = spill_ready;
   assign spill_discard_o = spill_discard;
   assign live_route_o = live_route_q;

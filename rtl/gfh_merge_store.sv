@@ -66,17 +66,20 @@ module gfh_merge_store
     output logic                                  loss_event_o,
     output logic                                  replay_drop_event_o,
     output logic                                  replay_refuse_event_o,
-    output logic                                  replay_copy_event_o
+    output logic                                  replay_copy_event_o,
+    output logic           [                 1:0] lane_copy_event_o
 );
 
   logic      hold_live_valid;
   logic      hold_live_ready;
   logic      hold_live_refuse;
+  logic      hold_live_stored;
   msg_beat_t hold_live;
   logic      hold_live_window;
   logic      hold_replay_valid;
   logic      hold_replay_ready;
   logic      hold_replay_refuse;
+  logic      hold_replay_stored;
   msg_beat_t hold_replay;
   logic      hold_replay_window;
   logic      hold_drain_valid;
@@ -133,11 +136,13 @@ module gfh_merge_store
       .hold_live_valid_o    (hold_live_valid),
       .hold_live_ready_i    (hold_live_ready),
       .hold_live_refuse_i   (hold_live_refuse),
+      .hold_live_stored_i   (hold_live_stored),
       .hold_live_o          (hold_live),
       .hold_live_window_o   (hold_live_window),
       .hold_replay_valid_o  (hold_replay_valid),
       .hold_replay_ready_i  (hold_replay_ready),
       .hold_replay_refuse_i (hold_replay_refuse),
+      .hold_replay_stored_i (hold_replay_stored),
       .hold_replay_o        (hold_replay),
       .hold_replay_window_o (hold_replay_window),
       .hold_drain_valid_i   (hold_drain_valid),
@@ -173,7 +178,8 @@ module gfh_merge_store
       .loss_event_o         (loss_event_o),
       .replay_drop_event_o  (replay_drop_event_o),
       .replay_refuse_event_o(replay_refuse_event_o),
-      .replay_copy_event_o  (replay_copy_event_o)
+      .replay_copy_event_o  (replay_copy_event_o),
+      .lane_copy_event_o    (lane_copy_event_o)
   );
 
   gfh_hold u_hold (
@@ -185,11 +191,13 @@ module gfh_merge_store
       .live_valid_i   (hold_live_valid),
       .live_ready_o   (hold_live_ready),
       .live_refuse_o  (hold_live_refuse),
+      .live_stored_o  (hold_live_stored),
       .live_i         (hold_live),
       .live_window_i  (hold_live_window),
       .replay_valid_i (hold_replay_valid),
       .replay_ready_o (hold_replay_ready),
       .replay_refuse_o(hold_replay_refuse),
+      .replay_stored_o(hold_replay_stored),
       .replay_i       (hold_replay),
       .replay_window_i(hold_replay_window),
       .drain_valid_o  (hold_drain_valid),

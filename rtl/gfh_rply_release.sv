@@ -34,9 +34,11 @@ module gfh_rply_release
     input  logic      replay_ready_i,
     output msg_beat_t replay_o,
 
-    // Events, with a passed data datagram of another session dropped
-    output logic dropped_o,
-    output logic refusing_o
+    // Events, with a passed data datagram of another session dropped, and the messages of a
+    // passed data datagram of the session that found no room
+    output logic   dropped_o,
+    output count_t refused_o,
+    output logic   refusing_o
 );
 
   `include "gfh_assert.svh"
@@ -71,6 +73,7 @@ module gfh_rply_release
   logic                                keep_q;
   logic                                carries_data_q;
   logic                                other_session_q;
+  count_t                              count_q;
   logic                                datagram_first_q;
   datagram_info_t                      info_q;
   logic                                write_beat;
@@ -128,8 +131,10 @@ module gfh_rply_release
       other_session_q  <= 1'b0;
       datagram_first_q <= 1'b0;
       dropped_o        <= 1'b0;
+      refused_o        <= '0;
     end else begin
       dropped_o <= 1'b0;
+      refused_o <= '0;
       if (header_valid_i) begin
         open_q           <= 1'b1;
         keep_q           <= header_i.session == session_i && header_i.kind == DG_DATA && info_ready;
@@ -153,6 +158,7 @@ module gfh_rply_release
         end else begin
           write_q   <= start_q;
           dropped_o <= carries_data_q && other_session_q && done_i.ok;
+          if (carries_data_q && !other_session_q && done_i.ok) refused_o <= count_q;
         end
       end
     end
@@ -163,6 +169,7 @@ module gfh_rply_release
       info_q.seq          <= header_i.seq;
       info_q.ingress_time <= header_i.ingress_time;
       info_q.frame        <= header_i.frame;
+      count_q             <= header_i.count;
     end
   end
 
@@ -274,7 +281,7 @@ module gfh_rply_release
   /* verilator lint_off UNUSEDSIGNAL */
   logic unused_fields;
   /* verilator lint_on UNUSEDSIGNAL */
-  assign unused_fields = ^{current.seq, header_i.count, done_i.frame, done_i.fcs_error,
+  assign unused_fields = ^{current.seq, done_i.frame, done_i.fcs_error,
       done_i.checksum_error, done_i.framing_error};
 
   // Assertions

@@ -41,8 +41,9 @@ module gfh_rply_u
     output msg_beat_t replay_o,
 
     // Events
-    output logic dropped_o,
-    output logic refusing_o
+    output logic   dropped_o,
+    output count_t refused_o,
+    output logic   refusing_o
 );
 
   `include "gfh_assert.svh"
@@ -249,6 +250,7 @@ module gfh_rply_u
       .replay_ready_i(replay_ready_i),
       .replay_o      (replay_o),
       .dropped_o     (dropped_o),
+      .refused_o     (refused_o),
       .refusing_o    (refusing_o)
   );
 

@@ -139,6 +139,7 @@ module gfh_top_u
   msg_beat_t      replay;
   logic           replay_dropped;
   logic           replay_refusing;
+  count_t         replay_refused;
   csr_rx_events_t replay_rx_events;
 
   gfh_rx #(
@@ -207,6 +208,7 @@ module gfh_top_u
       .replay_ready_i(replay_ready),
       .replay_o      (replay),
       .dropped_o     (replay_dropped),
+      .refused_o     (replay_refused),
       .refusing_o    (replay_refusing)
   );
 
@@ -241,6 +243,7 @@ module gfh_top_u
       .replay_ready_o          (replay_ready),
       .replay_i                (replay),
       .replay_refusing_i       (replay_refusing),
+      .replay_refused_i        (replay_refused),
       .replay_rx_events_i      (replay_rx_events),
       .rply_active_o           (),
       .rply_session_known_o    (),

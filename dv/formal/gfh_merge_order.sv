@@ -27,8 +27,10 @@ module gfh_merge_order
     input session_event_t session_i,
     input logic hold_live_ready_i,
     input logic hold_live_refuse_i,
+    input logic hold_live_stored_i,
     input logic hold_replay_ready_i,
     input logic hold_replay_refuse_i,
+    input logic hold_replay_stored_i,
     input logic hold_drain_valid_i,
     input msg_beat_t hold_drain_i,
     input logic hold_empty_i,
@@ -122,11 +124,13 @@ module gfh_merge_order
       .hold_live_valid_o    (hold_live_valid),
       .hold_live_ready_i    (hold_live_ready_i),
       .hold_live_refuse_i   (hold_live_refuse_i),
+      .hold_live_stored_i   (hold_live_stored_i),
       .hold_live_o          (hold_live),
       .hold_live_window_o   (hold_live_window),
       .hold_replay_valid_o  (hold_replay_valid),
       .hold_replay_ready_i  (hold_replay_ready_i),
       .hold_replay_refuse_i (hold_replay_refuse_i),
+      .hold_replay_stored_i (hold_replay_stored_i),
       .hold_replay_o        (hold_replay),
       .hold_replay_window_o (hold_replay_window),
       .hold_drain_valid_i   (hold_drain_valid_i),
@@ -162,7 +166,8 @@ module gfh_merge_order
       .loss_event_o         (loss_event),
       .replay_drop_event_o  (replay_drop_event),
       .replay_refuse_event_o(replay_refuse_event),
-      .replay_copy_event_o  (replay_copy_event)
+      .replay_copy_event_o  (replay_copy_event),
+      .lane_copy_event_o    ()
   );
   /* verilator lint_on PINCONNECTEMPTY */
 
