@@ -1951,6 +1951,8 @@ Each receiver has a block of counters, line A at 0x400, line B at 0x440 and the 
 
 Replayed messages enter the block through the release buffer of 256 beats of 16 bytes. A replay datagram (in build T, a Data message) that has passed every check but that the release buffer cannot take is dropped whole. This happens in build U when the buffer lacks room as the datagram arrives, since the replay receiver never stalls, and in either build when its messages need more than 256 beats. Such a datagram counts under DATAGRAMS, each of its messages counts once under REPLAY_REFUSALS, and none of them counts under DUPLICATES or REPLAY_DROPS, because none was classified.
 
+Every other message of a replay data datagram that passed every check is delivered, or counted once under REPLAY_DROPS or once under REPLAY_REFUSALS. A message dropped because another copy of its sequence was accepted first also counts under replay DUPLICATES. When a full gap table refuses to split an entry for a fill, the entry stays whole and still lists the filled sequence although hold contains it. A later copy of that sequence is classified as a fill again, and hold drops it because it already contains the sequence. Such a copy counts under DUPLICATES of its receiver and, from replay, under REPLAY_DROPS, never under REPLAY_REFUSALS.
+
 .. list-table::
    :header-rows: 1
    :widths: 10 24 66
@@ -2051,10 +2053,10 @@ The recovery counters sit at 0x500.
      - Line frames that failed at frame end after releasing at least one message.
    * - 0x530
      - REPLAY_DROPS
-     - Replay messages dropped (at or above the live head, outside the hold window, already delivered, declared lost, or of an old session).
+     - Replay messages dropped (at or above the live head, outside the hold window, already delivered or stored, declared lost, or of an old session).
    * - 0x534
      - REPLAY_REFUSALS
-     - Replay messages refused because hold had no cell for them, or because the release buffer could not take their datagram. A replay copy that arrives after a store refused an earlier copy of its sequence, and before that sequence is listed again, is dropped and counted here too, since no copy of it has been accepted.
+     - Replay messages refused because hold had no cell for them, or because the release buffer could not take their datagram. A replay copy that arrives after a store refused an earlier copy of its sequence, and before that sequence is listed again, is dropped and counted here too, since no copy of it has been accepted. A copy of a sequence that hold already contains is a duplicate and is not counted here, even when a full gap table still lists that sequence.
    * - 0x538
      - DRAM_ERRORS
      - DRAM responses other than OKAY.

@@ -248,7 +248,7 @@ Random tests
 
 ``random`` runs on seeds 1 to 4, ``random_reset`` on seeds 5 and 6 and ``random_all`` on seeds 7 to 9, each from random initial state. They join late with a random backlog and use every line fault above at a few per thousand, a random 802.1Q tag and random IPv4 options on each line, line B skew up to 800 cycles, random duty on each line, output back-pressure with stalls of up to 3,000 cycles, DRAM back-pressure and stalls, and servers that drop, repeat and shuffle datagrams and send some with a bad FCS or UDP checksum. ``random_reset`` also resets the block twice under traffic and joins again. ``random_all`` turns every fault on together: datagrams lost on both lines at once (15 per thousand), more loss, reordering and duplicates on each line, line B 400 to 1,100 cycles behind, heavier output back-pressure, three servers of which one dies after a few answers and one stays silent. It expects no LOSS, since one server stays reliable. ``random_live`` on seed 10 joins at the live head, reaches LIVE and then runs random faults there, datagrams lost on both lines among them, and checks that messages are cut through under the faults, that every lost datagram comes back from replay without a LOSS, and that the block returns to LIVE once the faults stop.
 
-At the end of every random test of both builds, once the lines have gone quiet and two passes over the counters 1,000 cycles apart agree, every counter is compared with the counter model, which counts from the last reset. Run a test with ``+counter_trace=ADDRESS`` (in hexadecimal) to print each change of one counter with the frames that ended just before it. The receiver counters other than the DUPLICATES of the lines, and LOSSES, LOST_MESSAGES, SPILL_DROPS, RETRACTS, REQUESTS, GAP_MERGES, GAP_SPLITS_REFUSED, DRAM_ERRORS and SESSION_CHANGES must match exactly. The counters below depend on timing that the model does not follow, so each is checked against bounds instead.
+At the end of every random test of both builds, once the lines have gone quiet and two passes over the counters 1,000 cycles apart agree, every counter is compared with the counter model, which counts from the last reset. Run a test with ``+counter_trace=ADDRESS`` (in hexadecimal) to print each change of one counter with the frames that ended just before it. The receiver counters other than DUPLICATES, and LOSSES, LOST_MESSAGES, SPILL_DROPS, RETRACTS, REQUESTS, GAP_MERGES, GAP_SPLITS_REFUSED, DRAM_ERRORS and SESSION_CHANGES must match exactly. The counters below depend on timing that the model does not follow, so each is checked against bounds instead.
 
 .. list-table::
    :header-rows: 1
@@ -260,6 +260,9 @@ At the end of every random test of both builds, once the lines have gone quiet a
    * - DUPLICATES of line A and line B
      - From the model's count without the messages of failed line frames to the model's count with them.
      - A message of a failed frame is counted only if it was classified before its frame ended, which depends on waits that the model does not follow.
+   * - DUPLICATES of replay
+     - From the model's count without the copies in build U answers that may have found the release buffer full to the model's count. An answer may have found it full when the answers that ended in the 3,000 cycles up to it need more than 256 beats or number 16 or more.
+     - An answer that finds no room is refused whole, and how fast the block takes replay depends on the output and hold, which the model does not follow.
    * - GAPS_OPENED
      - From the runs of sequences that no good line frame carried, plus one for the backlog, to that figure plus the line frames, the messages of failed line frames and the replay messages not delivered.
      - A gap listed for a while behind a reordered, late or failed frame, or listed again after a failed fill or a refusal, also counts.
@@ -276,11 +279,11 @@ At the end of every random test of both builds, once the lines have gone quiet a
      - From one, if any request moved to another server, to the number of such requests.
      - The parts of one range may move together.
    * - REPLAY_DROPS
-     - From the replay copies of sequences that an earlier copy claimed to every replay message not delivered.
-     - A replay message that hold had no cell for is counted under REPLAY_REFUSALS instead.
+     - From the replay copies of sequences that an earlier copy claimed, less those in answers that may have found the release buffer full, to every replay message not delivered.
+     - A replay message that hold had no cell for, or whose answer found the release buffer full, is counted under REPLAY_REFUSALS instead.
    * - REPLAY_REFUSALS
-     - From zero to the replay messages not delivered whose sequence no earlier copy had claimed.
-     - Hold runs out of cells only under a load that the model does not follow.
+     - From the messages of answers too large for the release buffer to that figure plus the replay messages not delivered whose sequence no earlier copy had claimed, and those in answers that may have found the release buffer full.
+     - Hold and the release buffer run out of room only under a load that the model does not follow.
 
 Every test also checks the request stream: each request is a 62-byte frame in eight beats with correct checksums and addresses, asks for 1 to PACE_BURST messages, never overdraws a shadow of the token bucket by more than one tick, and never makes more requests surely in flight than PACE_OUTSTANDING. A request counts as surely in flight when it was sent less than REQUEST_TIMEOUT cycles before, after the last reset, join or leave, for the same session, and nothing of its range has arrived since. No request asks again for a sequence that a request of less than REQUEST_TIMEOUT cycles before (less 32 cycles for the lag between taking a request and sending its frame) still covers, after the last reset, join or leave, for the same session, when no copy of that sequence has arrived since. In build T a request whose connection has ended since does not count.
 

@@ -120,8 +120,9 @@ task automatic compare_counters(const ref rx_counts_t rx[3], const ref recovery_
   for (int r = 0; r < 3; r++) begin
     duplicates_low[r] = expected_rx[r][RX_DUPLICATES];
     if (bound_failed_duplicates) begin
-      duplicates_low[r] -= counters.failed_duplicates(source_e'(r));
-      $display("counter %s DUPLICATES: %0d, model %0d to %0d, a message of a failed line frame counts only if it was classified before its frame ended",
+      duplicates_low[r] -= counters.failed_duplicates(source_e'(r)) +
+          counters.refused_duplicates(source_e'(r));
+      $display("counter %s DUPLICATES: %0d, model %0d to %0d, a message of a failed line frame counts only if it was classified before its frame ended, and a replay answer that found the release buffer full counts none",
                receiver_names[r], rx[r][RX_DUPLICATES], duplicates_low[r],
                expected_rx[r][RX_DUPLICATES]);
     end

@@ -239,6 +239,66 @@ class gfh_counter_model;
     return beats > RELEASE_BEATS;
   endfunction
 
+  // Whether a passed replay answer may have found the release buffer or its table of 16
+  // datagrams full. Build U drops such an answer whole and counts its messages under
+  // REPLAY_REFUSALS. The model does not follow how fast the block takes replay, so an answer
+  // counts here when the answers that ended in the RELEASE_WAIT cycles up to it need more than
+  // the buffer holds. Build T waits for room.
+  localparam u64_t RELEASE_WAIT = 3_000;
+  localparam int RELEASE_DATAGRAMS = 16;
+  bit may_find_full[gfh_frame];
+
+  function int release_beats(gfh_frame frame);
+    int beats = 0;
+    foreach (frame.dgram.messages[m]) begin
+      int length = frame.dgram.messages[m].data.size();
+      beats += length == 0 ? 1 : (length - 1) / RELEASE_BEAT_BYTES + 1;
+    end
+    return beats;
+  endfunction
+
+  function bit release_full(gfh_frame frame);
+    int beats, datagrams = 0;
+    if (tcp_replay || frame.source != SRC_REPLAY || frame.dgram == null
+        || frame.dgram.kind != DG_DATA)
+      return 1'b0;
+    if (may_find_full.exists(frame)) return may_find_full[frame];
+    beats = release_beats(frame);
+    foreach (model.frames[i]) begin
+      gfh_frame earlier = model.frames[i];
+      if (earlier == frame || earlier.source != SRC_REPLAY || !earlier.ended()
+          || earlier.dgram == null || earlier.dgram.kind != DG_DATA
+          || earlier.last_cycle > frame.last_cycle
+          || earlier.last_cycle + RELEASE_WAIT <= frame.last_cycle)
+        continue;
+      beats += release_beats(earlier);
+      datagrams++;
+    end
+    may_find_full[frame] = beats > RELEASE_BEATS || datagrams >= RELEASE_DATAGRAMS;
+    return may_find_full[frame];
+  endfunction
+
+  // Replay duplicates in answers that may have been refused whole for want of room
+  function u64_t refused_duplicates(source_e source);
+    u64_t count = 0;
+    if (source != SRC_REPLAY) return 0;
+    foreach (model.frames[i]) begin
+      gfh_frame frame = model.frames[i];
+      if (frame.source != SRC_REPLAY || !frame.ended() || frame.dgram == null
+          || frame.dgram.kind != DG_DATA || classify(frame) != RX_PASSED || never_fits(frame)
+          || !release_full(frame))
+        continue;
+      foreach (frame.dgram.messages[m]) begin
+        u64_t seq = frame.wire_seq + u64_t'(m);
+        session_t id = frame.dgram.session;
+        if (model.delivered.exists(id) && model.delivered[id].exists(seq)
+            && model.delivered[id][seq].frame != frame && claimed_before(frame, m))
+          count++;
+      end
+    end
+    return count;
+  endfunction
+
   // Messages of passed frames of a source that were refused whole
   function u64_t refused_whole(source_e source);
     u64_t count = 0;
@@ -458,7 +518,7 @@ class gfh_counter_model;
   virtual function void bound_random(u64_t timeout, ref recovery_counts_t low,
                                      ref recovery_counts_t high,
                                      ref string reason[RECOVERY_COUNTERS]);
-    u64_t line_frames = 0, failed_messages = 0, replay_lost = 0, replay_late = 0;
+    u64_t line_frames = 0, failed_messages = 0, replay_lost = 0, replay_late = 0, replay_full = 0;
     u64_t open_at_deadline = 0, failovers = low[RC_FAILOVERS];
     u64_t failed_frames = 0, surely_released = 0, fills = 0;
 
@@ -492,6 +552,7 @@ class gfh_counter_model;
         if (!(model.delivered.exists(id) && model.delivered[id].exists(seq)
             && claimed_before(frame, m)))
           replay_late++;
+        else if (release_full(frame)) replay_full++;
       end
     end
 
@@ -535,11 +596,11 @@ class gfh_counter_model;
     reason[RC_FAILOVERS] = "the parts of one range may move to the next server together";
     low[RC_FAILOVERS] = failovers != 0 ? 1 : 0;
 
-    reason[RC_REPLAY_DROPS] = "a replay message that hold had no cell for, or that came after a refused copy before its sequence was listed again, is counted under REPLAY_REFUSALS instead";
-    low[RC_REPLAY_DROPS] = low[RC_REPLAY_DROPS] - replay_late;
+    reason[RC_REPLAY_DROPS] = "a replay message that hold had no cell for, that came after a refused copy before its sequence was listed again, or whose answer found the release buffer full, is counted under REPLAY_REFUSALS instead";
+    low[RC_REPLAY_DROPS] = low[RC_REPLAY_DROPS] - replay_late - replay_full;
 
-    reason[RC_REPLAY_REFUSALS] = "hold runs out of cells only under load the model does not follow";
-    high[RC_REPLAY_REFUSALS] = low[RC_REPLAY_REFUSALS] + replay_late;
+    reason[RC_REPLAY_REFUSALS] = "hold and the release buffer run out of room only under load the model does not follow";
+    high[RC_REPLAY_REFUSALS] = low[RC_REPLAY_REFUSALS] + replay_late + replay_full;
   endfunction
 
   // Whether the copy that was delivered had ended before a cycle, so its sequence was claimed

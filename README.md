@@ -161,7 +161,7 @@ gfh_hold carries 64 macros at full size (8 of `fakeram7_256x256` and 56 of `fake
 
 ## Known issues
 
-The tests that fail on the design as it stands are listed in `dv/known_failures.txt` with their reasons. In `top_u.random_live.10`, `top_t.random_all.7` and `top_t.random_all.9` the block delivers line B's copies of messages whose line A copies came first in frames that passed, and counts line A's copies as DUPLICATES, so line A reads 26, 10 and 2 above the counter model. In `top_u.random.3` the gap table fills during the catch-up and the replay and line B counters then differ from the model, as the list below gives.
+The tests that fail on the design as it stands are listed in `dv/known_failures.txt` with their reasons. In `top_u.random_live.10`, `top_t.random_all.7` and `top_t.random_all.9` the block delivers line B's copies of messages whose line A copies came first in frames that passed, and counts line A's copies as DUPLICATES, so line A reads 26, 10 and 2 above the counter model. In `top_u.random.3` the gap table fills during the catch-up and line B DUPLICATES then differs from the model, as the list below gives.
 
 - The claim-once proof of property 2 (`make formal`, on gfh_seq) is undecided. It closed by k-induction at depth 6 only with a rule that a line with the open frame asks only speculatively or to resolve the frame, and the block breaks that rule: a line with the open frame also asks about non-speculative fills below the head, in eleven top-level runs of both builds. Without the rule the induction step fails on the invariant that a claim lies below the head to which the open frame returns. The proof also needs a retract to reach the sequencer within 4 cycles of the failure, before the gap table trims below `next` again. Every top-level run keeps that bound (3 cycles) and `NextBack` in `gfh_sva_once` checks it, but nothing in the merge bounds the delay.
 - The gap request check of property 4 on gfh_seq is a bounded check of 11 cycles from reset, not a proof for every state. Its k-induction fails from states that no run reaches, such as the middle of a relist, as for property 2. It leaves out joins and failed frames, whose waits the concurrent checker of the offer still reports at the end of every top-level run.
@@ -170,10 +170,9 @@ The tests that fail on the design as it stands are listed in `dv/known_failures.
 - The gap table of gfh_seq merges a range listed again after a refused fill with a touching entry that is already requested, clears the merged entry's requested mark and keeps the touching entry's immediate mark, so it offers the merged range again at once. In the build U random test on seed 3 (REQUEST_TIMEOUT 6,000, GAP_WAIT 1,200) a refusal of 246 brought back 246 to 1,328 while 247+6 was in flight, and the range was asked again within a few cycles (246+4, then 246+3). The specification allows neither the re-ask nor the missed GAP_WAIT. gfh_rcv therefore holds back a part that starts inside a request in flight until that request has ended, and ends any other part below the next request in flight. Both top-level testbenches now fail a request that asks again for a sequence of which no copy has arrived while an earlier request covering it is still within its REQUEST_TIMEOUT, in build T only while that request's connection stays up. A merged range is still asked again once the earlier request's deadline has passed, while that request's own retry asks for it too, and the merge itself is left to gfh_seq.
 - `top_u.r5_first_response_lost` passes, but a shift of one cycle in the request stream makes it end in a LOSS of 111 to 120, as registering the arbiter's learn output or gfh_rcv's offer input showed. Hold has no cell for the answers to an earlier request above `next`, so the block holds the replay stream back for good, and the answer to the request at `next` waits behind them on the same server while its deadline runs. The specification allows this outcome, the reference model does not, and the two are not yet reconciled. For this reason the learned session stays combinational from gfh_arb into gfh_rcv, as a path kept between units with its split of the period in the timing section of the specification.
 - By reading of the merge, a spill-loss run that reaches the head is never removed, also across a session change, so a later LOSS could in rare cases name a sequence that was delivered. No test reaches it.
-- A replay copy at or above the live head is counted in replay DUPLICATES as well as in REPLAY_DROPS, which the Counters section does not allow. `counter_replay_at_head` of both builds reads replay DUPLICATES 4 where the model expects 1.
-- In `top_u.random.3` the gap table is full (STATUS RECOVERY.GAPS reads 32) at each of the 384 refused splits, and REPLAY_REFUSALS rises almost only while it holds 31 or 32 entries. Replay DUPLICATES then reads 569 against the model's 761 and REPLAY_REFUSALS 221 against at most 94, which fits copies of sequences that a full table still lists although they are stored being refused rather than counted as duplicates, as the Counters section counts them. Line B DUPLICATES reads 1,171 against at least 1,207, and 66 replay messages that passed every check are counted neither in REPLAY_DROPS nor in REPLAY_REFUSALS. Which messages they are is not yet traced.
+- In `top_u.random.3` the gap table is full during the catch-up, so it refuses the fills that would split an entry (GAP_SPLITS_REFUSED reads 2,516) and still lists sequences of which a copy has been accepted. A later copy of such a sequence is classified as a fill again. Hold drops it as a duplicate when it holds the sequence, but line A's accepted copies went to the spill ring, so hold refuses line B's copies for want of a cell and the sequences are listed again. Those 255 copies count in no counter, and line B DUPLICATES reads 1,075 against the model's 1,206 to 1,240. Replay copies refused in the same way count under REPLAY_REFUSALS instead of replay DUPLICATES and REPLAY_DROPS, so replay DUPLICATES reads 945 against the model's 987. That passes only because the model allows for build U answers that may have found the release buffer full, a bound that is loose in this run (220 to 987).
 - Build U takes no replay datagram of many one-byte messages. In `top_u.counter_replay_never_fits` every answer, of 300 and then of 100 one-byte messages, counts under replay FAIL_FRAMING, and 33 to 332 are declared lost in three LOSS records while both servers answer. An earlier form of the test, with line frames of 20 and of 300 one-byte messages, lost those messages on both lines and in one case retracted a frame that passed.
-- The Counters section now counts each message of a replay datagram that the release buffer cannot take, and each replay copy that arrives after a refused copy of its sequence and before the sequence is listed again, under REPLAY_REFUSALS. The counter model follows both. Build T follows the second in `top_t.random.3`, which now passes, and neither build follows the first (`counter_replay_never_fits`).
+- The Counters section now counts each message of a replay datagram that the release buffer cannot take, and each replay copy that arrives after a refused copy of its sequence and before the sequence is listed again, under REPLAY_REFUSALS. The counter model follows both. Build T follows the second in `top_t.random.3`, which now passes. Both builds now count the first, and `top_t.counter_replay_never_fits` passes, while in build U the answers of that test fail framing before they reach the release buffer.
 - A refused fill is listed again some cycles after the refusal, and touching gap entries are separate parts of a retry, as the specification and the protocol model now say. A request can therefore retire before its refused sequence is listed again, and the sequence is then requested as a new gap. The pipeline model with the relist took 851 s on a loaded machine, and 2,999 s on two threads with the hold of rule 17 as well, past the five-minute limit both times, and was not run on a quiet one.
 - The equal-stamp correction covers one cycle. A first message that waits behind earlier small messages in its decoder leaves later than that, and a line B beat one cycle late can still lose to a line A message with a later stamp taken in the same cycle. In `top_u.counter_first_copy_after_hold`, 1,951 to 1,955 come from line A although line B's frames were stamped 3 and 2 cycles earlier, with the first beats of both lines in one cycle.
 - Only one earlier session is remembered, so after a third session is adopted a late datagram of the first could start a change.
