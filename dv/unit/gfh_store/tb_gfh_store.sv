@@ -133,6 +133,7 @@ module tb_gfh_store;
   logic                                  loss_event;
   logic                                  replay_drop_event;
   logic                                  replay_refuse_event;
+  logic                                  replay_copy_event;
   logic                                  leave_pulse;
   logic                                  idle;
   logic                                  end_sent;
@@ -196,7 +197,9 @@ module tb_gfh_store;
       .retract_event_o      (retract_event),
       .loss_event_o         (loss_event),
       .replay_drop_event_o  (replay_drop_event),
-      .replay_refuse_event_o(replay_refuse_event)
+      .replay_refuse_event_o(replay_refuse_event),
+      .replay_copy_event_o  (replay_copy_event),
+      .lane_copy_event_o    ()
   );
 
   // Payload of a message copy, the same for every good copy of a sequence
@@ -1012,6 +1015,7 @@ module tb_gfh_store;
   // Counter events, hold discards and beat rates
   int unsigned drop_events;
   int unsigned refuse_events;
+  int unsigned copy_events;
   int unsigned hold_discards;
   bit          rate_on;
   int unsigned rate_cycles;
@@ -1023,6 +1027,7 @@ module tb_gfh_store;
     if (rst_n) begin
       if (replay_drop_event) drop_events++;
       if (replay_refuse_event) refuse_events++;
+      if (replay_copy_event) copy_events++;
       if (u_dut.u_hold.discard_clear) hold_discards++;
       if (rate_on) begin
         rate_cycles++;
@@ -1208,6 +1213,7 @@ module tb_gfh_store;
     refusals = 0;
     drop_events = 0;
     refuse_events = 0;
+    copy_events = 0;
     hold_discards = 0;
     rate_on = 1'b0;
     latency_count = 0;
@@ -1796,7 +1802,13 @@ module tb_gfh_store;
     send_copy(5);
     repeat (50) @(negedge clk);
     check(refusals == 1, $sformatf("%0d refusals for a stored copy, expected 1", refusals));
-    check(drop_events == 1, $sformatf("%0d drops for a delivered copy, expected 1", drop_events));
+    // Both copies are duplicates, so each counts as a replay drop and neither as a refusal
+    check(drop_events == 2, $sformatf("%0d drops for a stored and a delivered copy, expected 2",
+                                      drop_events));
+    check(copy_events == 2, $sformatf("%0d duplicates for a stored and a delivered copy, expected 2",
+                                      copy_events));
+    check(refuse_events == 0, $sformatf("%0d refusal counts for a stored copy, expected 0",
+                                        refuse_events));
     clear_missing(25);
     m_claimed[25] = 1'b1;
     send_replay(21, sent);
