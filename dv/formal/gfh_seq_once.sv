@@ -93,9 +93,25 @@ module gfh_seq_once
     relist_immediate_q <= relist_immediate_i;
   end
 
+  // The line with the open frame asks without the speculative mark only about a frame that has
+  // passed, which happens when its frame passes while messages are in flight. That frame is
+  // then the open one, so the line resolves it with a commit.
+  logic passed_q = 1'b0;
+
+  always_ff @(posedge clk_i) begin
+    for (int line = 0; line < 2; line++) begin
+      if (u_seq.held_q[line] && u_seq.open_valid_q && u_seq.open_line_q == line[0] &&
+          u_seq.query_q[line].op inside {SEQ_OP_MESSAGE, SEQ_OP_HEARTBEAT} &&
+          !u_seq.query_q[line].speculative) begin
+        passed_q <= 1'b1;
+      end
+    end
+    if (u_seq.commit || u_seq.fail || init_valid_i) passed_q <= 1'b0;
+  end
+
   // Neighbours: sequences stay clear of the top, replay is never speculative, a message asks about
-  // itself and the rest of its frame, a relist waits until it is taken, and nothing comes
-  // before the first join
+  // itself and the rest of its frame, a relist waits until it is taken, the line with an open
+  // frame that has passed never fails it, and nothing comes before the first join
   always_comb begin
     if (!first_q) assume (watch_i == watch_q);
     for (int port = 0; port < 3; port++) begin
@@ -114,6 +130,12 @@ module gfh_seq_once
     if (relist_valid_i) assume (relist_i.first <= relist_i.last);
     if (u_seq.relist) assume (relist_i.last < u_seq.head_q);
     if (!joined_q && !init_valid_i) assume (query_valid_i == '0 && !u_seq.relist);
+    for (int line = 0; line < 2; line++) begin
+      if (u_seq.held_q[line] && u_seq.open_valid_q && u_seq.open_line_q == line[0] &&
+          u_seq.query_q[line].op == SEQ_OP_FAIL) begin
+        assume (!passed_q);
+      end
+    end
     if (relist_wait_q) begin
       assume (relist_valid_i);
       assume (relist_i == relist_q);
@@ -312,14 +334,20 @@ module gfh_seq_once
       end
       if (first_q) assert (!joined_q && retract_age_q == '1);
 
-      // Claims below the head, and those of the open frame listed again or cut when it fails
+      // Claims below the head, and those of the open frame listed again or cut when it fails. A
+      // frame that has passed may have raised its return point, but it can no longer fail.
       if (claimed_q) assert (watch_i < u_seq.head_q);
       if (open_claim_q) assert (claimed_q && u_seq.open_valid_q);
       if (open_claim_q && !in_frame_runs) begin
-        assert (u_seq.open_top_q && watch_i >= u_seq.open_head_q && watch_i >= u_seq.open_low_q);
+        assert (u_seq.open_top_q && watch_i >= u_seq.open_low_q);
+        if (!passed_q) assert (watch_i >= u_seq.open_head_q);
       end
-      if (claimed_q && !open_claim_q && u_seq.open_valid_q) assert (watch_i < u_seq.open_head_q);
-      if (u_seq.open_valid_q) assert (u_seq.open_head_q != '0 && u_seq.open_head_q <= u_seq.head_q);
+      if (claimed_q && !open_claim_q && u_seq.open_valid_q && !passed_q) begin
+        assert (watch_i < u_seq.open_head_q);
+      end
+      if (u_seq.open_valid_q) assert (u_seq.open_head_q != '0);
+      if (u_seq.open_valid_q && !passed_q) assert (u_seq.open_head_q <= u_seq.head_q);
+      if (passed_q) assert (u_seq.open_valid_q && joined_q);
       if (u_seq.open_valid_q) assert (u_seq.open_low_q <= u_seq.head_q);
       if (u_seq.run_count_q != '0) begin
         assert (u_seq.open_valid_q);

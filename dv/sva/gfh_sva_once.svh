@@ -259,6 +259,34 @@ module gfh_sva_once
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       relist_i |-> relist_range_i.last < head_i);
 
+  // The line with the open frame asks without the speculative mark only after that frame has
+  // passed, so it never fails the frame afterwards
+  logic passed_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      passed_q <= 1'b0;
+    end else begin
+      for (int line = 0; line < 2; line++) begin
+        if (held_i[line] && open_valid_i && open_line_i == 1'(line) &&
+            query_i[line].op inside {SEQ_OP_MESSAGE, SEQ_OP_HEARTBEAT} &&
+            !query_i[line].speculative) begin
+          passed_q <= 1'b1;
+        end
+      end
+      if (commit_i || fail_i || init_valid_i) passed_q <= 1'b0;
+    end
+  end
+
+  for (genvar line = 0; line < 2; line++) begin : g_line
+    PassedFrameCommits :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        held_i[line] && open_valid_i && open_line_i == 1'(line) &&
+        query_i[line].op == SEQ_OP_FAIL |-> !passed_q)
+    else $error("%m: line %0d failed its open frame after asking without the speculative mark",
+                line);
+  end
+
   ClaimedOnce :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !twice_q)
   else $error("%m: sequence %0d claimed twice", twice_seq_q);

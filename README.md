@@ -73,7 +73,7 @@ The proofs of `make formal`, at an 8-bit sequence with the formal sizes of the p
 | property | proof | units | result |
 |---|---|---|---|
 | 1, output order between recovery records | `merge_order` | gfh_merge | proved, k-induction at depth 12, 44 s |
-| 2, every accepted message delivered once or dropped as a copy | `seq_once` | gfh_seq | undecided, the induction step at depth 6 fails (listed known failure) |
+| 2, every accepted message delivered once or dropped as a copy | `seq_once` | gfh_seq | proved, k-induction at depth 6, 448 s |
 | 3, token bucket, tick period and requests in flight (R9, R14) | `rcv_bucket` | gfh_rcv, at the full sequence width | proved, 152 s |
 | 4, gap requested within GAP_WAIT + 16 cycles | `seq_request` | gfh_seq_offer, and gfh_seq with it | the offer bound of 4 quiet cycles proved, and on gfh_seq a due gap offered within 8 cycles whatever the table edits, checked for 11 cycles from reset |
 | 5, switch to cut-through | `merge_switch` | gfh_merge | proved, 9 s |
@@ -163,7 +163,7 @@ gfh_hold carries 64 macros at full size (8 of `fakeram7_256x256` and 56 of `fake
 
 The tests that fail on the design as it stands are listed in `dv/known_failures.txt` with their reasons. In `top_u.random_live.10`, `top_t.random_all.7` and `top_t.random_all.9` the block delivers line B's copies of messages whose line A copies came first in frames that passed, and counts line A's copies as DUPLICATES, so line A reads 26, 10 and 2 above the counter model. In `top_u.random.3` the gap table fills during the catch-up and the replay and line B counters then differ from the model, as the list below gives.
 
-- The claim-once proof of property 2 (`make formal`, on gfh_seq) is undecided. It closed by k-induction at depth 6 only with a rule that a line with the open frame asks only speculatively or to resolve the frame, and the block breaks that rule: a line with the open frame also asks about non-speculative fills below the head, in eleven top-level runs of both builds. Without the rule the induction step fails on the invariant that a claim lies below the head to which the open frame returns. The proof also needs a retract to reach the sequencer within 4 cycles of the failure, before the gap table trims below `next` again. Every top-level run keeps that bound (3 cycles) and `NextBack` in `gfh_sva_once` checks it, but nothing in the merge bounds the delay.
+- The claim-once proof of property 2 (`make formal`, on gfh_seq) assumes two rules of the neighbours that nothing in the merge or the arbiter enforces. A retract must reach the sequencer within 4 cycles of the failure, before the gap table trims below `next` again. Every top-level run keeps that bound (3 cycles) and `NextBack` in `gfh_sva_once` checks it. A line that asks without the speculative mark while its frame is open must then commit that frame, which holds because such a message belongs to the open frame after it passed. `PassedFrameCommits` in `gfh_sva_once` checks it.
 - The gap request check of property 4 on gfh_seq is a bounded check of 11 cycles from reset, not a proof for every state. Its k-induction fails from states that no run reaches, such as the middle of a relist, as for property 2. It leaves out joins and failed frames, whose waits the concurrent checker of the offer still reports at the end of every top-level run.
 - The first copy by stamp does not always win while the block catches up. In `top_u.random_live.10`, with the output waiting for recovery at 1,147, line A's copies of 1,349 to 1,351, 1,365 to 1,368, 1,373 to 1,376, 1,381 to 1,384, 1,389 to 1,392, 1,397 to 1,400 and 1,405 to 1,407 came about 200 cycles before line B's, in frames that passed, behind line A's message held beyond the gap at 1,330. Line B's copies were delivered, and line A's were counted as duplicates between cycles 47,172 and 47,871, up to 1,000 cycles after they arrived and mostly just after line A's frame of 1,408 ended, which is line A DUPLICATES 117 against the model's 91. In `top_t.random_all.7` line A's frame of 1,904 to 1,913 lost the same way to line B's copies 900 cycles later, after line A had waited for line B to fill the range of its failed frame at 1,893, and in `top_t.random_all.9` line A's 3,063 and 3,064 lost to line B's 250 cycles later. The output and its bytes are correct.
 - In the build U random test on seed 2 (datagram 751, line B one cycle ahead), the output took sequences 751 to 754 and 759 to 761 from line B and 755 to 758 from line A, although every copy at or above the lowest claim of an open frame should wait for it. The output stays in order and the counter bound absorbs it, so no check fails.
