@@ -529,7 +529,7 @@ The check on ``gfh_seq`` leaves out joins and failed frames, keeps next at or be
      - 4
      - Not asserted. It is the condition of the bound of 4 cycles on ``gfh_seq_offer`` alone, which ``OfferedInTime`` in ``gfh_sva_offer`` checks over the quiet cycles. The check on ``gfh_seq`` does without it.
 
-``dv/formal/faults.sh`` plants each fault of ``dv/formal/faults.txt`` in a copy of the RTL and checks that its proof fails. Every fault listed there is found: a count one above the tokens, a tick one cycle early and a request sent with the outstanding limit already reached (property 3), and a switch without the switch conditions, a switch from spilling and a switch that ignores the spill ring (property 5), and two faults of property 4. Each gives a counterexample, except the count above the tokens, which fails the induction step at depth 6 and gives a counterexample when the depth is raised to 20. The planted fault for property 1 is given above, since its proof already fails on the design. The faults of property 4 are an age compared with > in place of >= in ``gfh_seq_offer``, which the offer task finds at step 4, and a table that refuses a mark in every cycle with another edit, which the check on ``gfh_seq`` finds at step 10. The check on ``gfh_seq`` misses the first in its 11 cycles, because its bound leaves room for a mark one cycle late.
+``dv/formal/faults.sh`` plants each fault of ``dv/formal/faults.txt`` in a copy of the RTL and checks that its proof fails. Every fault listed there is found: a count one above the tokens, a tick one cycle early and a request sent with the outstanding limit already reached (property 3), and a switch without the switch conditions, a switch from spilling and a switch that ignores the spill ring (property 5), a line copy below the head classified NEW in ``gfh_seq_decide`` (property 2), and two faults of property 4. Each gives a counterexample, except the count above the tokens, which fails the induction step at depth 6 and gives a counterexample when the depth is raised to 20. The fault of property 2 gives a counterexample from reset at step 5, in which the head moves back below a table entry and the range being listed again. The planted fault for property 1 is given above, since its proof already fails on the design. The faults of property 4 are an age compared with > in place of >= in ``gfh_seq_offer``, which the offer task finds at step 4, and a table that refuses a mark in every cycle with another edit, which the check on ``gfh_seq`` finds at step 10. The check on ``gfh_seq`` misses the first in its 11 cycles, because its bound leaves room for a mark one cycle late.
 
 Coverage
 --------
