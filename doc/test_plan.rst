@@ -451,7 +451,7 @@ Next is constrained as the merge moves it (Ordering guarantees). It passes a seq
 
 The harness asserts invariants of the reachable states, which the induction may then rely on. Before the first join the unit is idle. A claim lies below the head, and below the head to which the open frame returns unless the frame made it. A claim of the open frame lies in one of its fill runs, or at or above the point to which a failure would return the head. The runs, the table entries and the range under undo are well formed and stay clear of zero and the top. Entries are ordered and below the head, except those above the bound of a pending cut, those a join is about to clear, and a merged entry that may overlap the next one until the merge repeats. A near-entry step holds a full table and a range that touches no entry, and knows the entries below it. A trim reads a next that is not above the current one, and a retract window lies inside an undo. Above all, an unclaimed sequence at or above next and the first sequence wanted and below the head is listed, or lies in the run being listed again or in a run still to come.
 
-The proof also needs a rule about the line that holds the open frame. That line may ask about a message or heartbeat without the speculative mark before it resolves the frame. This happens when the frame passes while its next messages are already on their way to the sequencer, which then presents them as resolved (for example line B asked about 1,720 to 1,721 with its frame open and the head at 1,726, in the build U random reset test on seed 6). A line presents only the open frame's messages until it resolves it, and a message of a failed frame is never presented, so such a frame has passed and the line resolves it with a commit. The rule is therefore that once the line with the open frame has asked without the speculative mark, it does not fail that frame. The invariants about the head to which a failure returns are asserted only while this has not happened, because a heartbeat of that line without the mark raises the return point one above its own sequence, which is above the head. With the rule, k-induction at depth 6 proves the property and every invariant. The depth of 6 spans the pipeline of the gap table (compare, select, apply) and the compare and decision stages of the unit, whose registers the invariants do not describe. The invariants name registers of ``gfh_seq`` and its table steps: ``head_q``, ``open_valid_q``, ``open_line_q``, ``open_low_q``, ``open_head_q``, ``open_top_q``, ``runs_q``, ``run_count_q``, ``run_next_q``, ``held_q``, ``kill_q``, ``query_q``, ``table_gaps``, ``table_count``, ``table_busy``, ``fail``, ``commit`` and ``relist``, and in ``u_table.u_steps`` ``step_q`` (by its encoding), ``operand_a_q`` to ``operand_d_q``, ``range_first_q``, ``range_last_q``, ``runs_q``, ``run_at_q``, ``runs_left_q``, ``cut_q``, ``bound_q`` and the ``near_`` registers. A change to those registers or to the step encoding needs the harness to follow.
+The proof also needs a rule about the line that holds the open frame. That line may ask about a message or heartbeat without the speculative mark before it resolves the frame. This happens when the frame passes before the answer that opened it has come back to the line, which then presents the frame's next messages as resolved (for example line B asked about 1,720 to 1,721 with its frame open and the head at 1,726, in the build U random reset test on seed 6). A line presents only the open frame's messages until it resolves it, and a message of a failed frame is never presented, so such a frame has passed and the line resolves it with a commit. The rule is therefore that once the line with the open frame has asked without the speculative mark, it does not fail that frame. The invariants about the head to which a failure returns are asserted only while this has not happened, because a heartbeat of that line without the mark raises the return point one above its own sequence, which is above the head. With the rule, k-induction at depth 6 proves the property and every invariant. The depth of 6 spans the pipeline of the gap table (compare, select, apply) and the compare and decision stages of the unit, whose registers the invariants do not describe. The invariants name registers of ``gfh_seq`` and its table steps: ``head_q``, ``open_valid_q``, ``open_line_q``, ``open_low_q``, ``open_head_q``, ``open_top_q``, ``runs_q``, ``run_count_q``, ``run_next_q``, ``held_q``, ``kill_q``, ``query_q``, ``table_gaps``, ``table_count``, ``table_busy``, ``fail``, ``commit`` and ``relist``, and in ``u_table.u_steps`` ``step_q`` (by its encoding), ``operand_a_q`` to ``operand_d_q``, ``range_first_q``, ``range_last_q``, ``runs_q``, ``run_at_q``, ``runs_left_q``, ``cut_q``, ``bound_q`` and the ``near_`` registers. A change to those registers or to the step encoding needs the harness to follow.
 
 The offer unit judges every entry from the table as it stood a cycle earlier: listed, not speculative, not requested, inside the window and old enough. It keeps these verdicts in step with the table. For the edit of each cycle the table reports the entries that move down (a removal below them), the entries that move up (an insertion below them, or the upper part of a split, which keeps the age of the entry it comes from) and the entries it renews. The renewed entries are a new entry, one rewritten whole, aged afresh or tagged speculative, one cut off or cleared, and the entry marked in that cycle. The offer unit shifts its verdicts in the same way and drops the renewed ones, so its pick always names an entry of the current table. The table marks the asked entry in the same cycle as any other edit, unless that edit removes or renews it, and hands back the bounds the entry has after the edit, which become the offer. A due gap therefore keeps its verdict while fills, trims, splits and merges go on around it or narrow it. An entry that is due only because both lines are past it or the other line is down still waits for three cycles without an edit, because the past bits come a cycle after the entries.
 
