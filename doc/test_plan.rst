@@ -415,7 +415,7 @@ The proofs read Yosys's ``read_slang``, which takes immediate assertions only, s
    * - 2. Delivered once or dropped as a copy
      - ``gfh_seq``
      - For one sequence that the solver picks: it is never claimed (NEW, AHEAD or FILL) twice in an epoch, unless a failed frame gave the first claim back or the gap table lists it again, and two ports never claim it in one cycle. A copy of it that is dropped as a DUPLICATE, or skipped with a committed frame, inside the sequence window, at or above next, at or above the first sequence of the join, below the head and not stepped over as lost, has been claimed.
-     - k-induction (smtbmc, bitwuzla) at depth 6, 448 s
+     - k-induction (smtbmc, bitwuzla) at depth 6, 272 to 448 s
      - passes
    * - 3. Request pacing
      - ``gfh_rcv``
