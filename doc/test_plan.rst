@@ -459,7 +459,7 @@ On ``gfh_seq_offer`` the count starts in the first cycle an entry is due and sto
 
 On ``gfh_seq`` the check watches one sequence, which the solver picks, and counts the cycles in which the gap holding it is due. The count pauses while an offer waits for ``gfh_rcv``, because its token, free entry and replay port are conditions of the bound in the specification, and while a gap below the watched one is marked, because gaps are requested lowest sequence first. It starts again only once the gap is no longer due. With the engine ready and no other gap due below, which are the conditions of the specification, nothing pauses the count, so the check bounds every cycle from the gap falling due to its mark. The 8 cycles are the part of the 16 cycles past GAP_WAIT that ``gfh_seq`` spends. They cover the window bit, which follows next two cycles late, the two cycles in which the offer unit judges an entry, a pick refused because the same cycle removes it, and a relist merged into the gap, which renews it. A bound of 7 is refuted at step 10. The rest of the 16 cycles covers the arrival stamp, ``gfh_rcv`` and the replay port, which ``gap_request`` and ``gap_request_lagging`` measure end to end.
 
-The check on ``gfh_seq`` leaves out joins and failed frames, keeps next at or below the head and never moves it back, gives every message a stamp from the past and relists only ranges from next to below the head. It is a bounded check of 11 cycles from reset, not a proof for every state. A check of 12 cycles runs past the 600-second limit of the target on a loaded machine, and a k-induction of the check at depth 12 fails from states that no run reaches: the middle of a relist whose working registers no assertion of the harness describes, as for property 2, or a count held over an offer wait. The invariants of the table that the proof of property 2 asserts do not carry over as they stand. This check starts from reset without a join, so the head and next start at 0 and a relist may start at 0. The relist step then takes 255 as the sequence below the range, and a relist of 0 to 75 inside the listed entry 0 to 78 inserts a second entry 0 to 75 above the entry 80 to 125, at step 7 from reset. Sequences start at 1, so the block never relists from 0. With those invariants the induction step at depth 12 still fails on a trace in which a relist every four cycles merges into the due gap and renews it, so the offer unit drops its verdict and the table refuses a mark in the cycle of such an edit, while the count carries 4 cycles from before an offer wait. Whether a run from reset reaches that trace is not known, because it needs about 20 cycles, and the offer unit would need invariants that tie its verdicts to the table and the count to its verdicts. The 11 cycles still reach the case the check is for. A message may carry an arrival stamp from the past and GAP_WAIT is free, so a gap can be due from the second cycle, and the whole bound of 8 cycles then fits with the table edited in every cycle of it. The verdict on an entry depends only on the table and the edits of the last two cycles, so a late mark needs no longer history. Cases that need a longer lead, such as a relist of 13 table steps that ends while a gap is due, are not reached. A table that refuses a mark in every cycle with another edit, as the design did before, fails the check at step 10, with messages editing the table in five cycles in a row. The unit test ``offer under fills`` of ``gfh_seq`` also offers a due gap in time while replay fills another gap at every chance.
+The check on ``gfh_seq`` leaves out joins and failed frames, keeps next at or below the head and never moves it back, gives every message a stamp from the past and relists only ranges from next to below the head. It is a bounded check of 11 cycles from reset, not a proof for every state. A check of 12 cycles runs past the 600-second limit of the target on a loaded machine, and a k-induction of the check at depth 12 fails from states that no run reaches: the middle of a relist whose working registers no assertion of the harness describes, as for property 2, or a count held over an offer wait. The invariants of the table that the proof of property 2 asserts do not carry over as they stand. This check starts from reset without a join, so the head and next start at 0 and a relist may start at 0. The relist step then takes 255 as the sequence below the range, and a relist of 0 to 75 inside the listed entry 0 to 78 inserts a second entry 0 to 75 above the entry 80 to 125, at step 7 from reset. Sequences start at 1, so the block never relists from 0. With those invariants the induction step at depth 12 still fails on a trace in which a relist every four cycles merges into the due gap and renews it, so the offer unit drops its verdict and the table refuses a mark in the cycle of such an edit, while the count carries 4 cycles from before an offer wait. Whether a run from reset reaches that trace is not known, because it needs about 20 cycles, and the offer unit would need invariants that tie its verdicts to the table and the count to its verdicts. The 11 cycles still reach the case the check is for. A message may carry an arrival stamp from the past and GAP_WAIT is free, so a gap can be due from the second cycle, and the whole bound of 8 cycles then fits with the table edited in every cycle of it. The verdict on an entry depends only on the table and the edits of the last two cycles, so a late mark needs no longer history. Cases that need a longer lead, such as a relist of 13 table steps that ends while a gap is due, are not reached. A check of 14 cycles takes about 1,300 s, beyond the limit of the target, and fails at step 12. There gaps 6 and 10 lie below the watched gap, 12 to 138, and are due as well. Each is picked first and filled by a message in the cycle of its mark, so the table refuses the mark. The window bits, which follow next two cycles late while next moves from 3 to 138, hold back the verdict on the watched gap further, and it is marked only in the ninth counted cycle. The count pauses for a lower gap only once that gap is marked, while the specification bounds the request only when no other gap is due below, so the trace lies outside the bound of the specification. It shows, however, that 11 cycles do not cover every case that the count admits. A table that refuses a mark in every cycle with another edit, as the design did before, fails the check at step 10, with messages editing the table in five cycles in a row. The unit test ``offer under fills`` of ``gfh_seq`` also offers a due gap in time while replay fills another gap at every chance.
 
 .. list-table::
    :header-rows: 1
