@@ -428,7 +428,7 @@ The proofs read Yosys's ``read_slang``, which takes immediate assertions only, s
    * - 2. Delivered once or dropped as a copy
      - ``gfh_seq``
      - For one sequence that the solver picks: it is never claimed (NEW, AHEAD or FILL) twice in an epoch, unless a failed frame gave the first claim back or the gap table lists it again, and two ports never claim it in one cycle. A copy of it that is dropped as a DUPLICATE, or skipped with a committed frame, inside the sequence window, at or above next, at or above the first sequence of the join, below the head and not stepped over as lost, has been claimed.
-     - k-induction (smtbmc, bitwuzla) at depth 6, 523 s
+     - k-induction (smtbmc, bitwuzla) at depth 6, 272 to 448 s
      - passes
    * - 3. Request pacing
      - ``gfh_rcv``
@@ -464,7 +464,7 @@ Next is constrained as the merge moves it (Ordering guarantees). It passes a seq
 
 The harness asserts invariants of the reachable states, which the induction may then rely on. Before the first join the unit is idle. A claim lies below the head, and below the head to which the open frame returns unless the frame made it. A claim of the open frame lies in one of its fill runs, or at or above the point to which a failure would return the head. The runs, the table entries and the range under undo are well formed and stay clear of zero and the top. Entries are ordered and below the head, except those above the bound of a pending cut, those a join is about to clear, and a merged entry that may overlap the next one until the merge repeats. A near-entry step holds a full table and a range that touches no entry, and knows the entries below it. A trim reads a next that is not above the current one, and a retract window lies inside an undo. Above all, an unclaimed sequence at or above next and the first sequence wanted and below the head is listed, or lies in the run being listed again or in a run still to come.
 
-With these and a further rule, that a line with the open frame asks only speculatively or to resolve the frame, k-induction at depth 6 proved the property and every invariant. That rule does not hold in the block. A line with the open frame also asks about a non-speculative fill below the head (for example line B asked about 1,720 to 1,721 with a frame open, the head at 1,726, in the build U random reset test on seed 6), and eleven top-level runs of both builds break it. The rule is therefore not part of the proof. Without it the induction step at depth 6 fails on the invariant that a claim lies below the head to which the open frame returns, so property 2 is undecided and listed in ``dv/known_failures.txt``. The depth of 6 spans the pipeline of the gap table (compare, select, apply) and the compare and decision stages of the unit, whose registers the invariants do not describe. The invariants name registers of ``gfh_seq`` and its table steps: ``head_q``, ``open_valid_q``, ``open_line_q``, ``open_low_q``, ``open_head_q``, ``open_top_q``, ``runs_q``, ``run_count_q``, ``run_next_q``, ``held_q``, ``kill_q``, ``query_q``, ``table_gaps``, ``table_count``, ``table_busy``, ``fail``, ``commit`` and ``relist``, and in ``u_table.u_steps`` ``step_q`` (by its encoding), ``operand_a_q`` to ``operand_d_q``, ``range_first_q``, ``range_last_q``, ``runs_q``, ``run_at_q``, ``runs_left_q``, ``cut_q``, ``bound_q`` and the ``near_`` registers. A change to those registers or to the step encoding needs the harness to follow.
+The proof also needs a rule about the line that holds the open frame. That line may ask about a message or heartbeat without the speculative mark before it resolves the frame. This happens when the frame passes before the answer that opened it has come back to the line, which then presents the frame's next messages as resolved (for example line B asked about 1,720 to 1,721 with its frame open and the head at 1,726, in the build U random reset test on seed 6). A line presents only the open frame's messages until it resolves it, and a message of a failed frame is never presented, so such a frame has passed and the line resolves it with a commit. The rule is therefore that once the line with the open frame has asked without the speculative mark, it does not fail that frame. The invariants about the head to which a failure returns are asserted only while this has not happened, because a heartbeat of that line without the mark raises the return point one above its own sequence, which is above the head. With the rule, k-induction at depth 6 proves the property and every invariant. The depth of 6 spans the pipeline of the gap table (compare, select, apply) and the compare and decision stages of the unit, whose registers the invariants do not describe. The invariants name registers of ``gfh_seq`` and its table steps: ``head_q``, ``open_valid_q``, ``open_line_q``, ``open_low_q``, ``open_head_q``, ``open_top_q``, ``runs_q``, ``run_count_q``, ``run_next_q``, ``held_q``, ``kill_q``, ``query_q``, ``table_gaps``, ``table_count``, ``table_busy``, ``fail``, ``commit`` and ``relist``, and in ``u_table.u_steps`` ``step_q`` (by its encoding), ``operand_a_q`` to ``operand_d_q``, ``range_first_q``, ``range_last_q``, ``runs_q``, ``run_at_q``, ``runs_left_q``, ``cut_q``, ``bound_q`` and the ``near_`` registers. A change to those registers or to the step encoding needs the harness to follow.
 
 The offer unit judges every entry from the table as it stood a cycle earlier: listed, not speculative, not requested, inside the window and old enough. It keeps these verdicts in step with the table. For the edit of each cycle the table reports the entries that move down (a removal below them), the entries that move up (an insertion below them, or the upper part of a split, which keeps the age of the entry it comes from) and the entries it renews. The renewed entries are a new entry, one rewritten whole, aged afresh or tagged speculative, one cut off or cleared, and the entry marked in that cycle. The offer unit shifts its verdicts in the same way and drops the renewed ones, so its pick always names an entry of the current table. The table marks the asked entry in the same cycle as any other edit, unless that edit removes or renews it, and hands back the bounds the entry has after the edit, which become the offer. A due gap therefore keeps its verdict while fills, trims, splits and merges go on around it or narrow it. An entry that is due only because both lines are past it or the other line is down still waits for three cycles without an edit, because the past bits come a cycle after the entries.
 
@@ -472,7 +472,7 @@ On ``gfh_seq_offer`` the count starts in the first cycle an entry is due and sto
 
 On ``gfh_seq`` the check watches one sequence, which the solver picks, and counts the cycles in which the gap holding it is due. The count pauses while an offer waits for ``gfh_rcv``, because its token, free entry and replay port are conditions of the bound in the specification, and while a gap below the watched one is marked, because gaps are requested lowest sequence first. It starts again only once the gap is no longer due. With the engine ready and no other gap due below, which are the conditions of the specification, nothing pauses the count, so the check bounds every cycle from the gap falling due to its mark. The 8 cycles are the part of the 16 cycles past GAP_WAIT that ``gfh_seq`` spends. They cover the window bit, which follows next two cycles late, the two cycles in which the offer unit judges an entry, a pick refused because the same cycle removes it, and a relist merged into the gap, which renews it. A bound of 7 is refuted at step 10. The rest of the 16 cycles covers the arrival stamp, ``gfh_rcv`` and the replay port, which ``gap_request`` and ``gap_request_lagging`` measure end to end.
 
-The check on ``gfh_seq`` leaves out joins and failed frames, keeps next at or below the head and never moves it back, gives every message a stamp from the past and relists only ranges from next to below the head. It is a bounded check of 11 cycles from reset, not a proof for every state. A check of 12 cycles runs past the 600-second limit of the target on a loaded machine, and a k-induction of the check at depth 12 fails from states that no run reaches: the middle of a relist whose working registers no assertion of the harness describes, as for property 2, or a count held over an offer wait. The 11 cycles still reach the case the check is for. A message may carry an arrival stamp from the past and GAP_WAIT is free, so a gap can be due from the second cycle, and the whole bound of 8 cycles then fits with the table edited in every cycle of it. The verdict on an entry depends only on the table and the edits of the last two cycles, so a late mark needs no longer history. Cases that need a longer lead, such as a relist of 13 table steps that ends while a gap is due, are not reached. A table that refuses a mark in every cycle with another edit, as the design did before, fails the check at step 10, with messages editing the table in five cycles in a row. The unit test ``offer under fills`` of ``gfh_seq`` also offers a due gap in time while replay fills another gap at every chance.
+The check on ``gfh_seq`` leaves out joins and failed frames, keeps next at or below the head and never moves it back, gives every message a stamp from the past and relists only ranges from next to below the head. It is a bounded check of 11 cycles from reset, not a proof for every state. A check of 12 cycles runs past the 600-second limit of the target on a loaded machine, and a k-induction of the check at depth 12 fails from states that no run reaches: the middle of a relist whose working registers no assertion of the harness describes, as for property 2, or a count held over an offer wait. The invariants of the table that the proof of property 2 asserts do not carry over as they stand. This check starts from reset without a join, so the head and next start at 0 and a relist may start at 0. The relist step then takes 255 as the sequence below the range, and a relist of 0 to 75 inside the listed entry 0 to 78 inserts a second entry 0 to 75 above the entry 80 to 125, at step 7 from reset. Sequences start at 1, so the block never relists from 0. With those invariants the induction step at depth 12 still fails on a trace in which a relist every four cycles merges into the due gap and renews it, so the offer unit drops its verdict and the table refuses a mark in the cycle of such an edit, while the count carries 4 cycles from before an offer wait. Whether a run from reset reaches that trace is not known, because it needs about 20 cycles, and the offer unit would need invariants that tie its verdicts to the table and the count to its verdicts. The 11 cycles still reach the case the check is for. A message may carry an arrival stamp from the past and GAP_WAIT is free, so a gap can be due from the second cycle, and the whole bound of 8 cycles then fits with the table edited in every cycle of it. The verdict on an entry depends only on the table and the edits of the last two cycles, so a late mark needs no longer history. Cases that need a longer lead, such as a relist of 13 table steps that ends while a gap is due, are not reached. A check of 14 cycles takes about 1,300 s, beyond the limit of the target, and fails at step 12. There gaps 6 and 10 lie below the watched gap, 12 to 138, and are due as well. Each is picked first and filled by a message in the cycle of its mark, so the table refuses the mark. The window bits, which follow next two cycles late while next moves from 3 to 138, hold back the verdict on the watched gap further, and it is marked only in the ninth counted cycle. The count pauses for a lower gap only once that gap is marked, while the specification bounds the request only when no other gap is due below, so the trace lies outside the bound of the specification. It shows, however, that 11 cycles do not cover every case that the count admits. A table that refuses a mark in every cycle with another edit, as the design did before, fails the check at step 10, with messages editing the table in five cycles in a row. The unit test ``offer under fills`` of ``gfh_seq`` also offers a due gap in time while replay fills another gap at every chance.
 
 .. list-table::
    :header-rows: 1
@@ -520,6 +520,9 @@ The check on ``gfh_seq`` leaves out joins and failed frames, keeps next at or be
    * - A relist is taken only below the head, and nothing is asked or relisted before the first join.
      - 2
      - ``RelistBelowHead`` and ``QuietBeforeJoin`` in ``gfh_sva_once``.
+   * - Once the line with the open frame has asked about a message or heartbeat without the speculative mark, it does not fail that frame.
+     - 2
+     - ``PassedFrameCommits`` in ``gfh_sva_once``.
    * - Next moves back only in the cycle after a join or change, to its first sequence, or for the RETRACT of a failed frame. A retract comes at most 4 cycles after the sequencer decides the failure, once, and moves next back only over sequences that the frame claimed.
      - 2
      - ``NextBack`` in ``gfh_sva_once``. In the top-level tests every retract comes 3 cycles after the failure. The bound of 4 cycles is what the proof needs, because from the fifth cycle the gap table may trim below next.
@@ -539,7 +542,7 @@ The check on ``gfh_seq`` leaves out joins and failed frames, keeps next at or be
      - 4
      - Not asserted. It is the condition of the bound of 4 cycles on ``gfh_seq_offer`` alone, which ``OfferedInTime`` in ``gfh_sva_offer`` checks over the quiet cycles. The check on ``gfh_seq`` does without it.
 
-``dv/formal/faults.sh`` plants each fault of ``dv/formal/faults.txt`` in a copy of the RTL and checks that its proof fails. Every fault listed there is found: a count one above the tokens, a tick one cycle early and a request sent with the outstanding limit already reached (property 3), and a switch without the switch conditions, a switch from spilling and a switch that ignores the spill ring (property 5), and two faults of property 4. Each gives a counterexample, except the count above the tokens, which fails the induction step at depth 6 and gives a counterexample when the depth is raised to 20. The planted fault for property 1 is given above, since its proof already fails on the design. The faults of property 4 are an age compared with > in place of >= in ``gfh_seq_offer``, which the offer task finds at step 4, and a table that refuses a mark in every cycle with another edit, which the check on ``gfh_seq`` finds at step 10. The check on ``gfh_seq`` misses the first in its 11 cycles, because its bound leaves room for a mark one cycle late.
+``dv/formal/faults.sh`` plants each fault of ``dv/formal/faults.txt`` in a copy of the RTL and checks that its proof fails. Every fault listed there is found: a count one above the tokens, a tick one cycle early and a request sent with the outstanding limit already reached (property 3), and a switch without the switch conditions, a switch from spilling and a switch that ignores the spill ring (property 5), a line copy below the head classified NEW in ``gfh_seq_decide`` (property 2), and two faults of property 4. Each gives a counterexample, except the count above the tokens, which fails the induction step at depth 6 and gives a counterexample when the depth is raised to 20. The fault of property 2 gives a counterexample from reset at step 5, in which the head moves back below a table entry and the range being listed again. The planted fault for property 1 is given above, since its proof already fails on the design. The faults of property 4 are an age compared with > in place of >= in ``gfh_seq_offer``, which the offer task finds at step 4, and a table that refuses a mark in every cycle with another edit, which the check on ``gfh_seq`` finds at step 10. The check on ``gfh_seq`` misses the first in its 11 cycles, because its bound leaves room for a mark one cycle late.
 
 Coverage
 --------
