@@ -131,6 +131,10 @@ Directed tests
      - Both lines carry the same datagram over each ordered pair of four framings (none, an 802.1Q tag, one IPv4 option word, a tag with three option words), with a first message of 1 to 24 bytes, and the frames are timed so that the line beats completing the first 16 bytes of the first message come in the same cycle. Line A wins every such pair.
    * - ``end_after_spill_loss``
      - The spill ring fills during a slow catch-up and the session ends while it is still full. The LOSS of the dropped run leaves before END_OF_SESSION, which carries E.
+   * - ``spill_loss_at_head``
+     - The spill ring drops every live message up to the head, and the output reaches the head. The next datagram is lost on both lines and later ones follow. The dropped run ends at the head, so the lost datagram is requested and delivered rather than covered by a LOSS.
+   * - ``spill_loss_session_change``
+     - As ``spill_loss_at_head``, then a new session starts and goes live. Its datagram at the first sequence of the old session's dropped run is lost on both lines while later ones follow, and it is requested and delivered in the new session.
    * - ``cover_replay_fcs_checksum``
      - A server answers a gap with a frame that fails both its FCS and its UDP checksum. The frame is dropped whole and counted under FAIL_FCS alone, the same server is asked again for the range after the deadline, and nothing is lost.
    * - ``cover_server_3``

@@ -438,6 +438,7 @@ module gfh_core
   logic                                  spill_discarding;
   logic                                  spill_loss_valid;
   seq_t                                  spill_loss_seq;
+  epoch_t                                spill_loss_epoch;
   logic                                  spill_drop;
   logic                                  session_valid;
   logic                                  session_ready;
@@ -505,6 +506,7 @@ module gfh_core
       .spill_count_i        (spill_count),
       .spill_loss_valid_i   (spill_loss_valid),
       .spill_loss_seq_i     (spill_loss_seq),
+      .spill_loss_epoch_i   (spill_loss_epoch),
       .out_tdata_o          (out_tdata_o),
       .out_tkeep_o          (out_tkeep_o),
       .out_tvalid_o         (out_tvalid_o),
@@ -539,6 +541,7 @@ module gfh_core
       .spill_count_o      (spill_count),
       .spill_loss_valid_o (spill_loss_valid),
       .spill_loss_seq_o   (spill_loss_seq),
+      .spill_loss_epoch_o (spill_loss_epoch),
       .spill_drop_o       (spill_drop),
       .dram_error_valid_o (dram_error_valid),
       .dram_error_first_o (dram_error_first),

@@ -79,6 +79,7 @@ module gfh_merge
     input  logic           [31:0] spill_count_i,
     input  logic                  spill_loss_valid_i,
     input  seq_t                  spill_loss_seq_i,
+    input  epoch_t                spill_loss_epoch_i,
     // Output
     output logic                  out_valid_o,
     output out_item_t             out_o,
@@ -377,6 +378,11 @@ module gfh_merge
       replay_pos
   ) && !bar_q && !hold_has_next_i && !frame_valid_i && credit_fits(replay_beat.desc.len);
 
+  // Messages taken from the lane
+  logic        open_start;
+  logic        lane_first_take;
+  logic        lane_spill_first;
+
   // Recovery records
   logic        record_valid;
   logic        record_due;
@@ -501,7 +507,12 @@ module gfh_merge
       .session_i         (session_i),
       .spill_loss_valid_i(spill_loss_valid_i && alive_q),
       .spill_loss_seq_i  (spill_loss_seq_i),
+      .spill_loss_epoch_i(spill_loss_epoch_i),
       .spill_beyond_i    (spill_beyond),
+      .spill_write_i     (lane_spill_first),
+      .spill_write_seq_i (lane_beat.desc.seq),
+      .spill_write_epoch_i(lane_beat.desc.epoch),
+      .rejoin_i          (rejoin),
       .clear_i           (leave_i || join_i),
       .at_head_i         (head_pos_valid_q && pos_at(head_pos_q)),
       .session_hold_i    (draining_q),
@@ -708,10 +719,6 @@ module gfh_merge
   );
 
   // Track open frames and the mark
-  logic open_start;
-  logic lane_first_take;
-  logic lane_spill_first;
-
   assign open_start = live_take && live_i.first && live_i.desc.flags.speculative && !stop_q;
   assign lane_first_take = lane_take && lane_beat.first;
   assign lane_spill_first = lane_first_take && (lane_dest == ROUTE_SPILL);

@@ -17,7 +17,13 @@ module gfh_merge_record
     // First sequences of runs the spill ring dropped, and the end of the session or a leave
     input  logic           spill_loss_valid_i,
     input  seq_t           spill_loss_seq_i,
+    input  epoch_t         spill_loss_epoch_i,
     input  logic           spill_beyond_i,
+    // Each message sent to the spill ring, and the return to the new session after a drain
+    input  logic           spill_write_i,
+    input  seq_t           spill_write_seq_i,
+    input  epoch_t         spill_write_epoch_i,
+    input  logic           rejoin_i,
     input  logic           clear_i,
     input  logic           at_head_i,
     // SESSION waits while the old session drains
@@ -99,8 +105,16 @@ module gfh_merge_record
   assign past_range = ready && (last_pos_q.below || (!last_pos_q.above &&
       last_pos_q.offset[SEQ_OFFSET_WIDTH-1]));
 
+  // Session records wait for next where they end a session
+  logic           session_q;
+  session_event_t event_q;
+  epoch_t         epoch_q;
+  logic           session_due;
+
   // Spill loss runs, lowest first
   seq_t     [    SpillRuns-1:0] spill_first_q;
+  epoch_t   [    SpillRuns-1:0] spill_epoch_q;
+  logic     [    SpillRuns-1:0] spill_wait_q;
   logic     [SpillPtrWidth-1:0] spill_head_q;
   logic     [SpillPtrWidth-1:0] spill_tail_q;
   logic     [  SpillPtrWidth:0] spill_count_q;
@@ -109,6 +123,21 @@ module gfh_merge_record
   logic                         spill_run;
   logic                         in_spill;
   logic                         spill_done;
+  logic                         spill_push;
+  logic                         spill_pop;
+  logic                         spill_stale;
+  logic                         spill_reach;
+  logic                         spill_move;
+  logic                         epoch_load;
+
+  // Highest sequence sent to the spill ring, placed against next
+  seq_t     spill_top_q;
+  epoch_t   spill_top_epoch_q;
+  logic     spill_top_valid_q;
+  seq_pos_t spill_top_pos_q;
+  logic     spill_top_pos_valid_q;
+  logic     purge_q;
+  epoch_t   purge_epoch_q;
 
   assign spill_run = spill_count_q != '0;
   assign in_spill = spill_pos_valid_q && (spill_pos_q.below || (!spill_pos_q.above &&
@@ -118,37 +147,96 @@ module gfh_merge_record
   assign spill_done = in_spill && candidate_i;
   assign spill_step_o = in_spill;
 
+  // Park the head run once next has passed every sequence sent to the ring. The ring drops
+  // nothing it was not sent, so the run can only go on at the next message sent there, where
+  // it restarts. A gap at next is then recovered rather than stepped over.
+  assign spill_reach = in_spill && !candidate_i && spill_top_pos_valid_q &&
+      (spill_top_epoch_q == spill_epoch_q[spill_head_q]) && (spill_top_pos_q.below ||
+      (!spill_top_pos_q.above && spill_top_pos_q.offset[SEQ_OFFSET_WIDTH-1]));
+  assign spill_move = spill_run && (spill_wait_q[spill_head_q] || spill_reach) &&
+      !spill_stale && spill_write_i && (spill_write_epoch_i == spill_epoch_q[spill_head_q]);
+
+  // Drop the runs of a drained session once next has returned to the new one, since the
+  // drain has passed their sequences or handed them over as one lost range
+  assign spill_stale = spill_run && purge_q && (spill_epoch_q[spill_head_q] == purge_epoch_q);
+  assign spill_push = spill_loss_valid_i && !(purge_q && (spill_loss_epoch_i == purge_epoch_q));
+  assign spill_pop = spill_done || spill_stale;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      spill_top_q           <= '0;
+      spill_top_epoch_q     <= '0;
+      spill_top_valid_q     <= 1'b0;
+      spill_top_pos_q       <= '0;
+      spill_top_pos_valid_q <= 1'b0;
+      purge_q               <= 1'b0;
+      purge_epoch_q         <= '0;
+    end else if (clear_i) begin
+      spill_top_valid_q     <= 1'b0;
+      spill_top_pos_valid_q <= 1'b0;
+      purge_q               <= 1'b0;
+    end else begin
+      if (spill_write_i) begin
+        spill_top_q       <= spill_write_seq_i;
+        spill_top_epoch_q <= spill_write_epoch_i;
+        spill_top_valid_q <= 1'b1;
+      end
+      spill_top_pos_q <= seq_position(spill_top_q, next_i, next_hi_plus_i, next_hi_minus_i);
+      spill_top_pos_valid_q <= spill_top_valid_q && !spill_write_i && !next_step_i &&
+          !next_load_i;
+      if (rejoin_i) begin
+        purge_q       <= 1'b1;
+        purge_epoch_q <= epoch_q;
+      end
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       spill_head_q      <= '0;
       spill_tail_q      <= '0;
       spill_count_q     <= '0;
+      spill_wait_q      <= '0;
       spill_pos_q       <= '0;
       spill_pos_valid_q <= 1'b0;
     end else if (clear_i) begin
       spill_head_q      <= '0;
       spill_tail_q      <= '0;
       spill_count_q     <= '0;
+      spill_wait_q      <= '0;
       spill_pos_valid_q <= 1'b0;
     end else begin
-      if (spill_loss_valid_i) begin
-        spill_tail_q <= spill_tail_q + 1'b1;
+      if (spill_push) begin
+        spill_tail_q               <= spill_tail_q + 1'b1;
+        spill_wait_q[spill_tail_q] <= 1'b0;
       end
-      if (spill_done) begin
+      if (spill_pop) begin
         spill_head_q <= spill_head_q + 1'b1;
       end
-      spill_count_q <= spill_count_q + (SpillPtrWidth + 1)'(spill_loss_valid_i) -
-          (SpillPtrWidth + 1)'(spill_done);
+      if (spill_move) begin
+        spill_wait_q[spill_head_q] <= 1'b0;
+      end else if (spill_reach) begin
+        spill_wait_q[spill_head_q] <= 1'b1;
+      end
+      spill_count_q <= spill_count_q + (SpillPtrWidth + 1)'(spill_push) -
+          (SpillPtrWidth + 1)'(spill_pop);
       spill_pos_q <= seq_position(
           spill_first_q[spill_head_q], next_i, next_hi_plus_i, next_hi_minus_i
       );
-      spill_pos_valid_q <= spill_run && !spill_done && !next_step_i && !next_load_i;
+      // Only a run of the session next walks counts, and not while it is parked
+      spill_pos_valid_q <= spill_run && !spill_pop && !spill_reach && !spill_move &&
+          !spill_wait_q[spill_head_q] && (spill_epoch_q[spill_head_q] == epoch_q) &&
+          !epoch_load && !next_step_i && !next_load_i;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (spill_loss_valid_i) begin
+    if (spill_push) begin
       spill_first_q[spill_tail_q] <= spill_loss_seq_i;
+      spill_epoch_q[spill_tail_q] <= spill_loss_epoch_i;
+    end
+    if (spill_move) begin
+      spill_first_q[spill_head_q] <= spill_write_seq_i;
     end
   end
 
@@ -161,17 +249,13 @@ module gfh_merge_record
   assign skip_o = ((in_range && !quiet_i) || (in_spill && spill_beyond_i)) && missing_i &&
       !session_open;
 
-  // Session records wait for next where they end a session
-  logic           session_q;
-  session_event_t event_q;
-  epoch_t         epoch_q;
-  logic           session_due;
-
   // Flush a held run when next reaches the end. The step onto the end hides the head compare
   // for a cycle, and END_OF_SESSION would otherwise leave ahead of the run's LOSS.
   assign end_due = session_q && event_q.end_of_session && (event_q.seq == next_i);
   assign session_open = session_q && !event_q.end_of_session && !session_hold_i;
   assign session_due = end_due || session_open;
+  assign epoch_load = record_take_i && !flush_run && !jump && session_due &&
+      !event_q.end_of_session;
 
   always_comb begin
     record_o = '0;
@@ -276,7 +360,7 @@ module gfh_merge_record
         event_q   <= session_i;
       end else if (record_take_i && !flush_run && !jump && session_due) begin
         session_q <= 1'b0;
-        if (!event_q.end_of_session) begin
+        if (epoch_load) begin
           epoch_q <= event_q.epoch;
         end
       end
@@ -287,8 +371,8 @@ module gfh_merge_record
   `GFH_ASSERT(skip_only_missing, skip_take_i |-> skip_o)
   `GFH_ASSERT(take_only_offered, record_take_i |-> record_valid_o)
   `GFH_ASSERT(due_and_run, record_valid_o == (record_due_o || (run_q && candidate_i)))
-  `GFH_ASSERT(spill_runs_fit,
-              spill_loss_valid_i |-> (spill_count_q < (SpillPtrWidth + 1)'(SpillRuns)))
+  `GFH_ASSERT(spill_runs_fit, spill_push |-> (spill_count_q < (SpillPtrWidth + 1)'(SpillRuns)))
+  `GFH_ASSERT(parked_not_in_spill, spill_pos_valid_q |-> !spill_wait_q[spill_head_q])
   `GFH_ASSERT(range_ordered, loss_valid_i && loss_ready_o |-> !seq_greater(
                              loss_i.first, loss_i.last))
 

@@ -32,6 +32,7 @@ module gfh_spill
     output logic      [31:0] spill_count_o,
     output logic             spill_loss_valid_o,
     output seq_t             spill_loss_seq_o,
+    output epoch_t           spill_loss_epoch_o,
     output logic             spill_drop_o,
 
     // Sequence range of a block hit by a DRAM error response
@@ -327,6 +328,7 @@ module gfh_spill
       .spill_publish_i    (spill_publish_i || discarding_q),
       .spill_loss_valid_o (front_loss_valid),
       .spill_loss_seq_o   (spill_loss_seq_o),
+      .spill_loss_epoch_o (spill_loss_epoch_o),
       .spill_drop_o       (spill_drop_o),
       .stored_total_o     (stored_total),
       .idle_o             (front_idle),

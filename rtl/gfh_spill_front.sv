@@ -22,6 +22,7 @@ module gfh_spill_front
     // Loss on a full ring, and messages taken so far
     output logic         spill_loss_valid_o,
     output seq_t         spill_loss_seq_o,
+    output epoch_t       spill_loss_epoch_o,
     output logic         spill_drop_o,
     output spill_total_t stored_total_o,
     output logic         idle_o,
@@ -128,6 +129,7 @@ module gfh_spill_front
   logic                                   losing_q;
   logic                                   loss_held_q;
   seq_t                                   loss_seq_q;
+  epoch_t                                 loss_epoch_q;
   logic                                   last_opened_q;
   logic           [     ReserveWidth-1:0] reserve_q;
 
@@ -167,8 +169,10 @@ module gfh_spill_front
   logic                                   store;
   logic                                   drop;
   logic                                   drop_close;
+  logic                                   loss_start;
   logic                                   report_now;
   seq_t                                   report_seq;
+  epoch_t                                 report_epoch;
   spill_item_t                            item_d;
 
   // Stage 3, the item register
@@ -177,6 +181,7 @@ module gfh_spill_front
 
   logic                                   loss_valid_q;
   seq_t                                   loss_out_q;
+  epoch_t                                 loss_epoch_out_q;
   logic                                   drop_q;
 
   // Match a resolution to the frame open at the input
@@ -340,6 +345,7 @@ module gfh_spill_front
     st_loss_held  = loss_held_q;
     report_now    = 1'b0;
     report_seq    = loss_seq_q;
+    report_epoch  = loss_epoch_q;
     if (s2_q.resolve) begin
       st_frame_open = 1'b0;
       st_loss_held  = 1'b0;
@@ -386,12 +392,17 @@ module gfh_spill_front
     drop = (is_first && (ring_full || (!room && stuck))) || (is_rest && drop_msg_q);
     s2_stall = s2_valid_q && is_first && !store && !drop;
 
-    // Close the open block when a loss starts, so that the reader can free the ring
-    drop_close = is_first && drop && !st_losing && st_block_open;
+    // Start a loss at the first drop after a store, and again at the first drop of a new
+    // session, whose runs the merge keeps apart from those of the old one
+    loss_start = is_first && drop && (!st_losing || !s2_epoch_same_q);
 
-    if (is_first && drop && !st_losing) begin
+    // Close the open block when a loss starts, so that the reader can free the ring
+    drop_close = loss_start && st_block_open;
+
+    if (loss_start) begin
       report_now = !(st_frame_open || start_frame);
       report_seq = s2_q.msg.desc.seq;
+      report_epoch = s2_q.msg.desc.epoch;
     end
 
     // Item for the packer
@@ -445,6 +456,7 @@ module gfh_spill_front
       losing_q        <= 1'b0;
       loss_held_q     <= 1'b0;
       loss_seq_q      <= '0;
+      loss_epoch_q    <= '0;
       last_opened_q   <= 1'b0;
       cp_block_open_q <= 1'b0;
       cp_count_q      <= '0;
@@ -454,6 +466,7 @@ module gfh_spill_front
       cp_losing_q     <= 1'b0;
       loss_valid_q    <= 1'b0;
       loss_out_q      <= '0;
+      loss_epoch_out_q <= '0;
       drop_q          <= 1'b0;
     end else begin
       loss_valid_q <= 1'b0;
@@ -495,9 +508,10 @@ module gfh_spill_front
           if (drop_close) begin
             block_open_q <= 1'b0;
           end
-          if (!st_losing) begin
+          if (loss_start) begin
             losing_q    <= 1'b1;
             loss_seq_q  <= s2_q.msg.desc.seq;
+            loss_epoch_q <= s2_q.msg.desc.epoch;
             loss_held_q <= st_frame_open || start_frame;
           end
         end
@@ -507,6 +521,7 @@ module gfh_spill_front
         if (report_now) begin
           loss_valid_q <= 1'b1;
           loss_out_q   <= report_seq;
+          loss_epoch_out_q <= report_epoch;
         end
       end
     end
@@ -556,6 +571,7 @@ module gfh_spill_front
   assign item_o = s3_q;
   assign spill_loss_valid_o = loss_valid_q;
   assign spill_loss_seq_o = loss_out_q;
+  assign spill_loss_epoch_o = loss_epoch_out_q;
   assign spill_drop_o = drop_q;
   assign stored_total_o = total_q;
   assign idle_o = !skid_valid && !s1_valid_q && !s2_valid_q && !s3_valid_q && !frame_open_q &&
@@ -579,7 +595,7 @@ module gfh_spill_front
   `GFH_ASSERT(reserve_bound, 32'(reserve_q) <= 2 * BUFFER_WORDS)
   `GFH_ASSERT(reserve_returned, done_valid_i |-> 32'(reserve_q) >= 32'(done_reserve_i))
   `GFH_ASSERT(loss_reported_once, loss_valid_q |-> !loss_held_q)
-  `GFH_ASSERT(one_held_loss, s2_consume && is_first && drop && !st_losing |-> !st_loss_held)
+  `GFH_ASSERT(one_held_loss, s2_consume && loss_start |-> !st_loss_held)
   `GFH_ASSERT_KNOWN(state_known, {s1_valid_q, s2_valid_q, s3_valid_q, frame_open_q, block_open_q,
                                   losing_q, loss_valid_q})
 

@@ -41,6 +41,7 @@ module gfh_merge_order
     input logic [31:0] spill_count_i,
     input logic spill_loss_valid_i,
     input seq_t spill_loss_seq_i,
+    input epoch_t spill_loss_epoch_i,
     input logic out_pop_i
 );
 
@@ -154,6 +155,7 @@ module gfh_merge_order
       .spill_count_i        (spill_count_i),
       .spill_loss_valid_i   (spill_loss_valid_i),
       .spill_loss_seq_i     (spill_loss_seq_i),
+      .spill_loss_epoch_i   (spill_loss_epoch_i),
       .out_valid_o          (out_valid),
       .out_o                (out),
       .out_pop_i            (out_pop_i),

@@ -376,11 +376,12 @@ class gfh_refmodel;
            ));
 
     // Check what follows a LOSS. One record covers a whole run stored nowhere, and a run that a
-    // full spill ring dropped ends where live messages were stored again.
+    // full spill ring dropped ends where live messages were stored again, or at the head of a
+    // session that then changes.
     if (user.kind == REC_LOSS && previous_loss)
       fail($sformatf("%s: a second LOSS record for one run", record.describe()));
-    if (after_spill_loss && !(user.kind inside {REC_MESSAGE, REC_END_OF_SESSION}
-        && user.seq == spill_resume_seq))
+    if (after_spill_loss && !(user.kind == REC_SESSION || (user.kind inside {REC_MESSAGE,
+        REC_END_OF_SESSION} && user.seq == spill_resume_seq)))
       fail($sformatf(
            "%s: the spill loss run ended at %0d, so a message stored again at %0d was due",
            record.describe(),

@@ -128,3 +128,76 @@ task test_end_after_spill_loss();
   end
   check(refmodel.spill_lost.exists(end_seq - 1), "the last sequence was dropped by the spill ring");
 endtask
+
+// Fill the spill ring during a slow catch-up so that it drops every live message up to the
+// head, then let the output reach the head. Returns the first sequence of that last run.
+task spill_loss_to_head(int backlog, output u64_t run_first);
+  u64_t target;
+  write(REG_DATA_RING_SIZE_LO, 32'h0000_4000);
+  write(REG_INDEX_RING_SIZE_LO, 32'h0000_1000);
+  write(REG_PACE_RATE, 1);
+  refmodel.allow_spill_loss = 1'b1;
+  prepublish(backlog);
+  join_session(1'b1, '0, 1, 4'b0011);
+  feed(300, 8, 100);
+  write(REG_PACE_RATE, 100);
+  target = publisher.current.next_seq;
+  wait_next(target, 2_000_000);
+  check(refmodel.next_seq == target, $sformatf("output reached the head %0d", target));
+  check(refmodel.spill_lost.exists(target - 1), "the spill ring dropped the last message");
+  run_first = target - 1;
+  while (refmodel.spill_lost.exists(run_first - 1)) run_first--;
+  $display("[%0d] spill run from %0d reached the head %0d", cycle, run_first, target);
+  wait_cycles(2_000);
+endtask
+
+// A spill run that ended at the head must not cover the next gap. The datagram after the head
+// is lost on both lines and must be recovered from the servers, not stepped over as LOSS.
+task test_spill_loss_at_head();
+  u64_t run_first;
+  gfh_datagram missed;
+  start();
+  spill_loss_to_head(2_000, run_first);
+  missed = publisher.datagram(4);
+  $display("[%0d] datagram of %0d to %0d lost on both lines", cycle, missed.seq, missed.seq + 3);
+  feed(20, 4, 200);
+  expect_complete(500_000);
+  check(!refmodel.lost_seq.exists(missed.seq), $sformatf(
+        "%0d after the head is recovered, not reported lost", missed.seq));
+endtask
+
+// A spill run left from the old session must not cover the new one. The new session catches
+// up, reaches the first sequence of the old run live, and loses it on both lines while later
+// messages wait. It must be recovered from the servers, not stepped over as LOSS.
+task test_spill_loss_session_change();
+  u64_t run_first;
+  gfh_datagram missed;
+  int change;
+  bit delivered;
+  start();
+  spill_loss_to_head(300, run_first);
+  publisher.start_session(gfh_publisher::session_name(seed * 100 + 91));
+  prepublish(40);
+  feed((int'(run_first) - 41) / 8, 8, 300);
+  feed((int'(run_first) - 41) % 8, 1, 150);
+  check(publisher.current.next_seq == run_first, $sformatf(
+        "the new session reaches %0d", run_first));
+  for (int i = 0; i < 20_000 && !(refmodel.sessions == 2 && refmodel.next_seq >= run_first); i++)
+    wait_cycles(16);
+  check(refmodel.sessions == 2 && refmodel.next_seq == run_first, $sformatf(
+        "the output of the new session reached %0d", run_first));
+  missed = publisher.datagram(4);
+  $display("[%0d] new session datagram of %0d to %0d lost on both lines", cycle, missed.seq,
+           missed.seq + 3);
+  feed(20, 4, 200);
+  expect_complete(1_000_000);
+  check(refmodel.sessions == 2, "two SESSION records");
+
+  // Look for the message in the new session's records
+  change = find_record(REC_SESSION);
+  if (change >= 0) change = find_record(REC_SESSION, change + 1);
+  if (change >= 0)
+    for (int i = change; i < records.size(); i++)
+      if (records[i].user.kind == REC_MESSAGE && records[i].user.seq == missed.seq) delivered = 1'b1;
+  check(delivered, $sformatf("%0d of the new session is recovered, not reported lost", missed.seq));
+endtask

@@ -1590,6 +1590,8 @@ task run();
     "seq_window": test_seq_window();
     "lagging_fill_at_loss": test_lagging_fill_at_loss();
     "end_after_spill_loss": test_end_after_spill_loss();
+    "spill_loss_at_head": test_spill_loss_at_head();
+    "spill_loss_session_change": test_spill_loss_session_change();
     "reg_restart_status": test_reg_restart_status();
     "reg_counters_lines": test_reg_counters_lines();
     "reg_counters_recovery": test_reg_counters_recovery();

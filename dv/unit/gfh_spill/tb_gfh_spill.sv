@@ -119,6 +119,7 @@ module tb_gfh_spill;
       .spill_count_o      (count),
       .spill_loss_valid_o (loss_valid),
       .spill_loss_seq_o   (loss_seq),
+      .spill_loss_epoch_o (),
       .dram_error_valid_o (error_valid),
       .dram_error_first_o (error_first),
       .dram_error_last_o  (error_last),

@@ -138,6 +138,7 @@ module tb_gfh_store;
   logic                                  end_sent;
   logic                                  spill_loss_valid;
   seq_t                                  spill_loss_seq;
+  epoch_t                                spill_loss_epoch;
 
   gfh_merge_store u_dut (
       .clk_i                (clk),
@@ -185,6 +186,7 @@ module tb_gfh_store;
       .spill_count_i        (spill_count),
       .spill_loss_valid_i   (spill_loss_valid),
       .spill_loss_seq_i     (spill_loss_seq),
+      .spill_loss_epoch_i   (spill_loss_epoch),
       .out_tdata_o          (out_tdata),
       .out_tkeep_o          (out_tkeep),
       .out_tvalid_o         (out_tvalid),
@@ -641,18 +643,24 @@ module tb_gfh_store;
   bit          sp_losing;
   bit          sp_loss_now;
   u64_t        sp_loss_seq_now;
+  epoch_t      sp_loss_epoch_now;
+  epoch_t      sp_last_epoch;
   int unsigned sp_dropped;
   int unsigned sp_runs;
 
   function automatic void sp_commit(ref msg_beat_t beats[$]);
     u64_t seq;
     seq = u64_t'(beats[0].desc.seq);
+    // A new session starts a new run, as in gfh_spill
+    if (beats[0].desc.epoch != sp_last_epoch) sp_losing = 1'b0;
+    sp_last_epoch = beats[0].desc.epoch;
     if (sp_full) begin
       if (sp_block_count != 0) sp_close_block();
       if (!sp_losing) begin
         sp_losing       = 1'b1;
         sp_loss_now     = 1'b1;
         sp_loss_seq_now = seq;
+        sp_loss_epoch_now = beats[0].desc.epoch;
         sp_runs++;
       end
       m_lost[seq] = 1'b1;
@@ -682,6 +690,7 @@ module tb_gfh_store;
   always @(posedge clk) begin
     spill_loss_valid <= sp_loss_now;
     spill_loss_seq   <= seq_t'(sp_loss_seq_now);
+    spill_loss_epoch <= sp_loss_epoch_now;
     sp_loss_now = 1'b0;
     if (!rst_n) begin
       sp_beats.delete();
