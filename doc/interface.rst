@@ -2113,5 +2113,37 @@ The block is built from units that are synthesized and timed on their own. A sig
      - gfh_rcv, into its state, the learned session and the cancel of its request engine
      - 1,100 ps
      - 567 ps
+   * - Live message (``live_valid``, ``live``)
+     - gfh_arb, from the head of its two-entry output queue
+     - gfh_merge, into the start of the next message, the lane and the live ready
+     - 350 ps
+     - 1,317 ps
+   * - Hold drain (``hold_drain_valid``, ``hold_drain``)
+     - gfh_hold, from the head of the drain buffer
+     - gfh_merge, into the start of the next message and the test for a missing sequence
+     - 350 ps
+     - 1,317 ps
+   * - Live ready (``live_ready``)
+     - gfh_merge, from the steering of the live message
+     - gfh_arb, into the pop of its output queue
+     - 1,167 ps
+     - 500 ps
+   * - Frame ready (``frame_ready``)
+     - gfh_merge, from the take of a frame event
+     - gfh_arb, into its frame event register
+     - 1,167 ps
+     - 500 ps
+   * - Hold drain ready (``hold_drain_ready``)
+     - gfh_merge, from the start of a message from hold
+     - gfh_hold, into the pop of the drain buffer
+     - 1,167 ps
+     - 500 ps
+   * - Step and load of N (``hold_step``, ``hold_load``)
+     - gfh_merge, from the step of N
+     - gfh_hold, into its copy of N, the sweep of the slot at N and the drain flush
+     - 1,167 ps
+     - 500 ps
 
 The learned session is kept combinational so that recovery starts in the cycle after the datagram it is learned from is judged. A registered learn moves every later step of the join by a cycle.
+
+The live message and the hold drain are taken into the start of a message in the cycle they arrive, and the merge answers each with its ready in the same cycle. A register on either side would add a cycle to the live latency for each message, which is already at its bound of 10 cycles. The step and load of N reach hold in the cycle N moves, so hold drops the slot at N and restarts its drain before it offers the next message.

@@ -315,11 +315,29 @@ module gfh_merge
   logic chan_free;
   logic spill_drained;
 
+  // Register the live write idle of hold at the port. A beat sent to hold in the cycle before
+  // can make hold busy before the register shows it, so that cycle counts as busy.
+  logic hold_idle_q;
+  logic hold_sent_q;
+  logic hold_live_idle;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      hold_idle_q <= 1'b0;
+      hold_sent_q <= 1'b0;
+    end else begin
+      hold_idle_q <= hold_live_idle_i;
+      hold_sent_q <= hold_live_valid_o && hold_live_ready_i;
+    end
+  end
+
+  assign hold_live_idle = hold_idle_q && !hold_sent_q;
+
   assign chan_free = chan_q == SEL_NONE;
   assign spill_drained = (spill_held_q == '0) && spill_empty;
   assign stored_empty = hold_empty_i && spill_drained;
   assign fe_quiet = (live_route_q == ROUTE_NONE) && lane_empty && (lane_route_q == ROUTE_NONE) &&
-      !spill_skid_busy && hold_live_idle_i && !hold_busy_i && chan_free;
+      !spill_skid_busy && hold_live_idle && !hold_busy_i && chan_free;
   assign fe_bar = bar_q && (frame_i.source == bar_source_q) && (frame_i.frame == bar_frame_q);
   assign fe_open = open_q && (frame_i.source == open_source_q) && (frame_i.frame == open_frame_q);
   assign fe_take = frame_valid_i && alive_q && fe_quiet && !(fe_bar && resolve_pending_q);
@@ -899,7 +917,7 @@ module gfh_merge
   assign hold_retract_o = fe_retract;
 
   // Flush hold when quiet
-  assign hold_flush = flush_pending_q && (chan_q != SEL_HOLD) && hold_live_idle_i &&
+  assign hold_flush = flush_pending_q && (chan_q != SEL_HOLD) && hold_live_idle &&
       !hold_busy_i && (lane_route_q != ROUTE_HOLD) && (replay_route_q != ROUTE_HOLD) &&
       !hold_live_valid_o && !hold_replay_valid_o && !fe_take;
   assign hold_flush_o = hold_flush;

@@ -38,3 +38,25 @@ set learn_inputs [get_ports -quiet {learn_valid_i learn_i*}]
 if {[llength $learn_inputs] > 0} {
   set_input_delay -max $learn_driver_share -clock clk $learn_inputs
 }
+
+# Live messages and the hold drain, read from the driver's queue head
+set queue_driver_share 350
+set queue_outputs [get_ports -quiet {live_valid_o live_o* drain_valid_o drain_o*}]
+if {[llength $queue_outputs] > 0} {
+  set_output_delay -max [expr {$clk_period - $queue_driver_share}] -clock clk $queue_outputs
+}
+set queue_inputs [get_ports -quiet {live_valid_i live_i* hold_drain_valid_i hold_drain_i*}]
+if {[llength $queue_inputs] > 0} {
+  set_input_delay -max $queue_driver_share -clock clk $queue_inputs
+}
+
+# Readies, the frame event take and the step of N, driven by gfh_merge
+set merge_driver_share 1167
+set merge_outputs [get_ports -quiet {live_ready_o frame_ready_o hold_drain_ready_o hold_step_o hold_load_o}]
+if {[llength $merge_outputs] > 0} {
+  set_output_delay -max [expr {$clk_period - $merge_driver_share}] -clock clk $merge_outputs
+}
+set merge_inputs [get_ports -quiet {live_ready_i frame_ready_i drain_ready_i step_i load_i}]
+if {[llength $merge_inputs] > 0} {
+  set_input_delay -max $merge_driver_share -clock clk $merge_inputs
+}
