@@ -2140,10 +2140,10 @@ The block is built from units that are synthesized and timed on their own. A sig
      - 500 ps
    * - Step and load of N (``hold_step``, ``hold_load``)
      - gfh_merge, from the step of N
-     - gfh_hold, into its copy of N, the sweep of the slot at N and the drain flush
+     - gfh_hold, into the sweep of the slot at N and the drain flush
      - 1,167 ps
      - 500 ps
 
 The learned session is kept combinational so that recovery starts in the cycle after the datagram it is learned from is judged. A registered learn moves every later step of the join by a cycle.
 
-The live message and the hold drain are taken into the start of a message in the cycle they arrive, and the merge answers each with its ready in the same cycle. A register on either side would add a cycle to the live latency for each message, which is already at its bound of 10 cycles. The step and load of N reach hold in the cycle N moves, so hold drops the slot at N and restarts its drain before it offers the next message.
+The live message and the hold drain are taken into the start of a message in the cycle they arrive, and the merge answers each with its ready in the same cycle. A register on the live message or its ready would add a cycle to the live latency, which is already at its bound of 10 cycles, and a register on the hold drain would add a cycle to each start from hold. The step and load of N reach hold in the cycle N moves, so hold drops the slot at N and restarts its drain before it offers the next message.
