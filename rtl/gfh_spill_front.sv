@@ -169,7 +169,6 @@ module gfh_spill_front
   logic                                   store;
   logic                                   drop;
   logic                                   drop_close;
-  logic                                   loss_start;
   logic                                   report_now;
   seq_t                                   report_seq;
   epoch_t                                 report_epoch;
@@ -392,14 +391,10 @@ module gfh_spill_front
     drop = (is_first && (ring_full || (!room && stuck))) || (is_rest && drop_msg_q);
     s2_stall = s2_valid_q && is_first && !store && !drop;
 
-    // Start a loss at the first drop after a store, and again at the first drop of a new
-    // session, whose runs the merge keeps apart from those of the old one
-    loss_start = is_first && drop && (!st_losing || !s2_epoch_same_q);
-
     // Close the open block when a loss starts, so that the reader can free the ring
-    drop_close = loss_start && st_block_open;
+    drop_close = is_first && drop && !st_losing && st_block_open;
 
-    if (loss_start) begin
+    if (is_first && drop && !st_losing) begin
       report_now = !(st_frame_open || start_frame);
       report_seq = s2_q.msg.desc.seq;
       report_epoch = s2_q.msg.desc.epoch;
@@ -508,7 +503,7 @@ module gfh_spill_front
           if (drop_close) begin
             block_open_q <= 1'b0;
           end
-          if (loss_start) begin
+          if (!st_losing) begin
             losing_q    <= 1'b1;
             loss_seq_q  <= s2_q.msg.desc.seq;
             loss_epoch_q <= s2_q.msg.desc.epoch;
@@ -595,7 +590,7 @@ module gfh_spill_front
   `GFH_ASSERT(reserve_bound, 32'(reserve_q) <= 2 * BUFFER_WORDS)
   `GFH_ASSERT(reserve_returned, done_valid_i |-> 32'(reserve_q) >= 32'(done_reserve_i))
   `GFH_ASSERT(loss_reported_once, loss_valid_q |-> !loss_held_q)
-  `GFH_ASSERT(one_held_loss, s2_consume && loss_start |-> !st_loss_held)
+  `GFH_ASSERT(one_held_loss, s2_consume && is_first && drop && !st_losing |-> !st_loss_held)
   `GFH_ASSERT_KNOWN(state_known, {s1_valid_q, s2_valid_q, s3_valid_q, frame_open_q, block_open_q,
                                   losing_q, loss_valid_q})
 

@@ -644,16 +644,12 @@ module tb_gfh_store;
   bit          sp_loss_now;
   u64_t        sp_loss_seq_now;
   epoch_t      sp_loss_epoch_now;
-  epoch_t      sp_last_epoch;
   int unsigned sp_dropped;
   int unsigned sp_runs;
 
   function automatic void sp_commit(ref msg_beat_t beats[$]);
     u64_t seq;
     seq = u64_t'(beats[0].desc.seq);
-    // A new session starts a new run, as in gfh_spill
-    if (beats[0].desc.epoch != sp_last_epoch) sp_losing = 1'b0;
-    sp_last_epoch = beats[0].desc.epoch;
     if (sp_full) begin
       if (sp_block_count != 0) sp_close_block();
       if (!sp_losing) begin

@@ -180,6 +180,7 @@ The tests that fail on the design as it stands are listed in `dv/known_failures.
 - gfh_dgram takes at most one message a cycle and queues the messages it has parsed in eight places, while a line beat can hold up to three one-byte messages. A datagram of many messages shorter than about 6 bytes therefore overflows the queue and fails as a framing error on both lines, although it passed its checks. `top_u.short_20_live` (frames of 20 one-byte messages, 40 cycles apart) and `top_u.short_300_live` (one frame of 300) end in a RETRACT of the good frame, and `top_u.short_300_replay` in LOSS of 33 to 332 while both servers answer, because the replay decoder overflows the same way. The specification sets no limit on messages per datagram, so this is a fault. A fix needs a message queue of about 512 places and a beat buffer of 256 to 512 beats behind RAM wrappers, more than two datagram records, and the stamp carried with a message that waits in the queue. In a copy with a queue of 256 and a buffer of 256 beats, `short_20_live` and `short_300_replay` passed and `short_300_live` then ran out of datagram records.
 - gfh_merge takes `hold_has_next_i` from the slot lookup of gfh_hold straight into its start choice and its test for a missing sequence, and the timing section of the specification does not list that path. The live message, the hold drain, the readies and the step and load of `next` are listed there with their split of the period. The gfh_arb and gfh_hold unit runs in the synthesis table predate those splits, which give `live_o` and `drain_o` 350 ps and `live_ready_i`, `frame_ready_i`, `drain_ready_i`, `step_i` and `load_i` 500 ps.
 - A spill-loss run is parked once `next` has passed every sequence sent to the spill ring, and restarts at the next message sent there, because the ring reports one run until it stores a message again. Inside a run, a gap of the lines that lies below the last sequence sent to the ring is still stepped over as part of the run, with no request, if a later message waits.
+- gfh_spill reports a run of drops once and starts the next report only after it has stored a message, also across a session change, a leave and a join. The merge keeps the runs of each session apart by the epoch that the report carries and drops those of a drained session at the rejoin. If the ring is still full when the first messages of a new session are spilled, their drops are part of the old report, so the merge has no run for them and waits at the first of them. A version of gfh_spill that started a report at the first drop of a new epoch failed its unit testbench in the discard phase (16 sequences left out without a report), so it was not kept. No top-level test reaches the case.
 - Timing at 600 MHz is not met after four rounds of restructuring, and the synthesis table gives the best figure of each unit. gfh_seq missed by 513 ps while its decision needed `next` of its own cycle. Its decision now reads `next` only as the compare stage registered it, and `next_i` of the cycle only holds the ports and cancels the cycle's writes at the flops, and no unit run of that design has finished yet. gfh_merge missed by 60 ps from `hold_live_idle_i` through the frame event take into the step of `next`, with every internal path met. It now registers `hold_live_idle_i` at its port and counts the cycle after a beat sent to hold as busy, so a frame event waits at most one cycle longer while hold takes a live message, and no unit run of that design has finished yet. gfh_arb misses by 117 ps after sizing on the equal-stamp order between the lines, and gfh_rcv by 153 ps (timing of its netlist only) from `next_i` into the retry order offsets and from the issue pipeline's held entry into the table's retry ages. Registering the arbiter's queries cost a cycle of live latency, which is now 10 cycles worst against the target of 10. The arbiter's learned session stays combinational into gfh_rcv as a path kept between units, listed with its split of the period in the timing section of the specification, and its adoption valid, replay fill report and replay drop event still leave logic. A fresh whole-block `make synth` was stopped at the 7,000-second limit it was given, in technology mapping, on a host under a load average of 10 to 35, so the whole-block figures in the synthesis table are still those of the last finished run, which predates these changes.
 - `gfh_merge.sv` (about 1,030 lines, 370 of them logic statements and the rest ports, declarations and instance connections), `gfh_rcv.sv` (650 lines, about 300 of them instance connections) and `gfh_arb_line.sv` (669 lines, 100 of them ports) stay past the house size although each has been split into units of one job.
 - `.ci/run` took 1,918 s in its last clean run, over its half-hour aim. The mutants finish last, about 22 minutes after they start, and they wait about 10 minutes for the store testbench to build so that they can share its compiled objects.
