@@ -1021,6 +1021,7 @@ module gfh_merge
   `GFH_ASSERT(mode_legal, mode_q inside {MODE_CUT_THROUGH, MODE_HOLDING, MODE_SPILLING})
   `GFH_ASSERT_HANDSHAKE(live_stable, live_valid_i, live_ready_o, live_i)
   `GFH_ASSERT_HANDSHAKE(frame_stable, frame_valid_i, frame_ready_o, frame_i)
+  `GFH_ASSERT(hold_idle_late, hold_live_idle |-> hold_live_idle_i)
   `GFH_ASSERT_KNOWN(valid_known, {live_ready_o, frame_ready_o, out_valid_o})
 
 endmodule
