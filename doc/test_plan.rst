@@ -139,6 +139,10 @@ Directed tests
      - Four resets of different lengths, each with a register read queued while ``rst_ni`` is low. Both line receivers are ready and the read is taken in the first cycle after the block leaves reset, and neither in the cycle before.
    * - ``end_after_spill_loss``
      - The spill ring fills during a slow catch-up and the session ends while it is still full. The LOSS of the dropped run leaves before END_OF_SESSION, which carries E.
+   * - ``spill_loss_at_head``
+     - The spill ring drops every live message up to the head, and the output reaches the head. The next datagram is lost on both lines and later ones follow. The dropped run ends at the head, so the lost datagram is requested and delivered rather than covered by a LOSS.
+   * - ``spill_loss_session_change``
+     - As ``spill_loss_at_head``, then a new session starts and goes live. Its datagram at the first sequence of the old session's dropped run is lost on both lines while later ones follow, and it is requested and delivered in the new session.
    * - ``cover_replay_fcs_checksum``
      - A server answers a gap with a frame that fails both its FCS and its UDP checksum. The frame is dropped whole and counted under FAIL_FCS alone, the same server is asked again for the range after the deadline, and nothing is lost.
    * - ``cover_server_3``

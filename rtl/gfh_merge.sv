@@ -81,6 +81,7 @@ module gfh_merge
     input  logic           [31:0] spill_count_i,
     input  logic                  spill_loss_valid_i,
     input  seq_t                  spill_loss_seq_i,
+    input  epoch_t                spill_loss_epoch_i,
     // Output
     output logic                  out_valid_o,
     output out_item_t             out_o,
@@ -319,11 +320,29 @@ module gfh_merge
   logic chan_free;
   logic spill_drained;
 
+  // Register the live write idle of hold at the port. A beat sent to hold in the cycle before
+  // can make hold busy before the register shows it, so that cycle counts as busy.
+  logic hold_idle_q;
+  logic hold_sent_q;
+  logic hold_live_idle;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      hold_idle_q <= 1'b0;
+      hold_sent_q <= 1'b0;
+    end else begin
+      hold_idle_q <= hold_live_idle_i;
+      hold_sent_q <= hold_live_valid_o && hold_live_ready_i;
+    end
+  end
+
+  assign hold_live_idle = hold_idle_q && !hold_sent_q;
+
   assign chan_free = chan_q == SEL_NONE;
   assign spill_drained = (spill_held_q == '0) && spill_empty;
   assign stored_empty = hold_empty_i && spill_drained;
   assign fe_quiet = (live_route_q == ROUTE_NONE) && lane_empty && (lane_route_q == ROUTE_NONE) &&
-      !spill_skid_busy && hold_live_idle_i && !hold_busy_i && chan_free;
+      !spill_skid_busy && hold_live_idle && !hold_busy_i && chan_free;
   assign fe_bar = bar_q && (frame_i.source == bar_source_q) && (frame_i.frame == bar_frame_q);
   assign fe_open = open_q && (frame_i.source == open_source_q) && (frame_i.frame == open_frame_q);
   assign fe_take = frame_valid_i && alive_q && fe_quiet && !(fe_bar && resolve_pending_q);
@@ -381,6 +400,11 @@ module gfh_merge
       !replay_new && replay_pos_valid && pos_at(
       replay_pos
   ) && !bar_q && !hold_has_next_i && !frame_valid_i && credit_fits(replay_beat.desc.len);
+
+  // Messages taken from the lane
+  logic        open_start;
+  logic        lane_first_take;
+  logic        lane_spill_first;
 
   // Recovery records
   logic        record_valid;
@@ -506,7 +530,12 @@ module gfh_merge
       .session_i         (session_i),
       .spill_loss_valid_i(spill_loss_valid_i && alive_q),
       .spill_loss_seq_i  (spill_loss_seq_i),
+      .spill_loss_epoch_i(spill_loss_epoch_i),
       .spill_beyond_i    (spill_beyond),
+      .spill_write_i     (lane_spill_first),
+      .spill_write_seq_i (lane_beat.desc.seq),
+      .spill_write_epoch_i(lane_beat.desc.epoch),
+      .rejoin_i          (rejoin),
       .clear_i           (leave_i || join_i),
       .at_head_i         (head_pos_valid_q && pos_at(head_pos_q)),
       .session_hold_i    (draining_q),
@@ -717,10 +746,6 @@ module gfh_merge
   );
 
   // Track open frames and the mark
-  logic open_start;
-  logic lane_first_take;
-  logic lane_spill_first;
-
   assign open_start = live_take && live_i.first && live_i.desc.flags.speculative && !stop_q;
   assign lane_first_take = lane_take && lane_beat.first;
   assign lane_spill_first = lane_first_take && (lane_dest == ROUTE_SPILL);
@@ -901,7 +926,7 @@ module gfh_merge
   assign hold_retract_o = fe_retract;
 
   // Flush hold when quiet
-  assign hold_flush = flush_pending_q && (chan_q != SEL_HOLD) && hold_live_idle_i &&
+  assign hold_flush = flush_pending_q && (chan_q != SEL_HOLD) && hold_live_idle &&
       !hold_busy_i && (lane_route_q != ROUTE_HOLD) && (replay_route_q != ROUTE_HOLD) &&
       !hold_live_valid_o && !hold_replay_valid_o && !fe_take;
   assign hold_flush_o = hold_flush;
@@ -1010,6 +1035,7 @@ module gfh_merge
   `GFH_ASSERT(mode_legal, mode_q inside {MODE_CUT_THROUGH, MODE_HOLDING, MODE_SPILLING})
   `GFH_ASSERT_HANDSHAKE(live_stable, live_valid_i, live_ready_o, live_i)
   `GFH_ASSERT_HANDSHAKE(frame_stable, frame_valid_i, frame_ready_o, frame_i)
+  `GFH_ASSERT(hold_idle_late, hold_live_idle |-> hold_live_idle_i)
   `GFH_ASSERT_KNOWN(valid_known, {live_ready_o, frame_ready_o, out_valid_o})
 
 endmodule

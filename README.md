@@ -167,7 +167,6 @@ The tests that fail on the design as it stands are listed in `dv/known_failures.
 - The gap request check of property 4 on gfh_seq is a bounded check of 11 cycles from reset, not a proof for every state. Its k-induction fails from states that no run reaches, such as the middle of a relist, as for property 2. With the table invariants of property 2 added it still fails, on relists every four cycles that merge into the due gap and renew it, and whether a run reaches that is not known. The check starts at sequence 0 without a join, where a relist from 0 inserts a second, overlapping entry, which the block never does because sequences start at 1. A check of 14 cycles, which runs past the limit of the target, fails at step 12. Two lower gaps that are due as well are each picked first and filled by a message in the cycle of their mark, so the watched gap is marked only in the ninth counted cycle. The bound of the specification does not apply while a lower gap is due, but the count of the check pauses only for a lower gap that is marked. It leaves out joins and failed frames, whose waits the concurrent checker of the offer still reports at the end of every top-level run.
 - The gap table of gfh_seq merges a range listed again after a refused fill with a touching entry that is already requested, clears the merged entry's requested mark and keeps the touching entry's immediate mark, so it offers the merged range again at once. In the build U random test on seed 3 (REQUEST_TIMEOUT 6,000, GAP_WAIT 1,200) a refusal of 246 brought back 246 to 1,328 while 247+6 was in flight, and the range was asked again within a few cycles (246+4, then 246+3). The specification allows neither the re-ask nor the missed GAP_WAIT. gfh_rcv therefore holds back a part that starts inside a request in flight until that request has ended, and ends any other part below the next request in flight. Both top-level testbenches now fail a request that asks again for a sequence of which no copy has arrived while an earlier request covering it is still within its REQUEST_TIMEOUT, in build T only while that request's connection stays up. A merged range is still asked again once the earlier request's deadline has passed, while that request's own retry asks for it too, and the merge itself is left to gfh_seq.
 - `top_u.r5_first_response_lost` passes, but a shift of one cycle in the request stream makes it end in a LOSS of 111 to 120, as registering the arbiter's learn output or gfh_rcv's offer input showed. Hold has no cell for the answers to an earlier request above `next`, so the block holds the replay stream back for good, and the answer to the request at `next` waits behind them on the same server while its deadline runs. The specification allows this outcome, the reference model does not, and the two are not yet reconciled. For this reason the learned session stays combinational from gfh_arb into gfh_rcv, as a path kept between units with its split of the period in the timing section of the specification.
-- By reading of the merge, a spill-loss run that reaches the head is never removed, also across a session change, so a later LOSS could in rare cases name a sequence that was delivered. No test reaches it.
 - In `top_u.random.3` the gap table is full during the catch-up, so it refuses the fills that would split an entry (GAP_SPLITS_REFUSED reads 2,516) and still lists sequences of which a copy has been accepted. A later copy of such a sequence is classified as a fill again. Hold drops it as a duplicate when it holds the sequence, but line A's accepted copies went to the spill ring, so hold refuses line B's copies for want of a cell and the sequences are listed again. Those 255 copies count in no counter, and line B DUPLICATES reads 1,075 against the model's 1,206 to 1,240. Replay copies refused in the same way count under REPLAY_REFUSALS instead of replay DUPLICATES and REPLAY_DROPS, so replay DUPLICATES reads 945 against the model's 987. That passes only because the model allows for build U answers that may have found the release buffer full, a bound that is loose in this run (220 to 987).
 - In `top_u.counter_replay_never_fits` the answer of 300 one-byte messages, which needs more than the 256 beats of the release buffer, is dropped whole but not counted under REPLAY_REFUSALS (0 against the model's 300), as in build T. The retries of 100 messages fill the range without a LOSS.
 - The Counters section now counts each message of a replay datagram that the release buffer cannot take, and each replay copy that arrives after a refused copy of its sequence and before the sequence is listed again, under REPLAY_REFUSALS. The counter model follows both. Build T follows the second in `top_t.random.3`, which now passes. Both builds now count the first, and `top_t.counter_replay_never_fits` passes.
@@ -175,10 +174,11 @@ The tests that fail on the design as it stands are listed in `dv/known_failures.
 - The stamp correction for a first message that leaves its decoder late covers one cycle. A first message that waits longer behind earlier small messages in gfh_dgram is stamped one cycle before it leaves, later than its line beat, because the decoder does not carry the stamp. No test shows a different winner from it.
 - Only one earlier session is remembered, so after a third session is adopted a late datagram of the first could start a change.
 - The block never sends a COMMIT riding on a message record; every commit is a record of its own, which the specification allows. The cover point of a riding commit is an ignore bin for that reason.
-- By a reading of gfh_merge_record, the list of spill-loss runs is cleared only by a join or a leave. A run left over at the rejoin after a session change stays until `next` of the new session reaches its first sequence, and if that sequence is then missing while later messages wait, it is stepped over as LOSS rather than recovered. No test reaches it.
-- gfh_merge still takes `live_i` and `hold_drain_i` straight into its start choice and drives `hold_step_o`, `hold_load_o`, `hold_drain_ready_o`, `frame_ready_o` and `live_ready_o` from logic, and the timing section of the specification does not list these paths.
-- Timing at 600 MHz is not met after four rounds of restructuring, and the synthesis table gives the best figure of each unit. gfh_seq missed by 513 ps while its decision needed `next` of its own cycle. Its decision now reads `next` only as the compare stage registered it, and `next_i` of the cycle only holds the ports and cancels the cycle's writes at the flops. Two unit runs of that design stopped at their limits (1,800 s and 5,400 s) on a loaded host before the netlist, so its best figure stays -512.9 ps. gfh_merge misses by 60 ps from `hold_live_idle_i` through the frame event take into the step of `next`, with every internal path met, gfh_arb by 117 ps after sizing on the order between the lines, and gfh_rcv by 153 ps (timing of its netlist only) from `next_i` into the retry order offsets and from the issue pipeline's held entry into the table's retry ages. The arbiter's order between the lines now takes the other line's oldest waiting entry from registers, and from the other decoder only a first beat with its stamp and sequence, so no path runs from one line's intake into the other's choice. No unit run of that design has finished yet. Registering the arbiter's queries cost a cycle of live latency, which is now 10 cycles worst against the target of 10. The arbiter's learned session stays combinational into gfh_rcv as a path kept between units, listed with its split of the period in the timing section of the specification, and its adoption valid, replay fill report and replay drop event still leave logic. A fresh whole-block `make synth` was stopped at the 7,000-second limit it was given, in technology mapping, on a host under a load average of 10 to 35, so the whole-block figures in the synthesis table are still those of the last finished run, which predates these changes.
-- `gfh_merge.sv` (about 950 lines, 360 of them logic statements and the rest ports, declarations and instance connections), `gfh_rcv.sv` (650 lines, about 300 of them instance connections) and `gfh_arb_line.sv` (669 lines, 100 of them ports) stay past the house size although each has been split into units of one job.
+- gfh_merge takes `hold_has_next_i` from the slot lookup of gfh_hold straight into its start choice and its test for a missing sequence, and the timing section of the specification does not list that path. The live message, the hold drain, the readies and the step and load of `next` are listed there with their split of the period. The gfh_arb and gfh_hold unit runs in the synthesis table predate those splits, which give `live_o` and `drain_o` 350 ps and `live_ready_i`, `frame_ready_i`, `drain_ready_i`, `step_i` and `load_i` 500 ps.
+- A spill-loss run is parked once `next` has passed every sequence sent to the spill ring, and restarts at the next message sent there, because the ring reports one run until it stores a message again. Inside a run, a gap of the lines that lies below the last sequence sent to the ring is still stepped over as part of the run, with no request, if a later message waits.
+- gfh_spill reports a run of drops once and starts the next report only after it has stored a message, also across a session change, a leave and a join. The merge keeps the runs of each session apart by the epoch that the report carries and drops those of a drained session at the rejoin. If the ring is still full when the first messages of a new session are spilled, their drops are part of the old report, so the merge has no run for them and waits at the first of them. A version of gfh_spill that started a report at the first drop of a new epoch failed its unit testbench in the discard phase (16 sequences left out without a report), so it was not kept. No top-level test reaches the case.
+- Timing at 600 MHz is not met after four rounds of restructuring, and the synthesis table gives the best figure of each unit. gfh_seq missed by 513 ps while its decision needed `next` of its own cycle. Its decision now reads `next` only as the compare stage registered it, and `next_i` of the cycle only holds the ports and cancels the cycle's writes at the flops. Two unit runs of that design stopped at their limits (1,800 s and 5,400 s) on a loaded host before the netlist, so its best figure stays -512.9 ps. gfh_merge missed by 60 ps from `hold_live_idle_i` through the frame event take into the step of `next`, with every internal path met. It now registers `hold_live_idle_i` at its port and counts the cycle after a beat sent to hold as busy, so a frame event waits at most one cycle longer while hold takes a live message, and no unit run of that design has finished yet. gfh_arb misses by 117 ps after sizing on the order between the lines, and gfh_rcv by 153 ps (timing of its netlist only) from `next_i` into the retry order offsets and from the issue pipeline's held entry into the table's retry ages. The arbiter's order between the lines now takes the other line's oldest waiting entry from registers, and from the other decoder only a first beat with its stamp and sequence, so no path runs from one line's intake into the other's choice. No unit run of that design has finished yet. Registering the arbiter's queries cost a cycle of live latency, which is now 10 cycles worst against the target of 10. The arbiter's learned session stays combinational into gfh_rcv as a path kept between units, listed with its split of the period in the timing section of the specification, and its adoption valid, replay fill report and replay drop event still leave logic. A fresh whole-block `make synth` was stopped at the 7,000-second limit it was given, in technology mapping, on a host under a load average of 10 to 35, so the whole-block figures in the synthesis table are still those of the last finished run, which predates these changes.
+- `gfh_merge.sv` (about 1,030 lines, 370 of them logic statements and the rest ports, declarations and instance connections), `gfh_rcv.sv` (650 lines, about 300 of them instance connections) and `gfh_arb_line.sv` (669 lines, 100 of them ports) stay past the house size although each has been split into units of one job.
 - `.ci/run` took 1,918 s in its last clean run, over its half-hour aim. The mutants finish last, about 22 minutes after they start, and they wait about 10 minutes for the store testbench to build so that they can share its compiled objects.
 - Layout (`make pnr`) has passed on two units only, gfh_out and gfh_rx, and gfh_csr missed twice (see Layout). The units that miss 600 MHz in synthesis (gfh_seq, gfh_merge, gfh_arb, gfh_rcv) have not been laid out. `make gate_top` is built and checked on unit netlists, but no whole-block netlist of the current RTL exists yet, so the gate-level top-level test has not run.
 
