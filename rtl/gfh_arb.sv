@@ -173,18 +173,18 @@ module gfh_arb
 
   // Sessions
 
-  logic                 previous_valid_q;
-  session_t             previous_q;
-  logic                 candidate_valid_q;
-  learn_t               candidate_q;
-  logic     [Lines-1:0] candidate_lines_q;
-  stamp_t               candidate_stamp_q;
-  logic                 adopt_pending_q;
-  epoch_t               adopt_epoch_q;
-  logic     [Lines-1:0] learn_match;
-  logic     [Lines-1:0] candidate_match;
-  logic                 adopt_now;
-  logic                 candidate_expired_q;
+  logic     [PAST_SESSIONS-1:0] past_valid_q;
+  session_t [PAST_SESSIONS-1:0] past_q;
+  logic                         candidate_valid_q;
+  learn_t                       candidate_q;
+  logic     [        Lines-1:0] candidate_lines_q;
+  stamp_t                       candidate_stamp_q;
+  logic                         adopt_pending_q;
+  epoch_t                       adopt_epoch_q;
+  logic     [        Lines-1:0] learn_match;
+  logic     [        Lines-1:0] candidate_match;
+  logic                         adopt_now;
+  logic                         candidate_expired_q;
 
   // Learn from the judged report without its session compares, which cannot apply while the
   // block learns, to keep the session and state inputs off the learn output
@@ -211,8 +211,8 @@ module gfh_arb
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      previous_valid_q    <= 1'b0;
-      previous_q          <= '0;
+      past_valid_q        <= '0;
+      past_q              <= '0;
       candidate_valid_q   <= 1'b0;
       candidate_q         <= '0;
       candidate_lines_q   <= '0;
@@ -253,12 +253,13 @@ module gfh_arb
       if (adopt_valid_o && epoch_i != adopt_epoch_q) begin
         adopt_pending_q <= 1'b0;
       end
+      // Shift the session being replaced into the past sessions, dropping the oldest
       if (adopt_now) begin
-        previous_valid_q <= 1'b1;
-        previous_q       <= session_i;
+        past_valid_q <= {past_valid_q[PAST_SESSIONS-2:0], 1'b1};
+        past_q       <= {past_q[PAST_SESSIONS-2:0], session_i};
       end
       if (learning_i) begin
-        previous_valid_q <= 1'b0;
+        past_valid_q <= '0;
       end
       if (!enable) begin
         hold_q          <= 1'b0;
@@ -289,8 +290,8 @@ module gfh_arb
         .epoch_i             (epoch_i),
         .session_known_i     (session_known),
         .session_i           (session_i),
-        .previous_valid_i    (previous_valid_q),
-        .previous_i          (previous_q),
+        .past_valid_i        (past_valid_q),
+        .past_i              (past_q),
         .report_drop_i       (report_drop[line]),
         .skew_window_i       (cfg_i.skew_window),
         .other_up_i          (up_q[1-line]),
@@ -641,6 +642,7 @@ module gfh_arb
   `GFH_ASSERT(live_messages_whole, |grant && !granted_beat.first |-> !beat_start[grant[1]])
   `GFH_ASSERT(no_ready_in_reset, !rst_ni |-> !replay_ready_o, clk_i, 1'b1)
   `GFH_ASSERT(learning_while_waiting, learning_i |-> state_i == RCV_WAIT_LIVE)
+  `GFH_ASSERT(past_sessions_in_order, (past_valid_q & (past_valid_q + 1'b1)) == '0)
   `GFH_ASSERT(learn_from_valid_report, learning_i |-> learn_match == (learn_match & report_valid))
 
 endmodule

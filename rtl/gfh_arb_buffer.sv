@@ -26,14 +26,14 @@ module gfh_arb_buffer
     /* verilator lint_on UNUSEDSIGNAL */
 
     // Block state
-    input stamp_t   stamp_i,
-    input stamp_t   stamp_previous_i,
-    input logic     enable_i,
-    input logic     session_known_i,
-    input session_t session_i,
-    input logic     previous_valid_i,
-    input session_t previous_i,
-    input logic     report_drop_i,
+    input stamp_t                       stamp_i,
+    input stamp_t                       stamp_previous_i,
+    input logic                         enable_i,
+    input logic                         session_known_i,
+    input session_t                     session_i,
+    input logic     [PAST_SESSIONS-1:0] past_valid_i,
+    input session_t [PAST_SESSIONS-1:0] past_i,
+    input logic                         report_drop_i,
 
     // Session report
     output logic   report_judged_o,
@@ -328,8 +328,8 @@ module gfh_arb_buffer
       .enable_i        (enable_i),
       .session_known_i (session_known_i),
       .session_i       (session_i),
-      .previous_valid_i(previous_valid_i),
-      .previous_i      (previous_i),
+      .past_valid_i    (past_valid_i),
+      .past_i          (past_i),
       .report_drop_i   (report_drop_i),
       .stage_valid_i   (stage_valid),
       .stage_head_i    (stage_head),

@@ -12,12 +12,12 @@ module gfh_arb_intake
     /* verilator lint_on SYNCASYNCNET */
 
     // Block state
-    input logic     enable_i,
-    input logic     session_known_i,
-    input session_t session_i,
-    input logic     previous_valid_i,
-    input session_t previous_i,
-    input logic     report_drop_i,
+    input logic                         enable_i,
+    input logic                         session_known_i,
+    input session_t                     session_i,
+    input logic     [PAST_SESSIONS-1:0] past_valid_i,
+    input session_t [PAST_SESSIONS-1:0] past_i,
+    input logic                         report_drop_i,
 
     // Staging queue and the entries arriving now
     input  logic        stage_valid_i,
@@ -150,6 +150,15 @@ module gfh_arb_intake
       entries_used == '0 && (stage_any_i ? stage_oldest_i.kind != ENTRY_MESSAGE :
       header_take_i && !message_new_i);
 
+  // Match the sessions adopted earlier in the join
+  logic [PAST_SESSIONS-1:0] marker_past;
+  logic [PAST_SESSIONS-1:0] stored_past;
+
+  for (genvar entry = 0; entry < PAST_SESSIONS; entry++) begin : g_past
+    assign marker_past[entry] = past_valid_i[entry] && marker.session == past_i[entry];
+    assign stored_past[entry] = past_valid_i[entry] && stored.session == past_i[entry];
+  end
+
   // Judge the session of a datagram
   always_comb begin
     verdict       = VERDICT_ACCEPT;
@@ -158,7 +167,7 @@ module gfh_arb_intake
       verdict = VERDICT_DROP;
     end else if (session_known_i && marker.session == session_i) begin
       verdict = VERDICT_ACCEPT;
-    end else if (session_known_i && previous_valid_i && marker.session == previous_i) begin
+    end else if (session_known_i && |marker_past) begin
       verdict       = VERDICT_DROP;
       verdict_other = 1'b1;
     end else if (!slot_resolved_i[marker.slot]) begin
@@ -183,7 +192,7 @@ module gfh_arb_intake
       slot_resolved_i[stored.slot] && slot_ok_i[stored.slot];
   assign report_valid_o = report_judged_o && enable_i &&
       !(session_known_i && stored.session == session_i) &&
-      !(session_known_i && previous_valid_i && stored.session == previous_i);
+      !(session_known_i && |stored_past);
 
   assign report_o.session = stored.session;
   assign report_o.seq = stored.seq;

@@ -34,6 +34,8 @@ package gfh_pkg;
   localparam int unsigned MSG_LEN_WIDTH = 11;
   localparam int unsigned FRAME_ID_WIDTH = 4;
   localparam int unsigned EPOCH_WIDTH = 2;
+  // Sessions adopted since the join that the line intakes still recognize, besides the current one
+  localparam int unsigned PAST_SESSIONS = 3;
 
   // Stream widths
   localparam int unsigned LINE_WIDTH = 64;

@@ -178,6 +178,10 @@ class gfh_counter_model;
           || (frame.source != SRC_REPLAY
           && verdict inside {RX_FAIL_FCS, RX_FAIL_CHECKSUM, RX_FAIL_FRAMING})) || never_fits(frame))
         continue;
+
+      // A datagram of a session adopted earlier is dropped whole, so none of its messages is
+      // classified
+      if (frame.source != SRC_REPLAY && other_session(frame)) continue;
       foreach (frame.dgram.messages[m]) begin
         u64_t seq = frame.wire_seq + u64_t'(m);
         session_t id = frame.dgram.session;

@@ -176,7 +176,7 @@ The tests that fail on the design as it stands are listed in `dv/known_failures.
 - The Counters section now counts each message of a replay datagram that the release buffer cannot take, and each replay copy that arrives after a refused copy of its sequence and before the sequence is listed again, under REPLAY_REFUSALS. The counter model follows both. Build T follows the second in `top_t.random.3`, which now passes, and neither build follows the first (`counter_replay_never_fits`).
 - A refused fill is listed again some cycles after the refusal, and touching gap entries are separate parts of a retry, as the specification and the protocol model now say. A request can therefore retire before its refused sequence is listed again, and the sequence is then requested as a new gap. The pipeline model with the relist took 851 s on a loaded machine, and 2,999 s on two threads with the hold of rule 17 as well, past the five-minute limit both times, and was not run on a quiet one.
 - The equal-stamp correction covers one cycle. A first message that waits behind earlier small messages in its decoder leaves later than that, and a line B beat one cycle late can still lose to a line A message with a later stamp taken in the same cycle. In `top_u.counter_first_copy_after_hold`, 1,951 to 1,955 come from line A although line B's frames were stamped 3 and 2 cycles earlier, with the first beats of both lines in one cycle.
-- Only one earlier session is remembered, so after a third session is adopted a late datagram of the first could start a change.
+- The block remembers the three sessions adopted before the current one in a join. A late datagram of a session adopted four or more changes earlier starts a session change again, as the specification states.
 - The block never sends a COMMIT riding on a message record; every commit is a record of its own, which the specification allows. The cover point of a riding commit is an ignore bin for that reason.
 - gfh_dgram takes at most one message a cycle and queues the messages it has parsed in eight places, while a line beat can hold up to three one-byte messages. A datagram of many messages shorter than about 6 bytes therefore overflows the queue and fails as a framing error on both lines, although it passed its checks. `top_u.short_20_live` (frames of 20 one-byte messages, 40 cycles apart) and `top_u.short_300_live` (one frame of 300) end in a RETRACT of the good frame, and `top_u.short_300_replay` in LOSS of 33 to 332 while both servers answer, because the replay decoder overflows the same way. The specification sets no limit on messages per datagram, so this is a fault. A fix needs a message queue of about 512 places and a beat buffer of 256 to 512 beats behind RAM wrappers, more than two datagram records, and the stamp carried with a message that waits in the queue. In a copy with a queue of 256 and a buffer of 256 beats, `short_20_live` and `short_300_replay` passed and `short_300_live` then ran out of datagram records.
 - By a reading of gfh_merge_record, the list of spill-loss runs is cleared only by a join or a leave. A run left over at the rejoin after a session change stays until `next` of the new session reaches its first sequence, and if that sequence is then missing while later messages wait, it is stepped over as LOSS rather than recovered. No test reaches it.
