@@ -215,7 +215,6 @@ module gfh_rcv
         join_any_q     <= cmd_q.session_any;
         join_first_q   <= cmd_q.first;
         servers_q      <= cmd_q.servers;
-        epoch_q        <= epoch_q + 1'b1;
         init_step_q    <= '0;
       end else if (cmd_q.leave_session) begin
         state_q     <= RCV_IDLE;
@@ -228,7 +227,7 @@ module gfh_rcv
         learned_q.session <= learn_take ? learn_i.session : adopt_i.session;
         learned_q.seq <= learn_take ? learn_i.seq : adopt_i.seq;
         init_first_q <= learn_take ? join_first_q : seq_t'(1);
-        if (adopt_take) epoch_q <= epoch_q + 1'b1;
+        epoch_q <= epoch_q + 1'b1;
         init_step_q <= 2'd1;
       end else if (init_step_q == 2'd1) begin
         // Compare head in halves
