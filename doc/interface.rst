@@ -34,7 +34,7 @@ The block has one clock, ``clk_i`` at 600 MHz, and one reset domain. ``rst_ni`` 
 
 While the block is in reset, every ready and valid output, ``tcp_close_o`` and ``irq_o`` are low, and no port accepts a transfer. Reset returns every register to its reset value, counters and configuration included. It discards everything in flight, which covers the line buffers, hold, the spill rings and their pointers, the gap table, the requests, any connection state and the output FIFO. The block comes back IDLE, and you configure it and join again. Data left in DRAM is never read again.
 
-From the first cycle after reset, ``line_a_tready_o``, ``line_b_tready_o`` and, in build U, ``rply_rx_tready_o`` are high for good, and the register port takes accesses. The other ready outputs follow the rules of their ports.
+The ready outputs are registered behind the synchronizer, so they rise one edge after the block leaves reset. From the third rising edge after ``rst_ni`` rises, ``line_a_tready_o``, ``line_b_tready_o``, ``dram_bready_o``, ``dram_rready_o`` and, in build U, ``rply_rx_tready_o`` are high for good, and the register port takes accesses. A beat or register access presented in the first cycle after reset is therefore taken a cycle later. The other ready outputs follow the rules of their ports.
 
 A reset in mid-traffic cuts transfers short. An output record that has not reached its tlast is never completed, so the consumer drops a partial record when the block is reset. The same holds for a request frame on ``rply_tx`` and a message on ``tcp_tx``. A MAC may be in mid-frame when the reset ends, so every frame receiver (both lines, and the replay receiver of build U) discards what it receives up to and including the first beat with tlast. The first frame that ends after reset is therefore dropped, whether or not it started before, and it is not counted. In build T the block closes a connection that ``tcp_state_i`` shows as other than CLOSED after reset before it opens its own, and it accepts and discards ``tcp_rx`` bytes until its own connection is established. AXI4 requires both ends of an interface to be reset together, so the DRAM and its interconnect, and the register master, must be reset with the block.
 
@@ -99,7 +99,7 @@ Common ports
      - out
      - 1
      - 0
-     - Low in reset, then high for good. Live ingress never stalls.
+     - Low in reset and in the cycle after it, then high for good. Live ingress never stalls.
    * - ``line_b_tdata_i``
      - in
      - 64
@@ -239,7 +239,7 @@ Common ports
      - out
      - 1
      - 0
-     - Low in reset, then high for good.
+     - Low in reset and in the cycle after it, then high for good.
    * - ``dram_arid_o``
      - out
      - 6
@@ -304,7 +304,7 @@ Common ports
      - out
      - 1
      - 0
-     - Low in reset, then high for good.
+     - Low in reset and in the cycle after it, then high for good.
    * - ``csr_awaddr_i``
      - in
      - 12
@@ -441,7 +441,7 @@ Build U replay port
      - out
      - 1
      - 0
-     - Low in reset, then high for good. The replay receiver never stalls.
+     - Low in reset and in the cycle after it, then high for good. The replay receiver never stalls.
    * - ``rply_tx_tdata_o``
      - out
      - 64
@@ -897,7 +897,7 @@ The sideband is the packed ``out_user_t``. Its fields, from the most significant
      - ``epoch``
      - Epoch of the session that the record belongs to.
 
-The flags are zero on every record other than MESSAGE. The epoch is 0 after reset and goes up by one, modulo 4, each time a session is adopted, so the first SESSION record after reset carries epoch 1.
+The flags are zero on every record other than MESSAGE. The epoch is 0 after reset and goes up by one, modulo 4, each time a session is adopted, so the first SESSION record after reset carries epoch 1. A JOIN alone does not move it, so a join that is left before it learns a session leaves the epoch as it was.
 
 A frame's commit either rides on its last speculative message, which then has ``commit`` set, or comes as a COMMIT record of its own right after that message. Both forms mean the same thing, and a reference model must accept either.
 
@@ -984,7 +984,7 @@ An AHEAD message is held, with the rest of its line behind it, until one of thes
 
 A line is up from the cycle a datagram or heartbeat on it passes every check, whatever its session, and it goes down after LINE_DOWN_TIMEOUT cycles without one. Both lines are down after reset. When a line goes down, LINE_A_DOWN or LINE_B_DOWN is raised and the line drops out of every wait, so messages no longer wait for it in the skew window, gaps become requestable at once, and a new session is not held for it.
 
-A heartbeat or end of session takes effect only once its frame has passed every check, within six cycles of its tlast, and while no frame of the other line is open. When its sequence is above the head, the gap below is listed with that cycle as its first sighting and the head moves up to it.
+A heartbeat or end of session takes effect only once its frame has passed every check, every datagram ahead of it on its line has been classified, and no frame of the other line is open. With nothing waiting ahead of it, that is within six cycles of its tlast. Behind a held AHEAD message it waits with the rest of its line, so a copy on the other line can take effect first. When its sequence is above the head, the gap below is listed with that cycle as its first sighting and the head moves up to it.
 
 Speculation and failed frames
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1034,15 +1034,17 @@ Hold belongs to the old session until its drain has ended. Meanwhile every live 
 
 A further new session that appears while an old session is still draining is not adopted until the drain has ended. Its datagrams are dropped and counted (OTHER_SESSION) meanwhile, and it is adopted from the first of its datagrams that passes every check after the drain. With SESSION_ANY clear there is no session change, and datagrams of other sessions are always dropped and counted.
 
+Session names cannot be ordered, so the block keeps the sessions adopted since the join in a table. It holds the three sessions adopted before the current one, which together with the current one are as many as the four epochs that ``tuser.epoch`` can tell apart. At the fourth session change of a join the oldest entry is forgotten, and a late datagram of that session then starts a session change like any new one. A join empties the table.
+
 End of session
 ~~~~~~~~~~~~~~
 
-An end-of-session datagram that passed every check fixes the end E of the session at its sequence, or at the head if that is higher. When its sequence is above the head, the gap below is listed as for a heartbeat. Recovery goes on, and line or replay messages at or above E are dropped. When N reaches E, so that every sequence below it has been delivered or reported lost, the block sends END_OF_SESSION with ``seq`` E and raises END_OF_SESSION. Its time and line are those of the end-of-session datagram that fixed E. Build T logs out and closes. STATUS.LEAVING is set from then until the output has sent every record and hold has been discarded. The block then returns to IDLE and raises IDLE, and you join again for the next session.
+An end-of-session datagram that passed every check fixes the end E of the session at its sequence, or at the head if that is higher. When its sequence is above the head, the gap below is listed as for a heartbeat. Recovery goes on, and line or replay messages at or above E are dropped. When N reaches E, so that every sequence below it has been delivered or reported lost, the block sends END_OF_SESSION with ``seq`` E and raises END_OF_SESSION. Its time and line are those of the end-of-session datagram that fixed E, which is the first one to take effect (see Arbitration). A repeat that takes effect later changes neither E nor the time and line. Build T logs out and closes. STATUS.LEAVING is set from then until the output has sent every record and hold has been discarded. The block then returns to IDLE and raises IDLE, and you join again for the next session.
 
 Leaving
 ~~~~~~~
 
-A LEAVE sets STATUS.LEAVING. The block stops taking line datagrams and replay, cancels every request (build T logs out and closes), and discards hold, the spill ring and the gap table. The spill ring is emptied by reading back what it holds without delivering it, so LEAVING can stay set for the time the DRAM takes to return the backlog, and no LOSS, SPILL_LOSS or DRAM_ERROR comes from what is discarded. The output ends at a record boundary. A record partly sent is completed, and a speculative run already on the output gets its resolution, but nothing else follows. The output up to the leave is thus a prefix of what it would have been without it. STATE keeps the value it had at the LEAVE, and LEAVING reads 1 from the first access after the LEAVE write is answered. When the output is empty and the DRAM has answered every transaction, STATE becomes IDLE, LEAVING clears and IDLE is raised.
+A LEAVE sets STATUS.LEAVING. The block stops taking line datagrams and replay, cancels every request (build T logs out and closes), and discards hold, the spill ring and the gap table. The spill ring is emptied by reading back what it holds without delivering it, so LEAVING can stay set for the time the DRAM takes to return the backlog, and no LOSS, SPILL_LOSS or DRAM_ERROR comes from what is discarded. The output ends at a record boundary. A record partly sent is completed, and a speculative run already on the output gets its resolution, but nothing else follows. The output up to the leave is thus a prefix of what it would have been without it. STATE keeps the value it had at the LEAVE, and LEAVING reads 1 from the first access after the LEAVE write is answered. When the output is empty, the DRAM has answered every transaction and hold has been discarded, STATE becomes IDLE, LEAVING clears and IDLE is raised. Hold is discarded by a walk over its 1,024-sequence window at one sequence a cycle, which starts once the output no longer reads from hold. LEAVING therefore stays set for about 1,030 cycles even when nothing is in flight. With hold empty it clears within 1,040 cycles of the output and the DRAM going idle. Each message still in hold adds about six cycles to the walk, and long messages add two cycles for each further 64-byte cell.
 
 Spill ring full
 ~~~~~~~~~~~~~~~

@@ -124,7 +124,7 @@ Directed tests
    * - ``session_change_mid_drain``
      - A third session appears while the second drains a long backlog and would overfill a line buffer. Its datagrams are dropped and counted in OTHER_SESSION until the drain ends, and it is adopted from its first datagram after that.
    * - ``end_repeat_same_line``, ``end_repeat_other_line``
-     - An end-of-session datagram is repeated, on the same line while the first still waits in the line buffer and on the other line. END_OF_SESSION carries the time and line of the datagram that fixed the end.
+     - An end-of-session datagram is repeated, on the same line while the first still waits in the line buffer and on the other line. END_OF_SESSION carries the time and line of the datagram that fixed the end, which is the first end on the same line and the repeat on the other line, since nothing waits ahead of it there.
    * - ``leave_register_states``
      - Register accesses in the first cycles after a LEAVE and after the JOIN that follows. STATE and LEAVING hold until the output is empty and the DRAM has answered, IDLE is raised only then, and JOIN is refused while LEAVING is set.
    * - ``equal_stamp_framings``
@@ -132,9 +132,9 @@ Directed tests
    * - ``session_late_first``
      - Three sessions are adopted in turn, then late datagrams of the second and the first session arrive, on one line and on both. Each is dropped and counted in OTHER_SESSION, and none starts a session change, raises SESSION, sets DRAINING or moves EPOCH.
    * - ``leave_wait_live``, ``leave_live``
-     - LEAVE in WAIT_LIVE before any datagram, and in LIVE with both lines busy and the output slowed, with a STATUS and an IRQ_STATUS read queued behind it and STATUS polled back to back. STATE keeps its value while LEAVING is set, IDLE is raised only with STATE IDLE once the output is empty and the DRAM has answered, and the next join starts at epoch 1 after the leave in WAIT_LIVE.
+     - LEAVE in WAIT_LIVE before any datagram, and in LIVE with both lines busy and the output slowed, with a STATUS and an IRQ_STATUS read queued behind it and STATUS polled back to back. STATE keeps its value while LEAVING is set, IDLE is raised only with STATE IDLE once the output is empty and the DRAM has answered, LEAVING clears within 1,040 cycles of the output and the DRAM going idle, and the next join starts at epoch 1 after the leave in WAIT_LIVE.
    * - ``reset_ready_first_cycle``
-     - Four resets of different lengths, each with a register read queued while ``rst_ni`` is low. Both line receivers are ready and the read is taken in the first cycle after the block leaves reset, and neither in the cycle before.
+     - Four resets of different lengths, each released half a cycle after an edge with a register read queued while ``rst_ni`` is low. Both line receivers are ready and the read is taken in the cycle after the third rising edge, and neither in the two cycles before.
    * - ``end_after_spill_loss``
      - The spill ring fills during a slow catch-up and the session ends while it is still full. The LOSS of the dropped run leaves before END_OF_SESSION, which carries E.
    * - ``cover_replay_fcs_checksum``

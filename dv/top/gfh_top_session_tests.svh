@@ -163,6 +163,11 @@ task leave_from(int unsigned state, string name, output u64_t leaving_cycles);
   check(wrong == 0, $sformatf(
         "while LEAVING after a LEAVE in %s, STATE reads %s and IDLE is not raised (%0d of %0d wrong)",
         name, name, wrong, polls));
+  // Hold is empty at these leaves, so only the walk of its window remains once the output and
+  // the DRAM are idle. The poll granularity only adds to the measured figure.
+  check(cycle - quiet_cycle <= 1_040, $sformatf(
+        "LEAVING clears within 1,040 cycles of the output and DRAM going idle, LEAVE in %s (%0d)",
+        name, cycle - quiet_cycle));
   check(!status[8] && status[1:0] == STATE_IDLE, $sformatf(
         "LEAVING clears with STATE IDLE after a LEAVE in %s (%h after %0d cycles)", name, status,
         leaving_cycles));
@@ -207,11 +212,12 @@ task test_leave_in(int unsigned state);
   expect_complete(200_000);
 endtask
 
-// The block leaves reset at the second rising edge after rst_ni rises. In the cycle after that
-// edge the line receivers are ready and a read that has waited through the reset is taken.
+// The block leaves reset at the second rising edge after rst_ni rises, and its registered
+// readies rise at the third. In the cycle after the third edge the line receivers are ready and
+// a read that has waited through the reset is taken, and in the cycle before it neither.
 task test_reset_ready_first_cycle();
   int unsigned ticket;
-  logic [3:0] in_reset;
+  logic [3:0] in_reset, after_reset;
   int ready_at, taken_at;
   apply_reset();
   wait_cycles(100);
@@ -225,9 +231,12 @@ task test_reset_ready_first_cycle();
     wait (rst_n == 1'b1);
     @(posedge clk);
 
-    // Sample mid-cycle, in the last cycle of reset and in the first cycles after it
+    // Sample mid-cycle, in the last cycle of reset, in the cycle after it and from the third edge
     @(negedge clk);
     in_reset = {line_a_tready, line_b_tready, csr_arvalid, csr_arready};
+    @(posedge clk);
+    @(negedge clk);
+    after_reset = {line_a_tready, line_b_tready, csr_arvalid, csr_arready};
     @(posedge clk);
     ready_at = -1;
     taken_at = -1;
@@ -238,15 +247,18 @@ task test_reset_ready_first_cycle();
     end
     while (csr.completed_count <= ticket) wait_cycles(1);
     $display("[%0d] reset %0d: receivers ready in cycle %0d and the read taken in cycle %0d %s",
-             cycle, round, ready_at, taken_at, "after the block left reset");
+             cycle, round, ready_at, taken_at, "after the third edge");
     check(in_reset == 4'b0010, $sformatf(
           "reset %0d: readies low in the last cycle of reset with the read presented (%b)", round,
           in_reset));
+    check(after_reset == 4'b0010, $sformatf(
+          "reset %0d: readies still low in the first cycle after reset with the read presented (%b)",
+          round, after_reset));
     check(ready_at == 0, $sformatf(
-          "reset %0d: both line receivers ready in the first cycle after it (cycle %0d)", round,
-          ready_at));
+          "reset %0d: both line receivers ready in the cycle after the third edge (cycle %0d)",
+          round, ready_at));
     check(taken_at == 0, $sformatf(
-          "reset %0d: the waiting read taken in the first cycle after it (cycle %0d)", round,
+          "reset %0d: the waiting read taken in the cycle after the third edge (cycle %0d)", round,
           taken_at));
     check(csr.done[ticket].response == 2'b00 && csr.done[ticket].data[31:8] == 24'h474648,
           $sformatf("reset %0d: the read returns ID (%h)", round, csr.done[ticket].data));

@@ -9,8 +9,8 @@ endfunction
 // End of session repeated while the first end waits in line A's buffer. Line A misses a datagram
 // and holds the next one, of many messages, in the skew window, so its claims fill and the end
 // behind them waits. On line A the repeat is decoded while the first end waits, which must keep
-// its own time. On line B the repeat may take effect first, and either way the record carries
-// the line and time of one end datagram.
+// its own time. On line B nothing waits ahead of the repeat, so it takes effect first and the
+// record carries line B and the time of the repeat.
 task test_end_repeat(bit other_line);
   gfh_datagram lost, ahead, ending;
   gfh_frame first_end, repeat_end;
@@ -57,12 +57,10 @@ task test_end_repeat(bit other_line);
   check(index >= 0, "END_OF_SESSION found");
   if (other_line)
     check(
-        (records[index].user.source == SRC_LINE_A
-           && records[index].user.ingress_time == first_end.ingress_time)
-          || (records[index].user.source == SRC_LINE_B
-           && records[index].user.ingress_time == repeat_end.ingress_time),
+        records[index].user.source == SRC_LINE_B
+          && records[index].user.ingress_time == repeat_end.ingress_time,
         $sformatf(
-        "END_OF_SESSION has the line and time of one end datagram (line %0d time %0d)",
+        "END_OF_SESSION has the line and time of the repeat on line B (line %0d time %0d)",
         records[index].user.source,
         records[index].user.ingress_time
         ));
