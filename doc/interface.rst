@@ -897,7 +897,7 @@ The sideband is the packed ``out_user_t``. Its fields, from the most significant
      - ``epoch``
      - Epoch of the session that the record belongs to.
 
-The flags are zero on every record other than MESSAGE. The epoch is 0 after reset and goes up by one, modulo 4, each time a session is adopted, so the first SESSION record after reset carries epoch 1. A JOIN alone does not move it, so a join that is left before it learns a session leaves the epoch as it was.
+The flags are zero on every record other than MESSAGE. The epoch is 0 after reset and goes up by one, modulo 4, each time a session is adopted, so the first SESSION record after reset carries epoch 1. A JOIN alone does not move it, so a join that is left before its session is adopted leaves the epoch as it was.
 
 A frame's commit either rides on its last speculative message, which then has ``commit`` set, or comes as a COMMIT record of its own right after that message. Both forms mean the same thing, and a reference model must accept either.
 

@@ -227,7 +227,6 @@ module gfh_rcv
         learned_q.session <= learn_take ? learn_i.session : adopt_i.session;
         learned_q.seq <= learn_take ? learn_i.seq : adopt_i.seq;
         init_first_q <= learn_take ? join_first_q : seq_t'(1);
-        epoch_q <= epoch_q + 1'b1;
         init_step_q <= 2'd1;
       end else if (init_step_q == 2'd1) begin
         // Compare head in halves
@@ -239,6 +238,8 @@ module gfh_rcv
         head_low_greater_q <= learned_q.seq[SEQ_WIDTH/2-1:0] >= init_first_q[SEQ_WIDTH/2-1:0];
         init_step_q <= 2'd2;
       end else if (init_step_q == 2'd2) begin
+        // Move the epoch only here, since a leave during the init leaves the session unadopted
+        epoch_q <= epoch_q + 1'b1;
         init_valid_o <= 1'b1;
         init_next_o <= init_first_q;
         init_head_o <= (head_high_greater_q || (head_high_equal_q && head_low_greater_q)) ?
