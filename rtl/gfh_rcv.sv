@@ -546,6 +546,14 @@ module gfh_rcv
       .dirty_slot_o  (dirty_slot)
   );
 
+  // Take offers in catch-up and live unless the cycle cancels. A learn is taken only while the
+  // unit waits for the live feed, so its cancel is left out, which keeps the learn input, late by
+  // its share of the period, off the offer handshake.
+  logic taking_offers;
+
+  assign taking_offers = (state_q == RCV_CATCHUP || state_q == RCV_LIVE) &&
+      !cmd_q.join_session && !cmd_q.leave_session && !adopt_take && !session_end;
+
   gfh_rcv_issue #(
       .ENTRIES      (ENTRIES),
       .WINDOW       (WINDOW),
@@ -556,7 +564,7 @@ module gfh_rcv
       .rst_ni            (rst_ni),
       .cancel_i          (cancel),
       .recovering_i      (recovering),
-      .taking_offers_i   (state_q == RCV_CATCHUP || state_q == RCV_LIVE),
+      .taking_offers_i   (taking_offers),
       .pace_outstanding_i(pacing_q.pace_outstanding),
       .pace_burst_i      (pacing_q.pace_burst),
       .tokens_i          (tokens),

@@ -275,7 +275,7 @@ module gfh_rcv_issue
   // cells, and hold frees no cell before next moves. One free entry is kept for the offer.
   assign park = issue_q == ISSUE_IDLE && recovering_i && !cancel_i && fresh_valid_q &&
       fresh_blocked_q && offer_valid_i && free_spare_q;
-  assign offer_ready_o = !fresh_valid_q && offer_valid_i && !cancel_i && taking_offers_i;
+  assign offer_ready_o = !fresh_valid_q && offer_valid_i && taking_offers_i;
 
   // Smallest count limit
   always_comb begin
@@ -507,11 +507,31 @@ module gfh_rcv_issue
       };
 
 
-  // Entry held by the pipeline
+  // Entry held by the pipeline. The pipeline holds one from the pick of retry work until it
+  // returns to idle, kept as a flag so the table's level start decodes only the held slot.
+  logic holding_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      holding_q <= 1'b0;
+    end else if (cancel_i) begin
+      holding_q <= 1'b0;
+    end else if (select_hold) begin
+      holding_q <= 1'b1;
+    end else begin
+      unique case (issue_q)
+        ISSUE_QUERY: if (result_valid_i && !result_any_i) holding_q <= 1'b0;
+        ISSUE_LENGTH: if (last_offset_q[31]) holding_q <= 1'b0;
+        ISSUE_CLAMP: if (count_zero_q) holding_q <= 1'b0;
+        ISSUE_HIGH: holding_q <= 1'b0;
+        default: ;
+      endcase
+    end
+  end
+
   always_comb begin
     for (int entry = 0; entry < ENTRIES; entry++) begin
-      issue_owns[entry] = issue_q != ISSUE_IDLE && source_q != SOURCE_FRESH &&
-          hold_slot_q == ENTRY_WIDTH'(entry);
+      issue_owns[entry] = holding_q && hold_slot_q == ENTRY_WIDTH'(entry);
     end
   end
 
@@ -554,6 +574,8 @@ module gfh_rcv_issue
   `GFH_ASSERT(OutstandingRespected, allocate |-> in_flight_count_i < issue_limit_q)
   `GFH_ASSERT(RequestNonEmpty, req_valid_o |-> count_q != '0)
   `GFH_ASSERT_ONEHOT0(OneSelect, {select_hold, select_fresh, park})
+  `GFH_ASSERT(OfferNotCancelled, offer_ready_o |-> !cancel_i)
+  `GFH_ASSERT(HoldingHeld, holding_q == (issue_q != ISSUE_IDLE && source_q != SOURCE_FRESH))
   `GFH_ASSERT_HANDSHAKE(RequestStable, req_valid_o, req_ready_i, req_o)
 
 endmodule

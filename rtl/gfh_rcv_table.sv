@@ -110,7 +110,6 @@ module gfh_rcv_table
   logic      [    ENTRIES-1:0]       level_start;
   logic      [    ENTRIES-1:0]       req_end;
   logic                              split;
-  logic      [ENTRY_WIDTH-1:0]       split_from;
   logic      [    ENTRIES-1:0]       in_flight;
 
   assign in_flight = valid_q & req_valid_q;
@@ -132,33 +131,64 @@ module gfh_rcv_table
 
   assign empty_o = valid_q == '0;
 
+  // Backoff spent, kept as a flag so the level start reads no 32-bit compare
+  logic [ENTRIES-1:0] backoff_zero_q;
+
+  // Next level waiting with its backoff spent. A timeout lands only on an entry in flight, which
+  // starts no level, so the timeout is left out of the term.
+  logic [ENTRIES-1:0] level_ready;
+
+  always_comb begin
+    for (int entry = 0; entry < ENTRIES; entry++) begin
+      level_ready[entry] = valid_q[entry] && !req_valid_q[entry] && !lost_pending_q[entry] &&
+          high_valid_q[entry] && backoff_zero_q[entry] && !issue_owns_i[entry];
+    end
+  end
+
   // Start the next level once the current one has nothing in flight. In a full table, parts that
   // full hold holds back are joined by the next level, so the part at next can go. The joined
   // range keeps its own attempts, and the parts held back keep theirs.
   always_comb begin
     for (int entry = 0; entry < ENTRIES; entry++) begin
-      level_start[entry] = valid_q[entry] && !req_valid_q[entry] && !lost_pending_q[entry] &&
-          high_valid_q[entry] && backoff_q[entry] == '0 && !timeout_i[entry] &&
-          !issue_owns_i[entry] && (!low_valid_q[entry] || (low_blocked_q[entry] && valid_q == '1));
+      level_start[entry] = level_ready[entry] &&
+          (!low_valid_q[entry] || (low_blocked_q[entry] && valid_q == '1));
     end
   end
 
   // Move the next level of an entry whose current level full hold holds back into a free entry,
   // so its lowest part, which may lie at next and need no cells, can go. Only a table with no
   // free entry lets such parts join the next level instead. The move waits for the issue pipeline
-  // to hold an in-place part, so no free entry is claimed.
+  // to hold an in-place part, so no free entry is claimed. The lowest such entry moves.
+  logic [ENTRIES-1:0] split_ready;
+  logic [ENTRIES-1:0] split_pick;
+
   always_comb begin
-    split = 1'b0;
-    split_from = '0;
-    for (int entry = ENTRIES - 1; entry >= 0; entry--) begin
-      if (valid_q[entry] && !req_valid_q[entry] && !lost_pending_q[entry] && high_valid_q[entry] &&
-          backoff_q[entry] == '0 && !timeout_i[entry] && !issue_owns_i[entry] &&
-          low_valid_q[entry] && low_blocked_q[entry]) begin
-        split      = 1'b1;
-        split_from = ENTRY_WIDTH'(entry);
+    split_ready = level_ready & low_valid_q & low_blocked_q;
+    for (int entry = 0; entry < ENTRIES; entry++) begin
+      split_pick[entry] = split_ready[entry];
+      for (int lower = 0; lower < entry; lower++) begin
+        if (split_ready[lower]) split_pick[entry] = 1'b0;
       end
     end
-    split = split && free_exists_o && issue_bottom_i && !cancel_i;
+    split = split_ready != '0 && free_exists_o && issue_bottom_i && !cancel_i;
+  end
+
+  // Next level of the moving entry, selected by its one-hot pick
+  seq_t      split_first;
+  seq_t      split_last;
+  rcv_meta_t split_meta;
+
+  always_comb begin
+    split_first = '0;
+    split_last  = '0;
+    split_meta  = '0;
+    for (int entry = 0; entry < ENTRIES; entry++) begin
+      if (split_pick[entry]) begin
+        split_first = split_first | high_first_q[entry];
+        split_last  = split_last | high_last_q[entry];
+        split_meta  = split_meta | high_meta_q[entry];
+      end
+    end
   end
 
   // Request end
@@ -184,6 +214,7 @@ module gfh_rcv_table
       merge_valid_q  <= '0;
       pending_q      <= '0;
       backoff_q      <= '0;
+      backoff_zero_q <= '1;
     end else begin
       for (int entry = 0; entry < ENTRIES; entry++) begin
         // Count fills
@@ -202,11 +233,13 @@ module gfh_rcv_table
           if (timeout_lost_i[entry]) begin
             lost_pending_q[entry] <= 1'b1;
           end else begin
-            high_valid_q[entry] <= 1'b1;
-            backoff_q[entry]    <= timeout_backoff_i[entry];
+            high_valid_q[entry]   <= 1'b1;
+            backoff_q[entry]      <= timeout_backoff_i[entry];
+            backoff_zero_q[entry] <= timeout_backoff_i[entry] == '0;
           end
-        end else if (high_valid_q[entry] && backoff_q[entry] != '0) begin
-          backoff_q[entry] <= backoff_q[entry] - 32'd1;
+        end else if (high_valid_q[entry] && !backoff_zero_q[entry]) begin
+          backoff_q[entry]      <= backoff_q[entry] - 32'd1;
+          backoff_zero_q[entry] <= backoff_q[entry] == 32'd1;
         end
 
         if (lost_done_i && query_slot_i == ENTRY_WIDTH'(entry)) lost_pending_q[entry] <= 1'b0;
@@ -239,7 +272,9 @@ module gfh_rcv_table
         lost_pending_q[free_index_o] <= 1'b0;
         merge_valid_q[free_index_o]  <= 1'b0;
       end
-      if (split) high_valid_q[split_from] <= 1'b0;
+      for (int entry = 0; entry < ENTRIES; entry++) begin
+        if (split && split_pick[entry]) high_valid_q[entry] <= 1'b0;
+      end
 
       // Drop empty retry work
       if (no_parts_i) low_valid_q[hold_slot_i] <= 1'b0;
@@ -295,9 +330,9 @@ module gfh_rcv_table
       end
     end
     if (split) begin
-      low_first_q[free_index_o] <= high_first_q[split_from];
-      low_last_q[free_index_o]  <= high_last_q[split_from];
-      meta_q[free_index_o]      <= high_meta_q[split_from];
+      low_first_q[free_index_o] <= split_first;
+      low_last_q[free_index_o]  <= split_last;
+      meta_q[free_index_o]      <= split_meta;
     end
     if (park_i) begin
       low_first_q[free_index_o] <= park_range_i.first;
@@ -339,6 +374,18 @@ module gfh_rcv_table
     return (tick && age != '1) ? age + 16'd1 : age;
   endfunction
 
+  // Age each next level before the pick of a moving entry, so no increment follows the pick
+  logic [ENTRIES-1:0][15:0] high_aged;
+  logic [        15:0]       split_age;
+
+  always_comb begin
+    split_age = '0;
+    for (int entry = 0; entry < ENTRIES; entry++) begin
+      high_aged[entry] = aged(high_age_q[entry], age_tick);
+      if (split_pick[entry]) split_age = split_age | high_aged[entry];
+    end
+  end
+
   always_ff @(posedge clk_i) begin
     for (int entry = 0; entry < ENTRIES; entry++) begin
       if (!due_i[entry]) due_age_q[entry] <= '0;
@@ -346,12 +393,12 @@ module gfh_rcv_table
       if (timeout_i[entry] && !high_valid_q[entry]) begin
         high_age_q[entry] <= aged(16'(due_age_q[entry]), age_tick);
       end else begin
-        high_age_q[entry] <= aged(high_age_q[entry], age_tick);
+        high_age_q[entry] <= high_aged[entry];
       end
-      if (level_start[entry]) low_age_q[entry] <= aged(high_age_q[entry], age_tick);
+      if (level_start[entry]) low_age_q[entry] <= high_aged[entry];
       else low_age_q[entry] <= aged(low_age_q[entry], age_tick);
     end
-    if (split) low_age_q[free_index_o] <= aged(high_age_q[split_from], age_tick);
+    if (split) low_age_q[free_index_o] <= split_age;
     if (park_i) low_age_q[free_index_o] <= '0;
   end
 
@@ -383,5 +430,17 @@ module gfh_rcv_table
   `GFH_ASSERT(WriteInPlace,
               write_i && from_bottom_i |-> valid_q[write_slot_i] && !req_valid_q[write_slot_i])
   `GFH_ASSERT(OneOpening, !(split && park_i))
+  `GFH_ASSERT(TimeoutInFlight, (timeout_i & ~in_flight) == '0)
+  `GFH_ASSERT_ONEHOT0(OneSplitPick, split_pick)
+
+`ifndef SYNTHESIS
+  logic [ENTRIES-1:0] backoff_spent;
+
+  always_comb begin
+    for (int entry = 0; entry < ENTRIES; entry++) backoff_spent[entry] = backoff_q[entry] == '0;
+  end
+
+  `GFH_ASSERT(BackoffZeroFlag, backoff_zero_q == backoff_spent)
+`endif
 
 endmodule

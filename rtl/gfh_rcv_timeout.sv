@@ -111,8 +111,15 @@ module gfh_rcv_timeout
     end
   end
 
-  // Take one timeout a cycle, so each is counted. The others wait at zero.
-  assign timeout = timeout_due & (~timeout_due + ENTRIES'(1));
+  // Take one timeout a cycle, the lowest entry, so each is counted. The others wait at zero.
+  always_comb begin
+    for (int entry = 0; entry < ENTRIES; entry++) begin
+      timeout[entry] = timeout_due[entry];
+      for (int lower = 0; lower < entry; lower++) begin
+        if (timeout_due[lower]) timeout[entry] = 1'b0;
+      end
+    end
+  end
   assign timeout_o = timeout;
   assign due_o = timeout_due;
 
