@@ -103,7 +103,6 @@ module gfh_seq_table
   seq_t                      pair_bound;
   logic        [Entries-1:0] first_a_less;
   logic        [Entries-1:0] first_b_at_most;
-  logic        [Entries-1:0] first_b_same;
   logic        [Entries-1:0] last_c_less;
   logic        [Entries-1:0] last_c_same;
   logic        [Entries-1:0] last_d_more;
@@ -301,7 +300,6 @@ module gfh_seq_table
       .pair_bound_i     (pair_bound),
       .first_a_less_o   (first_a_less),
       .first_b_at_most_o(first_b_at_most),
-      .first_b_same_o   (first_b_same),
       .last_c_less_o    (last_c_less),
       .last_c_same_o    (last_c_same),
       .last_d_more_o    (last_d_more),
@@ -342,7 +340,6 @@ module gfh_seq_table
       .pair_bound_o     (pair_bound),
       .first_a_less_i   (first_a_less),
       .first_b_at_most_i(first_b_at_most),
-      .first_b_same_i   (first_b_same),
       .last_c_less_i    (last_c_less),
       .last_c_same_i    (last_c_same),
       .last_d_more_i    (last_d_more),

@@ -20,7 +20,6 @@ module gfh_seq_table_compare
 
     output logic [GAP_ENTRIES-1:0] first_a_less_o,
     output logic [GAP_ENTRIES-1:0] first_b_at_most_o,
-    output logic [GAP_ENTRIES-1:0] first_b_same_o,
     output logic [GAP_ENTRIES-1:0] last_c_less_o,
     output logic [GAP_ENTRIES-1:0] last_c_same_o,
     output logic [GAP_ENTRIES-1:0] last_d_more_o,
@@ -54,7 +53,6 @@ module gfh_seq_table_compare
     for (int slot = 0; slot < Entries; slot++) begin
       first_a_less_o[slot]    = less(first_a_q[slot]);
       first_b_at_most_o[slot] = less(first_b_q[slot]) || same(first_b_q[slot]);
-      first_b_same_o[slot]    = same(first_b_q[slot]);
       last_c_less_o[slot]     = less(last_c_q[slot]);
       last_c_same_o[slot]     = same(last_c_q[slot]);
       last_d_more_o[slot]     = !less(last_d_q[slot]) && !same(last_d_q[slot]);
@@ -69,7 +67,6 @@ module gfh_seq_table_compare
     `GFH_ASSERT(first_a_exact, first_a_less_o[slot] == ($past(entry_i[slot].first) < $past(
                 operand_a_i)))
     `GFH_ASSERT(first_b_exact, first_b_at_most_o[slot] == ($past(entry_i[slot].first) <= $past(
-                operand_b_i)) && first_b_same_o[slot] == ($past(entry_i[slot].first) == $past(
                 operand_b_i)))
     `GFH_ASSERT(last_c_exact, last_c_less_o[slot] == ($past(entry_i[slot].last) < $past(operand_c_i
                 )) && last_c_same_o[slot] == ($past(entry_i[slot].last) == $past(operand_c_i)))

@@ -49,7 +49,6 @@ module gfh_seq_table_steps
     output seq_t                   pair_bound_o,
     input  logic [GAP_ENTRIES-1:0] first_a_less_i,
     input  logic [GAP_ENTRIES-1:0] first_b_at_most_i,
-    input  logic [GAP_ENTRIES-1:0] first_b_same_i,
     input  logic [GAP_ENTRIES-1:0] last_c_less_i,
     input  logic [GAP_ENTRIES-1:0] last_c_same_i,
     input  logic [GAP_ENTRIES-1:0] last_d_more_i,
@@ -158,7 +157,6 @@ module gfh_seq_table_steps
   logic                       near_has_below_q;
   logic                       near_has_above_q;
   logic       [  Entries-1:0] valid;
-  logic       [  Entries-1:0] apart;
   logic       [  Entries-1:0] touching;
   logic       [  Entries-1:0] below;
   logic       [  Entries-1:0] keep;
@@ -195,18 +193,14 @@ module gfh_seq_table_steps
       step_q != STEP_QUERY_COMPARE && step_q != STEP_QUERY_APPLY;
   assign query_apply_o = step_q == STEP_QUERY_APPLY;
 
-  // Place the range. While the table has room, a range that only touches a requested entry
-  // keeps an entry of its own, so the requested part is not offered again with it.
+  // Place the range
   always_comb begin
     below_count = '0;
     keep_count  = '0;
     for (int slot = 0; slot < Entries; slot++) begin
       valid[slot] = count_t'(slot) < count_i;
-      apart[slot] = entry_i[slot].requested && count_i != count_t'(Entries) &&
-          (first_b_same_i[slot] || last_c_same_i[slot]);
-      touching[slot] = valid[slot] && first_b_at_most_i[slot] && !last_c_less_i[slot] &&
-          !apart[slot];
-      below[slot] = valid[slot] && (last_c_less_i[slot] || (last_c_same_i[slot] && apart[slot]));
+      touching[slot] = valid[slot] && first_b_at_most_i[slot] && !last_c_less_i[slot];
+      below[slot] = valid[slot] && last_c_less_i[slot];
       keep[slot] = valid[slot] && first_a_less_i[slot];
       below_count += count_t'(below[slot]);
       keep_count += count_t'(keep[slot]);

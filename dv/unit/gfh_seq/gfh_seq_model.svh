@@ -128,9 +128,8 @@ class gfh_seq_model;
   endfunction
 
   // List a range, merging with every entry it overlaps or touches; a full table merges it with
-  // the nearest entry, the lower one on a tie. A merged entry is offered again whole. While the
-  // table has room, a range that only touches a requested entry gets an entry of its own, and an
-  // append does so only above the top entry.
+  // the nearest entry, the lower one on a tie. A merged entry is offered again whole. A range
+  // listed above a requested entry that it only touches gets an entry of its own.
   function void insert(seq_u first, seq_u last, int unsigned stamp, bit speculative,
                        bit append = 0, bit immediate = 0);
     gap_s entry;
@@ -139,9 +138,7 @@ class gfh_seq_model;
     seq_u distance;
     seq_u best_distance;
     bit   touched = 0;
-    bit   room;
     opened++;
-    room = gaps.size() < capacity;
     entry = '{
         first: first,
         last: last,
@@ -153,10 +150,6 @@ class gfh_seq_model;
     for (int i = gaps.size() - 1; i >= 0; i--) begin
       if (append && gaps[i].requested && gaps[i].last + 1 == first && i == gaps.size() - 1 &&
           gaps.size() < capacity) begin
-        continue;
-      end
-      if (!append && room && gaps[i].requested &&
-          (gaps[i].last + 1 == first || gaps[i].first == last + 1)) begin
         continue;
       end
       if (gaps[i].first <= last + 1 && first <= gaps[i].last + 1) begin
