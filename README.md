@@ -167,7 +167,8 @@ The tests that fail on the design as it stands are listed in `dv/known_failures.
 - The gap request check of property 4 on gfh_seq is a bounded check of 11 cycles from reset, not a proof for every state. Its k-induction fails from states that no run reaches, such as the middle of a relist, as for property 2. It leaves out joins and failed frames, whose waits the concurrent checker of the offer still reports at the end of every top-level run.
 - The first copy by stamp does not always win while the block catches up. In `top_u.random_live.10`, with the output waiting for recovery at 1,147, line A's copies of 1,349 to 1,351, 1,365 to 1,368, 1,373 to 1,376, 1,381 to 1,384, 1,389 to 1,392, 1,397 to 1,400 and 1,405 to 1,407 came about 200 cycles before line B's, in frames that passed, behind line A's message held beyond the gap at 1,330. Line B's copies were delivered, and line A's were counted as duplicates between cycles 47,172 and 47,871, up to 1,000 cycles after they arrived and mostly just after line A's frame of 1,408 ended, which is line A DUPLICATES 117 against the model's 91. In `top_t.random_all.7` line A's frame of 1,904 to 1,913 lost the same way to line B's copies 900 cycles later, after line A had waited for line B to fill the range of its failed frame at 1,893, and in `top_t.random_all.9` line A's 3,063 and 3,064 lost to line B's 250 cycles later. The output and its bytes are correct.
 - In the build U random test on seed 2 (datagram 751, line B one cycle ahead), the output took sequences 751 to 754 and 759 to 761 from line B and 755 to 758 from line A, although every copy at or above the lowest claim of an open frame should wait for it. The output stays in order and the counter bound absorbs it, so no check fails.
-- The gap table of gfh_seq merges a range listed again after a refused fill with a touching entry that is already requested, clears the merged entry's requested mark and keeps the touching entry's immediate mark, so it offers the merged range again at once. In the build U random test on seed 3 (REQUEST_TIMEOUT 6,000, GAP_WAIT 1,200) a refusal of 246 brought back 246 to 1,328 while 247+6 was in flight, and the range was asked again within a few cycles (246+4, then 246+3). The specification allows neither the re-ask nor the missed GAP_WAIT. gfh_rcv therefore holds back a part that starts inside a request in flight until that request has ended, and ends any other part below the next request in flight. Both top-level testbenches now fail a request that asks again for a sequence of which no copy has arrived while an earlier request covering it is still within its REQUEST_TIMEOUT, in build T only while that request's connection stays up. A merged range is still asked again once the earlier request's deadline has passed, while that request's own retry asks for it too, and the merge itself is left to gfh_seq.
+- The gap table of gfh_seq merges a range listed again after a refused fill with a touching entry that is already requested, clears the merged entry's requested mark and keeps the touching entry's immediate mark, so it offers the merged range again at once. In the build U random test on seed 3 (REQUEST_TIMEOUT 6,000, GAP_WAIT 1,200) a refusal of 246 brought back 246 to 1,328 while 247+6 was in flight, and the range was asked again within a few cycles (246+4, then 246+3). The specification allows neither the re-ask nor the missed GAP_WAIT. gfh_rcv therefore holds back a part that starts inside a request in flight until that request has ended, and ends any other part below the next request in flight. Both top-level testbenches now fail a request that asks again for a sequence of which no copy has arrived while an earlier request covering it is still within its REQUEST_TIMEOUT, in build T only while that request's connection stays up. A merged range is still asked again once the earlier request's deadline has passed, while that request's own retry asks for it too, and the merge itself is left to gfh_seq. Keeping a relisted range that only touches a requested entry in an entry of its own while the table has room removes the re-ask in that case, and the sequencer testbench passes with its model following it, but it is not in the design. In the build U random test on seed 3 the run then takes another course into a full table, where relisted ranges are still merged and offered again whole, and ends in a LOSS of 629 to 710 that the reference model rejects (see the next item).
+- gfh_rcv can hold one range as retry work in two entries, when the gap table offers a merged range again whole while an entry still retries it. Each entry counts its own attempts, so one can use up every server and declare the range lost while the other still asks for it. It was seen only with the separate entry of the item above, in `top_u.random.3` at 633 us. One entry had used up its attempts on both servers on the range from 583 to 710 and declared 629 to 710 lost, while the other had just asked for 629+82.
 - `top_u.r5_first_response_lost` passes, but a shift of one cycle in the request stream makes it end in a LOSS of 111 to 120, as registering the arbiter's learn output or gfh_rcv's offer input showed. Hold has no cell for the answers to an earlier request above `next`, so the block holds the replay stream back for good, and the answer to the request at `next` waits behind them on the same server while its deadline runs. The specification allows this outcome, the reference model does not, and the two are not yet reconciled. For this reason the learned session stays combinational from gfh_arb into gfh_rcv, as a path kept between units with its split of the period in the timing section of the specification.
 - By reading of the merge, a spill-loss run that reaches the head is never removed, also across a session change, so a later LOSS could in rare cases name a sequence that was delivered. No test reaches it.
 - A replay copy at or above the live head is counted in replay DUPLICATES as well as in REPLAY_DROPS, which the Counters section does not allow. `counter_replay_at_head` of both builds reads replay DUPLICATES 4 where the model expects 1.
