@@ -273,8 +273,11 @@ module gfh_rcv_issue
   // Park a fresh part that hold cells or the window hold back in a free entry as retry work, so
   // the offer behind it is taken. That offer may be a gap listed again at next, which needs no
   // cells, and hold frees no cell before next moves. One free entry is kept for the offer.
-  assign park = issue_q == ISSUE_IDLE && recovering_i && !cancel_i && fresh_valid_q &&
-      fresh_blocked_q && offer_valid_i && free_spare_q;
+  logic park_open;
+
+  assign park_open = issue_q == ISSUE_IDLE && recovering_i && fresh_valid_q && fresh_blocked_q &&
+      offer_valid_i && free_spare_q;
+  assign park = park_open && !cancel_i;
   assign offer_ready_o = !fresh_valid_q && offer_valid_i && taking_offers_i;
 
   // Smallest count limit
@@ -507,33 +510,30 @@ module gfh_rcv_issue
       };
 
 
-  // Entry held by the pipeline. The pipeline holds one from the pick of retry work until it
-  // returns to idle, kept as a flag so the table's level start decodes only the held slot.
-  logic holding_q;
+  // Entry held by the pipeline, from the pick of retry work until the pipeline returns to idle.
+  // It is kept one-hot in its own flops, because the held slot fans out to every wide pick of
+  // the pipeline and would otherwise reach the table's level start through a long buffer chain.
+  logic [ENTRIES-1:0] owns_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      holding_q <= 1'b0;
+      owns_q <= '0;
     end else if (cancel_i) begin
-      holding_q <= 1'b0;
+      owns_q <= '0;
     end else if (select_hold) begin
-      holding_q <= 1'b1;
+      owns_q <= ENTRIES'(1) << hold_pick_slot;
     end else begin
       unique case (issue_q)
-        ISSUE_QUERY: if (result_valid_i && !result_any_i) holding_q <= 1'b0;
-        ISSUE_LENGTH: if (last_offset_q[31]) holding_q <= 1'b0;
-        ISSUE_CLAMP: if (count_zero_q) holding_q <= 1'b0;
-        ISSUE_HIGH: holding_q <= 1'b0;
+        ISSUE_QUERY: if (result_valid_i && !result_any_i) owns_q <= '0;
+        ISSUE_LENGTH: if (last_offset_q[31]) owns_q <= '0;
+        ISSUE_CLAMP: if (count_zero_q) owns_q <= '0;
+        ISSUE_HIGH: owns_q <= '0;
         default: ;
       endcase
     end
   end
 
-  always_comb begin
-    for (int entry = 0; entry < ENTRIES; entry++) begin
-      issue_owns[entry] = holding_q && hold_slot_q == ENTRY_WIDTH'(entry);
-    end
-  end
+  assign issue_owns = owns_q;
 
   // Writes to the request table
   assign allocate_o = allocate;
@@ -557,7 +557,8 @@ module gfh_rcv_issue
   assign no_parts_o = issue_q == ISSUE_QUERY && result_valid_i && !result_any_i;
   assign blocked_o = issue_q == ISSUE_CLAMP && source_q == SOURCE_BOTTOM && count_zero_q &&
       cells_bind_q;
-  assign park_o = park;
+  // The table opens the parked entry whatever the cancel, which clears the entry after it
+  assign park_o = park_open;
   assign park_range_o = fresh_q;
   assign park_meta_o = '{
           server: server_i,
@@ -575,7 +576,8 @@ module gfh_rcv_issue
   `GFH_ASSERT(RequestNonEmpty, req_valid_o |-> count_q != '0)
   `GFH_ASSERT_ONEHOT0(OneSelect, {select_hold, select_fresh, park})
   `GFH_ASSERT(OfferNotCancelled, offer_ready_o |-> !cancel_i)
-  `GFH_ASSERT(HoldingHeld, holding_q == (issue_q != ISSUE_IDLE && source_q != SOURCE_FRESH))
+  `GFH_ASSERT(OwnsHeld, owns_q == ((issue_q != ISSUE_IDLE && source_q != SOURCE_FRESH) ?
+                                    ENTRIES'(1) << hold_slot_q : '0))
   `GFH_ASSERT_HANDSHAKE(RequestStable, req_valid_o, req_ready_i, req_o)
 
 endmodule

@@ -161,6 +161,7 @@ module gfh_rcv_table
   // to hold an in-place part, so no free entry is claimed. The lowest such entry moves.
   logic [ENTRIES-1:0] split_ready;
   logic [ENTRIES-1:0] split_pick;
+  logic               split_open;
 
   always_comb begin
     split_ready = level_ready & low_valid_q & low_blocked_q;
@@ -170,7 +171,8 @@ module gfh_rcv_table
         if (split_ready[lower]) split_pick[entry] = 1'b0;
       end
     end
-    split = split_ready != '0 && free_exists_o && issue_bottom_i && !cancel_i;
+    split_open = split_ready != '0 && free_exists_o && issue_bottom_i;
+    split = split_open && !cancel_i;
   end
 
   // Next level of the moving entry, selected by its one-hot pick
@@ -261,8 +263,9 @@ module gfh_rcv_table
 
       if (dirty_take_i) dirty_q[dirty_slot_i] <= 1'b0;
 
-      // Open a split or parked entry
-      if (split || park_i) begin
+      // Open a split or parked entry. The late learn input reaches the cancel, so the opening
+      // leaves it out and the cancel below clears the entry again.
+      if (split_open || park_i) begin
         valid_q[free_index_o]        <= 1'b1;
         req_valid_q[free_index_o]    <= 1'b0;
         dirty_q[free_index_o]        <= 1'b0;
@@ -270,10 +273,10 @@ module gfh_rcv_table
         low_blocked_q[free_index_o]  <= 1'b0;
         high_valid_q[free_index_o]   <= 1'b0;
         lost_pending_q[free_index_o] <= 1'b0;
-        merge_valid_q[free_index_o]  <= 1'b0;
       end
+      if (split || (park_i && !cancel_i)) merge_valid_q[free_index_o] <= 1'b0;
       for (int entry = 0; entry < ENTRIES; entry++) begin
-        if (split && split_pick[entry]) high_valid_q[entry] <= 1'b0;
+        if (split_open && split_pick[entry]) high_valid_q[entry] <= 1'b0;
       end
 
       // Drop empty retry work
@@ -329,7 +332,7 @@ module gfh_rcv_table
         end
       end
     end
-    if (split) begin
+    if (split_open) begin
       low_first_q[free_index_o] <= split_first;
       low_last_q[free_index_o]  <= split_last;
       meta_q[free_index_o]      <= split_meta;
@@ -398,7 +401,7 @@ module gfh_rcv_table
       if (level_start[entry]) low_age_q[entry] <= high_aged[entry];
       else low_age_q[entry] <= aged(low_age_q[entry], age_tick);
     end
-    if (split) low_age_q[free_index_o] <= split_age;
+    if (split_open) low_age_q[free_index_o] <= split_age;
     if (park_i) low_age_q[free_index_o] <= '0;
   end
 
@@ -429,7 +432,7 @@ module gfh_rcv_table
   `GFH_ASSERT(WriteFreeSlot, write_i && !from_bottom_i |-> !valid_q[write_slot_i])
   `GFH_ASSERT(WriteInPlace,
               write_i && from_bottom_i |-> valid_q[write_slot_i] && !req_valid_q[write_slot_i])
-  `GFH_ASSERT(OneOpening, !(split && park_i))
+  `GFH_ASSERT(OneOpening, !(split_open && park_i))
   `GFH_ASSERT(TimeoutInFlight, (timeout_i & ~in_flight) == '0)
   `GFH_ASSERT_ONEHOT0(OneSplitPick, split_pick)
 
