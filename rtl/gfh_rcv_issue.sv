@@ -117,6 +117,7 @@ module gfh_rcv_issue
   logic   [    ENTRIES-1:0] issue_owns;
   logic                     allocate;
   logic                     park;
+  logic                     park_open;
   count_t                   count_q;
   logic   [ENTRY_WIDTH-1:0] issue_slot_q;
 
@@ -264,17 +265,22 @@ module gfh_rcv_issue
   end
 
   // Retry work goes before fresh parts. Work that found no count gives one turn to the fresh
-  // part, which may lie at next and need no cells.
-  assign select_hold = issue_q == ISSUE_IDLE && recovering_i && !cancel_i && !park && hold_pick &&
+  // part, which may lie at next and need no cells. The late learn input reaches the cancel, so
+  // the pick loads the pipeline's fields without it, and the cancel returns the pipeline to idle,
+  // where those fields are not read.
+  logic select_hold_open;
+  logic select_fresh_open;
+
+  assign select_hold_open = issue_q == ISSUE_IDLE && recovering_i && !park_open && hold_pick &&
       !(hold_blocked_q && fresh_available && free_exists_q && below_limit);
-  assign select_fresh = issue_q == ISSUE_IDLE && recovering_i && !cancel_i && !park &&
+  assign select_fresh_open = issue_q == ISSUE_IDLE && recovering_i && !park_open &&
       fresh_available && free_exists_q && below_limit && (!hold_pick || hold_blocked_q);
+  assign select_hold = select_hold_open && !cancel_i;
+  assign select_fresh = select_fresh_open && !cancel_i;
 
   // Park a fresh part that hold cells or the window hold back in a free entry as retry work, so
   // the offer behind it is taken. That offer may be a gap listed again at next, which needs no
   // cells, and hold frees no cell before next moves. One free entry is kept for the offer.
-  logic park_open;
-
   assign park_open = issue_q == ISSUE_IDLE && recovering_i && fresh_valid_q && fresh_blocked_q &&
       offer_valid_i && free_spare_q;
   assign park = park_open && !cancel_i;
@@ -311,13 +317,13 @@ module gfh_rcv_issue
       unique case (issue_q)
         ISSUE_IDLE: begin
           issue_limit_q <= (ENTRY_WIDTH + 1)'(pace_outstanding_i);
-          if (select_hold) begin
+          if (select_hold_open) begin
             issue_q      <= ISSUE_QUERY;
             source_q     <= hold_pick_top ? SOURCE_TOP : SOURCE_BOTTOM;
             hold_slot_q  <= hold_pick_slot;
-            rotate_q     <= hold_pick_slot;
+            if (!cancel_i) rotate_q <= hold_pick_slot;
             issue_slot_q <= hold_pick_top ? free_index_q : hold_pick_slot;
-          end else if (select_fresh) begin
+          end else if (select_fresh_open) begin
             issue_q      <= ISSUE_OFFSET;
             source_q     <= SOURCE_FRESH;
             issue_slot_q <= free_index_q;
@@ -373,7 +379,7 @@ module gfh_rcv_issue
       ISSUE_IDLE: begin
         part_q <= fresh_valid_q ? fresh_q : offer_i;
         part_single_q <= 1'b1;
-        issue_meta_q <= select_hold ? meta_i[hold_pick_slot] : '{
+        issue_meta_q <= select_hold_open ? meta_i[hold_pick_slot] : '{
             server: server_i,
             attempts: AttemptWidth'(1),
             tried: SERVERS'(1) << server_i
