@@ -117,6 +117,7 @@ module gfh_rcv_issue
   logic   [    ENTRIES-1:0] issue_owns;
   logic                     allocate;
   logic                     park;
+  logic                     park_open;
   count_t                   count_q;
   logic   [ENTRY_WIDTH-1:0] issue_slot_q;
 
@@ -264,18 +265,26 @@ module gfh_rcv_issue
   end
 
   // Retry work goes before fresh parts. Work that found no count gives one turn to the fresh
-  // part, which may lie at next and need no cells.
-  assign select_hold = issue_q == ISSUE_IDLE && recovering_i && !cancel_i && !park && hold_pick &&
+  // part, which may lie at next and need no cells. The late learn input reaches the cancel, so
+  // the pick loads the pipeline's fields without it, and the cancel returns the pipeline to idle,
+  // where those fields are not read.
+  logic select_hold_open;
+  logic select_fresh_open;
+
+  assign select_hold_open = issue_q == ISSUE_IDLE && recovering_i && !park_open && hold_pick &&
       !(hold_blocked_q && fresh_available && free_exists_q && below_limit);
-  assign select_fresh = issue_q == ISSUE_IDLE && recovering_i && !cancel_i && !park &&
+  assign select_fresh_open = issue_q == ISSUE_IDLE && recovering_i && !park_open &&
       fresh_available && free_exists_q && below_limit && (!hold_pick || hold_blocked_q);
+  assign select_hold = select_hold_open && !cancel_i;
+  assign select_fresh = select_fresh_open && !cancel_i;
 
   // Park a fresh part that hold cells or the window hold back in a free entry as retry work, so
   // the offer behind it is taken. That offer may be a gap listed again at next, which needs no
   // cells, and hold frees no cell before next moves. One free entry is kept for the offer.
-  assign park = issue_q == ISSUE_IDLE && recovering_i && !cancel_i && fresh_valid_q &&
-      fresh_blocked_q && offer_valid_i && free_spare_q;
-  assign offer_ready_o = !fresh_valid_q && offer_valid_i && !cancel_i && taking_offers_i;
+  assign park_open = issue_q == ISSUE_IDLE && recovering_i && fresh_valid_q && fresh_blocked_q &&
+      offer_valid_i && free_spare_q;
+  assign park = park_open && !cancel_i;
+  assign offer_ready_o = !fresh_valid_q && offer_valid_i && taking_offers_i;
 
   // Smallest count limit
   always_comb begin
@@ -308,13 +317,13 @@ module gfh_rcv_issue
       unique case (issue_q)
         ISSUE_IDLE: begin
           issue_limit_q <= (ENTRY_WIDTH + 1)'(pace_outstanding_i);
-          if (select_hold) begin
+          if (select_hold_open) begin
             issue_q      <= ISSUE_QUERY;
             source_q     <= hold_pick_top ? SOURCE_TOP : SOURCE_BOTTOM;
             hold_slot_q  <= hold_pick_slot;
-            rotate_q     <= hold_pick_slot;
+            if (!cancel_i) rotate_q <= hold_pick_slot;
             issue_slot_q <= hold_pick_top ? free_index_q : hold_pick_slot;
-          end else if (select_fresh) begin
+          end else if (select_fresh_open) begin
             issue_q      <= ISSUE_OFFSET;
             source_q     <= SOURCE_FRESH;
             issue_slot_q <= free_index_q;
@@ -370,7 +379,7 @@ module gfh_rcv_issue
       ISSUE_IDLE: begin
         part_q <= fresh_valid_q ? fresh_q : offer_i;
         part_single_q <= 1'b1;
-        issue_meta_q <= select_hold ? meta_i[hold_pick_slot] : '{
+        issue_meta_q <= select_hold_open ? meta_i[hold_pick_slot] : '{
             server: server_i,
             attempts: AttemptWidth'(1),
             tried: SERVERS'(1) << server_i
@@ -507,13 +516,30 @@ module gfh_rcv_issue
       };
 
 
-  // Entry held by the pipeline
-  always_comb begin
-    for (int entry = 0; entry < ENTRIES; entry++) begin
-      issue_owns[entry] = issue_q != ISSUE_IDLE && source_q != SOURCE_FRESH &&
-          hold_slot_q == ENTRY_WIDTH'(entry);
+  // Entry held by the pipeline, from the pick of retry work until the pipeline returns to idle.
+  // It is kept one-hot in its own flops, because the held slot fans out to every wide pick of
+  // the pipeline and would otherwise reach the table's level start through a long buffer chain.
+  logic [ENTRIES-1:0] owns_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      owns_q <= '0;
+    end else if (cancel_i) begin
+      owns_q <= '0;
+    end else if (select_hold) begin
+      owns_q <= ENTRIES'(1) << hold_pick_slot;
+    end else begin
+      unique case (issue_q)
+        ISSUE_QUERY: if (result_valid_i && !result_any_i) owns_q <= '0;
+        ISSUE_LENGTH: if (last_offset_q[31]) owns_q <= '0;
+        ISSUE_CLAMP: if (count_zero_q) owns_q <= '0;
+        ISSUE_HIGH: owns_q <= '0;
+        default: ;
+      endcase
     end
   end
+
+  assign issue_owns = owns_q;
 
   // Writes to the request table
   assign allocate_o = allocate;
@@ -537,7 +563,8 @@ module gfh_rcv_issue
   assign no_parts_o = issue_q == ISSUE_QUERY && result_valid_i && !result_any_i;
   assign blocked_o = issue_q == ISSUE_CLAMP && source_q == SOURCE_BOTTOM && count_zero_q &&
       cells_bind_q;
-  assign park_o = park;
+  // The table opens the parked entry whatever the cancel, which clears the entry after it
+  assign park_o = park_open;
   assign park_range_o = fresh_q;
   assign park_meta_o = '{
           server: server_i,
@@ -554,6 +581,9 @@ module gfh_rcv_issue
   `GFH_ASSERT(OutstandingRespected, allocate |-> in_flight_count_i < issue_limit_q)
   `GFH_ASSERT(RequestNonEmpty, req_valid_o |-> count_q != '0)
   `GFH_ASSERT_ONEHOT0(OneSelect, {select_hold, select_fresh, park})
+  `GFH_ASSERT(OfferNotCancelled, offer_ready_o |-> !cancel_i)
+  `GFH_ASSERT(OwnsHeld, owns_q == ((issue_q != ISSUE_IDLE && source_q != SOURCE_FRESH) ?
+                                    ENTRIES'(1) << hold_slot_q : '0))
   `GFH_ASSERT_HANDSHAKE(RequestStable, req_valid_o, req_ready_i, req_o)
 
 endmodule
