@@ -145,7 +145,7 @@ The target runs the flow to its final report, then `syn/signoff.tcl` on the rout
 
 Slack is the worst slack over every timed path of the unit, ports included, after extraction. Cells leave out fillers, decaps and tap cells. Area is the standard cell and macro area, and utilization is that area over the core area. Run time is the flow's own elapsed time summed over its steps. Both runs shared the host with several other jobs (a load average of 20 to 40 on 8 cores), so their run times say little about the design. Detailed routing took 71 minutes of the gfh_out run and 23 minutes of the gfh_rx run, and pin access took about 4 to 6.5 minutes each time global and detailed routing started.
 
-The other units that meet 600 MHz in unit synthesis have not been laid out yet. gfh_csr was tried twice and missed both times. The first run was stopped in global routing, where it had 25,382 placed instances (tap cells included) and the flow's estimate gave +272.8 ps of setup slack with no setup or hold violation. The second ran past the 7,200-second limit of `make pnr` in detailed routing, on a host under a load average of 10 to 35, so it gives no signed-off figure. It is left at that, with its best figure the placement estimate above. The runs are:
+The other units that meet 600 MHz in unit synthesis have not been laid out yet. gfh_csr was tried twice and missed both times. The first run was stopped in global routing, where it had 25,382 placed instances (tap cells included) and the flow's estimate gave +272.8 ps of setup slack with no setup or hold violation. The second ran past the 7,200-second limit of `make pnr` in detailed routing, on a host under a load average of 10 to 35, so it gives no signed-off figure. It is left at that, with its best figure the placement estimate above. gfh_rply_release and gfh_spill with gfh_axi were each started once, side by side on two cores each, on a host under a load average of 15 to 30, and both ran past the 9,000-second limit they were given (`PNR_LIMIT=9000`). gfh_rply_release stopped in detailed routing, at 60 percent with 1,619 violations open, after a global routing estimate of +177.5 ps setup slack at 4,153 um2 and 40 percent utilization. gfh_spill stopped in detailed placement, after a placement estimate of +74.2 ps at 22,793 um2 and 41 percent. Neither gives a signed-off figure. The runs are:
 
 | unit | run |
 |---|---|
@@ -181,7 +181,7 @@ The tests that fail on the design as it stands are listed in `dv/known_failures.
 - Timing at 600 MHz is not met after four rounds of restructuring, and the synthesis table gives the best figure of each unit. gfh_seq missed by 513 ps while its decision needed `next` of its own cycle. Its decision now reads `next` only as the compare stage registered it, and `next_i` of the cycle only holds the ports and cancels the cycle's writes at the flops. Two unit runs of that design stopped at their limits (1,800 s and 5,400 s) on a loaded host before the netlist, so its best figure stays -512.9 ps. gfh_merge missed by 60 ps from `hold_live_idle_i` through the frame event take into the step of `next`, with every internal path met. It now registers `hold_live_idle_i` at its port and counts the cycle after a beat sent to hold as busy, so a frame event waits at most one cycle longer while hold takes a live message, and no unit run of that design has finished yet. gfh_arb misses by 117 ps after sizing on the order between the lines, while gfh_rcv now meets it by 4 ps in its unit run, on the pick of the oldest retry work. The arbiter's order between the lines now takes the other line's oldest waiting entry from registers, and from the other decoder only a first beat with its stamp and sequence, so no path runs from one line's intake into the other's choice. No unit run of that design has finished yet. Registering the arbiter's queries cost a cycle of live latency, which is now 10 cycles worst against the target of 10. The arbiter's learned session stays combinational into gfh_rcv as a path kept between units, listed with its split of the period in the timing section of the specification, and its adoption valid, replay fill report and replay drop event still leave logic. A fresh whole-block `make synth` was stopped at the 7,000-second limit it was given, in technology mapping, on a host under a load average of 10 to 35, so the whole-block figures in the synthesis table are still those of the last finished run, which predates these changes.
 - `gfh_merge.sv` (about 1,030 lines, 370 of them logic statements and the rest ports, declarations and instance connections), `gfh_rcv.sv` (685 lines, about 300 of them instance connections) and `gfh_arb_line.sv` (669 lines, 100 of them ports) stay past the house size although each has been split into units of one job.
 - `.ci/run` took 1,918 s in its last clean run, over its half-hour aim. The mutants finish last, about 22 minutes after they start, and they wait about 10 minutes for the store testbench to build so that they can share its compiled objects.
-- Layout (`make pnr`) has passed on two units only, gfh_out and gfh_rx, and gfh_csr missed twice (see Layout). The units that miss 600 MHz in synthesis (gfh_seq, gfh_merge, gfh_arb) and gfh_rcv have not been laid out. `make gate_top` is built and checked on unit netlists, but no whole-block netlist of the current RTL exists yet, so the gate-level top-level test has not run.
+- Layout (`make pnr`) has passed on two units only, gfh_out and gfh_rx. gfh_csr missed twice, and gfh_rply_release and gfh_spill ran past their time limit once each on a loaded host (see Layout). The units that miss 600 MHz in synthesis (gfh_seq, gfh_merge, gfh_arb) and gfh_rcv have not been laid out. `make gate_top` is built and checked on unit netlists, but no whole-block netlist of the current RTL exists yet, so the gate-level top-level test has not run.
 
 ## Running the checks
 
