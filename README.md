@@ -152,8 +152,8 @@ The other units that meet 600 MHz in unit synthesis have not been laid out yet. 
 | gfh_rply_release | `make pnr DESIGN_NAME=gfh_rply_release UNIT_FILES=rtl/gfh_rply_release.sv` |
 | gfh_rply_u | `make pnr DESIGN_NAME=gfh_rply_u UNIT_FILES="rtl/gfh_rply_release.sv rtl/gfh_rply_u.sv"` |
 | gfh_csr | `make pnr DESIGN_NAME=gfh_csr UNIT_FILES=rtl/gfh_csr.sv` |
-| gfh_dgram | `make pnr DESIGN_NAME=gfh_dgram UNIT_FILES="rtl/gfh_dgram_parse.sv rtl/gfh_dgram.sv"` |
-| gfh_rply_t | `make pnr DESIGN_NAME=gfh_rply_t UNIT_FILES="rtl/gfh_dgram_parse.sv rtl/gfh_dgram.sv rtl/gfh_rply_release.sv rtl/gfh_rply_t_rx.sv rtl/gfh_rply_t.sv"` |
+| gfh_dgram | `make pnr DESIGN_NAME=gfh_dgram UNIT_FILES="rtl/gfh_dgram_parse.sv rtl/gfh_dgram_queue.sv rtl/gfh_dgram_buffer.sv rtl/gfh_dgram.sv"` |
+| gfh_rply_t | `make pnr DESIGN_NAME=gfh_rply_t UNIT_FILES="rtl/gfh_dgram_parse.sv rtl/gfh_dgram_queue.sv rtl/gfh_dgram_buffer.sv rtl/gfh_dgram.sv rtl/gfh_rply_release.sv rtl/gfh_rply_t_rx.sv rtl/gfh_rply_t.sv"` |
 | gfh_spill with gfh_axi | `make pnr DESIGN_NAME=gfh_spill UNIT_FILES="rtl/gfh_axi.sv rtl/gfh_spill_entry.sv rtl/gfh_spill_front.sv rtl/gfh_spill_pack.sv rtl/gfh_spill_span.sv rtl/gfh_spill_read.sv rtl/gfh_spill_unpack.sv rtl/gfh_spill_write.sv rtl/gfh_spill.sv"` |
 | gfh_hold, reduced | `make pnr DESIGN_NAME=gfh_hold UNIT_DEFINES="-D GFH_HOLD_REDUCED" UNIT_FILES="rtl/gfh_hold_banks.sv rtl/gfh_hold_discard.sv rtl/gfh_hold_drain.sv rtl/gfh_hold_free.sv rtl/gfh_hold_write.sv rtl/gfh_hold.sv"` |
 
