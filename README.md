@@ -106,7 +106,7 @@ For the gate-level runs in Verilator, Yosys builds each ASAP7 cell from the func
 
 `make gate_top` has not yet run on a whole-block netlist, because none of the current RTL had been written.
 
-Every array over 4,096 bits sits behind a RAM wrapper (`rtl/common/gfh_ram_1p.sv`, `gfh_ram_1r1w.sv`), which tiles one-port arrays from `fakeram7_256x256` and two-port arrays from `fakeregfile_128x64` (64 bits by 128 words) in synthesis. The table gives each RAM of build U as the design elaborates it. Build T has the same RAMs, with its release buffer in `gfh_rply_t`.
+Every array over 4,096 bits sits behind a RAM wrapper (`rtl/common/gfh_ram_1p.sv`, `gfh_ram_1r1w.sv`), which tiles one-port arrays from `fakeram7_256x256` and two-port arrays from `fakeregfile_128x64` (64 bits by 128 words) in synthesis. The table gives each RAM of build U as the design elaborates it, with the three decoders (line A, line B and replay) counted together. Build T has the same RAMs, with its release buffer in `gfh_rply_t`.
 
 | RAM | unit | words x bits | macro | macros | bits used of bits occupied |
 |---|---|---|---|---|---|
@@ -116,6 +116,9 @@ Every array over 4,096 bits sits behind a RAM wrapper (`rtl/common/gfh_ram_1p.sv
 | hold free lists | gfh_hold | 1,024 x 10, two | fakeregfile_128x64 | 16 | 20,480 of 131,072 |
 | line buffer beats, one per line | gfh_arb | 1,024 x 131, two | fakeregfile_128x64 | 48 | 268,288 of 393,216 |
 | line buffer entries, one per line | gfh_arb | 1,024 x 300, two | fakeregfile_128x64 | 80 | 614,400 of 655,360 |
+| decoder beat buffer, 4 banks, one buffer per decoder | gfh_dgram | 128 x 64 each | fakeregfile_128x64 | 12 | 98,304 of 98,304 |
+| decoder message queue, 4 banks, one queue per decoder | gfh_dgram | 128 x 56 each | fakeregfile_128x64 | 12 | 86,016 of 98,304 |
+| decoder datagram records, one per decoder | gfh_dgram | 32 x 230 | fakeregfile_128x64 | 12 | 22,080 of 98,304 |
 | output FIFO | gfh_out | 128 x 285 | fakeregfile_128x64 | 5 | 36,480 of 40,960 |
 | spill write buffer | gfh_spill | 256 x 128 | fakeregfile_128x64 | 4 | 32,768 of 32,768 |
 | spill block table | gfh_spill | 32 x 256 | fakeregfile_128x64 | 4 | 8,192 of 32,768 |
