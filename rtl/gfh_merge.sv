@@ -310,9 +310,12 @@ module gfh_merge
 
   // Take a frame event once nothing of its frame is still moving. A COMMIT or RETRACT then
   // waits in the output unit for room, so an output stall never holds up the live stream.
+  // Starts, records and skips already wait out a pending resolve, so they test fe_arrive and
+  // keep the frame compare of fe_take off the step of next.
   logic fe_quiet;
   logic fe_bar;
   logic fe_open;
+  logic fe_arrive;
   logic fe_take;
   logic fe_retract;
   logic frame_record;
@@ -345,7 +348,8 @@ module gfh_merge
       !spill_skid_busy && hold_live_idle && !hold_busy_i && chan_free;
   assign fe_bar = bar_q && (frame_i.source == bar_source_q) && (frame_i.frame == bar_frame_q);
   assign fe_open = open_q && (frame_i.source == open_source_q) && (frame_i.frame == open_frame_q);
-  assign fe_take = frame_valid_i && alive_q && fe_quiet && !(fe_bar && resolve_pending_q);
+  assign fe_arrive = frame_valid_i && alive_q && fe_quiet;
+  assign fe_take = fe_arrive && !(fe_bar && resolve_pending_q);
   assign fe_retract = fe_take && fe_open && !frame_i.commit;
   assign frame_ready_o = fe_take;
   assign frame_record = fe_take && fe_bar;
@@ -481,7 +485,7 @@ module gfh_merge
       (live_route_q == ROUTE_NONE) && !live_valid_i));
   // Weigh a start against the record without the candidates. A held run goes out ahead of any
   // candidate, so a start is barred whenever a run is open and a record could be taken.
-  assign record_room = chan_free && !fe_take && !bar_q && !resolve_pending_q && !stop_q &&
+  assign record_room = chan_free && !fe_arrive && !bar_q && !resolve_pending_q && !stop_q &&
       (credit_q != '0);
   assign record_take = record_room && (record_due || (record_run && candidate));
   assign record_bar = record_room && (record_settle || record_run);
@@ -496,7 +500,7 @@ module gfh_merge
   logic skip_ok;
   logic skip_armed_q;
 
-  assign skip_ok = skip && chan_free && !fe_take && !(record_room && record_due) && !candidate &&
+  assign skip_ok = skip && chan_free && !fe_arrive && !(record_room && record_due) && !candidate &&
       !bar_q && !resolve_pending_q && !stop_q && !rejoin && !claim_wait_i;
   assign skip_take = skip_armed_q && skip_ok;
 
@@ -574,7 +578,7 @@ module gfh_merge
 
   // A jump needs nothing at next, which rules out a live, hold or replay candidate by their own
   // terms, so only the spill candidate waits for it
-  assign start_ok = chan_free && !fe_take && !record_bar && !resolve_pending_q && !stop_q &&
+  assign start_ok = chan_free && !fe_arrive && !record_bar && !resolve_pending_q && !stop_q &&
       !rejoin;
   assign start_live = start_ok && live_cut;
   assign start_hold = start_ok && !live_cut && hold_cand;
@@ -848,7 +852,7 @@ module gfh_merge
   );
 
   assign drain_settled = !record_busy && chan_free && !bar_q && !resolve_pending_q &&
-      hold_empty_i && !fe_take;
+      hold_empty_i && !fe_arrive;
   assign record_loss_valid = drain_hand || (loss_valid_i && alive_q && !draining_q);
   assign record_loss = drain_hand ? '{first: next_q, last: old_last_q} : loss_i;
 
