@@ -86,7 +86,7 @@ Synthesis figures are from the OpenROAD flow at the slow corner after synthesis.
 | gfh_top_u, reset release | `make synth` (`syn/reset.tcl`) | +1,168 ps slow, +29 ps fast | recovery and removal from each branch of the reset synchronizer, after gain buffering, on the same netlist |
 | gfh_seq | unit | -512.9 ps, -231.8 ps internal | 176,277 cells (gfh_seq with its compare and decision stages 68,017, gap table 108,260), 21,090 um2, after the split into compare and decision stages. The run before the split gave -560.8 ps and 166,433 cells. Every one of the ten worst paths runs from `next_i` through a 64-bit equality and the pick between the two readings of `next` into the gap table's edit, which takes about 840 ps of the period on its own. These figures predate the hold on a late step of `next`, after which the decision reads `next` only as the compare stage registered it, and `next_i` of the cycle only holds every port and cancels the cycle's writes at the flops. The unit run of that design (`make synth DESIGN_NAME=gfh_seq UNIT_FILES=...` with the nine gfh_seq files that the `seq_once` proof reads) stopped at its 1,800-second limit while Yosys was still optimizing, on a host under a load of about 30. A second run with a limit of 5,400 s stopped in technology mapping (ABC on the compare stage), on a host under a load of about 20, so that design has no figure and the best figure of gfh_seq stays the one above |
 | gfh_seq_table | unit | +103.4 ps, +138.1 ps internal | 110,316 cells, 13,216 um2, after the split and the shorter edit paths. The same run on the table before gave -145.2 ps and 107,442 cells. The 128 full-width compares of the entries remain, because a query needs both bounds of its lowest hit in the cycle that finds it |
-| gfh_merge | unit | -59.9 ps, +110.1 ps internal | 35,567 cells, 4,807 um2, 116 failing endpoints, all of them from input ports. The start is weighed against the records without the candidates, the loss jump is left out of the live, hold and replay starts, the room of a message is tested against its length, the steering takes the one-hot start, and the credit of each possible start is worked out in gfh_merge and only picked in the output unit (-595.0 ps and 35,119 cells before, -298.1 ps without the last two changes). The worst paths run from `hold_live_idle_i` through the frame event take and the drain's rejoin into the start, then into the step of `next` (its high-half neighbours and `next_o`) and out on `hold_step_o`, and a few end in the channel byte count. The unit files were the eight `rtl/gfh_merge*.sv` files. The length change of a store unit test run that an earlier credit variant showed came from the testbench, whose processes shared one random stream |
+| gfh_merge | unit, `make synth DESIGN_NAME=gfh_merge UNIT_FILES="rtl/gfh_merge_drain.sv rtl/gfh_merge_lane.sv rtl/gfh_merge_next.sv rtl/gfh_merge_output.sv rtl/gfh_merge_record.sv rtl/gfh_merge_steer.sv rtl/gfh_merge_store.sv rtl/gfh_merge.sv" SYNTH_LIMIT=1800` | +59.6 ps, +174.4 ps internal | 36,872 cells, 4,970 um2, no failing endpoints, 558 s. The worst path runs from `frame_valid_i` to `hold_load_o`. The start, the record, the skip and the drain test the arrival of a frame event without its frame compare, which only matters while a resolve is pending, and they wait for that anyway. The run before that change missed by 84.9 ps (+140.2 ps internal, 83 failing endpoints) from bit 6 of `frame_i`, the upper bit of its source, through the frame event take and the drain's rejoin into the start and out on `hold_step_o`. Earlier, the start was weighed against the records without the candidates, the loss jump was left out of the live, hold and replay starts, the room of a message was tested against its length, the steering took the one-hot start, and the credit of each possible start was worked out in gfh_merge and only picked in the output unit (-595.0 ps before those changes) |
 | gfh_arb | unit, `make synth DESIGN_NAME=gfh_arb UNIT_FILES="rtl/gfh_arb_slots.sv rtl/gfh_arb_intake.sv rtl/gfh_arb_buffer.sv rtl/gfh_arb_claims.sv rtl/gfh_arb_release.sv rtl/gfh_arb_beats.sv rtl/gfh_arb_skew.sv rtl/gfh_arb_line.sv rtl/gfh_arb_replay.sv rtl/gfh_arb.sv"` | -478.9 ps raw, -116.8 ps after sizing | 134,453 cells, 53,534 um2, 128 macros, with every query from the port registers of its line and the learned session held to its share of the period. After sizing the worst paths run from `line_b_msg_valid_i` through line B's wait into line A's next-entry pointer (the equal-stamp order, 30 cells deep) and from line A's message input into line B's, and the learned session leaves 68 ps short of its share. The raw worst paths are the entry read address counters of the intake, which sizing repairs. The run of an earlier step of the same restructuring gave -379.0 ps after sizing, and the design before it -215.0 ps with the learn output registered |
 | gfh_rcv | unit, `make synth DESIGN_NAME=gfh_rcv UNIT_FILES="rtl/gfh_rcv_tokens.sv rtl/gfh_rcv_deadline.sv rtl/gfh_rcv_timeout.sv rtl/gfh_rcv_table.sv rtl/gfh_rcv_reserve.sv rtl/gfh_rcv_query.sv rtl/gfh_rcv_issue.sv rtl/gfh_rcv.sv"` | +4.0 ps | 62,631 cells, 8,528 um2, no failing endpoint, 267 s to the netlist. The level start reads the spent backoff and the held entry from flops of their own and leaves out the timeout, which lands only on an entry in flight. The lowest timeout and the entry to split are picked without a carry chain, and the next level is aged before the split pick. An opening of a split or parked entry and the load of the pipeline's fields at a pick leave out the cancel, and the offer handshake leaves out the learn, so the learn input ends at the pipeline's state. The worst paths now run from the retry order offsets through the pick of the oldest retry work into the pipeline's source, slot and attempts. Two runs of the same day on earlier steps gave -163.0 ps (from `learn_valid_i` through the cancel into the openings of the table) and -8.9 ps (from `learn_valid_i` into the pipeline's fields). The last netlist before these changes gave -153.4 ps from `next_i` into the retry order offsets and -138 ps from the issue pipeline's held entry through the table's level start, in OpenSTA with the unit SDC |
 | gfh_dgram | unit | +90.2 ps | with the late first-beat mark; the worst internal path is +374 ps |
