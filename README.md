@@ -84,7 +84,7 @@ Synthesis figures are from the OpenROAD flow at the slow corner after synthesis.
 |---|---|---|---|
 | gfh_top_u, whole block | `make synth` | -12,602 ps raw, -2,103 ps after `repair_design`, -1,107 ps on logic paths after sizing | 737,199 cells, 181,992 um2, 232 macros. 4,474 s to the netlist. The raw worst paths started at the reset branch of gfh_seq, where the reset was still used as data (since removed). The worst logic path ran from a claim count of line B in gfh_arb into the hold drain fetch index, 61 cells deep. This run predates the session change, counter, spill and sequence window work |
 | gfh_top_u, reset release | `make synth` (`syn/reset.tcl`) | +1,168 ps slow, +29 ps fast | recovery and removal from each branch of the reset synchronizer, after gain buffering, on the same netlist |
-| gfh_seq | unit | -512.9 ps, -231.8 ps internal | 176,277 cells (gfh_seq with its compare and decision stages 68,017, gap table 108,260), 21,090 um2, after the split into compare and decision stages. The run before the split gave -560.8 ps and 166,433 cells. Every one of the ten worst paths runs from `next_i` through a 64-bit equality and the pick between the two readings of `next` into the gap table's edit, which takes about 840 ps of the period on its own. These figures predate the hold on a late step of `next`, after which the decision reads `next` only as the compare stage registered it, and `next_i` of the cycle only holds every port and cancels the cycle's writes at the flops. The unit run of that design (`make synth DESIGN_NAME=gfh_seq UNIT_FILES=...` with the nine gfh_seq files that the `seq_once` proof reads) stopped at its 1,800-second limit while Yosys was still optimizing, on a host under a load of about 30. A second run with a limit of 5,400 s stopped in technology mapping (ABC on the compare stage), on a host under a load of about 20, so that design has no figure and the best figure of gfh_seq stays the one above |
+| gfh_seq | unit, `make synth DESIGN_NAME=gfh_seq UNIT_FILES="rtl/gfh_seq_pkg.sv rtl/gfh_seq_table_entries.sv rtl/gfh_seq_table_compare.sv rtl/gfh_seq_table_steps.sv rtl/gfh_seq_table_query.sv rtl/gfh_seq_table.sv rtl/gfh_seq_compare.sv rtl/gfh_seq_decide.sv rtl/gfh_seq.sv"` | -769.0 ps, -550.1 ps internal | 186,598 cells, 22,124 um2, 5,452 failing endpoints, 1,996 s, with the decision reading `next` only as the compare stage registered it and `next_i` of the cycle only holding the ports and cancelling the cycle's writes. The worst paths run from the kind of the last decision (`last_kind_q`) 44 cells deep out on the mark range to the offer (`mark_range_o`), and internally 50 cells deep into the gap table entries. Two earlier runs of this design stopped at their limits (1,800 s and 5,400 s) on a loaded host. The design before it gave -512.9 ps (-231.8 ps internal) with 176,277 cells, with every one of its ten worst paths from `next_i` through a 64-bit equality into the gap table's edit |
 | gfh_seq_table | unit | +103.4 ps, +138.1 ps internal | 110,316 cells, 13,216 um2, after the split and the shorter edit paths. The same run on the table before gave -145.2 ps and 107,442 cells. The 128 full-width compares of the entries remain, because a query needs both bounds of its lowest hit in the cycle that finds it |
 | gfh_merge | unit, `make synth DESIGN_NAME=gfh_merge UNIT_FILES="rtl/gfh_merge_drain.sv rtl/gfh_merge_lane.sv rtl/gfh_merge_next.sv rtl/gfh_merge_output.sv rtl/gfh_merge_record.sv rtl/gfh_merge_steer.sv rtl/gfh_merge_store.sv rtl/gfh_merge.sv" SYNTH_LIMIT=1800` | +59.6 ps, +174.4 ps internal | 36,872 cells, 4,970 um2, no failing endpoints, 558 s. The worst path runs from `frame_valid_i` to `hold_load_o`. The start, the record, the skip and the drain test the arrival of a frame event without its frame compare, which only matters while a resolve is pending, and they wait for that anyway. The run before that change missed by 84.9 ps (+140.2 ps internal, 83 failing endpoints) from bit 6 of `frame_i`, the upper bit of its source, through the frame event take and the drain's rejoin into the start and out on `hold_step_o`. Earlier, the start was weighed against the records without the candidates, the loss jump was left out of the live, hold and replay starts, the room of a message was tested against its length, the steering took the one-hot start, and the credit of each possible start was worked out in gfh_merge and only picked in the output unit (-595.0 ps before those changes) |
 | gfh_arb | unit, `make synth DESIGN_NAME=gfh_arb UNIT_FILES="rtl/gfh_arb_slots.sv rtl/gfh_arb_intake.sv rtl/gfh_arb_buffer.sv rtl/gfh_arb_claims.sv rtl/gfh_arb_release.sv rtl/gfh_arb_beats.sv rtl/gfh_arb_skew.sv rtl/gfh_arb_line.sv rtl/gfh_arb_replay.sv rtl/gfh_arb.sv"` | -466.9 ps raw, -422.3 ps after sizing | 143,098 cells, 54,533 um2, 128 macros, 1,352 s, with the order between the lines taken from the stamp of each datagram's first message and the past sessions kept since the join. After sizing the worst paths run from line A's message input (`line_a_msg_i`) through the order stamp of the pushed entry and its full-width compare with the other line's oldest waiting entry into line A's next-entry pointer, 34 cells deep. The raw worst paths are the entry address counters of the intake, which sizing repairs. The design before the change of order gave -116.8 ps after sizing and 134,453 cells, with its worst path on the equal-stamp order between the lines (30 cells deep), and an earlier step -379.0 ps |
@@ -182,7 +182,7 @@ The tests that fail on the design as it stands are listed in `dv/known_failures.
 - gfh_merge takes `hold_has_next_i` from the slot lookup of gfh_hold straight into its start choice and its test for a missing sequence, and the timing section of the specification does not list that path. The live message, the hold drain, the readies and the step and load of `next` are listed there with their split of the period. The gfh_arb and gfh_hold unit runs in the synthesis table predate those splits, which give `live_o` and `drain_o` 350 ps and `live_ready_i`, `frame_ready_i`, `drain_ready_i`, `step_i` and `load_i` 500 ps.
 - A spill-loss run is parked once `next` has passed every sequence sent to the spill ring, and restarts at the next message sent there, because the ring reports one run until it stores a message again. Inside a run, a gap of the lines that lies below the last sequence sent to the ring is still stepped over as part of the run, with no request, if a later message waits.
 - gfh_spill reports a run of drops once and starts the next report only after it has stored a message, also across a session change, a leave and a join. The merge keeps the runs of each session apart by the epoch that the report carries and drops those of a drained session at the rejoin. If the ring is still full when the first messages of a new session are spilled, their drops are part of the old report, so the merge has no run for them and waits at the first of them. A version of gfh_spill that started a report at the first drop of a new epoch failed its unit testbench in the discard phase (16 sequences left out without a report), so it was not kept. No top-level test reaches the case.
-- Timing at 600 MHz is not met, and the synthesis table gives the figure of each unit run. gfh_rcv meets it by 4 ps and gfh_merge by 60 ps. gfh_seq missed by 513 ps while its decision needed `next` of its own cycle. Its decision now reads `next` only as the compare stage registered it, and `next_i` of the cycle only holds the ports and cancels the cycle's writes at the flops, but two unit runs of that design stopped at their limits (1,800 s and 5,400 s) on a loaded host before the netlist, so its best figure stays -512.9 ps. gfh_arb misses by 422 ps after sizing, on the full-width compare of the order stamps between the lines that the first-copy order by datagram brought in, where the design before it missed by 117 ps. gfh_dgram misses by 75 ps inside its new message queue. gfh_merge meets it with the split of the period that the specification gives its paths to gfh_arb and gfh_hold. Registering the arbiter's queries cost a cycle of live latency, which is now 10 cycles worst against the target of 10. The arbiter's learned session stays combinational into gfh_rcv as a path kept between units, listed with its split of the period in the timing section of the specification, and its adoption valid, replay fill report and replay drop event still leave logic. A fresh whole-block `make synth` was stopped at the 7,000-second limit it was given, in technology mapping, on a host under a load average of 10 to 35, so the whole-block figures in the synthesis table are still those of the last finished run, which predates these changes.
+- Timing at 600 MHz is not met, and the synthesis table gives the figure of each unit run. gfh_rcv meets it by 4 ps and gfh_merge by 60 ps. gfh_seq missed by 513 ps while its decision needed `next` of its own cycle. Its decision now reads `next` only as the compare stage registered it, and `next_i` of the cycle only holds the ports and cancels the cycle's writes at the flops, and its unit run now gives -769.0 ps from the kind of the last decision out on the mark range to the offer and -550.1 ps into the gap table entries, worse than the -512.9 ps of the design before it. gfh_arb misses by 422 ps after sizing, on the full-width compare of the order stamps between the lines that the first-copy order by datagram brought in, where the design before it missed by 117 ps. gfh_dgram misses by 75 ps inside its new message queue. gfh_merge meets it with the split of the period that the specification gives its paths to gfh_arb and gfh_hold. Registering the arbiter's queries cost a cycle of live latency, which is now 10 cycles worst against the target of 10. The arbiter's learned session stays combinational into gfh_rcv as a path kept between units, listed with its split of the period in the timing section of the specification, and its adoption valid, replay fill report and replay drop event still leave logic. A fresh whole-block `make synth` was stopped at the 7,000-second limit it was given, in technology mapping, on a host under a load average of 10 to 35, so the whole-block figures in the synthesis table are still those of the last finished run, which predates these changes.
 - `gfh_merge.sv` (about 1,030 lines, 370 of them logic statements and the rest ports, declarations and instance connections), `gfh_rcv.sv` (685 lines, about 300 of them instance connections) and `gfh_arb_line.sv` (669 lines, 100 of them ports) stay past the house size although each has been split into units of one job.
 - `.ci/run` took 1,918 s in its last clean run, over its half-hour aim. The mutants finish last, about 22 minutes after they start, and they wait about 10 minutes for the store testbench to build so that they can share its compiled objects.
 - Layout (`make pnr`) has passed on two units only, gfh_out and gfh_rx. gfh_csr missed twice, and gfh_rply_release and gfh_spill ran past their time limit once each on a loaded host (see Layout). The units that miss 600 MHz in synthesis (gfh_seq, gfh_arb, gfh_dgram) and gfh_merge and gfh_rcv have not been laid out. `make gate_top` is built and checked on unit netlists, but no whole-block netlist of the current RTL exists yet, so the gate-level top-level test has not run.
