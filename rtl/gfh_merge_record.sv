@@ -58,6 +58,7 @@ module gfh_merge_record
 );
 
   `include "gfh_assert.svh"
+  `include "gfh_merge_pos.svh"
 
   localparam int unsigned PrepCycles = 3;
   localparam int unsigned SpillRuns = 4;
@@ -99,11 +100,9 @@ module gfh_merge_record
   end
 
   assign ready = loss_q && pos_valid_q && (prep_q == 2'(PrepCycles));
-  assign in_range = ready && (first_pos_q.below || (!first_pos_q.above &&
-      (first_pos_q.offset[SEQ_OFFSET_WIDTH-1] || (first_pos_q.offset == '0)))) &&
-      !last_pos_q.below && (last_pos_q.above || !last_pos_q.offset[SEQ_OFFSET_WIDTH-1]);
-  assign past_range = ready && (last_pos_q.below || (!last_pos_q.above &&
-      last_pos_q.offset[SEQ_OFFSET_WIDTH-1]));
+  assign in_range = ready && (pos_before(first_pos_q) || pos_at(first_pos_q)) &&
+      !pos_before(last_pos_q);
+  assign past_range = ready && pos_before(last_pos_q);
 
   // Session records wait for next where they end a session
   logic           session_q;
@@ -140,8 +139,7 @@ module gfh_merge_record
   epoch_t   purge_epoch_q;
 
   assign spill_run = spill_count_q != '0;
-  assign in_spill = spill_pos_valid_q && (spill_pos_q.below || (!spill_pos_q.above &&
-      (spill_pos_q.offset[SEQ_OFFSET_WIDTH-1] || (spill_pos_q.offset == '0))));
+  assign in_spill = spill_pos_valid_q && (pos_before(spill_pos_q) || pos_at(spill_pos_q));
 
   // A spill run ends at the first sequence stored again
   assign spill_done = in_spill && candidate_i;
@@ -151,8 +149,7 @@ module gfh_merge_record
   // nothing it was not sent, so the run can only go on at the next message sent there, where
   // it restarts. A gap at next is then recovered rather than stepped over.
   assign spill_reach = in_spill && !candidate_i && spill_top_pos_valid_q &&
-      (spill_top_epoch_q == spill_epoch_q[spill_head_q]) && (spill_top_pos_q.below ||
-      (!spill_top_pos_q.above && spill_top_pos_q.offset[SEQ_OFFSET_WIDTH-1]));
+      (spill_top_epoch_q == spill_epoch_q[spill_head_q]) && pos_before(spill_top_pos_q);
   assign spill_move = spill_run && (spill_wait_q[spill_head_q] || spill_reach) &&
       !spill_stale && spill_write_i && (spill_write_epoch_i == spill_epoch_q[spill_head_q]);
 
