@@ -1081,7 +1081,7 @@ Spill ring full
 
 When a live message must be spilled and the message ring or the index ring has no room for it, the message is dropped. This is the only way a live message can be lost. The first drop while IRQ_STATUS.SPILL_LOSS is clear captures the message's sequence in SPILL_LOSS_SEQ and sets SPILL_LOSS, which is the unrecoverable event. A dropped sequence is recorded as lost and never requested, and a copy of it from the other line is dropped. When the output reaches it, one LOSS record covers the run of lost sequences starting at it, limited to sequences stored nowhere. Live messages are spilled again as soon as the ring has room.
 
-A run of drops ends at the first message the ring stores again. It covers only sequences that were sent to the ring, so once N has passed every sequence sent there, the run covers nothing at or above N. A sequence that then reaches N without a copy is a gap like any other and is requested, even though the ring has not stored a message since the run began. If the ring goes on dropping from the next message sent to it, the run continues from that message. A run belongs to its session. Runs of a session that changes are dropped when its drain ends, because the drain has stepped through their sequences, and they never cover sequences of the new session.
+A run of drops ends at the first message the ring stores again. It covers only sequences that were sent to the ring, so once N has passed every sequence sent there, the run covers nothing at or above N. A sequence that then reaches N without a copy is a gap like any other and is requested, even though the ring has not stored a message since the run began. If the ring goes on dropping from the next message sent to it, the run continues from that message. A run belongs to its session, so the first message of a new epoch that the ring drops starts a run of its own, with its own LOSS record, even if the ring has stored nothing since the last run began. Runs of a session that changes are dropped when its drain ends, because the drain has stepped through their sequences, and they never cover sequences of the new session.
 
 DRAM errors
 ~~~~~~~~~~~

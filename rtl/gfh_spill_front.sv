@@ -140,6 +140,7 @@ module gfh_spill_front
   spill_total_t                           cp_total_q;
   spill_total_t                           cp_total_plus_q;
   logic                                   cp_losing_q;
+  epoch_t                                 cp_loss_epoch_q;
 
   // Stage 2 decision
   logic                                   st_frame_open;
@@ -151,6 +152,7 @@ module gfh_spill_front
   logic                                   st_force;
   logic                                   st_losing;
   logic                                   st_loss_held;
+  epoch_t                                 st_loss_epoch;
   logic                                   flush_close;
   logic                                   consecutive;
   time_diff_t                             diff;
@@ -167,6 +169,10 @@ module gfh_spill_front
   logic                                   is_first;
   logic                                   is_rest;
   logic                                   store;
+  logic                                   refuse;
+  logic                                   loss_start;
+  logic                                   report_wait;
+  logic                                   run_start;
   logic                                   drop;
   logic                                   drop_close;
   logic                                   report_now;
@@ -342,6 +348,7 @@ module gfh_spill_front
     st_force      = force_break_q;
     st_losing     = losing_q;
     st_loss_held  = loss_held_q;
+    st_loss_epoch = loss_epoch_q;
     report_now    = 1'b0;
     report_seq    = loss_seq_q;
     report_epoch  = loss_epoch_q;
@@ -357,6 +364,7 @@ module gfh_spill_front
         st_total      = cp_total_q;
         st_total_plus = cp_total_plus_q;
         st_losing     = cp_losing_q;
+        st_loss_epoch = cp_loss_epoch_q;
         st_force      = 1'b1;
       end
     end
@@ -388,15 +396,23 @@ module gfh_spill_front
         (!need_open || table_room_q);
     stuck = st_frame_open && !buffer_committed_i && !table_committed_i && (reserve_q == '0);
     store = is_first && !ring_full && room;
-    drop = (is_first && (ring_full || (!room && stuck))) || (is_rest && drop_msg_q);
+    refuse = is_first && (ring_full || (!room && stuck));
+
+    // Start a run at the first drop after a store and at the first drop of another epoch, since
+    // the merge keeps the runs of each session apart. A commit that reports its frame's held run
+    // takes the one report of the cycle, so a run that would start beside it waits a cycle.
+    loss_start = refuse && (!st_losing || (s2_q.msg.desc.epoch != st_loss_epoch));
+    report_wait = s2_q.resolve && s2_q.commit && loss_held_q && loss_start;
+    run_start = loss_start && !report_wait;
+    drop = (refuse && !report_wait) || (is_rest && drop_msg_q);
     s2_stall = s2_valid_q && is_first && !store && !drop;
 
     // Close the open block when a loss starts, so that the reader can free the ring
-    drop_close = is_first && drop && !st_losing && st_block_open;
+    drop_close = run_start && st_block_open;
 
-    if (is_first && drop && !st_losing) begin
-      report_now = !(st_frame_open || start_frame);
-      report_seq = s2_q.msg.desc.seq;
+    if (run_start) begin
+      report_now   = !(st_frame_open || start_frame);
+      report_seq   = s2_q.msg.desc.seq;
       report_epoch = s2_q.msg.desc.epoch;
     end
 
@@ -440,29 +456,30 @@ module gfh_spill_front
   // Update the block state as each item leaves stage 2
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      frame_open_q    <= 1'b0;
-      block_open_q    <= 1'b0;
-      count_q         <= '0;
-      base_q          <= '0;
-      total_q         <= '0;
-      total_plus_q    <= spill_total_t'(1);
-      force_break_q   <= 1'b0;
-      drop_msg_q      <= 1'b0;
-      losing_q        <= 1'b0;
-      loss_held_q     <= 1'b0;
-      loss_seq_q      <= '0;
-      loss_epoch_q    <= '0;
-      last_opened_q   <= 1'b0;
-      cp_block_open_q <= 1'b0;
-      cp_count_q      <= '0;
-      cp_base_q       <= '0;
-      cp_total_q      <= '0;
-      cp_total_plus_q <= spill_total_t'(1);
-      cp_losing_q     <= 1'b0;
-      loss_valid_q    <= 1'b0;
-      loss_out_q      <= '0;
+      frame_open_q     <= 1'b0;
+      block_open_q     <= 1'b0;
+      count_q          <= '0;
+      base_q           <= '0;
+      total_q          <= '0;
+      total_plus_q     <= spill_total_t'(1);
+      force_break_q    <= 1'b0;
+      drop_msg_q       <= 1'b0;
+      losing_q         <= 1'b0;
+      loss_held_q      <= 1'b0;
+      loss_seq_q       <= '0;
+      loss_epoch_q     <= '0;
+      last_opened_q    <= 1'b0;
+      cp_block_open_q  <= 1'b0;
+      cp_count_q       <= '0;
+      cp_base_q        <= '0;
+      cp_total_q       <= '0;
+      cp_total_plus_q  <= spill_total_t'(1);
+      cp_losing_q      <= 1'b0;
+      cp_loss_epoch_q  <= '0;
+      loss_valid_q     <= 1'b0;
+      loss_out_q       <= '0;
       loss_epoch_out_q <= '0;
-      drop_q          <= 1'b0;
+      drop_q           <= 1'b0;
     end else begin
       loss_valid_q <= 1'b0;
       drop_q       <= s2_consume && is_first && drop;
@@ -476,6 +493,7 @@ module gfh_spill_front
         force_break_q <= st_force;
         losing_q      <= st_losing;
         loss_held_q   <= st_loss_held;
+        loss_epoch_q  <= st_loss_epoch;
         if (is_first && s2_consume) begin
           last_opened_q <= store && need_open;
         end
@@ -486,6 +504,7 @@ module gfh_spill_front
           cp_total_q      <= st_total;
           cp_total_plus_q <= st_total_plus;
           cp_losing_q     <= st_losing;
+          cp_loss_epoch_q <= st_loss_epoch;
         end
         if (store) begin
           block_open_q  <= 1'b1;
@@ -503,7 +522,7 @@ module gfh_spill_front
           if (drop_close) begin
             block_open_q <= 1'b0;
           end
-          if (!st_losing) begin
+          if (run_start) begin
             losing_q    <= 1'b1;
             loss_seq_q  <= s2_q.msg.desc.seq;
             loss_epoch_q <= s2_q.msg.desc.epoch;
@@ -515,7 +534,7 @@ module gfh_spill_front
         end
         if (report_now) begin
           loss_valid_q <= 1'b1;
-          loss_out_q   <= report_seq;
+          loss_out_q <= report_seq;
           loss_epoch_out_q <= report_epoch;
         end
       end
@@ -590,7 +609,7 @@ module gfh_spill_front
   `GFH_ASSERT(reserve_bound, 32'(reserve_q) <= 2 * BUFFER_WORDS)
   `GFH_ASSERT(reserve_returned, done_valid_i |-> 32'(reserve_q) >= 32'(done_reserve_i))
   `GFH_ASSERT(loss_reported_once, loss_valid_q |-> !loss_held_q)
-  `GFH_ASSERT(one_held_loss, s2_consume && is_first && drop && !st_losing |-> !st_loss_held)
+  `GFH_ASSERT(one_held_loss, s2_consume && run_start |-> !st_loss_held)
   `GFH_ASSERT_KNOWN(state_known, {s1_valid_q, s2_valid_q, s3_valid_q, frame_open_q, block_open_q,
                                   losing_q, loss_valid_q})
 
@@ -600,5 +619,7 @@ module gfh_spill_front
   `GFH_COVER(resolve_ahead_of_beat, s2_split)
   `GFH_ASSERT(split_not_moving, s2_split |-> !s1_move)
   `GFH_COVER(drop_stuck, s2_valid_q && is_first && !ring_full && !room && stuck)
+  `GFH_COVER(run_waits_for_report, s2_valid_q && report_wait)
+  `GFH_COVER(run_of_new_epoch, s2_consume && run_start && st_losing)
 
 endmodule

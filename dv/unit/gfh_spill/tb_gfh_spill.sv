@@ -15,6 +15,9 @@ module tb_gfh_spill;
   localparam real DrainTarget = 90.0;
   localparam int unsigned DiscardTimeout = 200_000;
 
+  // A sequence is known by its epoch, since each session starts again at 1
+  typedef logic [EPOCH_WIDTH+SEQ_WIDTH-1:0] msg_key_t;
+
   // Message as the merge sent it
   class spill_msg;
     seq_t         seq;
@@ -67,6 +70,7 @@ module tb_gfh_spill;
   logic         [               31:0] count;
   logic                               loss_valid;
   seq_t                               loss_seq;
+  epoch_t                             loss_epoch;
   logic                               error_valid;
   seq_t                               error_first;
   seq_t                               error_last;
@@ -119,7 +123,7 @@ module tb_gfh_spill;
       .spill_count_o      (count),
       .spill_loss_valid_o (loss_valid),
       .spill_loss_seq_o   (loss_seq),
-      .spill_loss_epoch_o (),
+      .spill_loss_epoch_o (loss_epoch),
       .dram_error_valid_o (error_valid),
       .dram_error_first_o (error_first),
       .dram_error_last_o  (error_last),
@@ -201,22 +205,23 @@ module tb_gfh_spill;
   longint unsigned rng_state;
 
   // Expectation, built from what the store accepted
-  spill_msg        expected         [    $];
-  spill_msg        pending          [    $];
-  bit              lost_seq         [seq_t];
-  seq_t            range_first      [    $];
-  seq_t            range_last       [    $];
+  spill_msg        expected          [        $];
+  spill_msg        pending           [        $];
+  bit              lost_seq          [msg_key_t];
+  seq_t            range_first       [        $];
+  seq_t            range_last        [        $];
   logic            open_frame;
   source_e         open_source;
   frame_id_t       open_id;
   bit              loss_run;
+  epoch_t          loss_run_epoch;
 
   // Driver state
   spill_msg        wr_msg;
   seq_t            next_seq;
   time_t           next_time;
   epoch_t          epoch;
-  frame_id_t       frame_ids        [    3];
+  frame_id_t       frame_ids         [        3];
   int unsigned     event_request;
   int unsigned     event_served;
   int unsigned     event_wait;
@@ -230,7 +235,7 @@ module tb_gfh_spill;
   // Output reassembly
   bit              out_open;
   msg_desc_t       out_desc;
-  byte unsigned    out_bytes        [    $];
+  byte unsigned    out_bytes         [        $];
   int unsigned     out_beats;
 
   // Counters per phase
@@ -240,6 +245,11 @@ module tb_gfh_spill;
   int unsigned     skipped_error;
   int unsigned     loss_reports;
   int unsigned     error_reports;
+
+  // Reports and deliveries of the epoch phase
+  seq_t            report_seqs       [        $];
+  epoch_t          report_epochs     [        $];
+  bit              delivered_seq     [msg_key_t];
 
   // Paths the random phases must reach, counted from the store's internal events
   int unsigned     cover_rollback;
@@ -255,6 +265,7 @@ module tb_gfh_spill;
   int unsigned     cover_time_break;
   int unsigned     cover_full_block;
   int unsigned     cover_restart;
+  int unsigned     cover_report_wait;
 
   // Drain measurement
   bit              measure;
@@ -290,6 +301,10 @@ module tb_gfh_spill;
       if ((seq >= range_first[i]) && (seq <= range_last[i])) return 1'b1;
     end
     return 1'b0;
+  endfunction
+
+  function automatic msg_key_t key_of(epoch_t msg_epoch, seq_t seq);
+    return {msg_epoch, seq};
   endfunction
 
   function automatic int unsigned beats_of(msg_len_t len);
@@ -365,6 +380,7 @@ module tb_gfh_spill;
           (u_dut.u_front.st_count == SPILL_COUNT_WIDTH'(SPILL_BLOCK_MESSAGES)))
         cover_full_block++;
       if (u_dut.restart_q) cover_restart++;
+      if (u_dut.u_front.s2_valid_q && u_dut.u_front.report_wait) cover_report_wait++;
     end
   end
 
@@ -399,20 +415,38 @@ module tb_gfh_spill;
     end
   end
 
+  // Account for a message that never came out. A loss report starts a run, which covers the
+  // messages of its own epoch up to the next one delivered.
+  function automatic void skip_message(spill_msg want, string name);
+    if (lost_seq.exists(key_of(want.epoch, want.seq))) begin
+      loss_run = 1'b1;
+      loss_run_epoch = want.epoch;
+    end
+    if (in_range(want.seq)) begin
+      skipped_error++;
+    end else if (loss_run && (loss_run_epoch == want.epoch)) begin
+      skipped_lost++;
+    end else if (loss_run) begin
+      check(1'b0, $sformatf(
+            "%s: sequence %0d of epoch %0d left out inside a run of epoch %0d",
+            name,
+            want.seq,
+            want.epoch,
+            loss_run_epoch
+            ));
+    end else begin
+      check(1'b0, $sformatf(
+            "%s: sequence %0d left out without a loss or error report", name, want.seq));
+    end
+  endfunction
+
   // Match each delivered message against the expectation
   function automatic void finish_message();
     spill_msg want;
     bit ok;
+    delivered_seq[key_of(out_desc.epoch, out_desc.seq)] = 1'b1;
     while ((expected.size() != 0) && (expected[0].seq != out_desc.seq)) begin
-      want = expected.pop_front();
-      if (lost_seq.exists(want.seq)) loss_run = 1'b1;
-      if (in_range(want.seq)) begin
-        skipped_error++;
-      end else if (loss_run) begin
-        skipped_lost++;
-      end else begin
-        check(1'b0, $sformatf("sequence %0d left out without a loss or error report", want.seq));
-      end
+      skip_message(expected.pop_front(), "output");
     end
     loss_run = 1'b0;
     if (expected.size() == 0) begin
@@ -445,7 +479,7 @@ module tb_gfh_spill;
       if (out_bytes[i] != want.data[i]) ok = 1'b0;
     end
     check(ok, $sformatf("sequence %0d payload differs", want.seq));
-    check(!lost_seq.exists(want.seq) && !in_range(want.seq), $sformatf(
+    check(!lost_seq.exists(key_of(want.epoch, want.seq)) && !in_range(want.seq), $sformatf(
           "sequence %0d delivered after being reported lost", want.seq));
   endfunction
 
@@ -461,7 +495,9 @@ module tb_gfh_spill;
       end
     end else begin
       if (loss_valid) begin
-        lost_seq[loss_seq] = 1'b1;
+        lost_seq[key_of(loss_epoch, loss_seq)] = 1'b1;
+        report_seqs.push_back(loss_seq);
+        report_epochs.push_back(loss_epoch);
         loss_reports++;
       end
       if (error_valid) begin
@@ -654,7 +690,6 @@ module tb_gfh_spill;
   task automatic drain(string name);
     int unsigned start;
     int unsigned quiet;
-    spill_msg want;
     while (event_request != event_served) @(posedge clk);
     publish_mode = 2;
     read_percent = 100;
@@ -667,13 +702,7 @@ module tb_gfh_spill;
     check(quiet >= QuietCycles, $sformatf(
           "%s: store did not empty, %0d messages still counted", name, count));
     check(count == 0, $sformatf("%s: stored count %0d after the drain", name, count));
-    while (expected.size() != 0) begin
-      want = expected.pop_front();
-      if (lost_seq.exists(want.seq)) loss_run = 1'b1;
-      if (in_range(want.seq)) skipped_error++;
-      else if (loss_run) skipped_lost++;
-      else check(1'b0, $sformatf("%s: sequence %0d never delivered", name, want.seq));
-    end
+    while (expected.size() != 0) skip_message(expected.pop_front(), name);
     loss_run = 1'b0;
     check(pending.size() == 0, $sformatf("%s: a frame was never resolved", name));
     check(u_dram.errors == 0, $sformatf(
@@ -698,6 +727,9 @@ module tb_gfh_spill;
     loss_reports  = 0;
     error_reports = 0;
     lost_seq.delete();
+    report_seqs.delete();
+    report_epochs.delete();
+    delivered_seq.delete();
     range_first.delete();
     range_last.delete();
   endtask
@@ -819,6 +851,153 @@ module tb_gfh_spill;
     read_percent = 30;
     for (int f = 0; f < 200; f++) send_frame(phase, 1'b0, 1'b0);
     drain("discard");
+  endtask
+
+  // Send one 64-byte message, as part of the frame given or on its own
+  task automatic send_message(seq_t seq, epoch_t msg_epoch, bit spec, frame_id_t id,
+                              ref spill_msg sent[$]);
+    spill_msg  msg;
+    msg_beat_t beat;
+    msg = new();
+    msg.len = msg_len_t'(DrainBytes);
+    msg.seq = seq;
+    msg.ingress_time = next_time;
+    msg.source = SRC_LINE_A;
+    msg.frame = id;
+    msg.epoch = msg_epoch;
+    msg.speculative = spec;
+    for (int i = 0; i < int'(DrainBytes); i++) msg.data.push_back(byte'(rnd()));
+    for (int b = 0; b < int'(DrainBytes) / MSG_KEEP_WIDTH; b++) begin
+      beat = '0;
+      beat.first = b == 0;
+      beat.last = b == int'(DrainBytes) / MSG_KEEP_WIDTH - 1;
+      for (int i = 0; i < MSG_KEEP_WIDTH; i++) beat.data[8*i+:8] = msg.data[16*b+i];
+      beat.desc.seq = msg.seq;
+      beat.desc.ingress_time = msg.ingress_time;
+      beat.desc.source = msg.source;
+      beat.desc.len = msg.len;
+      beat.desc.frame = msg.frame;
+      beat.desc.epoch = msg.epoch;
+      beat.desc.flags.speculative = spec;
+      drive(beat, msg);
+    end
+    sent.push_back(msg);
+  endtask
+
+  // Session change on a full ring: drops of one epoch, then of the next two with the ring still
+  // full, the middle one inside a speculative frame. Each run of drops ends at a stored message
+  // and at a change of epoch, and must be reported once with its epoch and first sequence.
+  task automatic run_epochs();
+    phase_t      phase;
+    spill_msg    sent       [$];
+    seq_t        want_seqs  [$];
+    epoch_t      want_epochs[$];
+    bit          in_run;
+    epoch_t      run_epoch;
+    int unsigned part_first [3];
+    frame_id_t   id;
+    int unsigned waits;
+    $display("gfh_spill: phase epochs");
+    clear_counts();
+    phase.data_base  = 40'h0_0a00_0000;
+    phase.data_size  = 40'h4000;
+    phase.index_base = 40'h0_0b00_0000;
+    phase.index_size = 40'h800;
+    set_rings(phase);
+    reset_store();
+    u_dram.set_backpressure(100, 100, 0, 0);
+    read_percent = 0;
+    publish_mode = 2;
+
+    // Fill the ring with the reader stopped, and let it settle
+    for (int m = 0; m < 400; m++) begin
+      if ((m % 20) == 0) next_time = next_time + 800;
+      send_message(next_seq, epoch, 1'b0, '0, sent);
+      next_seq = next_seq + 1'b1;
+    end
+    release_input();
+    repeat (3000) @(posedge clk);
+
+    // Drops of this epoch, then a speculative frame of the next, then messages of the one after
+    part_first[0] = sent.size();
+    for (int m = 0; m < 24; m++) begin
+      send_message(next_seq, epoch, 1'b0, '0, sent);
+      next_seq = next_seq + 1'b1;
+    end
+    epoch = epoch + 1'b1;
+    next_seq = seq_t'(1);
+    id = frame_ids[SRC_LINE_A];
+    frame_ids[SRC_LINE_A] = frame_ids[SRC_LINE_A] + 1'b1;
+    part_first[1] = sent.size();
+    for (int m = 0; m < 16; m++) begin
+      send_message(next_seq, epoch, 1'b1, id, sent);
+      next_seq = next_seq + 1'b1;
+    end
+    release_input();
+
+    // Commit the frame while the next epoch's first message waits at the input for it, so that
+    // the frame's held report and the new run meet in one cycle
+    waits = cover_report_wait;
+    event_next = '{source: SRC_LINE_A, frame: id, commit: 1'b1};
+    event_wait = 4;
+    event_request = event_request + 1;
+    epoch = epoch + 1'b1;
+    next_seq = seq_t'(1);
+    part_first[2] = sent.size();
+    for (int m = 0; m < 24; m++) begin
+      send_message(next_seq, epoch, 1'b0, '0, sent);
+      next_seq = next_seq + 1'b1;
+    end
+    release_input();
+    repeat (200) @(posedge clk);
+    drain("epochs");
+
+    // Each part must start while the ring is still full
+    foreach (part_first[p]) begin
+      check(!delivered_seq.exists(key_of(sent[part_first[p]].epoch, sent[part_first[p]].seq)),
+            $sformatf(
+            "epochs: the ring had room at sequence %0d of epoch %0d",
+            sent[part_first[p]].seq,
+            sent[part_first[p]].epoch
+            ));
+    end
+
+    check(cover_report_wait != waits,
+          "epochs: the commit and the next epoch's first drop never met");
+
+    // Runs from what came out: a run ends at a delivered message and at a change of epoch
+    in_run = 1'b0;
+    run_epoch = '0;
+    foreach (sent[i]) begin
+      if (delivered_seq.exists(key_of(sent[i].epoch, sent[i].seq))) begin
+        in_run = 1'b0;
+      end else if (!in_run || (run_epoch != sent[i].epoch)) begin
+        in_run = 1'b1;
+        run_epoch = sent[i].epoch;
+        want_seqs.push_back(sent[i].seq);
+        want_epochs.push_back(sent[i].epoch);
+      end
+    end
+    check(report_seqs.size() == want_seqs.size(), $sformatf(
+          "epochs: %0d loss reports for %0d runs", report_seqs.size(), want_seqs.size()));
+    foreach (want_seqs[r]) begin
+      if (r < report_seqs.size()) begin
+        check((report_seqs[r] == want_seqs[r]) && (report_epochs[r] == want_epochs[r]), $sformatf(
+              "epochs: run %0d reported at sequence %0d of epoch %0d, expected %0d of epoch %0d",
+              r,
+              report_seqs[r],
+              report_epochs[r],
+              want_seqs[r],
+              want_epochs[r]
+              ));
+      end
+    end
+    foreach (report_seqs[r]) begin
+      $display("gfh_spill: epochs: run reported at sequence %0d of epoch %0d", report_seqs[r],
+               report_epochs[r]);
+    end
+    $display("gfh_spill: epochs: %0d runs reported, %0d expected", report_seqs.size(),
+             want_seqs.size());
   endtask
 
   // Drain figure: a backlog of 64-byte messages read back with the output always ready
@@ -960,6 +1139,7 @@ module tb_gfh_spill;
     cover_time_break = 0;
     cover_full_block = 0;
     cover_restart = 0;
+    cover_report_wait = 0;
 
     // Phases: name, frames, rings, reader, publish, DRAM, speculation, gaps, errors
     phases[0] = '{
@@ -1065,6 +1245,7 @@ module tb_gfh_spill;
     check(error_reports != 0, "errors: no DRAM error was reported");
     run_phase(phases[4], 1'b1);
     run_count();
+    run_epochs();
     run_discard();
     run_drain();
 
@@ -1072,9 +1253,9 @@ module tb_gfh_spill;
         "gfh_spill: coverage: %0d rollbacks, %0d held first beats, %0d resolutions beside a beat, %0d filler cycles, %0d stalls for room, %0d drops with only the open frame stored",
         cover_rollback, cover_held, cover_same_cycle, cover_filler, cover_stall, cover_stuck);
     $display(
-        "gfh_spill: coverage: %0d index rewrites, %0d discarded blocks, %0d resyncs, %0d read errors, %0d time breaks, %0d full blocks, %0d ring restarts",
+        "gfh_spill: coverage: %0d index rewrites, %0d discarded blocks, %0d resyncs, %0d read errors, %0d time breaks, %0d full blocks, %0d ring restarts, %0d runs waiting for a held report",
         cover_rewrite, cover_discard, cover_resync, cover_read_error, cover_time_break,
-        cover_full_block, cover_restart);
+        cover_full_block, cover_restart, cover_report_wait);
     check(cover_rollback != 0, "no retracted frame was rolled back");
     check(cover_held != 0, "no message waited for the open frame to resolve");
     check(cover_same_cycle != 0, "no resolution arrived beside a beat");
@@ -1088,6 +1269,7 @@ module tb_gfh_spill;
     check(cover_time_break != 0, "no block closed on the time offset");
     check(cover_full_block != 0, "no block reached its message limit");
     check(cover_restart >= 2, "the ring registers were never taken up again without a reset");
+    check(cover_report_wait != 0, "no run of a new epoch waited for a held report");
     $display("gfh_spill: %0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "gfh_spill: %0d checks failed", failed);
     $finish;
