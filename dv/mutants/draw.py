@@ -130,7 +130,10 @@ def main():
     order = sorted(by_unit)
     rng.shuffle(order)
 
-    wanted = {"control": args.count // 2, "data": args.count - args.count // 2}
+    # Keep half of the whole table in control logic, also when a later draw adds only a few rows
+    have = sum(row[1] == "control" for row in rows)
+    control = min(args.count, max(0, (len(rows) + args.count) // 2 - have))
+    wanted = {"control": control, "data": args.count - control}
     added = []
     while any(wanted.values()) and any(by_unit.values()):
         for unit in order:
