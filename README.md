@@ -91,7 +91,7 @@ Synthesis figures are from the OpenROAD flow at the slow corner after synthesis.
 | gfh_rcv | unit, `make synth DESIGN_NAME=gfh_rcv UNIT_FILES="rtl/gfh_rcv_tokens.sv rtl/gfh_rcv_deadline.sv rtl/gfh_rcv_timeout.sv rtl/gfh_rcv_table.sv rtl/gfh_rcv_reserve.sv rtl/gfh_rcv_query.sv rtl/gfh_rcv_issue.sv rtl/gfh_rcv.sv"` | +4.0 ps | 62,631 cells, 8,528 um2, no failing endpoint, 267 s to the netlist. The level start reads the spent backoff and the held entry from flops of their own and leaves out the timeout, which lands only on an entry in flight. The lowest timeout and the entry to split are picked without a carry chain, and the next level is aged before the split pick. An opening of a split or parked entry and the load of the pipeline's fields at a pick leave out the cancel, and the offer handshake leaves out the learn, so the learn input ends at the pipeline's state. The worst paths now run from the retry order offsets through the pick of the oldest retry work into the pipeline's source, slot and attempts. Two runs of the same day on earlier steps gave -163.0 ps (from `learn_valid_i` through the cancel into the openings of the table) and -8.9 ps (from `learn_valid_i` into the pipeline's fields). The last netlist before these changes gave -153.4 ps from `next_i` into the retry order offsets and -138 ps from the issue pipeline's held entry through the table's level start, in OpenSTA with the unit SDC |
 | gfh_dgram | unit, `make synth DESIGN_NAME=gfh_dgram UNIT_FILES="rtl/gfh_dgram_parse.sv rtl/gfh_dgram_queue.sv rtl/gfh_dgram_buffer.sv rtl/gfh_dgram.sv"` | -75.1 ps | 34,130 cells, 7,468 um2, 12 macros, 24 failing endpoints, 243 s, with the message queue of 520 places, the buffer of 512 beats and 32 datagram records. The worst paths are internal, from the queue's front read pointer 37 cells deep into its total and front counts, and 32 deep into the read address of the beat buffer banks. The decoder before the queue and buffer gave +90.2 ps |
 | gfh_rply_t | unit | +325 ps | with gfh_dgram and the shared release, before the late first-beat mark |
-| gfh_spill with gfh_axi | unit | +94 ps | |
+| gfh_spill with gfh_axi | unit, `make synth DESIGN_NAME=gfh_spill UNIT_FILES="rtl/gfh_axi.sv rtl/gfh_spill_entry.sv rtl/gfh_spill_front.sv rtl/gfh_spill_pack.sv rtl/gfh_spill_span.sv rtl/gfh_spill_read.sv rtl/gfh_spill_unpack.sv rtl/gfh_spill_write.sv rtl/gfh_spill.sv" SYNTH_CORES=1 SYNTH_LIMIT=2400` | +55.3 ps | 101,919 cells, 22,498 um2, 29 macros, no failing endpoint, 284 s, with a run of drops started at the first drop of each new epoch. The worst paths run 28 and 29 cells deep from the writer's published count (`published_o`), the worst through a chain of 13 fanout buffers, into the index ring count (`index_low_q`) and the frame checkpoint of the front. The same run on the design before that change gave +44.8 ps with 101,285 cells, from the same start into the front's last message registers |
 | gfh_csr | unit | +460 ps | |
 | gfh_hold, gfh_rx | unit | +25 and +415 ps | |
 
@@ -181,7 +181,7 @@ The tests that fail on the design as it stands are listed in `dv/known_failures.
 - The block remembers the three sessions adopted before the current one in a join. A late datagram of a session adopted four or more changes earlier starts a session change again, as the specification states.
 - The block never sends a COMMIT riding on a message record; every commit is a record of its own, which the specification allows. The cover point of a riding commit is an ignore bin for that reason.
 - gfh_merge takes `hold_has_next_i` from the slot lookup of gfh_hold straight into its start choice and its test for a missing sequence, and the timing section of the specification does not list that path. The live message, the hold drain, the readies and the step and load of `next` are listed there with their split of the period. The gfh_arb and gfh_hold unit runs in the synthesis table predate those splits, which give `live_o` and `drain_o` 350 ps and `live_ready_i`, `frame_ready_i`, `drain_ready_i`, `step_i` and `load_i` 500 ps.
-- A spill-loss run is parked once `next` has passed every sequence sent to the spill ring, and restarts at the next message sent there, because the ring reports one run until it stores a message again. Inside a run, a gap of the lines that lies below the last sequence sent to the ring is still stepped over as part of the run, with no request, if a later message waits.
+- A spill-loss run is parked once `next` has passed every sequence sent to the spill ring, and restarts at the next message sent there, because within a session the ring reports one run until it stores a message again. Inside a run, a gap of the lines that lies below the last sequence sent to the ring is still stepped over as part of the run, with no request, if a later message waits.
 - Timing at 600 MHz is not met, and the synthesis table gives the figure of each unit run. gfh_rcv meets it by 4 ps and gfh_merge by 60 ps. gfh_seq missed by 513 ps while its decision needed `next` of its own cycle. Its decision now reads `next` only as the compare stage registered it, and `next_i` of the cycle only holds the ports and cancels the cycle's writes at the flops, and its unit run now gives -769.0 ps from the kind of the last decision out on the mark range to the offer and -550.1 ps into the gap table entries, worse than the -512.9 ps of the design before it. gfh_arb misses by 422 ps after sizing, on the full-width compare of the order stamps between the lines that the first-copy order by datagram brought in, where the design before it missed by 117 ps. gfh_dgram misses by 75 ps inside its new message queue. gfh_merge meets it with the split of the period that the specification gives its paths to gfh_arb and gfh_hold. Registering the arbiter's queries cost a cycle of live latency, which is now 10 cycles worst against the target of 10. The arbiter's learned session stays combinational into gfh_rcv as a path kept between units, listed with its split of the period in the timing section of the specification, and its adoption valid, replay fill report and replay drop event still leave logic. A fresh whole-block `make synth` was stopped at the 7,000-second limit it was given, in technology mapping, on a host under a load average of 10 to 35, so the whole-block figures in the synthesis table are still those of the last finished run, which predates these changes.
 - `gfh_merge.sv` (about 1,030 lines, 370 of them logic statements and the rest ports, declarations and instance connections), `gfh_rcv.sv` (685 lines, about 300 of them instance connections) and `gfh_arb_line.sv` (669 lines, 100 of them ports) stay past the house size although each has been split into units of one job.
 - `.ci/run` took 1,918 s in its last clean run on a quiet host, over its half-hour aim. A clean-clone run of the merged tree, on a host shared with other jobs at a load of 6 to 25, took 4,546 s, and says nothing about that aim. The mutants finish last, about 22 minutes after they start, and they wait about 10 minutes for the store testbench to build so that they can share its compiled objects.
