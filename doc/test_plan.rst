@@ -147,6 +147,8 @@ Directed tests
      - A server answers a gap with a frame that fails both its FCS and its UDP checksum. The frame is dropped whole and counted under FAIL_FCS alone, the same server is asked again for the range after the deadline, and nothing is lost.
    * - ``cover_server_3``
      - Servers 0 to 2 stay silent with ATTEMPTS at 1. The gap fails over through the servers in index order to server 3, which answers it and the next gap, with every counter as the counter model gives it. Build T has the same test with logins refused by servers 0 to 2.
+   * - ``r5_first_response_lost_lines_1``, ``r5_first_response_lost_lines_2``, ``r5_first_response_lost_server_1``, ``r5_first_response_lost_server_2``, ``r5_first_response_lost_request_1``, ``r5_first_response_lost_request_2``
+     - As ``r5_first_response_lost``, with the live lines started one or two cycles later after the JOIN, every server answering one or two cycles later, or the first beat of every request taken one or two cycles late, so that the requests and answers fall on other cycles. Every message is delivered with no LOSS and no failover.
 
 Corner cases of the requirements
 --------------------------------

@@ -25,6 +25,7 @@ module gfh_stream_sink
 
   received_t received[$];
   int unsigned ready_percent = 100;
+  int unsigned first_beat_delay = 0;
   int unsigned protocol_errors = 0;
   int unsigned frames_received = 0;
 
@@ -32,6 +33,7 @@ module gfh_stream_sink
   bytes_t partial;
   u64_t partial_first;
   int partial_beats;
+  int unsigned held_cycles;
   logic waiting_q;
   logic [LINE_WIDTH-1:0] data_q;
   logic [LINE_KEEP_WIDTH-1:0] keep_q;
@@ -47,6 +49,7 @@ module gfh_stream_sink
       tready_o <= 1'b0;
       partial.delete();
       partial_beats = 0;
+      held_cycles = 0;
       waiting_q <= 1'b0;
     end else begin
       if ($isunknown(tvalid_i)) error("tvalid unknown");
@@ -57,6 +60,9 @@ module gfh_stream_sink
       keep_q <= tkeep_i;
       last_q <= tlast_i;
 
+      // Count the cycles that the first beat of a frame has waited
+      if (tvalid_i && !tready_o && partial.size() == 0) held_cycles++;
+
       // Collect a taken beat
       if (tvalid_i && tready_o) begin
         bit gap;
@@ -64,7 +70,10 @@ module gfh_stream_sink
         gap = 1'b0;
         broken = 1'b0;
         if ($isunknown({tdata_i, tkeep_i, tlast_i})) error("unknown payload");
-        if (partial.size() == 0) partial_first = cycle_i;
+        if (partial.size() == 0) begin
+          partial_first = cycle_i;
+          held_cycles   = 0;
+        end
         for (int i = 0; i < LINE_KEEP_WIDTH; i++)
         if (tkeep_i[i]) begin
           if (gap && !broken) error($sformatf("tkeep %b not contiguous", tkeep_i));
@@ -86,7 +95,10 @@ module gfh_stream_sink
           partial_beats = 0;
         end
       end
-      tready_o <= rng.chance(ready_percent);
+
+      // Hold each frame's first beat back for first_beat_delay cycles
+      tready_o <= rng.chance(ready_percent) && !(partial.size() == 0
+          && held_cycles < first_beat_delay);
     end
   end
 

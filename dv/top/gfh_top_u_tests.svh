@@ -606,16 +606,22 @@ function void check_requested(u64_t seq, string name);
   check(found, name);
 endfunction
 
-// R5 and second review case 2: the first response datagram of 512-byte messages is lost
-task test_lost_first_response(bit expect_no_failover);
+// R5 and second review case 2: the first response datagram of 512-byte messages is lost. The
+// request stream can be shifted by starting the live lines some cycles after the join, or by
+// holding the first beat of each request back, and the answers by a longer server latency.
+task test_lost_first_response(bit expect_no_failover, int line_delay = 0, int server_delay = 0,
+                              int request_delay = 0);
   logic [31:0] status;
   start(4'b0011, 3_000);
   publisher.min_length = 512;
   publisher.max_length = 512;
   write(REG_PACE_RATE, 60);
   farm.servers[0].skip_next = 1;
+  foreach (farm.servers[i]) farm.servers[i].round_trip += server_delay;
+  rply_tx.first_beat_delay = request_delay;
   prepublish(1_024);
   join_session(1'b1, '0, 1, 4'b0011);
+  wait_cycles(line_delay);
   feed(150, 1, 600);
   expect_complete(2_000_000);
   check(refmodel.losses == 0, "no LOSS");
@@ -1542,6 +1548,12 @@ task run();
     "r3_low_rate_switchover": test_r3_low_rate_switchover();
     "r4_double_loss_catchup": test_r4_double_loss_catchup();
     "r5_first_response_lost": test_lost_first_response(1'b1);
+    "r5_first_response_lost_lines_1": test_lost_first_response(1'b1, 1);
+    "r5_first_response_lost_lines_2": test_lost_first_response(1'b1, 2);
+    "r5_first_response_lost_server_1": test_lost_first_response(1'b1, 0, 1);
+    "r5_first_response_lost_server_2": test_lost_first_response(1'b1, 0, 2);
+    "r5_first_response_lost_request_1": test_lost_first_response(1'b1, 0, 0, 1);
+    "r5_first_response_lost_request_2": test_lost_first_response(1'b1, 0, 0, 2);
     "r6_session_change_skew": test_r6_session_change_skew();
     "r7_stall_during_gap": test_r7_stall_during_gap();
     "r8_late_fill_fcs": test_r8_late_fill_fcs();
