@@ -26,6 +26,7 @@ class gfh_replay_server;
   int          answer_limit;
   int          overrun_next;
   int          skip_next;
+  bit          lose_first;
   int          overshoot;
   int          checksum_next;
   int          fcs_next;
@@ -49,6 +50,7 @@ class gfh_replay_server;
     answer_limit = -1;
     overrun_next = 0;
     skip_next = 0;
+    lose_first = 1'b0;
     overshoot = 0;
     checksum_next = 0;
     fcs_next = 0;
@@ -77,6 +79,7 @@ class gfh_replay_farm;
   gfh_request_t            log        [      $];
   int                      errors;
   string                   error_text [      $];
+  bit                      first_lost [u64_t];
 
   function new(gfh_publisher publisher, u64_t seed);
     this.publisher = publisher;
@@ -169,6 +172,12 @@ class gfh_replay_farm;
       if (server.answer_limit > 0) server.answer_limit--;
       if (server.skip_next > 0) begin
         server.skip_next--;
+        continue;
+      end
+
+      // Lose the first datagram of an answer, once for each sequence on any server
+      if (server.lose_first && i == 0 && !first_lost.exists(replies[i].seq)) begin
+        first_lost[replies[i].seq] = 1'b1;
         continue;
       end
       if (rng.chance_per_mille(server.drop_per_mille)) continue;

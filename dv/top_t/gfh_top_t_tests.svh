@@ -1112,6 +1112,7 @@ task run();
     "leave_wait_live": test_leave_in(STATE_WAIT_LIVE);
     "leave_live": test_leave_in(STATE_LIVE);
     "reset_ready_first_cycle": test_reset_ready_first_cycle();
+    "random_first_answer_lost": test_random_first_answer_lost();
     default: check(1'b0, $sformatf("test %s exists", test_name));
   endcase
   end_test();

@@ -1,0 +1,46 @@
+// Replay tests of both builds
+
+// Count the answer datagrams that the servers left out
+function int answers_lost();
+  return farm.first_lost.size();
+endfunction
+
+// A catch-up of 64-byte messages in which every server loses the first datagram of each answer,
+// once for each sequence, while 8 requests of up to 512 messages may be in flight. The lines
+// carry the live feed with random gaps and skew. Every message must come out with no LOSS.
+task test_random_first_answer_lost();
+  int both_lost = 0;
+  start();
+  publisher.min_length = 64;
+  publisher.max_length = 64;
+  write(REG_PACE_RATE, rng.range(256, 512));
+  write(REG_PACE_BURST, 512);
+  write(REG_PACE_OUTSTANDING, 8);
+  foreach (farm.servers[i]) begin
+    farm.servers[i].lose_first = 1'b1;
+    farm.servers[i].jitter = rng.range(0, 200);
+  end
+  model_a.per_mille.loss = 10;
+  model_b.per_mille.loss = 10;
+  model_b.skew = rng.range(0, 400);
+  line_a.duty_percent = rng.range(60, 100);
+  line_b.duty_percent = rng.range(60, 100);
+  out.ready_percent = rng.range(70, 100);
+  prepublish(rng.range(2_000, 4_000));
+  join_session(1'b1, '0, 1, 4'b0011);
+
+  // Live feed, with a datagram now and then lost on both lines
+  for (int i = 0; i < 300; i++) begin
+    gfh_datagram dgram = publisher.datagram(rng.range(1, 12));
+    if (rng.chance_per_mille(10)) both_lost++;
+    else send_both(dgram, cycle);
+    wait_cycles(rng.range(40, 300));
+  end
+  model_a.per_mille = '{default: 0};
+  model_b.per_mille = '{default: 0};
+  $display("[%0d] live feed done, %0d datagrams lost on both lines, %0d first answers lost",
+           cycle, both_lost, answers_lost());
+  expect_complete(1_200_000);
+  check(answers_lost() > 0, $sformatf("first answers were lost (%0d)", answers_lost()));
+  check(refmodel.losses == 0, "no LOSS");
+endtask
