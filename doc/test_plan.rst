@@ -149,6 +149,8 @@ Directed tests
      - Servers 0 to 2 stay silent with ATTEMPTS at 1. The gap fails over through the servers in index order to server 3, which answers it and the next gap, with every counter as the counter model gives it. Build T has the same test with logins refused by servers 0 to 2.
    * - ``r5_first_response_lost_lines_1``, ``r5_first_response_lost_lines_2``, ``r5_first_response_lost_server_1``, ``r5_first_response_lost_server_2``, ``r5_first_response_lost_request_1``, ``r5_first_response_lost_request_2``
      - As ``r5_first_response_lost``, with the live lines started one or two cycles later after the JOIN, every server answering one or two cycles later, or the first beat of every request taken one or two cycles late, so that the requests and answers fall on other cycles. Every message is delivered with no LOSS and no failover.
+   * - ``full_table_spilled_copies``
+     - During a slow catch-up line A loses every fourth datagram of the live feed and line B carries all of them 4,000 cycles later, so the gap table fills to its 32 entries and merges gaps over sequences whose line A copies went to the spill ring. Line B's copies of those sequences then arrive. Every sequence is delivered once with no LOSS, and every counter follows the counter model.
 
 Corner cases of the requirements
 --------------------------------
