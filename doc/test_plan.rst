@@ -149,6 +149,8 @@ Directed tests
      - Servers 0 to 2 stay silent with ATTEMPTS at 1. The gap fails over through the servers in index order to server 3, which answers it and the next gap, with every counter as the counter model gives it. Build T has the same test with logins refused by servers 0 to 2.
    * - ``r5_first_response_lost_lines_1``, ``r5_first_response_lost_lines_2``, ``r5_first_response_lost_server_1``, ``r5_first_response_lost_server_2``, ``r5_first_response_lost_request_1``, ``r5_first_response_lost_request_2``
      - As ``r5_first_response_lost``, with the live lines started one or two cycles later after the JOIN, every server answering one or two cycles later, or the first beat of every request taken one or two cycles late, so that the requests and answers fall on other cycles. Every message is delivered with no LOSS and no failover.
+   * - ``refusal_in_flight``
+     - A late join of 512-byte messages, which take 8 hold cells each, with requests of 64 messages and the first answer datagram lost. Hold fills with the answers above N and refuses a replay fill inside the range of a request in flight (REPLAY_REFUSALS is not zero). No request asks again for that range before the request's REQUEST_TIMEOUT, and every message is delivered with no LOSS. Build T has the same test.
    * - ``full_table_spilled_copies``
      - During a slow catch-up line A loses every fourth datagram of the live feed and line B carries all of them 4,000 cycles later, so the gap table fills to its 32 entries and merges gaps over sequences whose line A copies went to the spill ring. Line B's copies of those sequences then arrive. Every sequence is delivered once with no LOSS, and every counter follows the counter model.
 
@@ -386,7 +388,7 @@ The testbench of build T (``dv/top_t``) shares the models, the reference model a
      - A server message whose length does not fit its type fails the connection, which is closed at once without Logout. Data between Login and Login accepted is skipped and the connection stays up.
    * - ``random``, ``random_reset``, ``random_all``
      - Random traffic over a session split at random bytes, with the faults of the build U random tests.
-   * - ``random_first_answer_lost``
+   * - ``random_first_answer_lost``, ``refusal_in_flight``
      - As in build U, with the answers over the replay session.
    * - ``end_repeat_same_line``, ``end_repeat_other_line``, ``leave_register_states``, ``leave_wait_live``, ``leave_live``, ``session_change_mid_drain``, ``session_late_first``, ``equal_stamp_framings``, ``reset_ready_first_cycle``
      - As in build U.

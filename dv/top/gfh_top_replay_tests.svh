@@ -44,3 +44,27 @@ task test_random_first_answer_lost();
   check(answers_lost() > 0, $sformatf("first answers were lost (%0d)", answers_lost()));
   check(refmodel.losses == 0, "no LOSS");
 endtask
+
+// Hold fills with answers above N while the answer at N is lost. Messages of 512 bytes take 8
+// hold cells each, and short requests of 64 messages leave touching parts of the backlog in
+// flight, so a replay fill is refused inside the range of a request in flight. That range must
+// not be asked for again before its request's REQUEST_TIMEOUT, which the harness checks at every
+// request, and every message must come out with no LOSS.
+task test_refusal_in_flight();
+  logic [31:0] refusals;
+  start(4'b0011, 3_000);
+  publisher.min_length = 512;
+  publisher.max_length = 512;
+  write(REG_PACE_RATE, 200);
+  write(REG_PACE_BURST, 64);
+  write(REG_PACE_OUTSTANDING, 8);
+  farm.servers[0].skip_next = 1;
+  prepublish(1_024);
+  join_session(1'b1, '0, 1, 4'b0011);
+  feed(150, 1, 600);
+  expect_complete(2_000_000);
+  counter_read(REG_RECOVERY_COUNTERS + 12'(4 * RC_REPLAY_REFUSALS), refusals);
+  $display("[%0d] %0d requests, REPLAY_REFUSALS %0d", cycle, farm.log.size(), refusals);
+  check(refusals != 0, $sformatf("hold refused replay fills (REPLAY_REFUSALS %0d)", refusals));
+  check(refmodel.losses == 0, "no LOSS");
+endtask

@@ -1555,6 +1555,7 @@ task run();
     "r5_first_response_lost_request_1": test_lost_first_response(1'b1, 0, 0, 1);
     "r5_first_response_lost_request_2": test_lost_first_response(1'b1, 0, 0, 2);
     "random_first_answer_lost": test_random_first_answer_lost();
+    "refusal_in_flight": test_refusal_in_flight();
     "full_table_spilled_copies": test_full_table_spilled_copies();
     "r6_session_change_skew": test_r6_session_change_skew();
     "r7_stall_during_gap": test_r7_stall_during_gap();

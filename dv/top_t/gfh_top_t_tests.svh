@@ -1113,6 +1113,7 @@ task run();
     "leave_live": test_leave_in(STATE_LIVE);
     "reset_ready_first_cycle": test_reset_ready_first_cycle();
     "random_first_answer_lost": test_random_first_answer_lost();
+    "refusal_in_flight": test_refusal_in_flight();
     default: check(1'b0, $sformatf("test %s exists", test_name));
   endcase
   end_test();
