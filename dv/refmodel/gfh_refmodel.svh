@@ -83,6 +83,11 @@ class gfh_refmodel;
   u64_t stored_out_cycle[$];
   u64_t stored_out_bytes[$];
 
+  // Ring use left by the sessions before a session change
+  u64_t carried_bytes;
+  u64_t carried_messages;
+  u64_t carried_blocks;
+
   // Output history for the status bounds: the cycle each record was taken and N after it
   u64_t history_cycle[$];
   u64_t history_next[$];
@@ -173,6 +178,7 @@ class gfh_refmodel;
     previous_loss = 1'b0;
     stored_out_cycle.delete();
     stored_out_bytes.delete();
+    clear_carried();
     history_cycle.delete();
     history_next.delete();
     in_cut_run = 1'b0;
@@ -201,6 +207,33 @@ class gfh_refmodel;
     leaving = 1'b0;
     adopted.delete();
     changing = 1'b0;
+    clear_carried();
+  endfunction
+
+  function void clear_carried();
+    carried_bytes = 0;
+    carried_messages = 0;
+    carried_blocks = 0;
+  endfunction
+
+  // Carry the live messages of the session that changes into the ring use of the next one,
+  // since the drain frees their room only as it delivers them. Its drop runs end with it.
+  function void carry_spilled();
+    gfh_frame last_frame = null;
+    u64_t count = 0;
+    if (copies.exists(session))
+      foreach (copies[session][seq]) begin
+        gfh_copy first;
+        if (spill_lost.exists(seq)) continue;
+        first = first_line_copy(session, seq);
+        if (first == null || first.last_cycle() <= live_since) continue;
+        carried_bytes += u64_t'(first.frame.dgram.messages[first.index].data.size()) + 4;
+        if (count % 64 == 0 || first.frame != last_frame) carried_blocks++;
+        last_frame = first.frame;
+        count++;
+      end
+    carried_messages += count;
+    spill_lost.delete();
   endfunction
 
   function void leave();
@@ -586,7 +619,7 @@ class gfh_refmodel;
       u64_t  seen_by = changing ? change_cycle : valid_cycle(record);
       string why;
       if (stored_before(session, seq, seen_by)) begin
-        if (!allow_spill_loss || changing) begin
+        if (!allow_spill_loss) begin
           fail($sformatf("%s: sequence %0d had arrived and was lost", record.describe(), seq));
           break;
         end
@@ -649,9 +682,9 @@ class gfh_refmodel;
     // Live messages accepted before this one
     arrival = first.last_cycle();
     size = u64_t'(first.frame.dgram.messages[first.index].data.size()) + 4;
-    written_bytes = 0;
-    written_messages = 0;
-    written_blocks = 0;
+    written_bytes = carried_bytes;
+    written_messages = carried_messages;
+    written_blocks = carried_blocks;
     foreach (copies[session][other]) begin
       gfh_copy earlier;
       if (other >= seq) break;
@@ -754,6 +787,7 @@ class gfh_refmodel;
     session_time = user.ingress_time;
     adopted_cycle[id] = valid_cycle(record);
     in_cut_run = 1'b0;
+    if (phase == PHASE_ACTIVE) carry_spilled();
     live_since = phase == PHASE_WAIT_SESSION ? join_cycle : change_cycle - 1;
     epoch = (epoch + 1) % 4;
     session = id;

@@ -45,3 +45,44 @@ task test_full_table_spilled_copies();
   check(refmodel.losses == 0, "no LOSS");
   check_random_counters(1'b0);
 endtask
+
+// The spill ring is full when the session changes, and the output is stalled so that the drain
+// of the old session frees no room before the new session's first live messages arrive. Those
+// are dropped, and the output must go on from the new session's SESSION record with a LOSS from
+// its first dropped sequence, then deliver the rest.
+task test_spill_full_session_change();
+  session_t second;
+  int change, first_loss;
+  start();
+  write(REG_DATA_RING_SIZE_LO, 32'h0000_4000);
+  write(REG_INDEX_RING_SIZE_LO, 32'h0000_1000);
+  write(REG_PACE_RATE, 1);
+  refmodel.allow_spill_loss = 1'b1;
+  prepublish(2_000);
+  join_session(1'b1, '0, 1, 4'b0011);
+  feed(300, 8, 100);
+  $display("[%0d] spill ring full, output stalled, session change", cycle);
+
+  // Stall the output across the change, and send the new session's first datagrams
+  out.hold_off = 1'b1;
+  second = gfh_publisher::session_name(seed * 100 + 92);
+  publisher.start_session(second);
+  feed(20, 8, 100);
+  out.hold_off = 1'b0;
+  write(REG_PACE_RATE, 100);
+  feed(100, 8, 100);
+  expect_complete(1_500_000);
+  check(refmodel.sessions == 2, "two SESSION records");
+
+  // The new session's records begin with a LOSS from its first dropped sequence
+  change = find_record(REC_SESSION);
+  if (change >= 0) change = find_record(REC_SESSION, change + 1);
+  first_loss = change >= 0 ? find_record(REC_LOSS, change + 1) : -1;
+  check(first_loss >= 0, "a LOSS in the new session");
+  if (first_loss >= 0) begin
+    $display("[%0d] new session LOSS %0d to %0d, record %0d after SESSION record %0d", cycle,
+             records[first_loss].user.seq, records[first_loss].word(), first_loss, change);
+  end
+  check(refmodel.spill_lost.size() != 0, $sformatf(
+        "the spill ring dropped messages of the new session (%0d)", refmodel.spill_lost.size()));
+endtask
