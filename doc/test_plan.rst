@@ -155,6 +155,8 @@ Directed tests
      - During a slow catch-up line A loses every fourth datagram of the live feed and line B carries all of them 4,000 cycles later, so the gap table fills to its 32 entries and merges gaps over sequences whose line A copies went to the spill ring. Line B's copies of those sequences then arrive. Every sequence is delivered once with no LOSS, and every counter follows the counter model.
    * - ``spill_full_session_change``
      - The spill ring is full and the output is held off when the session changes, so the new session's first live messages are dropped. The output goes on from the new SESSION record with a LOSS from the new session's first dropped sequence and delivers the rest.
+   * - ``late_first_message_stamp``
+     - In LIVE, line A sends a datagram of 150 messages of 1 to 3 bytes and right behind it a datagram whose first message therefore leaves the decoder many cycles after its line beat. Line B carries only the second datagram, with the beat completing the first 16 bytes of its first message from 3 cycles before to 4 cycles after line A's. The winner follows the stamps of the line beats, line A on equal stamps, by the exact winners of the reference model.
 
 Corner cases of the requirements
 --------------------------------

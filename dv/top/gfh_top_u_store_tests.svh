@@ -86,3 +86,64 @@ task test_spill_full_session_change();
   check(refmodel.spill_lost.size() != 0, $sformatf(
         "the spill ring dropped messages of the new session (%0d)", refmodel.spill_lost.size()));
 endtask
+
+// A datagram of many short messages on line A keeps the decoder busy, so the first message of
+// the datagram right behind it on line A leaves the decoder many cycles after its line beat.
+// Line B carries only that second datagram, with the beat that completes the first 16 bytes of
+// its first message a few cycles before or after line A's. The winner follows the stamps of the
+// line beats, line A on equal stamps, which the model checks with exact sources.
+task test_late_first_message_stamp();
+  int b_behind = 0, rounds = 0;
+  int differences[int];
+  start();
+  refmodel.strict_source = 1'b1;
+  full_duty();
+  go_live();
+  for (int delta = -3; delta <= 4; delta++)
+    for (int repeat_index = 0; repeat_index < 2; repeat_index++) begin
+      gfh_datagram short_run, behind;
+      gfh_frame short_a, behind_a, behind_b, frames[$];
+      int lengths[$];
+      u64_t predicted;
+      int difference;
+      wait_lines_idle();
+      wait_cycles(200);
+
+      // Line B carries the short messages well ahead, so line A's copies are duplicates
+      for (int m = 0; m < 150; m++) lengths.push_back(rng.range(1, 3));
+      short_run = publisher.datagram_of(lengths);
+      behind = publisher.datagram_of('{20 + repeat_index * 40, 16, 8});
+      line_b.schedule(model_b.frame(short_run, cycle));
+      wait_lines_idle();
+      wait_cycles(400);
+
+      // Line A sends both datagrams back to back
+      short_a = model_a.frame(short_run, cycle);
+      behind_a = model_a.frame(behind, cycle);
+      behind_b = model_b.frame(behind, cycle);
+      line_a.schedule(short_a);
+      line_a.schedule(behind_a);
+      while (short_a.beat_cycles.size() < 2) @(posedge clk);
+      predicted = short_a.beat_cycles[0] + u64_t'(short_a.beats())
+          + u64_t'(IDLE_CYCLES_BETWEEN_FRAMES) - 1;
+      behind_b.not_before = u64_t'(longint'(predicted) + longint'(delta)
+          + longint'(behind_a.stamp_beat(0)) - longint'(behind_b.stamp_beat(0)));
+      line_b.schedule(behind_b);
+      wait_lines_idle();
+      wait_cycles(300);
+      difference = int'(longint'(behind_b.message_stamp_cycle(0))
+          - longint'(behind_a.message_stamp_cycle(0)));
+      differences[difference] = differences.exists(difference) ? differences[difference] + 1 : 1;
+      rounds++;
+      if (difference >= 1 && difference <= 2) b_behind++;
+      $display("[%0d] round %0d: line B's first stamp %0d cycles after line A's line beat", cycle,
+               rounds, difference);
+    end
+  feed_heartbeat();
+  expect_complete(100_000);
+  foreach (differences[d]) $display("stamp difference %0d in %0d rounds", d, differences[d]);
+  check(b_behind >= 2, $sformatf(
+        "line B one or two cycles behind line A's line beat in %0d rounds", b_behind));
+  check(differences.exists(-1) && differences.exists(0), "line B one cycle ahead and level");
+  check(refmodel.losses == 0, "no LOSS");
+endtask

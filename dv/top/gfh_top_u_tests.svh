@@ -1558,6 +1558,7 @@ task run();
     "refusal_in_flight": test_refusal_in_flight();
     "full_table_spilled_copies": test_full_table_spilled_copies();
     "spill_full_session_change": test_spill_full_session_change();
+    "late_first_message_stamp": test_late_first_message_stamp();
     "r6_session_change_skew": test_r6_session_change_skew();
     "r7_stall_during_gap": test_r7_stall_during_gap();
     "r8_late_fill_fcs": test_r8_late_fill_fcs();
