@@ -29,6 +29,19 @@ function automatic void stop_run(string reason);
         farm.log[$].count,
         farm.log[$].cycle
     );
+  if (!rply_rx.idle())
+    $display(
+        "harness: %0d answer frames queued, %s",
+        rply_rx.frames.size() + (rply_rx.current != null),
+        rply_rx.current == null ? "none being sent" : $sformatf(
+            "%s sent up to beat %0d of %0d, the last at %0d, tready %0d",
+            rply_rx.current.describe(),
+            rply_rx.current.beat_cycles.size(),
+            rply_rx.current.beats(),
+            rply_rx.current.beat_cycles.size() != 0 ? rply_rx.current.beat_cycles[$] : 0,
+            rply_rx_tready
+        )
+    );
   farm.write_log($sformatf("%s/requests_%s_%0d.txt", pcap_dir, test_name, seed));
   $display("gfh_top_u: %0d passed, %0d failed", passed, failed);
   $fflush();
