@@ -38,8 +38,8 @@ task test_random_first_answer_lost();
   end
   model_a.per_mille = '{default: 0};
   model_b.per_mille = '{default: 0};
-  $display("[%0d] live feed done, %0d datagrams lost on both lines, %0d first answers lost",
-           cycle, both_lost, answers_lost());
+  $display("[%0d] live feed done, %0d datagrams lost on both lines, %0d first answers lost", cycle,
+           both_lost, answers_lost());
   expect_complete(1_200_000);
   check(answers_lost() > 0, $sformatf("first answers were lost (%0d)", answers_lost()));
   check(refmodel.losses == 0, "no LOSS");

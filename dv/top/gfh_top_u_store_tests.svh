@@ -118,7 +118,7 @@ task test_late_first_message_stamp();
       wait_cycles(400);
 
       // Line A sends both datagrams back to back
-      short_a = model_a.frame(short_run, cycle);
+      short_a  = model_a.frame(short_run, cycle);
       behind_a = model_a.frame(behind, cycle);
       behind_b = model_b.frame(behind, cycle);
       line_a.schedule(short_a);
@@ -131,8 +131,8 @@ task test_late_first_message_stamp();
       line_b.schedule(behind_b);
       wait_lines_idle();
       wait_cycles(300);
-      difference = int'(longint'(behind_b.message_stamp_cycle(0))
-          - longint'(behind_a.message_stamp_cycle(0)));
+      difference = int'(longint'(behind_b.message_stamp_cycle(0)) -
+                        longint'(behind_a.message_stamp_cycle(0)));
       differences[difference] = differences.exists(difference) ? differences[difference] + 1 : 1;
       rounds++;
       if (difference >= 1 && difference <= 2) b_behind++;
