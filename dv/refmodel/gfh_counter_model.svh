@@ -478,7 +478,7 @@ class gfh_counter_model;
     // Records and stores
     counts[RC_LOSSES] = u64_t'(model.losses - model.losses_base);
     counts[RC_LOST_MESSAGES] = model.lost_messages - model.lost_messages_base;
-    counts[RC_SPILL_DROPS] = u64_t'(model.spill_lost.size());
+    counts[RC_SPILL_DROPS] = u64_t'(model.spill_lost.size()) + model.spill_lost_before;
     counts[RC_RETRACTS] = u64_t'(model.retracts - model.retracts_base);
     counts[RC_DRAM_ERRORS] = u64_t'(dram_errors);
     counts[RC_SESSION_CHANGES] = u64_t'(model.session_changes);

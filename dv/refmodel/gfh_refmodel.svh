@@ -76,6 +76,7 @@ class gfh_refmodel;
   // Live messages reported lost for a full spill ring
   u64_t live_since;
   bit spill_lost[u64_t];
+  u64_t spill_lost_before;
   u64_t first_spill_loss;
   bit after_spill_loss;
   u64_t spill_resume_seq;
@@ -173,6 +174,7 @@ class gfh_refmodel;
     spill_index_entries = 0;
     live_since = 0;
     spill_lost.delete();
+    spill_lost_before = 0;
     first_spill_loss = 0;
     after_spill_loss = 1'b0;
     previous_loss = 1'b0;
@@ -217,7 +219,8 @@ class gfh_refmodel;
   endfunction
 
   // Carry the live messages of the session that changes into the ring use of the next one,
-  // since the drain frees their room only as it delivers them. Its drop runs end with it.
+  // since the drain frees their room only as it delivers them. Its drop runs end with it, and
+  // their count is kept for SPILL_DROPS.
   function void carry_spilled();
     gfh_frame last_frame = null;
     u64_t count = 0;
@@ -233,6 +236,7 @@ class gfh_refmodel;
         count++;
       end
     carried_messages += count;
+    spill_lost_before += u64_t'(spill_lost.size());
     spill_lost.delete();
   endfunction
 
