@@ -147,6 +147,16 @@ Directed tests
      - A server answers a gap with a frame that fails both its FCS and its UDP checksum. The frame is dropped whole and counted under FAIL_FCS alone, the same server is asked again for the range after the deadline, and nothing is lost.
    * - ``cover_server_3``
      - Servers 0 to 2 stay silent with ATTEMPTS at 1. The gap fails over through the servers in index order to server 3, which answers it and the next gap, with every counter as the counter model gives it. Build T has the same test with logins refused by servers 0 to 2.
+   * - ``r5_first_response_lost_lines_1``, ``r5_first_response_lost_lines_2``, ``r5_first_response_lost_server_1``, ``r5_first_response_lost_server_2``, ``r5_first_response_lost_request_1``, ``r5_first_response_lost_request_2``
+     - As ``r5_first_response_lost``, with the live lines started one or two cycles later after the JOIN, every server answering one or two cycles later, or the first beat of every request taken one or two cycles late, so that the requests and answers fall on other cycles. Every message is delivered with no LOSS and no failover.
+   * - ``refusal_in_flight``
+     - A late join of 512-byte messages, which take 8 hold cells each, with requests of 64 messages and the first answer datagram lost. Hold fills with the answers above N and refuses a replay fill inside the range of a request in flight (REPLAY_REFUSALS is not zero). No request asks again for that range before the request's REQUEST_TIMEOUT, and every message is delivered with no LOSS. Build T has the same test.
+   * - ``full_table_spilled_copies``
+     - During a slow catch-up line A loses every fourth datagram of the live feed and line B carries all of them 4,000 cycles later, so the gap table fills to its 32 entries and merges gaps over sequences whose line A copies went to the spill ring. Line B's copies of those sequences then arrive. Every sequence is delivered once with no LOSS, and every counter follows the counter model.
+   * - ``spill_full_session_change``
+     - The spill ring is full and the output is held off when the session changes, so the new session's first live messages are dropped. The output goes on from the new SESSION record with a LOSS from the new session's first dropped sequence and delivers the rest.
+   * - ``late_first_message_stamp``
+     - In LIVE, line A sends a datagram of 150 messages of 1 to 3 bytes and right behind it a datagram whose first message therefore leaves the decoder many cycles after its line beat. Line B carries only the second datagram, with the beat completing the first 16 bytes of its first message from 3 cycles before to 4 cycles after line A's. The winner follows the stamps of the line beats, line A on equal stamps, by the exact winners of the reference model.
 
 Corner cases of the requirements
 --------------------------------
@@ -258,7 +268,7 @@ The second review added six cases, each with its own test.
 Random tests
 ------------
 
-``random`` runs on seeds 1 to 4, ``random_reset`` on seeds 5 and 6 and ``random_all`` on seeds 7 to 9, each from random initial state. They join late with a random backlog and use every line fault above at a few per thousand, a random 802.1Q tag and random IPv4 options on each line, line B skew up to 800 cycles, random duty on each line, output back-pressure with stalls of up to 3,000 cycles, DRAM back-pressure and stalls, and servers that drop, repeat and shuffle datagrams and send some with a bad FCS or UDP checksum. ``random_reset`` also resets the block twice under traffic and joins again. ``random_all`` turns every fault on together: datagrams lost on both lines at once (15 per thousand), more loss, reordering and duplicates on each line, line B 400 to 1,100 cycles behind, heavier output back-pressure, three servers of which one dies after a few answers and one stays silent. It expects no LOSS, since one server stays reliable. ``random_live`` on seed 10 joins at the live head, reaches LIVE and then runs random faults there, datagrams lost on both lines among them, and checks that messages are cut through under the faults, that every lost datagram comes back from replay without a LOSS, and that the block returns to LIVE once the faults stop.
+``random`` runs on seeds 1 to 4, ``random_reset`` on seeds 5 and 6 and ``random_all`` on seeds 7 to 9, each from random initial state. They join late with a random backlog and use every line fault above at a few per thousand, a random 802.1Q tag and random IPv4 options on each line, line B skew up to 800 cycles, random duty on each line, output back-pressure with stalls of up to 3,000 cycles, DRAM back-pressure and stalls, and servers that drop, repeat and shuffle datagrams and send some with a bad FCS or UDP checksum. ``random_reset`` also resets the block twice under traffic and joins again. ``random_all`` turns every fault on together: datagrams lost on both lines at once (15 per thousand), more loss, reordering and duplicates on each line, line B 400 to 1,100 cycles behind, heavier output back-pressure, three servers of which one dies after a few answers and one stays silent. It expects no LOSS, since one server stays reliable. ``random_first_answer_lost`` on seed 1, in both builds, joins late with a backlog of 2,000 to 4,000 64-byte messages at PACE_OUTSTANDING 8 and PACE_BURST 512, while every server leaves out the first datagram of each answer (once for each sequence) and the lines lose a few datagrams. Every message is delivered with no LOSS. ``random_live`` on seed 10 joins at the live head, reaches LIVE and then runs random faults there, datagrams lost on both lines among them, and checks that messages are cut through under the faults, that every lost datagram comes back from replay without a LOSS, and that the block returns to LIVE once the faults stop.
 
 At the end of every random test of both builds, once the lines have gone quiet and two passes over the counters 1,000 cycles apart agree, every counter is compared with the counter model, which counts from the last reset. Run a test with ``+counter_trace=ADDRESS`` (in hexadecimal) to print each change of one counter with the frames that ended just before it. The receiver counters other than DUPLICATES, and LOSSES, LOST_MESSAGES, SPILL_DROPS, RETRACTS, REQUESTS, GAP_MERGES, GAP_SPLITS_REFUSED, DRAM_ERRORS and SESSION_CHANGES must match exactly. The counters below depend on timing that the model does not follow, so each is checked against bounds instead.
 
@@ -382,6 +392,8 @@ The testbench of build T (``dv/top_t``) shares the models, the reference model a
      - A server message whose length does not fit its type fails the connection, which is closed at once without Logout. Data between Login and Login accepted is skipped and the connection stays up.
    * - ``random``, ``random_reset``, ``random_all``
      - Random traffic over a session split at random bytes, with the faults of the build U random tests.
+   * - ``random_first_answer_lost``, ``refusal_in_flight``
+     - As in build U, with the answers over the replay session.
    * - ``end_repeat_same_line``, ``end_repeat_other_line``, ``leave_register_states``, ``leave_wait_live``, ``leave_live``, ``session_change_mid_drain``, ``session_late_first``, ``equal_stamp_framings``, ``reset_ready_first_cycle``
      - As in build U.
 
