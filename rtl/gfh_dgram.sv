@@ -94,11 +94,13 @@ module gfh_dgram
   logic          [               2:0] queue_room;
   logic          [$bits(entry_t)-1:0] head_bits;
   logic          [$bits(entry_t)-1:0] next_bits;
+  logic          [$bits(entry_t)-1:0] head_coming_bits;
   logic                               head_valid;
   logic                               next_valid;
   logic                               queue_empty;
   logic                               queue_single;
   entry_t                             head;
+  entry_t                             head_coming;
   // Only the start of the next message is read, to fetch its beats a cycle ahead
   /* verilator lint_off UNUSEDSIGNAL */
   entry_t                             next_entry;
@@ -144,8 +146,8 @@ module gfh_dgram
   logic                               emit_held;
   logic                               send_done;
   logic                               first_q;
-  dgram_addr_t                        next_start_q;
-  dgram_addr_t                        next_limit_q;
+  dgram_addr_t                        start_q;
+  dgram_addr_t                        limit_q;
   dgram_addr_t                        start;
   dgram_addr_t                        limit;
   dgram_addr_t                        end_address;
@@ -231,23 +233,25 @@ module gfh_dgram
       .BACK  (QueueBack),
       .PUSHES(Pushes)
   ) u_queue (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .push_valid_i(beat_valid_i),
-      .push_count_i(push_count),
-      .push_i      (push_entry),
-      .room_o      (queue_room),
-      .pop_i       (pop),
-      .head_valid_o(head_valid),
-      .head_o      (head_bits),
-      .next_valid_o(next_valid),
-      .next_o      (next_bits),
-      .empty_o     (queue_empty),
-      .single_o    (queue_single)
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .push_valid_i (beat_valid_i),
+      .push_count_i (push_count),
+      .push_i       (push_entry),
+      .room_o       (queue_room),
+      .pop_i        (pop),
+      .head_valid_o (head_valid),
+      .head_o       (head_bits),
+      .next_valid_o (next_valid),
+      .next_o       (next_bits),
+      .head_coming_o(head_coming_bits),
+      .empty_o      (queue_empty),
+      .single_o     (queue_single)
   );
 
-  assign head       = entry_t'(head_bits);
-  assign next_entry = entry_t'(next_bits);
+  assign head        = entry_t'(head_bits);
+  assign head_coming = entry_t'(head_coming_bits);
+  assign next_entry  = entry_t'(next_bits);
 
   // Find the end of the arriving beat
   always_comb begin
@@ -312,8 +316,8 @@ module gfh_dgram
   assign out_header = send_open ? open_header : current_header;
 
   // Decide whether the next beat of the head message can go
-  assign start = first_q ? head.start : next_start_q;
-  assign limit = first_q ? head.first_limit : next_limit_q;
+  assign start = start_q;
+  assign limit = limit_q;
   assign ended = record_ended_q[current];
   assign end_address = record_end_q[current];
 
@@ -395,16 +399,22 @@ module gfh_dgram
   end
 
   // Step through the head message
+  // The first step is loaded from the head of the next cycle, so the step start and limit come
+  // straight from flops and the late emit only selects what they load.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      first_q      <= 1'b1;
-      next_start_q <= '0;
-      next_limit_q <= '0;
-    end else if (emit) begin
-      first_q <= beat_last;
-      next_start_q <= start + DGRAM_ADDR_WIDTH'(MSG_KEEP_WIDTH);
-      next_limit_q <= (rest >= DGRAM_ADDR_WIDTH'(2 * MSG_KEEP_WIDTH)) ?
+      first_q <= 1'b1;
+      start_q <= '0;
+      limit_q <= '0;
+    end else if (emit && !beat_last) begin
+      first_q <= 1'b0;
+      start_q <= start + DGRAM_ADDR_WIDTH'(MSG_KEEP_WIDTH);
+      limit_q <= (rest >= DGRAM_ADDR_WIDTH'(2 * MSG_KEEP_WIDTH)) ?
           start + DGRAM_ADDR_WIDTH'(2 * MSG_KEEP_WIDTH) : head.limit;
+    end else if (emit || first_q) begin
+      first_q <= 1'b1;
+      start_q <= head_coming.start;
+      limit_q <= head_coming.first_limit;
     end
   end
 
@@ -665,6 +675,8 @@ module gfh_dgram
               msg_valid_o |-> frame_open_q && (msg_o.desc.frame == frame_open_id_q))
   `GFH_ASSERT(done_matches_frame, done_valid_o |-> done_o.frame == frame_open_id_q)
   `GFH_ASSERT(ready_by_lane, ready == ready_direct)
+  `GFH_ASSERT(first_step_from_head,
+              head_valid && first_q |-> start == head.start && limit == head.first_limit)
   `GFH_ASSERT(late_next_by_lane, late_next == late_next_direct)
   `GFH_ASSERT(open_header_alone, send_open |-> !live && !record_valid_q[record_write_q])
   `GFH_ASSERT(header_one_source, !(header_load_q && (send_open || header_bypass)))

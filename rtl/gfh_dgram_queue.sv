@@ -30,6 +30,9 @@ module gfh_dgram_queue
     output logic             next_valid_o,
     output logic [WIDTH-1:0] next_o,
 
+    // Head of the next cycle
+    output logic [WIDTH-1:0] head_coming_o,
+
     // Nothing queued, or exactly one message
     output logic empty_o,
     output logic single_o
@@ -73,6 +76,12 @@ module gfh_dgram_queue
   logic        [          WIDTH-1:0] refill_data;
 
   logic        [     TotalWidth-1:0] total_q;
+
+  // Oldest two entries, copied into flops of their own
+  logic        [          WIDTH-1:0] head_q;
+  logic        [          WIDTH-1:0] next_q;
+  logic        [          WIDTH-1:0] arriving          [    3];
+  logic        [          WIDTH-1:0] place             [    3];
 
   // Send pushes to the front while the back is empty and nothing is on its way from it
   // The choice uses registers only, because the push count settles late in the cycle.
@@ -180,10 +189,44 @@ module gfh_dgram_queue
     end
   end
 
+  // Load the head and next flops with the entries the front will hold first in the next cycle
+  // Both choices, with and without a pop, are formed from registers and the arriving entries, and
+  // the late pop only selects one. The front read pointer then reaches no output of the queue.
+  assign arriving[0] = refill_q ? refill_data : push_i[0];
+  assign arriving[1] = push_i[1];
+  assign arriving[2] = push_i[2];
+
+  always_comb begin
+    place[0] = (front_count_q != '0) ? head_q : arriving[0];
+    if (front_count_q > FrontCountWidth'(1)) begin
+      place[1] = next_q;
+    end else if (front_count_q == FrontCountWidth'(1)) begin
+      place[1] = arriving[0];
+    end else begin
+      place[1] = arriving[1];
+    end
+    if (front_count_q > FrontCountWidth'(2)) begin
+      place[2] = front_q[front_read_q+FrontWidth'(2)];
+    end else if (front_count_q == FrontCountWidth'(2)) begin
+      place[2] = arriving[0];
+    end else if (front_count_q == FrontCountWidth'(1)) begin
+      place[2] = arriving[1];
+    end else begin
+      place[2] = arriving[2];
+    end
+  end
+
+  assign head_coming_o = pop_i ? place[1] : place[0];
+
+  always_ff @(posedge clk_i) begin
+    head_q <= head_coming_o;
+    next_q <= pop_i ? place[2] : place[1];
+  end
+
   assign head_valid_o = front_count_q != '0;
-  assign head_o       = front_q[front_read_q];
+  assign head_o       = head_q;
   assign next_valid_o = front_count_q > FrontCountWidth'(1);
-  assign next_o       = front_q[front_read_q+1'b1];
+  assign next_o       = next_q;
   assign empty_o      = total_q == '0;
   assign single_o     = total_q == TotalWidth'(1);
 
@@ -194,10 +237,14 @@ module gfh_dgram_queue
   `GFH_ASSERT(back_bound, back_count_q <= BackCountWidth'(BACK))
   `GFH_ASSERT(front_exclusive, refill_q |-> !(push_valid_i && to_front))
   `GFH_ASSERT(total_matches, 32'(total_q) == 32'(front_count_q) + 32'(back_count_q) + 32'(refill_q))
+  `GFH_ASSERT(head_copied, head_valid_o |-> head_q == front_q[front_read_q])
+  `GFH_ASSERT(next_copied, next_valid_o |-> next_q == front_q[front_read_q+1'b1])
   `GFH_ASSERT(order_kept, front_count_q == '0 && !refill_q |-> back_count_q == '0 || refill)
 
-  if (BACK % PUSHES != 0 || (1 << BackWidth) != BACK || (1 << FrontWidth) != FRONT) begin : g_size_check
-    $error("gfh_dgram_queue: FRONT and BACK must be powers of two, BACK a multiple of PUSHES");
+  if (PUSHES < 3 || BACK % PUSHES != 0 || (1 << BackWidth) != BACK || (1 << FrontWidth) != FRONT) begin : g_size_check
+    $error(
+        "gfh_dgram_queue: FRONT and BACK must be powers of two, PUSHES 3 or more and dividing BACK"
+    );
   end
 
 endmodule
