@@ -183,10 +183,10 @@ The tests that fail on the design as it stands are listed in `dv/known_failures.
 - gfh_merge takes `hold_has_next_i` from the slot lookup of gfh_hold straight into its start choice and its test for a missing sequence, and the timing section of the specification does not list that path. The live message, the hold drain, the readies and the step and load of `next` are listed there with their split of the period. The gfh_arb and gfh_hold unit runs in the synthesis table predate those splits, which give `live_o` and `drain_o` 350 ps and `live_ready_i`, `frame_ready_i`, `drain_ready_i`, `step_i` and `load_i` 500 ps.
 - A spill-loss run is parked once `next` has passed every sequence sent to the spill ring, and restarts at the next message sent there, because the ring reports one run until it stores a message again. Inside a run, a gap of the lines that lies below the last sequence sent to the ring is still stepped over as part of the run, with no request, if a later message waits.
 - gfh_spill reports a run of drops once and starts the next report only after it has stored a message, also across a session change, a leave and a join. The merge keeps the runs of each session apart by the epoch that the report carries and drops those of a drained session at the rejoin. If the ring is still full when the first messages of a new session are spilled, their drops are part of the old report, so the merge has no run for them and waits at the first of them. A version of gfh_spill that started a report at the first drop of a new epoch failed its unit testbench in the discard phase (16 sequences left out without a report), so it was not kept. No top-level test reaches the case.
-- Timing at 600 MHz is not met, and the synthesis table gives the figure of each unit run. gfh_rcv meets it by 4 ps and gfh_merge by 60 ps. gfh_seq missed by 513 ps while its decision needed `next` of its own cycle. Its decision now reads `next` only as the compare stage registered it, and `next_i` of the cycle only holds the ports and cancels the cycle's writes at the flops, and its unit run now gives -769.0 ps from the kind of the last decision out on the mark range to the offer and -550.1 ps into the gap table entries, worse than the -512.9 ps of the design before it. gfh_arb misses by 422 ps after sizing, on the full-width compare of the order stamps between the lines that the first-copy order by datagram brought in, where the design before it missed by 117 ps. gfh_dgram misses by 75 ps inside its new message queue. gfh_merge meets it with the split of the period that the specification gives its paths to gfh_arb and gfh_hold. Registering the arbiter's queries cost a cycle of live latency, which is now 10 cycles worst against the target of 10. The arbiter's learned session stays combinational into gfh_rcv as a path kept between units, listed with its split of the period in the timing section of the specification, and its adoption valid, replay fill report and replay drop event still leave logic. A fresh whole-block `make synth` was stopped at the 7,000-second limit it was given, in technology mapping, on a host under a load average of 10 to 35, so the whole-block figures in the synthesis table are still those of the last finished run, which predates these changes.
+- Timing at 600 MHz is not met, and the synthesis table gives the figure of each unit run. gfh_rcv meets it by 4 ps and gfh_merge by 60 ps. gfh_seq missed by 513 ps while its decision needed `next` of its own cycle. Its decision now reads `next` only as the compare stage registered it, and `next_i` of the cycle only holds the ports and cancels the cycle's writes at the flops, and its unit run now gives -769.0 ps from the kind of the last decision out on the mark range to the offer and -550.1 ps into the gap table entries, worse than the -512.9 ps of the design before it. gfh_arb misses by 422 ps after sizing, on the full-width compare of the order stamps between the lines that the first-copy order by datagram brought in, where the design before it missed by 117 ps. gfh_merge meets it with the split of the period that the specification gives its paths to gfh_arb and gfh_hold. Registering the arbiter's queries cost a cycle of live latency, which is now 10 cycles worst against the target of 10. The arbiter's learned session stays combinational into gfh_rcv as a path kept between units, listed with its split of the period in the timing section of the specification, and its adoption valid, replay fill report and replay drop event still leave logic. A fresh whole-block `make synth` was stopped at the 7,000-second limit it was given, in technology mapping, on a host under a load average of 10 to 35, so the whole-block figures in the synthesis table are still those of the last finished run, which predates these changes.
 - `gfh_merge.sv` (about 1,030 lines, 370 of them logic statements and the rest ports, declarations and instance connections), `gfh_rcv.sv` (685 lines, about 300 of them instance connections) and `gfh_arb_line.sv` (669 lines, 100 of them ports) stay past the house size although each has been split into units of one job.
 - `.ci/run` took 1,918 s in its last clean run on a quiet host, over its half-hour aim. A clean-clone run of the merged tree, on a host shared with other jobs at a load of 6 to 25, took 4,546 s, and says nothing about that aim. The mutants finish last, about 22 minutes after they start, and they wait about 10 minutes for the store testbench to build so that they can share its compiled objects.
-- Layout (`make pnr`) has passed on two units only, gfh_out and gfh_rx. gfh_csr missed twice, and gfh_rply_release and gfh_spill ran past their time limit once each on a loaded host (see Layout). The units that miss 600 MHz in synthesis (gfh_seq, gfh_arb, gfh_dgram) and gfh_merge and gfh_rcv have not been laid out. `make gate_top` is built and checked on unit netlists, but no whole-block netlist of the current RTL exists yet, so the gate-level top-level test has not run.
+- Layout (`make pnr`) has passed on two units only, gfh_out and gfh_rx. gfh_csr missed twice, and gfh_rply_release and gfh_spill ran past their time limit once each on a loaded host (see Layout). The units that miss 600 MHz in synthesis (gfh_seq, gfh_arb) and gfh_dgram, gfh_merge and gfh_rcv have not been laid out. `make gate_top` is built and checked on unit netlists, but no whole-block netlist of the current RTL exists yet, so the gate-level top-level test has not run.
 
 ## Running the checks
 
