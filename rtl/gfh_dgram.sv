@@ -100,10 +100,11 @@ module gfh_dgram
   logic                               queue_empty;
   logic                               queue_single;
   entry_t                             head;
-  entry_t                             head_coming;
-  // Only the start of the next message is read, to fetch its beats a cycle ahead
+  // Only the start of the next message is read, to fetch its beats a cycle ahead, and only the
+  // first step of the head of the next cycle
   /* verilator lint_off UNUSEDSIGNAL */
   entry_t                             next_entry;
+  entry_t                             head_coming;
   /* verilator lint_on UNUSEDSIGNAL */
   logic                               head_here;
 
