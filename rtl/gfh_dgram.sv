@@ -65,7 +65,8 @@ module gfh_dgram
   logic          [               3:0] in_end_lane;
   dgram_addr_t                        avail;
   dgram_addr_t                        avail_q;
-  beat_number_t                       fetch;
+  beat_number_t                       fetch              [      3];
+  logic          [               2:0] fetch_pick;
   logic          [    LINE_WIDTH-1:0] window_word        [      3];
   logic                               window_ready;
   logic                               buffer_overrun;
@@ -101,7 +102,7 @@ module gfh_dgram
   logic                               queue_single;
   entry_t                             head;
   // Only the start of the next message is read, to fetch its beats a cycle ahead, and only the
-  // first step of the head of the next cycle
+  // start of the head of the next cycle
   /* verilator lint_off UNUSEDSIGNAL */
   entry_t                             next_entry;
   entry_t                             head_coming;
@@ -142,6 +143,7 @@ module gfh_dgram
   logic                               send_open;
   dgram_header_t                      open_header;
   dgram_header_t                      out_header;
+  logic                               open_slot;
   logic                               try_beat;
   logic                               ready_held;
   logic                               emit_held;
@@ -288,6 +290,7 @@ module gfh_dgram
       .beat_data_i (beat_i.data),
       .write_beat_i(write_beat_q),
       .fetch_beat_i(fetch),
+      .fetch_pick_i(fetch_pick),
       .read_beat_i (start[DGRAM_ADDR_WIDTH-1:3]),
       .window_o    (window_word),
       .ready_o     (window_ready),
@@ -314,11 +317,15 @@ module gfh_dgram
     open_header.frame = frame_q;
   end
 
-  assign out_header = send_open ? open_header : current_header;
+  // Pick the header to send from registers only, since the open from the parser comes late
+  // A header opened while nothing is live is sent at once, and one sent from its record always
+  // belongs to the live datagram.
+  assign open_slot = (record_write_q == record_read_q) && !live;
+  assign out_header = open_slot ? open_header : current_header;
 
   // Decide whether the next beat of the head message can go
   assign start = start_q;
-  assign limit = limit_q;
+  assign limit = first_q ? head.first_limit : limit_q;
   assign ended = record_ended_q[current];
   assign end_address = record_end_q[current];
 
@@ -356,15 +363,11 @@ module gfh_dgram
   assign ready_held = ended || !later(limit, avail_q);
   assign emit_held = try_beat && ready_held && window_ready;
 
-  always_comb begin
-    if (emit_held && beat_last) begin
-      fetch = next_valid ? next_entry.start[DGRAM_ADDR_WIDTH-1:3] : start[DGRAM_ADDR_WIDTH-1:3];
-    end else if (emit_held) begin
-      fetch = start[DGRAM_ADDR_WIDTH-1:3] + beat_number_t'(MSG_KEEP_WIDTH / 8);
-    end else begin
-      fetch = start[DGRAM_ADDR_WIDTH-1:3];
-    end
-  end
+  assign fetch[0] = start[DGRAM_ADDR_WIDTH-1:3];
+  assign fetch[1] = start[DGRAM_ADDR_WIDTH-1:3] + beat_number_t'(MSG_KEEP_WIDTH / 8);
+  assign fetch[2] = next_valid ? next_entry.start[DGRAM_ADDR_WIDTH-1:3] :
+      start[DGRAM_ADDR_WIDTH-1:3];
+  assign fetch_pick = {emit_held && beat_last, emit_held && !beat_last, !emit_held};
 
   // Fail everything queued once the line is about to write over a waiting beat
   // The flag holds until the queue is empty, and no message is queued meanwhile.
@@ -400,8 +403,9 @@ module gfh_dgram
   end
 
   // Step through the head message
-  // The first step is loaded from the head of the next cycle, so the step start and limit come
-  // straight from flops and the late emit only selects what they load.
+  // The start of a first step is loaded from the head of the next cycle, so the start comes
+  // straight from flops and the late emit only selects what it loads. The limit of a first step
+  // is taken from the head, which keeps the late message entries of the parser off its flops.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       first_q <= 1'b1;
@@ -415,7 +419,6 @@ module gfh_dgram
     end else if (emit || first_q) begin
       first_q <= 1'b1;
       start_q <= head_coming.start;
-      limit_q <= head_coming.first_limit;
     end
   end
 
@@ -585,9 +588,7 @@ module gfh_dgram
             stored: 1'b0
         };
       end
-      if (send_header || send_open) begin
-        header_o <= out_header;
-      end
+      header_o <= out_header;
       if (send_done) begin
         done_o.frame <= current_header.frame;
         done_o.fcs_error <= record_fcs_q[current];
@@ -680,6 +681,7 @@ module gfh_dgram
               head_valid && first_q |-> start == head.start && limit == head.first_limit)
   `GFH_ASSERT(late_next_by_lane, late_next == late_next_direct)
   `GFH_ASSERT(open_header_alone, send_open |-> !live && !record_valid_q[record_write_q])
+  `GFH_ASSERT(header_from_slot, (send_header || send_open) |-> (open_slot == send_open))
   `GFH_ASSERT(header_one_source, !(header_load_q && (send_open || header_bypass)))
   `GFH_ASSERT(header_fetch_written, header_fetch |-> !(open_valid && record_write_q == next_record))
   `GFH_ASSERT(result_expected, done_valid_i |-> swallow_q || await_q)

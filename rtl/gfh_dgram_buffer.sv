@@ -5,7 +5,8 @@ module gfh_dgram_buffer
 #(
     parameter int unsigned BEATS        = 512,
     parameter int unsigned RECENT       = 16,
-    parameter int unsigned NUMBER_WIDTH = DGRAM_ADDR_WIDTH - 3
+    parameter int unsigned NUMBER_WIDTH = DGRAM_ADDR_WIDTH - 3,
+    parameter int unsigned FETCHES      = 3
 ) (
     input logic clk_i,
     // Assertions sample rst_ni in disable iff
@@ -18,8 +19,9 @@ module gfh_dgram_buffer
     input logic [  LINE_WIDTH-1:0] beat_data_i,
     input logic [NUMBER_WIDTH-1:0] write_beat_i,
 
-    // First of the three beats the next cycle will read
-    input logic [NUMBER_WIDTH-1:0] fetch_beat_i,
+    // Candidates for the first of the three beats the next cycle will read, and the one picked
+    input logic [NUMBER_WIDTH-1:0] fetch_beat_i[FETCHES],
+    input logic [     FETCHES-1:0] fetch_pick_i,
 
     // Three beats from the first one of this cycle
     input  logic [NUMBER_WIDTH-1:0] read_beat_i,
@@ -37,12 +39,14 @@ module gfh_dgram_buffer
 
   typedef logic [NUMBER_WIDTH-1:0] number_t;
 
-  logic    [   LINE_WIDTH-1:0] recent_q        [RECENT];
-  logic    [BankAddrWidth-1:0] bank_address    [ Banks];
-  logic    [   LINE_WIDTH-1:0] bank_data       [ Banks];
+  logic    [   LINE_WIDTH-1:0] recent_q        [ RECENT];
+  logic    [BankAddrWidth-1:0] bank_address    [  Banks];
+  logic    [BankAddrWidth-1:0] fetch_address   [FETCHES] [Banks];
+  number_t                     fetch;
+  logic    [   LINE_WIDTH-1:0] bank_data       [  Banks];
   number_t                     fetched_q;
   logic                        fetched_valid_q;
-  number_t                     distance        [     3];
+  number_t                     distance        [      3];
   logic    [              2:0] old;
 
   // Keep the last beats in flops for messages that leave at once
@@ -54,11 +58,29 @@ module gfh_dgram_buffer
 
   // Write every beat to the bank of its number
   // Any three consecutive beats lie in three banks, so one read of each bank gives the window.
+  // The bank addresses of every candidate are formed first, because the pick comes late.
   always_comb begin
+    for (int f = 0; f < FETCHES; f++) begin
+      for (int b = 0; b < Banks; b++) begin
+        logic [BankAddrWidth-1:0] row;
+        row = fetch_beat_i[f][BankAddrWidth+1:2];
+        fetch_address[f][b] = (2'(b) < fetch_beat_i[f][1:0]) ? row + 1'b1 : row;
+      end
+    end
+  end
+
+  always_comb begin
+    fetch = '0;
     for (int b = 0; b < Banks; b++) begin
-      logic [BankAddrWidth-1:0] row;
-      row = fetch_beat_i[BankAddrWidth+1:2];
-      bank_address[b] = (2'(b) < fetch_beat_i[1:0]) ? row + 1'b1 : row;
+      bank_address[b] = '0;
+    end
+    for (int f = 0; f < FETCHES; f++) begin
+      if (fetch_pick_i[f]) begin
+        fetch = fetch | fetch_beat_i[f];
+        for (int b = 0; b < Banks; b++) begin
+          bank_address[b] = bank_address[b] | fetch_address[f][b];
+        end
+      end
     end
   end
 
@@ -82,7 +104,7 @@ module gfh_dgram_buffer
       fetched_q       <= '0;
       fetched_valid_q <= 1'b0;
     end else begin
-      fetched_q       <= fetch_beat_i;
+      fetched_q       <= fetch;
       fetched_valid_q <= 1'b1;
     end
   end
@@ -103,6 +125,8 @@ module gfh_dgram_buffer
       end
     end
   end
+
+  `GFH_ASSERT(one_fetch, $onehot(fetch_pick_i))
 
   // Wait a cycle for the banks when the fetch went elsewhere
   assign ready_o   = !old[0] || (fetched_valid_q && (fetched_q == read_beat_i));

@@ -101,6 +101,7 @@ module gfh_dgram_parse
   dgram_addr_t                    start_at             [             Lanes];
   dgram_addr_t                    limit_at             [             Lanes];
   dgram_addr_t                    first_limit_at       [             Lanes];
+  logic        [             4:0] first_span_at        [             Lanes];
   dgram_addr_t                    room_at              [             Lanes];
   lanes_t                         over_at;
   msg_len_t                       cut_at               [             Lanes];
@@ -226,8 +227,24 @@ module gfh_dgram_parse
     assign over_at[q] = DGRAM_ADDR_WIDTH'(clamped_at[q]) > room_at[q];
     assign cut_at[q] = over_at[q] ? msg_len_t'(room_at[q]) : clamped_at[q];
     assign limit_at[q] = over_at[q] ? end_q : start_at[q] + DGRAM_ADDR_WIDTH'(clamped_at[q]);
-    assign first_limit_at[q] = (cut_at[q] >= msg_len_t'(16)) ?
-        start_at[q] + DGRAM_ADDR_WIDTH'(16) : limit_at[q];
+
+    // Form the first limit from the shortest of the length, the room and 16 bytes
+    // The room compare with 16 uses registers only, and below 16 bytes only the low four bits of
+    // the length and room are compared, which keeps the full-width length compares off the path.
+    always_comb begin
+      logic length_short;
+      logic room_short;
+      length_short = length_at[q] < 16'(16);
+      room_short   = room_at[q] < DGRAM_ADDR_WIDTH'(16);
+      if (room_short && (!length_short || (room_at[q][3:0] < length_at[q][3:0]))) begin
+        first_span_at[q] = {1'b0, room_at[q][3:0]};
+      end else if (length_short) begin
+        first_span_at[q] = {1'b0, length_at[q][3:0]};
+      end else begin
+        first_span_at[q] = 5'd16;
+      end
+    end
+    assign first_limit_at[q] = start_at[q] + DGRAM_ADDR_WIDTH'(first_span_at[q]);
 
     // Check that the first 16 bytes end inside the beat
     // The message is cut to the shorter of its length and the room, and it ends in lane q plus

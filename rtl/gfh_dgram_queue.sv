@@ -77,6 +77,23 @@ module gfh_dgram_queue
 
   logic        [     TotalWidth-1:0] total_q;
 
+  // Pushes of the last cycle, added to the pointers and counts a cycle late
+  logic        [     ROOM_WIDTH-1:0] pushed;
+  logic        [     ROOM_WIDTH-1:0] front_pending_q;
+  logic        [     ROOM_WIDTH-1:0] back_pending_q;
+  logic        [     ROOM_WIDTH-1:0] total_pending_q;
+  logic        [     FrontWidth-1:0] front_write;
+  logic        [FrontCountWidth-1:0] front_count;
+  back_index_t                       back_write;
+  logic        [ BackCountWidth-1:0] back_count;
+  logic        [     TotalWidth-1:0] total;
+  logic        [FrontCountWidth-1:0] front_count_d;
+  logic        [     TotalWidth-1:0] total_d;
+
+  // Entries written into the front
+  logic                              front_fill        [FRONT];
+  logic        [          WIDTH-1:0] front_data        [FRONT];
+
   // Oldest two entries, copied into flops of their own
   logic        [          WIDTH-1:0] head_q;
   logic        [          WIDTH-1:0] next_q;
@@ -85,9 +102,9 @@ module gfh_dgram_queue
 
   // Send pushes to the front while the back is empty and nothing is on its way from it
   // The choice uses registers only, because the push count settles late in the cycle.
-  assign front_free = FrontCountWidth'(FRONT) - front_count_q;
-  assign back_free  = BackCountWidth'(BACK) - back_count_q;
-  assign to_front   = (back_count_q == '0) && !refill_q && (front_free >= FrontCountWidth'(PUSHES));
+  assign front_free = FrontCountWidth'(FRONT) - front_count;
+  assign back_free  = BackCountWidth'(BACK) - back_count;
+  assign to_front   = (back_count == '0) && !refill_q && (front_free >= FrontCountWidth'(PUSHES));
 
   always_comb begin
     if (to_front) begin
@@ -100,8 +117,8 @@ module gfh_dgram_queue
   end
 
   // Move one entry a cycle from the back while the front has room for it
-  assign refill = (back_count_q != '0) &&
-      ((front_count_q + FrontCountWidth'(refill_q)) < FrontCountWidth'(FRONT));
+  assign refill = (back_count != '0) &&
+      ((front_count + FrontCountWidth'(refill_q)) < FrontCountWidth'(FRONT));
   assign bank_read_address = back_read_q[BackWidth-1:BankIndexWidth];
 
   // Write every push slot, so the late push count only moves the pointers
@@ -109,10 +126,10 @@ module gfh_dgram_queue
     for (int b = 0; b < Banks; b++) begin
       logic [BankIndexWidth-1:0] k;
       logic [ BankAddrWidth-1:0] row;
-      k = BankIndexWidth'(b) - back_write_q[BankIndexWidth-1:0];
-      row = back_write_q[BackWidth-1:BankIndexWidth];
+      k = BankIndexWidth'(b) - back_write[BankIndexWidth-1:0];
+      row = back_write[BackWidth-1:BankIndexWidth];
       bank_write[b] = push_valid_i && !to_front && (BackCountWidth'(k) < back_free);
-      bank_write_address[b] = (BankIndexWidth'(b) < back_write_q[BankIndexWidth-1:0]) ? row + 1'b1 : row;
+      bank_write_address[b] = (BankIndexWidth'(b) < back_write[BankIndexWidth-1:0]) ? row + 1'b1 : row;
       bank_write_data[b] = push_i[k];
     end
   end
@@ -134,57 +151,80 @@ module gfh_dgram_queue
 
   assign refill_data = bank_read_data[refill_bank_q];
 
+  // Count the pushes of each cycle in the next one
+  // The push count settles late in the cycle, so it is only registered, and every pointer and
+  // count is formed from flops. The entries themselves are written at once.
+  assign pushed = push_valid_i ? push_count_i : '0;
+  assign front_write = front_write_q + FrontWidth'(front_pending_q);
+  assign front_count = front_count_q + FrontCountWidth'(front_pending_q);
+  assign back_write = back_write_q + back_index_t'(back_pending_q);
+  assign back_count = back_count_q + BackCountWidth'(back_pending_q);
+  assign total = total_q + TotalWidth'(total_pending_q);
+
+  // Let the late pop only select
+  assign front_count_d = pop_i ? front_count + FrontCountWidth'(refill_q) - 1'b1 :
+      front_count + FrontCountWidth'(refill_q);
+  assign total_d = pop_i ? total - 1'b1 : total;
+
   // Track the pointers and counts
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      front_read_q  <= '0;
-      front_write_q <= '0;
-      front_count_q <= '0;
-      back_read_q   <= '0;
-      back_write_q  <= '0;
-      back_count_q  <= '0;
-      refill_q      <= 1'b0;
-      refill_bank_q <= '0;
-      total_q       <= '0;
+      front_read_q    <= '0;
+      front_write_q   <= '0;
+      front_count_q   <= '0;
+      back_read_q     <= '0;
+      back_write_q    <= '0;
+      back_count_q    <= '0;
+      front_pending_q <= '0;
+      back_pending_q  <= '0;
+      total_pending_q <= '0;
+      refill_q        <= 1'b0;
+      refill_bank_q   <= '0;
+      total_q         <= '0;
     end else begin
-      logic [FrontCountWidth-1:0] front_in;
-      logic [ BackCountWidth-1:0] back_in;
-      front_in = '0;
-      back_in  = '0;
-      if (push_valid_i && to_front) begin
-        front_in = FrontCountWidth'(push_count_i);
-      end else if (push_valid_i) begin
-        back_in = BackCountWidth'(push_count_i);
-      end
-      if (refill_q) begin
-        front_in = FrontCountWidth'(1);
-      end
-
-      front_write_q <= front_write_q + FrontWidth'(front_in);
-      front_count_q <= front_count_q + front_in - FrontCountWidth'(pop_i);
+      front_write_q   <= front_write + FrontWidth'(refill_q);
+      front_count_q   <= front_count_d;
+      front_pending_q <= to_front ? pushed : '0;
       if (pop_i) begin
         front_read_q <= front_read_q + 1'b1;
       end
 
-      back_write_q <= back_write_q + back_index_t'(back_in);
-      back_count_q <= back_count_q + back_in - BackCountWidth'(refill);
+      back_write_q    <= back_write;
+      back_count_q    <= back_count - BackCountWidth'(refill);
+      back_pending_q  <= to_front ? '0 : pushed;
+      total_pending_q <= pushed;
       if (refill) begin
         back_read_q   <= back_read_q + 1'b1;
         refill_bank_q <= back_read_q[BankIndexWidth-1:0];
       end
       refill_q <= refill;
 
-      total_q  <= total_q + TotalWidth'(push_valid_i ? push_count_i : '0) - TotalWidth'(pop_i);
+      total_q  <= total_d;
     end
   end
 
   // Fill the front from the pushes or from the back
-  always_ff @(posedge clk_i) begin
-    if (refill_q) begin
-      front_q[front_write_q] <= refill_data;
-    end else if (push_valid_i && to_front) begin
+  // Each entry picks its slot by its offset from the write pointer, which comes from flops, so
+  // the late entries of the parser pass one AND-OR stage only.
+  always_comb begin
+    for (int j = 0; j < FRONT; j++) begin
+      logic [FrontWidth-1:0] offset;
+      offset = FrontWidth'(j) - front_write;
+      front_fill[j] = (refill_q && (offset == '0)) ||
+          (push_valid_i && to_front && (32'(offset) < PUSHES));
+      front_data[j] = '0;
       for (int k = 0; k < PUSHES; k++) begin
-        front_q[front_write_q+FrontWidth'(k)] <= push_i[k];
+        if (offset == FrontWidth'(k)) begin
+          front_data[j] = front_data[j] | ((k == 0) ? arriving[0] : push_i[k]);
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int j = 0; j < FRONT; j++) begin
+      if (front_fill[j]) begin
+        front_q[j] <= front_data[j];
       end
     end
   end
@@ -197,19 +237,19 @@ module gfh_dgram_queue
   assign arriving[2] = push_i[2];
 
   always_comb begin
-    place[0] = (front_count_q != '0) ? head_q : arriving[0];
-    if (front_count_q > FrontCountWidth'(1)) begin
+    place[0] = (front_count != '0) ? head_q : arriving[0];
+    if (front_count > FrontCountWidth'(1)) begin
       place[1] = next_q;
-    end else if (front_count_q == FrontCountWidth'(1)) begin
+    end else if (front_count == FrontCountWidth'(1)) begin
       place[1] = arriving[0];
     end else begin
       place[1] = arriving[1];
     end
-    if (front_count_q > FrontCountWidth'(2)) begin
+    if (front_count > FrontCountWidth'(2)) begin
       place[2] = front_q[front_read_q+FrontWidth'(2)];
-    end else if (front_count_q == FrontCountWidth'(2)) begin
+    end else if (front_count == FrontCountWidth'(2)) begin
       place[2] = arriving[0];
-    end else if (front_count_q == FrontCountWidth'(1)) begin
+    end else if (front_count == FrontCountWidth'(1)) begin
       place[2] = arriving[1];
     end else begin
       place[2] = arriving[2];
@@ -223,23 +263,23 @@ module gfh_dgram_queue
     next_q <= pop_i ? place[2] : place[1];
   end
 
-  assign head_valid_o = front_count_q != '0;
+  assign head_valid_o = front_count != '0;
   assign head_o       = head_q;
-  assign next_valid_o = front_count_q > FrontCountWidth'(1);
+  assign next_valid_o = front_count > FrontCountWidth'(1);
   assign next_o       = next_q;
-  assign empty_o      = total_q == '0;
-  assign single_o     = total_q == TotalWidth'(1);
+  assign empty_o      = total == '0;
+  assign single_o     = total == TotalWidth'(1);
 
   // Checks
   `GFH_ASSERT(pop_when_queued, pop_i |-> head_valid_o)
   `GFH_ASSERT(push_fits, push_valid_i |-> push_count_i <= room_o)
-  `GFH_ASSERT(front_bound, front_count_q <= FrontCountWidth'(FRONT))
-  `GFH_ASSERT(back_bound, back_count_q <= BackCountWidth'(BACK))
+  `GFH_ASSERT(front_bound, front_count <= FrontCountWidth'(FRONT))
+  `GFH_ASSERT(back_bound, back_count <= BackCountWidth'(BACK))
   `GFH_ASSERT(front_exclusive, refill_q |-> !(push_valid_i && to_front))
-  `GFH_ASSERT(total_matches, 32'(total_q) == 32'(front_count_q) + 32'(back_count_q) + 32'(refill_q))
+  `GFH_ASSERT(total_matches, 32'(total) == 32'(front_count) + 32'(back_count) + 32'(refill_q))
   `GFH_ASSERT(head_copied, head_valid_o |-> head_q == front_q[front_read_q])
   `GFH_ASSERT(next_copied, next_valid_o |-> next_q == front_q[front_read_q+1'b1])
-  `GFH_ASSERT(order_kept, front_count_q == '0 && !refill_q |-> back_count_q == '0 || refill)
+  `GFH_ASSERT(order_kept, front_count == '0 && !refill_q |-> back_count == '0 || refill)
 
   if (PUSHES < 3 || BACK % PUSHES != 0 || (1 << BackWidth) != BACK || (1 << FrontWidth) != FRONT) begin : g_size_check
     $error(
