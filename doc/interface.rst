@@ -998,7 +998,7 @@ A loss on both lines later in the day uses the same machinery. The block leaves 
 Arbitration
 ~~~~~~~~~~~
 
-Each line's messages receive an arrival stamp, which is the cycle their first 16 bytes (or the whole message, if shorter) are complete. Both lines have the same pipeline, so the stamp is a fixed delay after the line beat that completes those bytes. Copies are classified in stamp order, and line A goes first on equal stamps, then line B, then replay. A message is classified against the head and the gap table:
+Each line's messages receive an arrival stamp, which is the cycle their first 16 bytes (or the whole message, if shorter) are complete. Both lines have the same pipeline, so the stamp is a fixed delay after the line beat that completes those bytes. A message that waits in its decoder behind earlier messages is stamped as if it had left with that line beat. The decoder counts its wait up to 15 cycles, and a longer wait makes the stamp later by the cycles beyond 15. Copies are classified in stamp order, and line A goes first on equal stamps, then line B, then replay. A message is classified against the head and the gap table:
 
 * NEW, when its sequence is the head. It is claimed and the head moves past it.
 * AHEAD, when its sequence is above the head. It is claimed, the head moves past it, and the range from the old head to one below it is listed as a gap at once, with the message's stamp as its first sighting.

@@ -3,7 +3,8 @@
 module gfh_dgram
   import gfh_pkg::*;
 #(
-    parameter source_e SOURCE = SRC_LINE_A
+    parameter source_e     SOURCE     = SRC_LINE_A,
+    parameter int unsigned WAIT_WIDTH = 4
 ) (
     input logic clk_i,
     // Assertions sample rst_ni in disable iff
@@ -26,6 +27,9 @@ module gfh_dgram
     output logic msg_late_o,
     output logic late_next_o,
 
+    // Cycles a first beat left after the line beat that completed its first 16 bytes, saturating
+    output logic [WAIT_WIDTH-1:0] msg_wait_o,
+
     // Datagram header and result
     output logic          header_valid_o,
     output dgram_header_t header_o,
@@ -46,6 +50,9 @@ module gfh_dgram
   localparam int unsigned BeatNumberWidth = DGRAM_ADDR_WIDTH - 3;
   localparam int unsigned SeqLow = SEQ_WIDTH / 2;
   localparam int unsigned SeqHigh = SEQ_WIDTH - SeqLow;
+  localparam int unsigned WaitLimit = (1 << WAIT_WIDTH) - 1;
+  localparam int unsigned Ages = 1 << WAIT_WIDTH;
+  localparam int unsigned AgeIndexWidth = $clog2(Ages);
 
   typedef logic [BeatNumberWidth-1:0] beat_number_t;
   typedef logic [RecordWidth-1:0] record_t;
@@ -175,6 +182,12 @@ module gfh_dgram
   dgram_header_t                      current_header;
   logic                               late;
   logic                               late_next;
+
+  // Cycles since each recent line beat arrived
+  logic          [    WAIT_WIDTH-1:0] age_q              [   Ages];
+  beat_number_t                       completed_beat;
+  beat_number_t                       completed_distance;
+  logic          [    WAIT_WIDTH-1:0] wait_cycles;
 
   // Step limit against each end of the arriving beat
   dgram_addr_t                        limit_offset;
@@ -386,6 +399,39 @@ module gfh_dgram
   assign late = first_q && !later(head.first_limit, avail_q);
   assign late_next = push_early && (queue_empty || (queue_single && pop));
 
+  // Age the recent line beats, each starting at one in the cycle after it arrives
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int i = 0; i < Ages; i++) begin
+        age_q[i] <= WAIT_WIDTH'(WaitLimit);
+      end
+    end else begin
+      for (int i = 0; i < Ages; i++) begin
+        if (beat_valid_i && (write_beat_q[AgeIndexWidth-1:0] == AgeIndexWidth'(i))) begin
+          age_q[i] <= WAIT_WIDTH'(1);
+        end else if (age_q[i] != WAIT_WIDTH'(WaitLimit)) begin
+          age_q[i] <= age_q[i] + 1'b1;
+        end
+      end
+    end
+  end
+
+  // Count the wait of a late first beat from the line beat that holds its last first byte
+  // A beat whose age a later beat has taken arrived more cycles ago than the limit, so the wait
+  // saturates.
+  assign completed_beat = beat_number_t'((limit - 1'b1) >> 3);
+  assign completed_distance = write_beat_q - completed_beat;
+
+  always_comb begin
+    if (!late) begin
+      wait_cycles = '0;
+    end else if (completed_distance > beat_number_t'(Ages)) begin
+      wait_cycles = WAIT_WIDTH'(WaitLimit);
+    end else begin
+      wait_cycles = age_q[completed_beat[AgeIndexWidth-1:0]];
+    end
+  end
+
   assign data_end = closing ? end_address : limit;
   assign byte_span = data_end - start;
   assign byte_count = byte_span[DGRAM_ADDR_WIDTH-1] ? '0 :
@@ -559,6 +605,7 @@ module gfh_dgram
       msg_valid_o    <= 1'b0;
       msg_o          <= '0;
       msg_late_o     <= 1'b0;
+      msg_wait_o     <= '0;
       late_next_o    <= 1'b0;
       header_valid_o <= 1'b0;
       header_o       <= '0;
@@ -571,6 +618,7 @@ module gfh_dgram
       done_valid_o   <= send_done;
       if (emit) begin
         msg_late_o <= late;
+        msg_wait_o <= wait_cycles;
         msg_o.first <= first_q;
         msg_o.last <= beat_last;
         msg_o.data <= masked;
@@ -680,6 +728,7 @@ module gfh_dgram
   `GFH_ASSERT(first_step_from_head,
               head_valid && first_q |-> start == head.start && limit == head.first_limit)
   `GFH_ASSERT(late_next_by_lane, late_next == late_next_direct)
+  `GFH_ASSERT(wait_when_late, msg_valid_o |-> (msg_wait_o != '0) == msg_late_o)
   `GFH_ASSERT(open_header_alone, send_open |-> !live && !record_valid_q[record_write_q])
   `GFH_ASSERT(header_from_slot, (send_header || send_open) |-> (open_slot == send_open))
   `GFH_ASSERT(header_one_source, !(header_load_q && (send_open || header_bypass)))

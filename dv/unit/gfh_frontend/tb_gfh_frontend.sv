@@ -7,6 +7,9 @@ module tb_gfh_frontend;
   localparam int Replay = 2;
   localparam int MaxCycles = 3_000_000;
   localparam int LatencyLimit = 4;
+  localparam int LeaveDelay = 3;
+  localparam int WaitLimit = 15;
+  localparam int WaitWidth = 4;
   localparam int MaxLength = 2047;
   localparam int ShortLength = 6;
   localparam int QueueMessages = 520;
@@ -60,6 +63,7 @@ module tb_gfh_frontend;
   logic msg_late[Chains];
   logic late_next[Chains];
   logic late_next_seen[Chains];
+  logic [WaitWidth-1:0] msg_wait[Chains];
   logic header_valid[Chains];
   dgram_header_t header[Chains];
   logic done_valid[Chains];
@@ -103,6 +107,7 @@ module tb_gfh_frontend;
         .msg_o         (msg[c]),
         .msg_late_o    (msg_late[c]),
         .late_next_o   (late_next[c]),
+        .msg_wait_o    (msg_wait[c]),
         .header_valid_o(header_valid[c]),
         .header_o      (header[c]),
         .done_valid_o  (done_valid[c]),
@@ -249,6 +254,7 @@ module tb_gfh_frontend;
   int cover_backlog;
   int cover_queued;
   int cover_double_beat;
+  int cover_first_wait[WaitLimit+1];
 
   // Record one check
   function automatic void check(bit ok, string what);
@@ -767,6 +773,27 @@ module tb_gfh_frontend;
           check(1'b0, $sformatf(
                 "chain %0d %s: late first beat without warning a cycle before", c, m.frame.name));
         end
+      end
+
+      // A first beat gives the cycles it waited since the line beat that completed its first
+      // 16 bytes, or its prefix if it is empty. A beat that leaves with that line beat takes
+      // LeaveDelay cycles.
+      if (!m.aborted && !m.frame.may_overflow) begin
+        int completed;
+        int waited;
+        completed = (m.len == 0) ? m.first_byte - 1 :
+            m.first_byte + ((m.len < 16) ? m.len : 16) - 1;
+        waited = int'(cycle - m.frame.accept[completed/8]) - LeaveDelay;
+        if (waited > WaitLimit) waited = WaitLimit;
+        check(int'(msg_wait[c]) == waited, $sformatf(
+              "chain %0d %s: message %0d waited %0d cycles, expected %0d",
+              c,
+              m.frame.name,
+              m.index,
+              msg_wait[c],
+              waited
+              ));
+        if ((m.index == 0) && (waited >= 0)) cover_first_wait[waited]++;
       end
       chains[c].current = m;
       check(m.frame.header_seen && !m.frame.done_seen, $sformatf(
@@ -1474,6 +1501,39 @@ module tb_gfh_frontend;
     $display("equal stamps: %0d pairs compared", compared);
   endtask
 
+  // Send on each line a datagram of one-byte messages and, right behind it, one whose first
+  // message waits for that backlog to drain
+  task automatic phase_waiting_first(int frames);
+    int earlier[WaitLimit+1];
+    int longer;
+    int saturated;
+    earlier = cover_first_wait;
+    for (int n = 0; n < frames; n++) begin
+      for (int c = 0; c < 2; c++) begin
+        Knobs k;
+        Dgram d;
+        k = good_knobs(c);
+        k.duty = 100;
+        k.gap = 0;
+        d = new();
+        d.seq = 64'(10000 * n + 1);
+        repeat ($urandom_range(60, 3)) d.lens.push_back(1);
+        send_dgram(c, $sformatf("backlog %0d", n), k, d);
+        d = random_dgram(k, 64'(10000 * n + 5000), $urandom_range(6, 1));
+        send_dgram(c, $sformatf("first message waiting %0d", n), k, d);
+      end
+    end
+    drain("first messages waiting");
+
+    longer = 0;
+    for (int w = 2; w < WaitLimit; w++) longer += cover_first_wait[w] - earlier[w];
+    saturated = cover_first_wait[WaitLimit] - earlier[WaitLimit];
+    check(longer != 0, "no first message waited from 2 to 14 cycles");
+    check(saturated != 0, "no first message waited 15 cycles or more");
+    $display("first messages waiting: %0d waited 2 to 14 cycles, %0d 15 or more", longer,
+             saturated);
+  endtask
+
   // Reset in the middle of traffic, then send in the first cycle after it
   task automatic phase_reset();
     for (int c = 0; c < Chains; c++) begin
@@ -1524,6 +1584,7 @@ module tb_gfh_frontend;
     phase_random(150, "random");
     phase_equal_stamps(200, 1'b1);
     phase_equal_stamps(200, 1'b0);
+    phase_waiting_first(40);
 
     // Coverage of offsets, end positions and results
     for (int v = 0; v < 2; v++) begin
