@@ -504,6 +504,7 @@ module gfh_rply_t
       .msg_o         (msg),
       .msg_late_o    (),
       .late_next_o   (),
+      .msg_wait_o    (),
       .header_valid_o(header_valid),
       .header_o      (header),
       .done_valid_o  (done_valid),

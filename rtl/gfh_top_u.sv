@@ -176,6 +176,7 @@ module gfh_top_u
       .msg_o         (replay_msg),
       .msg_late_o    (),
       .late_next_o   (),
+      .msg_wait_o    (),
       .header_valid_o(replay_header_valid),
       .header_o      (replay_header),
       .done_valid_o  (replay_done_valid),
