@@ -3,7 +3,8 @@
 module gfh_dgram
   import gfh_pkg::*;
 #(
-    parameter source_e SOURCE = SRC_LINE_A
+    parameter source_e     SOURCE     = SRC_LINE_A,
+    parameter int unsigned WAIT_WIDTH = 4
 ) (
     input logic clk_i,
     // Assertions sample rst_ni in disable iff
@@ -26,6 +27,9 @@ module gfh_dgram
     output logic msg_late_o,
     output logic late_next_o,
 
+    // Cycles a first beat left after the line beat that completed its first 16 bytes, saturating
+    output logic [WAIT_WIDTH-1:0] msg_wait_o,
+
     // Datagram header and result
     output logic          header_valid_o,
     output dgram_header_t header_o,
@@ -46,6 +50,9 @@ module gfh_dgram
   localparam int unsigned BeatNumberWidth = DGRAM_ADDR_WIDTH - 3;
   localparam int unsigned SeqLow = SEQ_WIDTH / 2;
   localparam int unsigned SeqHigh = SEQ_WIDTH - SeqLow;
+  localparam int unsigned WaitLimit = (1 << WAIT_WIDTH) - 1;
+  localparam int unsigned Ages = 1 << WAIT_WIDTH;
+  localparam int unsigned AgeIndexWidth = $clog2(Ages);
 
   typedef logic [BeatNumberWidth-1:0] beat_number_t;
   typedef logic [RecordWidth-1:0] record_t;
@@ -65,7 +72,8 @@ module gfh_dgram
   logic          [               3:0] in_end_lane;
   dgram_addr_t                        avail;
   dgram_addr_t                        avail_q;
-  beat_number_t                       fetch;
+  beat_number_t                       fetch              [      3];
+  logic          [               2:0] fetch_pick;
   logic          [    LINE_WIDTH-1:0] window_word        [      3];
   logic                               window_ready;
   logic                               buffer_overrun;
@@ -94,14 +102,17 @@ module gfh_dgram
   logic          [               2:0] queue_room;
   logic          [$bits(entry_t)-1:0] head_bits;
   logic          [$bits(entry_t)-1:0] next_bits;
+  logic          [$bits(entry_t)-1:0] head_coming_bits;
   logic                               head_valid;
   logic                               next_valid;
   logic                               queue_empty;
   logic                               queue_single;
   entry_t                             head;
-  // Only the start of the next message is read, to fetch its beats a cycle ahead
+  // Only the start of the next message is read, to fetch its beats a cycle ahead, and only the
+  // start of the head of the next cycle
   /* verilator lint_off UNUSEDSIGNAL */
   entry_t                             next_entry;
+  entry_t                             head_coming;
   /* verilator lint_on UNUSEDSIGNAL */
   logic                               head_here;
 
@@ -139,13 +150,14 @@ module gfh_dgram
   logic                               send_open;
   dgram_header_t                      open_header;
   dgram_header_t                      out_header;
+  logic                               open_slot;
   logic                               try_beat;
   logic                               ready_held;
   logic                               emit_held;
   logic                               send_done;
   logic                               first_q;
-  dgram_addr_t                        next_start_q;
-  dgram_addr_t                        next_limit_q;
+  dgram_addr_t                        start_q;
+  dgram_addr_t                        limit_q;
   dgram_addr_t                        start;
   dgram_addr_t                        limit;
   dgram_addr_t                        end_address;
@@ -170,6 +182,12 @@ module gfh_dgram
   dgram_header_t                      current_header;
   logic                               late;
   logic                               late_next;
+
+  // Cycles since each recent line beat arrived
+  logic          [    WAIT_WIDTH-1:0] age_q              [   Ages];
+  beat_number_t                       completed_beat;
+  beat_number_t                       completed_distance;
+  logic          [    WAIT_WIDTH-1:0] wait_cycles;
 
   // Step limit against each end of the arriving beat
   dgram_addr_t                        limit_offset;
@@ -231,23 +249,25 @@ module gfh_dgram
       .BACK  (QueueBack),
       .PUSHES(Pushes)
   ) u_queue (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .push_valid_i(beat_valid_i),
-      .push_count_i(push_count),
-      .push_i      (push_entry),
-      .room_o      (queue_room),
-      .pop_i       (pop),
-      .head_valid_o(head_valid),
-      .head_o      (head_bits),
-      .next_valid_o(next_valid),
-      .next_o      (next_bits),
-      .empty_o     (queue_empty),
-      .single_o    (queue_single)
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .push_valid_i (beat_valid_i),
+      .push_count_i (push_count),
+      .push_i       (push_entry),
+      .room_o       (queue_room),
+      .pop_i        (pop),
+      .head_valid_o (head_valid),
+      .head_o       (head_bits),
+      .next_valid_o (next_valid),
+      .next_o       (next_bits),
+      .head_coming_o(head_coming_bits),
+      .empty_o      (queue_empty),
+      .single_o     (queue_single)
   );
 
-  assign head       = entry_t'(head_bits);
-  assign next_entry = entry_t'(next_bits);
+  assign head        = entry_t'(head_bits);
+  assign head_coming = entry_t'(head_coming_bits);
+  assign next_entry  = entry_t'(next_bits);
 
   // Find the end of the arriving beat
   always_comb begin
@@ -283,6 +303,7 @@ module gfh_dgram
       .beat_data_i (beat_i.data),
       .write_beat_i(write_beat_q),
       .fetch_beat_i(fetch),
+      .fetch_pick_i(fetch_pick),
       .read_beat_i (start[DGRAM_ADDR_WIDTH-1:3]),
       .window_o    (window_word),
       .ready_o     (window_ready),
@@ -309,11 +330,15 @@ module gfh_dgram
     open_header.frame = frame_q;
   end
 
-  assign out_header = send_open ? open_header : current_header;
+  // Pick the header to send from registers only, since the open from the parser comes late
+  // A header opened while nothing is live is sent at once, and one sent from its record always
+  // belongs to the live datagram.
+  assign open_slot = (record_write_q == record_read_q) && !live;
+  assign out_header = open_slot ? open_header : current_header;
 
   // Decide whether the next beat of the head message can go
-  assign start = first_q ? head.start : next_start_q;
-  assign limit = first_q ? head.first_limit : next_limit_q;
+  assign start = start_q;
+  assign limit = first_q ? head.first_limit : limit_q;
   assign ended = record_ended_q[current];
   assign end_address = record_end_q[current];
 
@@ -351,15 +376,11 @@ module gfh_dgram
   assign ready_held = ended || !later(limit, avail_q);
   assign emit_held = try_beat && ready_held && window_ready;
 
-  always_comb begin
-    if (emit_held && beat_last) begin
-      fetch = next_valid ? next_entry.start[DGRAM_ADDR_WIDTH-1:3] : start[DGRAM_ADDR_WIDTH-1:3];
-    end else if (emit_held) begin
-      fetch = start[DGRAM_ADDR_WIDTH-1:3] + beat_number_t'(MSG_KEEP_WIDTH / 8);
-    end else begin
-      fetch = start[DGRAM_ADDR_WIDTH-1:3];
-    end
-  end
+  assign fetch[0] = start[DGRAM_ADDR_WIDTH-1:3];
+  assign fetch[1] = start[DGRAM_ADDR_WIDTH-1:3] + beat_number_t'(MSG_KEEP_WIDTH / 8);
+  assign fetch[2] = next_valid ? next_entry.start[DGRAM_ADDR_WIDTH-1:3] :
+      start[DGRAM_ADDR_WIDTH-1:3];
+  assign fetch_pick = {emit_held && beat_last, emit_held && !beat_last, !emit_held};
 
   // Fail everything queued once the line is about to write over a waiting beat
   // The flag holds until the queue is empty, and no message is queued meanwhile.
@@ -378,6 +399,39 @@ module gfh_dgram
   assign late = first_q && !later(head.first_limit, avail_q);
   assign late_next = push_early && (queue_empty || (queue_single && pop));
 
+  // Age the recent line beats, each starting at one in the cycle after it arrives
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int i = 0; i < Ages; i++) begin
+        age_q[i] <= WAIT_WIDTH'(WaitLimit);
+      end
+    end else begin
+      for (int i = 0; i < Ages; i++) begin
+        if (beat_valid_i && (write_beat_q[AgeIndexWidth-1:0] == AgeIndexWidth'(i))) begin
+          age_q[i] <= WAIT_WIDTH'(1);
+        end else if (age_q[i] != WAIT_WIDTH'(WaitLimit)) begin
+          age_q[i] <= age_q[i] + 1'b1;
+        end
+      end
+    end
+  end
+
+  // Count the wait of a late first beat from the line beat that holds its last first byte
+  // A beat whose age a later beat has taken arrived more cycles ago than the limit, so the wait
+  // saturates.
+  assign completed_beat = beat_number_t'((limit - 1'b1) >> 3);
+  assign completed_distance = write_beat_q - completed_beat;
+
+  always_comb begin
+    if (!late) begin
+      wait_cycles = '0;
+    end else if (completed_distance > beat_number_t'(Ages)) begin
+      wait_cycles = WAIT_WIDTH'(WaitLimit);
+    end else begin
+      wait_cycles = age_q[completed_beat[AgeIndexWidth-1:0]];
+    end
+  end
+
   assign data_end = closing ? end_address : limit;
   assign byte_span = data_end - start;
   assign byte_count = byte_span[DGRAM_ADDR_WIDTH-1] ? '0 :
@@ -395,16 +449,22 @@ module gfh_dgram
   end
 
   // Step through the head message
+  // The start of a first step is loaded from the head of the next cycle, so the start comes
+  // straight from flops and the late emit only selects what it loads. The limit of a first step
+  // is taken from the head, which keeps the late message entries of the parser off its flops.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      first_q      <= 1'b1;
-      next_start_q <= '0;
-      next_limit_q <= '0;
-    end else if (emit) begin
-      first_q <= beat_last;
-      next_start_q <= start + DGRAM_ADDR_WIDTH'(MSG_KEEP_WIDTH);
-      next_limit_q <= (rest >= DGRAM_ADDR_WIDTH'(2 * MSG_KEEP_WIDTH)) ?
+      first_q <= 1'b1;
+      start_q <= '0;
+      limit_q <= '0;
+    end else if (emit && !beat_last) begin
+      first_q <= 1'b0;
+      start_q <= start + DGRAM_ADDR_WIDTH'(MSG_KEEP_WIDTH);
+      limit_q <= (rest >= DGRAM_ADDR_WIDTH'(2 * MSG_KEEP_WIDTH)) ?
           start + DGRAM_ADDR_WIDTH'(2 * MSG_KEEP_WIDTH) : head.limit;
+    end else if (emit || first_q) begin
+      first_q <= 1'b1;
+      start_q <= head_coming.start;
     end
   end
 
@@ -545,6 +605,7 @@ module gfh_dgram
       msg_valid_o    <= 1'b0;
       msg_o          <= '0;
       msg_late_o     <= 1'b0;
+      msg_wait_o     <= '0;
       late_next_o    <= 1'b0;
       header_valid_o <= 1'b0;
       header_o       <= '0;
@@ -557,6 +618,7 @@ module gfh_dgram
       done_valid_o   <= send_done;
       if (emit) begin
         msg_late_o <= late;
+        msg_wait_o <= wait_cycles;
         msg_o.first <= first_q;
         msg_o.last <= beat_last;
         msg_o.data <= masked;
@@ -574,9 +636,7 @@ module gfh_dgram
             stored: 1'b0
         };
       end
-      if (send_header || send_open) begin
-        header_o <= out_header;
-      end
+      header_o <= out_header;
       if (send_done) begin
         done_o.frame <= current_header.frame;
         done_o.fcs_error <= record_fcs_q[current];
@@ -665,8 +725,12 @@ module gfh_dgram
               msg_valid_o |-> frame_open_q && (msg_o.desc.frame == frame_open_id_q))
   `GFH_ASSERT(done_matches_frame, done_valid_o |-> done_o.frame == frame_open_id_q)
   `GFH_ASSERT(ready_by_lane, ready == ready_direct)
+  `GFH_ASSERT(first_step_from_head,
+              head_valid && first_q |-> start == head.start && limit == head.first_limit)
   `GFH_ASSERT(late_next_by_lane, late_next == late_next_direct)
+  `GFH_ASSERT(wait_when_late, msg_valid_o |-> (msg_wait_o != '0) == msg_late_o)
   `GFH_ASSERT(open_header_alone, send_open |-> !live && !record_valid_q[record_write_q])
+  `GFH_ASSERT(header_from_slot, (send_header || send_open) |-> (open_slot == send_open))
   `GFH_ASSERT(header_one_source, !(header_load_q && (send_open || header_bypass)))
   `GFH_ASSERT(header_fetch_written, header_fetch |-> !(open_valid && record_write_q == next_record))
   `GFH_ASSERT(result_expected, done_valid_i |-> swallow_q || await_q)
