@@ -286,13 +286,15 @@ module gfh_merge_order
 
   // Offer no stored or replayed message between a join and the output of its SESSION record,
   // since the leave before it emptied hold and the spill ring, and have no loss taken from a join
-  // or change until then
+  // or change until then. A full ring can report the first drops of a new session before its
+  // SESSION record, so only a join rules out a spill loss.
   always_comb begin
     if (CHECK_ORDER && (join_i || opening_q)) begin
       assume (!hold_drain_valid_i && !spill_rd_valid_i && !replay_valid_i);
+      assume (!spill_loss_valid_i);
     end
     if (CHECK_ORDER && (join_i || change_i || awaiting_q)) begin
-      assume (!(loss_valid_i && loss_ready) && !spill_loss_valid_i);
+      assume (!(loss_valid_i && loss_ready));
     end
   end
 

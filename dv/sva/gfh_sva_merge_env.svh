@@ -111,14 +111,15 @@ module gfh_sva_merge_env
       session_valid_i && !session_i.end_of_session |-> announce_q &&
       (session_i.seq == join_first_q));
 
-  // Nothing stored or replayed ahead of the SESSION record, and no loss taken
+  // Nothing stored or replayed ahead of the SESSION record, and no loss taken. A full ring can
+  // report the first drops of a new session before its SESSION record.
   QuietAfterJoin :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      join_i || opening_q |-> !hold_drain_valid_i && !spill_rd_valid_i && !replay_valid_i);
+      join_i || opening_q |-> !hold_drain_valid_i && !spill_rd_valid_i && !replay_valid_i &&
+      !spill_loss_valid_i);
   NoLossAfterJoin :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      join_i || change_i || awaiting_q |-> !(loss_valid_i && loss_ready_i) &&
-      !spill_loss_valid_i);
+      join_i || change_i || awaiting_q |-> !(loss_valid_i && loss_ready_i));
 
   // Every loss below the head, and the end at or above it
   logic loss_ordered;
