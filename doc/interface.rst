@@ -1981,7 +1981,7 @@ Counters
 
 Each counter is a 32-bit read-only event count that is zero after reset, is never cleared otherwise and wraps at 2\ :sup:`32`. A read in the same cycle as an increment returns the value before the increment, and the increment is kept. Take differences between two reads to measure a period. A record on the output is counted, and sets its IRQ_STATUS bit, within three cycles of the cycle in which its last beat is taken.
 
-Each receiver has a block of counters, line A at 0x400, line B at 0x440 and the replay receiver at 0x480. A frame that is dropped or fails is counted once, under the first cause in the order of the table. In build T the replay block counts Data messages from the TCP stream as its frames, and its header, checksum and filter counters stay zero.
+Each receiver has a block of counters, line A at 0x400, line B at 0x440 and the replay receiver at 0x480. A frame that is dropped or fails is counted once, under the first cause in the order of the table. In build T the replay block counts as its frames the Data messages that it receives whole from the TCP stream, and its header, checksum and filter counters stay zero. A Data message that a close cuts short, whichever end closed the connection, counts in no counter.
 
 Replayed messages enter the block through the release buffer of 256 beats of 16 bytes. A replay datagram (in build T, a Data message) that has passed every check but that the release buffer cannot take is dropped whole. This happens in build U when the buffer lacks room as the datagram arrives, since the replay receiver never stalls, and in either build when its messages need more than 256 beats. Such a datagram counts under DATAGRAMS, each of its messages counts once under REPLAY_REFUSALS, and none of them counts under DUPLICATES or REPLAY_DROPS, because none was classified.
 

@@ -151,6 +151,9 @@ module gfh_rply_t
   logic                                server_end;
   logic                                rx_error;
   logic                                data_frame;
+  logic                                rx_cut;
+  logic                                cut_q;
+  dgram_count_t                        counted;
   logic                                msg_valid;
   msg_beat_t                           msg;
   logic                                header_valid;
@@ -488,7 +491,8 @@ module gfh_rply_t
       .login_rejected_o(login_rejected),
       .end_of_session_o(server_end),
       .error_o         (rx_error),
-      .data_frame_o    (data_frame)
+      .data_frame_o    (data_frame),
+      .cut_o           (rx_cut)
   );
 
   gfh_dgram #(
@@ -539,7 +543,16 @@ module gfh_rply_t
   assign refusing_o  = release_refusing || (data_enable && !tcp_rx_tready_o);
 
   // Count Data messages as the replay receiver's frames, which have no Ethernet or IP drops
-  assign rx_events_o = rx_events_of(data_frame, '0, count, 1'b0, dropped_o);
+  // A Data message that a close cuts short was never received whole, so its result in the
+  // decoder counts nowhere, as FRAMES does not count it either.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) cut_q <= 1'b0;
+    else if (frame_done) cut_q <= 1'b0;
+    else if (rx_cut) cut_q <= 1'b1;
+  end
+
+  assign counted = cut_q ? '0 : count;
+  assign rx_events_o = rx_events_of(data_frame, '0, counted, 1'b0, dropped_o);
 
   // A decoder overflow is also reported as a framing failure. A retry can name the server its
   // range used last, but every request goes on the one connection.
@@ -562,6 +575,7 @@ module gfh_rply_t
                                (server_i))
   `GFH_ASSERT(RequestsOnlyLoggedIn, load_request |-> state_q == CONN_READY)
   `GFH_ASSERT(OneMessageLoad, $onehot0({load_login, load_request, load_logout}))
+  `GFH_ASSERT(CutOnlyInDecoder, rx_cut |-> !cut_q && !frame_done)
   `GFH_ASSERT_KNOWN(ControlKnown, {tcp_tx_tvalid_o, tcp_rx_tready_o, tcp_open_valid_o, tcp_close_o,
                                    req_ready_o, replay_valid_o, logged_in_o})
 

@@ -40,7 +40,8 @@ module gfh_rply_t_rx
     output logic     login_rejected_o,
     output logic     end_of_session_o,
     output logic     error_o,
-    output logic     data_frame_o
+    output logic     data_frame_o,
+    output logic     cut_o
 );
 
   `include "gfh_assert.svh"
@@ -139,7 +140,8 @@ module gfh_rply_t_rx
   logic                   reserve_done;
   logic                   abort;
   logic   [          1:0] done_pipe_q;
-  logic   [          1:0] abort_pipe_q;
+  logic                   cut_beat_q;
+  logic   [          1:0] cut_pipe_q;
   logic   [          1:0] chunk_index_q;
   logic                   many_q;
   logic   [          1:0] pace_q;
@@ -240,6 +242,7 @@ module gfh_rply_t_rx
 
   // Cut off a datagram in the decoder when the connection goes
   assign abort = flush_i && feed_open_q;
+  assign cut_o = abort;
 
   // Next ring state, for the registered ready
   always_comb begin
@@ -423,9 +426,11 @@ module gfh_rply_t_rx
       beat_valid_o <= 1'b0;
       beat_o       <= '0;
       data_frame_o <= 1'b0;
+      cut_beat_q   <= 1'b0;
     end else begin
       beat_valid_o <= abort || (chunk_take && forward_q);
       data_frame_o <= chunk_take && forward_q && chunk_last;
+      cut_beat_q   <= abort;
       if (abort) begin
         beat_o.data  <= '0;
         beat_o.keep  <= LINE_KEEP_WIDTH'(1);
@@ -443,18 +448,19 @@ module gfh_rply_t_rx
     end
   end
 
-  // Report each datagram two cycles after its last beat, as gfh_rx does
+  // Report each datagram two cycles after its last beat, as gfh_rx does, with a cut one marked
+  // in step with its own last beat
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       done_pipe_q  <= '0;
-      abort_pipe_q <= '0;
+      cut_pipe_q   <= '0;
       done_valid_o <= 1'b0;
       done_o       <= '0;
     end else begin
       done_pipe_q  <= {done_pipe_q[0], beat_valid_o && beat_o.last};
-      abort_pipe_q <= {abort_pipe_q[0], abort};
+      cut_pipe_q   <= {cut_pipe_q[0], beat_valid_o && beat_o.last && cut_beat_q};
       done_valid_o <= done_pipe_q[1];
-      done_o       <= '{fcs_error: 1'b0, checksum_error: 1'b0, length_error: abort_pipe_q[1]};
+      done_o       <= '{fcs_error: 1'b0, checksum_error: 1'b0, length_error: cut_pipe_q[1]};
     end
   end
 

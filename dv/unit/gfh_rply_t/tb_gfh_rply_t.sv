@@ -422,7 +422,8 @@ module tb_gfh_rply_t;
   int unsigned downs_seen = 0;
   int unsigned moves_seen = 0;
   int unsigned drops_seen = 0;
-  int unsigned framing_seen = 0;
+  int unsigned counted_seen = 0;
+  int unsigned cut_seen = 0;
 
   // Name servers as gfh_rcv does: the next usable one after a server is given up, the first after
   // REPLAY_DOWN
@@ -437,13 +438,15 @@ module tb_gfh_rply_t;
       downs_seen    = 0;
       moves_seen    = 0;
       drops_seen    = 0;
-      framing_seen  = 0;
+      counted_seen  = 0;
+      cut_seen      = 0;
     end
     if (rst_n && connection_failed) failures_seen++;
     if (rst_n && replay_down) downs_seen++;
     if (rst_n && moved) moves_seen++;
     if (rst_n && dropped) drops_seen++;
-    if (rst_n && rx_events.fail_framing) framing_seen++;
+    if (rst_n && (rx_events.frame || rx_events.fail_framing || rx_events.datagram)) counted_seen++;
+    if (rst_n && u_dut.u_rx.done_valid_o && u_dut.u_rx.done_o.length_error) cut_seen++;
     if ($test$plusargs("trace") && (connection_failed || moved || dropped)) begin
       $display("[%0d] trace: failed %0d moved %0d dropped %0d", cycle, connection_failed, moved,
                dropped);
@@ -454,7 +457,8 @@ module tb_gfh_rply_t;
     int unsigned seed;
     int unsigned closes_before;
     int unsigned released_before;
-    int unsigned framing_before;
+    int unsigned counted_before;
+    int unsigned cut_before;
     int unsigned moves_before;
     int unsigned failures_before;
     int unsigned withdrawn_before;
@@ -562,7 +566,8 @@ module tb_gfh_rply_t;
     // A connection lost in the middle of a Data message releases nothing of it
     $display("[%0d] gfh_rply_t: test connection lost mid-datagram", cycle);
     released_before  = released;
-    framing_before   = framing_seen;
+    counted_before   = counted_seen;
+    cut_before       = cut_seen;
     rx_valid_percent = 30;
     send_data(SessionA, 8000, 20, 1'b0);
     while (sent_bytes < rx_marks[$] + 200) @(posedge clk);
@@ -572,7 +577,8 @@ module tb_gfh_rply_t;
     rx_valid_percent = 80;
     expect_client(8'h4C, session_bytes(SessionA), "Login after the cut datagram");
     check(released == released_before, "nothing released from the cut datagram");
-    check(framing_seen == framing_before + 1, "cut datagram ends as a framing failure");
+    check(cut_seen == cut_before + 1, "cut datagram ends in the decoder marked as cut");
+    check(counted_seen == counted_before, "cut datagram counts in no receiver counter");
     rx_stream = {rx_stream, server_message(8'h41, session_bytes(SessionA))};
     wait_for(logged_in, "logged in after the cut datagram");
     send_data(SessionA, 8100, 3, 1'b1);

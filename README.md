@@ -166,7 +166,7 @@ gfh_hold carries 64 macros at full size (8 of `fakeram7_256x256` and 56 of `fake
 
 The tests that fail on the design as it stands are listed in `dv/known_failures.txt` with their reasons. In `top_u.random.3` the gap table fills during the catch-up and line B DUPLICATES then differs from the model, as the list below gives.
 
-- Two random runs fail on one counter each since the order by datagram, the decoder's message queue, the replay counters, the spill-loss runs and the session table were merged. Both passed on the replay counter changes alone, the only part on which they were run. `top_u.random_all.7` reads TIMEOUTS 67 against the model's bound of 66, and `top_t.random.3` counts a third replay datagram under FAIL_FRAMING where the model expects two. Neither is traced yet, and the second may be a good replay datagram that the block refuses and asks for again.
+- `top_u.random_all.7` reads TIMEOUTS 67 against the model's bound of 66 since the order by datagram, the decoder's message queue, the replay counters, the spill-loss runs and the session table were merged. It passed on the replay counter changes alone, the only part on which it was run, and it is not traced yet.
 - Mutant M14 (the fill term of the arbiter's output order inverted) survives its test, the gfh_arb unit testbench, since the lines are ordered by the stamp of each datagram's first message. It is listed in `dv/known_failures.txt` as `mutant.M14` until a test that separates the two orders is written.
 - The claim-once proof of property 2 (`make formal`, on gfh_seq) assumes two rules of the neighbours that nothing in the merge or the arbiter enforces. A retract must reach the sequencer within 4 cycles of the failure, before the gap table trims below `next` again. Every top-level run keeps that bound (3 cycles) and `NextBack` in `gfh_sva_once` checks it. A line that asks without the speculative mark while its frame is open must then commit that frame, which holds because such a message belongs to the open frame after it passed. `PassedFrameCommits` in `gfh_sva_once` checks it.
 - The gap request check of property 4 on gfh_seq is a bounded check of 11 cycles from reset, not a proof for every state. Its k-induction fails from states that no run reaches, such as the middle of a relist, as for property 2. With the table invariants of property 2 added it still fails, on relists every four cycles that merge into the due gap and renew it, and whether a run reaches that is not known. The check starts at sequence 0 without a join, where a relist from 0 inserts a second, overlapping entry, which the block never does because sequences start at 1. A check of 14 cycles, which runs past the limit of the target, fails at step 12. Two lower gaps that are due as well are each picked first and filled by a message in the cycle of their mark, so the watched gap is marked only in the ninth counted cycle. The bound of the specification does not apply while a lower gap is due, but the count of the check pauses only for a lower gap that is marked. It leaves out joins and failed frames, whose waits the concurrent checker of the offer still reports at the end of every top-level run.
