@@ -760,7 +760,7 @@ The block connects to the server that new requests go to, which is the lowest us
 
 Each of these counts as a connection failure: Login rejected, Login accepted with another session, no Login accepted within REQUEST_TIMEOUT of the Login, ``tcp_state_i`` showing FAILED, or CLOSED when the block did not close it, a server End of session, a message type not in the table, and a length other than the one the table gives for its type. The block closes a failed connection at once with ``tcp_close_o``, and a client message that it had not finished sending is dropped with it. Every request in flight on the connection times out at once, as in Gaps and requests, and the login counts as one failure of the server. The block then waits BACKOFF × 2\ :sup:`k-1` cycles after the k-th failure on the server and opens the connection again, to the same server until it has failed ATTEMPTS times there, and then to the next usable server in index order. A login accepted sets the count of failures back to zero. When every usable server has failed since the last login accepted, REPLAY_DOWN is raised, the ranges of the requests in flight are declared lost, and the block starts again at the lowest usable server after the backoff.
 
-Logout is sent only on a connection whose Login has been sent and that has not failed. A connection left before its Login is sent is closed without Logout, and one left while its Login awaits an answer is closed after a Logout. A failed connection is never logged out, so a Login rejected, a Login accepted with another session and a Login left unanswered for REQUEST_TIMEOUT each end in ``tcp_close_o`` alone.
+Logout is sent only on a connection whose Login has been sent and that has not failed. A connection left before its Login is sent is closed without Logout, and one left while its Login awaits an answer is closed after a Logout. A failed connection is never logged out, so a Login rejected, a Login accepted with another session and a Login left unanswered for REQUEST_TIMEOUT each end in ``tcp_close_o`` alone. Until ``tcp_close_o`` the block goes on taking server messages on a connection that has not failed, so a Data message that arrives whole while a Logout waits to go out is taken as usual. Between a failure and its close, and in the cycle of ``tcp_close_o``, ``tcp_rx_tready_o`` is low, so no byte is taken that the block would drop.
 
 When a range fails over, new requests go to its new server, so the block logs out, closes and connects to that server at once, without a backoff. FAILOVER is raised and FAILOVERS counts one each time the connection opens to a server other than the one before. Requests in flight on the old connection keep their deadlines, and a failure of the new connection does not time them out. Parts re-sent on a new connection are sent in sequence order. Data messages are checked for framing like a replay datagram of build U. A Data message that arrives before Login accepted is skipped whole without a count, and the connection stays up.
 

@@ -137,6 +137,8 @@ module gfh_rply_t
 
   // Receive path
   logic                                flush;
+  logic                                closing_up;
+  logic                                rx_ready;
   logic                                parse;
   logic                                data_enable;
   logic          [     SpaceWidth-1:0] space;
@@ -460,10 +462,17 @@ module gfh_rply_t
 
   // Parse the server messages, taking Data only once logged in. Bytes that arrive while the
   // state still shows the connection opening are kept, since a server may send at once.
+  // Data is still taken while a Logout waits to go out before the close, because the
+  // connection is up until then and the engine hands such a message over whole.
+  assign closing_up = state_q == CONN_CLOSE && !abort_q;
   assign flush = !(state_q inside {CONN_CONNECTING, CONN_LOGIN, CONN_LOGIN_WAIT, CONN_READY,
-                                   CONN_LOGOUT});
+                                   CONN_LOGOUT} || closing_up);
   assign parse = state_q != CONN_CONNECTING;
-  assign data_enable = state_q inside {CONN_READY, CONN_LOGOUT};
+  assign data_enable = state_q inside {CONN_READY, CONN_LOGOUT} || closing_up;
+
+  // Take no byte from a failed connection or in the cycle of the close, since the
+  // receiver would drop it
+  assign tcp_rx_tready_o = rx_ready && !(state_q == CONN_CLOSE && abort_q) && !tcp_close_o;
   assign frame_done = count.fail_fcs || count.fail_checksum || count.fail_framing || count.datagram;
 
   gfh_rply_t_rx #(
@@ -476,7 +485,7 @@ module gfh_rply_t
       .tcp_rx_tdata_i  (tcp_rx_tdata_i),
       .tcp_rx_tkeep_i  (tcp_rx_tkeep_i),
       .tcp_rx_tvalid_i (tcp_rx_tvalid_i),
-      .tcp_rx_tready_o (tcp_rx_tready_o),
+      .tcp_rx_tready_o (rx_ready),
       .flush_i         (flush),
       .parse_i         (parse),
       .data_enable_i   (data_enable),

@@ -423,6 +423,8 @@ module tb_gfh_rply_t;
   int unsigned moves_seen = 0;
   int unsigned drops_seen = 0;
   int unsigned counted_seen = 0;
+  int unsigned frames_seen = 0;
+  int unsigned datagrams_seen = 0;
   int unsigned cut_seen = 0;
 
   // Name servers as gfh_rcv does: the next usable one after a server is given up, the first after
@@ -434,18 +436,22 @@ module tb_gfh_rply_t;
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      failures_seen = 0;
-      downs_seen    = 0;
-      moves_seen    = 0;
-      drops_seen    = 0;
-      counted_seen  = 0;
-      cut_seen      = 0;
+      failures_seen  = 0;
+      downs_seen     = 0;
+      moves_seen     = 0;
+      drops_seen     = 0;
+      counted_seen   = 0;
+      frames_seen    = 0;
+      datagrams_seen = 0;
+      cut_seen       = 0;
     end
     if (rst_n && connection_failed) failures_seen++;
     if (rst_n && replay_down) downs_seen++;
     if (rst_n && moved) moves_seen++;
     if (rst_n && dropped) drops_seen++;
     if (rst_n && (rx_events.frame || rx_events.fail_framing || rx_events.datagram)) counted_seen++;
+    if (rst_n && rx_events.frame) frames_seen++;
+    if (rst_n && rx_events.datagram) datagrams_seen++;
     if (rst_n && u_dut.u_rx.done_valid_o && u_dut.u_rx.done_o.length_error) cut_seen++;
     if ($test$plusargs("trace") && (connection_failed || moved || dropped)) begin
       $display("[%0d] trace: failed %0d moved %0d dropped %0d", cycle, connection_failed, moved,
@@ -458,6 +464,8 @@ module tb_gfh_rply_t;
     int unsigned closes_before;
     int unsigned released_before;
     int unsigned counted_before;
+    int unsigned frames_before;
+    int unsigned datagrams_before;
     int unsigned cut_before;
     int unsigned moves_before;
     int unsigned failures_before;
@@ -597,7 +605,21 @@ module tb_gfh_rply_t;
     moves_before = moves_seen;
     failures_before = failures_seen;
     closes_before = closes;
+    released_before = released;
+    frames_before = frames_seen;
+    datagrams_before = datagrams_seen;
+    tx_ready_percent = 0;
     named_server = 2'd0;
+
+    // A Data message that arrives while the engine holds the Logout back is taken whole
+    wait_for(tx_tvalid, "Logout waiting on the engine");
+    send_data(SessionA, 8200, 4, 1'b1);
+    drain();
+    check(released == released_before + 4, "Data taken whole while the Logout waits");
+    check(frames_seen == frames_before + 1 && datagrams_seen == datagrams_before + 1,
+          "Data while the Logout waits counted as a frame and a datagram");
+    check(closes == closes_before, "no close before the Logout has gone");
+    tx_ready_percent = 70;
     expect_client(8'h4F, none, "Logout before the move");
     expect_client(8'h4C, session_bytes(SessionA), "Login on the named server");
     check(last_open_ip == ServerIp0, "connected to the named server 0");
