@@ -137,6 +137,8 @@ module gfh_rply_t
 
   // Receive path
   logic                                flush;
+  logic                                closing_up;
+  logic                                rx_ready;
   logic                                parse;
   logic                                data_enable;
   logic          [     SpaceWidth-1:0] space;
@@ -151,6 +153,9 @@ module gfh_rply_t
   logic                                server_end;
   logic                                rx_error;
   logic                                data_frame;
+  logic                                rx_cut;
+  logic                                cut_q;
+  dgram_count_t                        counted;
   logic                                msg_valid;
   msg_beat_t                           msg;
   logic                                header_valid;
@@ -457,10 +462,17 @@ module gfh_rply_t
 
   // Parse the server messages, taking Data only once logged in. Bytes that arrive while the
   // state still shows the connection opening are kept, since a server may send at once.
+  // Data is still taken while a Logout waits to go out before the close, because the
+  // connection is up until then and the engine hands such a message over whole.
+  assign closing_up = state_q == CONN_CLOSE && !abort_q;
   assign flush = !(state_q inside {CONN_CONNECTING, CONN_LOGIN, CONN_LOGIN_WAIT, CONN_READY,
-                                   CONN_LOGOUT});
+                                   CONN_LOGOUT} || closing_up);
   assign parse = state_q != CONN_CONNECTING;
-  assign data_enable = state_q inside {CONN_READY, CONN_LOGOUT};
+  assign data_enable = state_q inside {CONN_READY, CONN_LOGOUT} || closing_up;
+
+  // Take no byte from a failed connection or in the cycle of the close, since the
+  // receiver would drop it
+  assign tcp_rx_tready_o = rx_ready && !(state_q == CONN_CLOSE && abort_q) && !tcp_close_o;
   assign frame_done = count.fail_fcs || count.fail_checksum || count.fail_framing || count.datagram;
 
   gfh_rply_t_rx #(
@@ -473,7 +485,7 @@ module gfh_rply_t
       .tcp_rx_tdata_i  (tcp_rx_tdata_i),
       .tcp_rx_tkeep_i  (tcp_rx_tkeep_i),
       .tcp_rx_tvalid_i (tcp_rx_tvalid_i),
-      .tcp_rx_tready_o (tcp_rx_tready_o),
+      .tcp_rx_tready_o (rx_ready),
       .flush_i         (flush),
       .parse_i         (parse),
       .data_enable_i   (data_enable),
@@ -488,7 +500,8 @@ module gfh_rply_t
       .login_rejected_o(login_rejected),
       .end_of_session_o(server_end),
       .error_o         (rx_error),
-      .data_frame_o    (data_frame)
+      .data_frame_o    (data_frame),
+      .cut_o           (rx_cut)
   );
 
   gfh_dgram #(
@@ -540,7 +553,16 @@ module gfh_rply_t
   assign refusing_o  = release_refusing || (data_enable && !tcp_rx_tready_o);
 
   // Count Data messages as the replay receiver's frames, which have no Ethernet or IP drops
-  assign rx_events_o = rx_events_of(data_frame, '0, count, 1'b0, dropped_o);
+  // A Data message that a close cuts short was never received whole, so its result in the
+  // decoder counts nowhere, as FRAMES does not count it either.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) cut_q <= 1'b0;
+    else if (frame_done) cut_q <= 1'b0;
+    else if (rx_cut) cut_q <= 1'b1;
+  end
+
+  assign counted = cut_q ? '0 : count;
+  assign rx_events_o = rx_events_of(data_frame, '0, counted, 1'b0, dropped_o);
 
   // A decoder overflow is also reported as a framing failure. A retry can name the server its
   // range used last, but every request goes on the one connection.
@@ -563,6 +585,7 @@ module gfh_rply_t
                                (server_i))
   `GFH_ASSERT(RequestsOnlyLoggedIn, load_request |-> state_q == CONN_READY)
   `GFH_ASSERT(OneMessageLoad, $onehot0({load_login, load_request, load_logout}))
+  `GFH_ASSERT(CutOnlyInDecoder, rx_cut |-> !cut_q && !frame_done)
   `GFH_ASSERT_KNOWN(ControlKnown, {tcp_tx_tvalid_o, tcp_rx_tready_o, tcp_open_valid_o, tcp_close_o,
                                    req_ready_o, replay_valid_o, logged_in_o})
 

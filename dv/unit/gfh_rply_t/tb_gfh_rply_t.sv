@@ -422,7 +422,10 @@ module tb_gfh_rply_t;
   int unsigned downs_seen = 0;
   int unsigned moves_seen = 0;
   int unsigned drops_seen = 0;
-  int unsigned framing_seen = 0;
+  int unsigned counted_seen = 0;
+  int unsigned frames_seen = 0;
+  int unsigned datagrams_seen = 0;
+  int unsigned cut_seen = 0;
 
   // Name servers as gfh_rcv does: the next usable one after a server is given up, the first after
   // REPLAY_DOWN
@@ -433,17 +436,23 @@ module tb_gfh_rply_t;
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      failures_seen = 0;
-      downs_seen    = 0;
-      moves_seen    = 0;
-      drops_seen    = 0;
-      framing_seen  = 0;
+      failures_seen  = 0;
+      downs_seen     = 0;
+      moves_seen     = 0;
+      drops_seen     = 0;
+      counted_seen   = 0;
+      frames_seen    = 0;
+      datagrams_seen = 0;
+      cut_seen       = 0;
     end
     if (rst_n && connection_failed) failures_seen++;
     if (rst_n && replay_down) downs_seen++;
     if (rst_n && moved) moves_seen++;
     if (rst_n && dropped) drops_seen++;
-    if (rst_n && rx_events.fail_framing) framing_seen++;
+    if (rst_n && (rx_events.frame || rx_events.fail_framing || rx_events.datagram)) counted_seen++;
+    if (rst_n && rx_events.frame) frames_seen++;
+    if (rst_n && rx_events.datagram) datagrams_seen++;
+    if (rst_n && u_dut.u_rx.done_valid_o && u_dut.u_rx.done_o.length_error) cut_seen++;
     if ($test$plusargs("trace") && (connection_failed || moved || dropped)) begin
       $display("[%0d] trace: failed %0d moved %0d dropped %0d", cycle, connection_failed, moved,
                dropped);
@@ -454,7 +463,10 @@ module tb_gfh_rply_t;
     int unsigned seed;
     int unsigned closes_before;
     int unsigned released_before;
-    int unsigned framing_before;
+    int unsigned counted_before;
+    int unsigned frames_before;
+    int unsigned datagrams_before;
+    int unsigned cut_before;
     int unsigned moves_before;
     int unsigned failures_before;
     int unsigned withdrawn_before;
@@ -562,7 +574,8 @@ module tb_gfh_rply_t;
     // A connection lost in the middle of a Data message releases nothing of it
     $display("[%0d] gfh_rply_t: test connection lost mid-datagram", cycle);
     released_before  = released;
-    framing_before   = framing_seen;
+    counted_before   = counted_seen;
+    cut_before       = cut_seen;
     rx_valid_percent = 30;
     send_data(SessionA, 8000, 20, 1'b0);
     while (sent_bytes < rx_marks[$] + 200) @(posedge clk);
@@ -572,7 +585,8 @@ module tb_gfh_rply_t;
     rx_valid_percent = 80;
     expect_client(8'h4C, session_bytes(SessionA), "Login after the cut datagram");
     check(released == released_before, "nothing released from the cut datagram");
-    check(framing_seen == framing_before + 1, "cut datagram ends as a framing failure");
+    check(cut_seen == cut_before + 1, "cut datagram ends in the decoder marked as cut");
+    check(counted_seen == counted_before, "cut datagram counts in no receiver counter");
     rx_stream = {rx_stream, server_message(8'h41, session_bytes(SessionA))};
     wait_for(logged_in, "logged in after the cut datagram");
     send_data(SessionA, 8100, 3, 1'b1);
@@ -591,7 +605,21 @@ module tb_gfh_rply_t;
     moves_before = moves_seen;
     failures_before = failures_seen;
     closes_before = closes;
+    released_before = released;
+    frames_before = frames_seen;
+    datagrams_before = datagrams_seen;
+    tx_ready_percent = 0;
     named_server = 2'd0;
+
+    // A Data message that arrives while the engine holds the Logout back is taken whole
+    wait_for(tx_tvalid, "Logout waiting on the engine");
+    send_data(SessionA, 8200, 4, 1'b1);
+    drain();
+    check(released == released_before + 4, "Data taken whole while the Logout waits");
+    check(frames_seen == frames_before + 1 && datagrams_seen == datagrams_before + 1,
+          "Data while the Logout waits counted as a frame and a datagram");
+    check(closes == closes_before, "no close before the Logout has gone");
+    tx_ready_percent = 70;
     expect_client(8'h4F, none, "Logout before the move");
     expect_client(8'h4C, session_bytes(SessionA), "Login on the named server");
     check(last_open_ip == ServerIp0, "connected to the named server 0");

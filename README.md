@@ -166,7 +166,7 @@ gfh_hold carries 64 macros at full size (8 of `fakeram7_256x256` and 56 of `fake
 
 The tests that fail on the design as it stands are listed in `dv/known_failures.txt` with their reasons. In `top_u.random.3` the gap table fills during the catch-up and line B DUPLICATES then differs from the model, as the list below gives.
 
-- Two random runs fail on one counter each since the order by datagram, the decoder's message queue, the replay counters, the spill-loss runs and the session table were merged. Both passed on the replay counter changes alone, the only part on which they were run. `top_u.random_all.7` reads TIMEOUTS 67 against the model's bound of 66, and `top_t.random.3` counts a third replay datagram under FAIL_FRAMING where the model expects two. Neither is traced yet, and the second may be a good replay datagram that the block refuses and asks for again.
+- `top_u.random_all.7` reads TIMEOUTS 67 against the model's bound of 66 since the order by datagram, the decoder's message queue, the replay counters, the spill-loss runs and the session table were merged. It passed on the replay counter changes alone, the only part on which it was run, and it is not traced yet.
 - Mutant M14 (the fill term of the arbiter's output order inverted) survives its test, the gfh_arb unit testbench, since the lines are ordered by the stamp of each datagram's first message. It is listed in `dv/known_failures.txt` as `mutant.M14` until a test that separates the two orders is written.
 - The claim-once proof of property 2 (`make formal`, on gfh_seq) assumes two rules of the neighbours that nothing in the merge or the arbiter enforces. A retract must reach the sequencer within 4 cycles of the failure, before the gap table trims below `next` again. Every top-level run keeps that bound (3 cycles) and `NextBack` in `gfh_sva_once` checks it. A line that asks without the speculative mark while its frame is open must then commit that frame, which holds because such a message belongs to the open frame after it passed. `PassedFrameCommits` in `gfh_sva_once` checks it.
 - The gap request check of property 4 on gfh_seq is a bounded check of 11 cycles from reset, not a proof for every state. Its k-induction fails from states that no run reaches, such as the middle of a relist, as for property 2. With the table invariants of property 2 added it still fails, on relists every four cycles that merge into the due gap and renew it, and whether a run reaches that is not known. The check starts at sequence 0 without a join, where a relist from 0 inserts a second, overlapping entry, which the block never does because sequences start at 1. A check of 14 cycles, which runs past the limit of the target, fails at step 12. Two lower gaps that are due as well are each picked first and filled by a message in the cycle of their mark, so the watched gap is marked only in the ninth counted cycle. The bound of the specification does not apply while a lower gap is due, but the count of the check pauses only for a lower gap that is marked. It leaves out joins and failed frames, whose waits the concurrent checker of the offer still reports at the end of every top-level run.
@@ -174,10 +174,10 @@ The tests that fail on the design as it stands are listed in `dv/known_failures.
 - gfh_rcv can hold one range as retry work in two entries, when the gap table offers a merged range again whole while an entry still retries it. Each entry counts its own attempts, so one can use up every server and declare the range lost while the other still asks for it. It was seen only with the separate entry of the item above, in `top_u.random.3` at 633 us. One entry had used up its attempts on both servers on the range from 583 to 710 and declared 629 to 710 lost, while the other had just asked for 629+82.
 - `top_u.r5_first_response_lost` passes, but a shift of one cycle in the request stream makes it end in a LOSS of 111 to 120, as registering the arbiter's learn output or gfh_rcv's offer input showed. Hold has no cell for the answers to an earlier request above `next`, so the block holds the replay stream back for good, and the answer to the request at `next` waits behind them on the same server while its deadline runs. The specification allows this outcome, the reference model does not, and the two are not yet reconciled. For this reason the learned session stays combinational from gfh_arb into gfh_rcv, as a path kept between units with its split of the period in the timing section of the specification.
 - In `top_u.random.3` the gap table is full during the catch-up, so it refuses the fills that would split an entry (GAP_SPLITS_REFUSED reads 2,516) and still lists sequences of which a copy has been accepted. A later copy of such a sequence is classified as a fill again. Hold drops it as a duplicate when it holds the sequence, but line A's accepted copies went to the spill ring, so hold refuses line B's copies for want of a cell and the sequences are listed again. Those 255 copies count in no counter, and line B DUPLICATES reads 1,075 against the model's 1,206 to 1,240. Replay copies refused in the same way count under REPLAY_REFUSALS instead of replay DUPLICATES and REPLAY_DROPS, so replay DUPLICATES reads 945 against the model's 987. That passes only because the model allows for build U answers that may have found the release buffer full, a bound that is loose in this run (220 to 987).
-- In `top_u.counter_replay_never_fits` the answer of 300 one-byte messages, which needs more than the 256 beats of the release buffer, is dropped whole but not counted under REPLAY_REFUSALS (0 against the model's 300), as in build T. The retries of 100 messages fill the range without a LOSS.
-- The Counters section now counts each message of a replay datagram that the release buffer cannot take, and each replay copy that arrives after a refused copy of its sequence and before the sequence is listed again, under REPLAY_REFUSALS. The counter model follows both. Build T follows the second in `top_t.random.3`, which now passes. Both builds now count the first, and `top_t.counter_replay_never_fits` passes.
+- The Counters section now counts each message of a replay datagram that the release buffer cannot take, and each replay copy that arrives after a refused copy of its sequence and before the sequence is listed again, under REPLAY_REFUSALS. The counter model follows both. Build T follows the second in `top_t.random.3`, which now passes. Both builds now count the first, and `counter_replay_never_fits` passes in both.
 - A refused fill is listed again some cycles after the refusal, and touching gap entries are separate parts of a retry, as the specification and the protocol model now say. A request can therefore retire before its refused sequence is listed again, and the sequence is then requested as a new gap. The pipeline model with the relist took 851 s on a loaded machine, and 2,999 s on two threads with the hold of rule 17 as well, past the five-minute limit both times, and was not run on a quiet one.
 - The arbiter corrects the stamp of a first message that leaves its decoder late by one cycle only. gfh_dgram gives the whole wait, up to 15 cycles, on `msg_wait_o`, which the arbiter does not read yet, so a first message that waits longer behind earlier small messages is stamped one cycle before it leaves, later than its line beat. No test shows a different winner from it.
+- In `session_late_first` (both builds) the first datagram of the second session reaches line B a cycle before line A, and both copies wait for the adoption. Line A then delivers sequence 1 and line B sequences 2 to 4, although the line whose first message came first must deliver the whole datagram, so line B DUPLICATES reads 233 against the model's 232. The arbiter releases both lines' entries in the same cycle, before either line's wait register shows its entry, and after the tracker's retry each register still shows the entry after the rewound one, so neither line yields and the tracker takes line A first.
 - The block remembers the three sessions adopted before the current one in a join. A late datagram of a session adopted four or more changes earlier starts a session change again, as the specification states.
 - The block never sends a COMMIT riding on a message record; every commit is a record of its own, which the specification allows. The cover point of a riding commit is an ignore bin for that reason.
 - gfh_merge takes `hold_has_next_i` from the slot lookup of gfh_hold straight into its start choice and its test for a missing sequence, and the timing section of the specification does not list that path. The live message, the hold drain, the readies and the step and load of `next` are listed there with their split of the period. The gfh_arb and gfh_hold unit runs in the synthesis table predate those splits, which give `live_o` and `drain_o` 350 ps and `live_ready_i`, `frame_ready_i`, `drain_ready_i`, `step_i` and `load_i` 500 ps.
