@@ -519,7 +519,7 @@ Build T replay port
      - out
      - 1
      - 0
-     - Low while the replay path cannot take more, so the engine closes its window.
+     - Low while the session client or its release buffer cannot take more, so the engine closes its window. It is never low for want of hold cells.
    * - ``tcp_open_valid_o``
      - out
      - 1
@@ -1040,9 +1040,11 @@ A gap may be requested GAP_WAIT cycles after its first sighting, or at once when
 
 The token bucket holds up to PACE_BURST tokens, starts empty at reset and gains PACE_RATE tokens every TICK_CYCLES cycles. A request takes the lowest unrequested part of the lowest requestable gap, and its count is the smallest of that part, PACE_BURST and the tokens held. It is sent when that count is at least one, fewer than PACE_OUTSTANDING requests are in flight, and hold has a free cell for each requested message beyond those reserved by the requests in flight. A request whose first sequence is N needs no cells, since its messages go straight to the output. The count is debited from the bucket when the request is sent.
 
-Each request in flight has a deadline REQUEST_TIMEOUT cycles after it was sent, and every fill inside its range pushes the deadline to REQUEST_TIMEOUT cycles after the fill. A server answers its requests in order, so a fill also pushes, in the same way, the deadline of every request in flight that was sent to the same server after the request whose range holds the fill. This holds whether or not a store takes the filling message, because a deadline measures the server and not the block's own refusals. A request whose own answer is lost is not pushed by the answers to later requests, so it still times out on time. The deadline stops running while the block itself refuses or back-pressures replay. This happens while the output is stalled, while a checked replay datagram waits to enter the block (in build T also while ``tcp_rx_tready_o`` is low), and while hold has no cell for a replay message. Hold has no cell from the cycle a store refuses a message until hold next frees a cell, and this stops the deadlines only while a request in flight covers N. Without such a request hold may never free a cell, so the deadlines run, and the requests above N time out and give up their entries. Such time never counts as an attempt. The deadline of the request whose range covers N is the exception. It stops only while the output is stalled, never because hold is full or a store has refused a message. A request retires when the gap table lists nothing in its range.
+Each request in flight has a deadline REQUEST_TIMEOUT cycles after it was sent, and every fill inside its range pushes the deadline to REQUEST_TIMEOUT cycles after the fill. A server answers its requests in order, so a fill also pushes, in the same way, the deadline of every request in flight that was sent to the same server after the request whose range holds the fill. This holds whether or not a store takes the filling message, because a deadline measures the server and not the block's own refusals. A request whose own answer is lost is not pushed by the answers to later requests, so it still times out on time. The deadline stops running while the block itself refuses or back-pressures replay. This happens while the output is stalled, while a checked replay datagram waits to enter the block (in build T also while ``tcp_rx_tready_o`` is low), and while hold has no cell for a replay message, which it then refuses. Hold has no cell from the cycle a store refuses a message until hold next frees a cell, and this stops the deadlines only while a request in flight covers N. Without such a request hold may never free a cell, so the deadlines run, and the requests above N time out and give up their entries. Such time never counts as an attempt. The deadline of the request whose range covers N is the exception. It stops only while the output is stalled, never because hold is full or a store has refused a message. A request retires when the gap table lists nothing in its range.
 
 When a deadline passes, the request waits BACKOFF × 2\ :sup:`k-1` cycles after its k-th timeout on its server, saturating at 2\ :sup:`32` - 1. It then re-sends one request for each part of its range that is still listed, so a retry asks for exactly the unfilled range. Each part takes its own table entry and its own tokens, so PACE_OUTSTANDING is never exceeded. Two gap entries that touch are two parts. Entries touch only where a range was listed right above an entry that had already been requested, since the new range then keeps an entry of its own.
+
+Replay never waits for a hold cell. A replay message at N goes straight to the output and needs no cell. A replay message above N that hold has no cell for is dropped as it arrives, counted under REPLAY_REFUSALS and listed again as a refused fill, and one beyond the hold window is dropped, counted under REPLAY_DROPS and listed again in the same way. The answer at N therefore never waits behind answers that the block cannot store. In build T the session client closes the TCP window for its own parser and release buffer, never for hold cells.
 
 A fill that a store refuses is dropped, and its sequence is listed again some cycles after the refusal, not in the cycle of the refusal. Refusals of consecutive sequences are gathered into one range first, and the range waits for the gap table to be free of other work. Until the sequence is listed again, a copy of it is dropped as a DUPLICATE and the output waits at it. A request whose range held the sequence may retire in that time, since the gap table then lists nothing in its range, and the sequence is requested again as a new gap once it has waited GAP_WAIT.
 
@@ -1132,6 +1134,8 @@ The table gives the outcome wherever two events meet on one sequence, store or r
      - Only sequences that the failed frame itself sent are retracted. Its copies of the other line's sequences were DUPLICATE or PENDING and are dropped. If it sent nothing, there is no RETRACT.
    * - A timeout and a response for the same range
      - A fill classified before the re-send is taken first, so the re-send asks only for what is still listed. A response after the re-send fills as usual, and the copies that follow are dropped. A response from a server that the range has left still fills.
+   * - Replay answers above N that hold has no cell for arrive ahead of the answer at N
+     - Each is dropped as it arrives, counted under REPLAY_REFUSALS and listed again. The replay stream does not wait for a cell, so the answer at N reaches the output right behind them.
    * - A request is sent as a fill of its range arrives
      - The order is free. The request goes out as decided, and its redundant copies are dropped.
    * - A copy arrives as its range is declared lost

@@ -9,6 +9,8 @@ module tb_gfh_store;
   localparam int unsigned SpillBlock = 64;
   localparam int unsigned FrameBytes = 1480;
   localparam int unsigned CutLatency = 2;
+  localparam int unsigned FullHoldBacklog = 200;
+  localparam int unsigned FullHoldNextBound = 200;
 
   typedef longint unsigned u64_t;
 
@@ -1028,6 +1030,19 @@ module tb_gfh_store;
   int unsigned rate_replay;
   int unsigned rate_out;
 
+  // Longest run of cycles a replay beat waits at the port
+  int unsigned replay_wait;
+  int unsigned replay_wait_max;
+
+  always @(posedge clk) begin
+    if (rst_n && replay_valid && !replay_ready) begin
+      replay_wait++;
+      if (replay_wait > replay_wait_max) replay_wait_max = replay_wait;
+    end else begin
+      replay_wait = 0;
+    end
+  end
+
   always @(posedge clk) begin
     if (rst_n) begin
       if (replay_drop_event) drop_events++;
@@ -1219,6 +1234,8 @@ module tb_gfh_store;
     drop_events = 0;
     refuse_events = 0;
     copy_events = 0;
+    replay_wait = 0;
+    replay_wait_max = 0;
     hold_discards = 0;
     rate_on = 1'b0;
     latency_count = 0;
@@ -1784,6 +1801,59 @@ module tb_gfh_store;
         refusals, refuse_events, drop_events, stored_replays);
   endtask
 
+  // Answers above next fill hold, more answers above next find no cell, and only then comes
+  // the answer at next. Those without a cell are dropped and listed again, so the answer at
+  // next never waits behind them.
+  task automatic scenario_replay_behind_full_hold();
+    bit          sent;
+    int unsigned stored_free;
+    int unsigned refused_above;
+    int unsigned sent_at;
+    reset_all("answer at next behind answers that hold has no cell for");
+    join_at(1, FullHoldBacklog + 1);
+    len_mode = 2;
+
+    // Send every answer above next, in order
+    for (u64_t s = 2; s <= FullHoldBacklog; s++) begin
+      send_replay(s, sent);
+      check(sent, $sformatf("replay of %0d not sent", s));
+    end
+    repeat (20) @(negedge clk);
+    stored_free   = free_cells;
+    refused_above = refusals;
+    check(stored_free < 8, $sformatf(
+          "hold kept %0d free cells after the answers above next", stored_free));
+    check(refused_above > 0, "no answer above next was refused");
+    check(refuse_events == refused_above, $sformatf(
+          "%0d refusal counts for %0d answers without a cell", refuse_events, refused_above));
+    check(drop_events == 0, $sformatf("%0d answers counted as drops", drop_events));
+    check(replay_wait_max < 8, $sformatf(
+          "a replay beat waited %0d cycles at the port with hold out of cells", replay_wait_max));
+
+    // Send the answer at next last
+    check(next == 1, $sformatf("next moved to %0d before its answer", next));
+    send_replay(1, sent);
+    check(sent, "replay of 1 not sent");
+    sent_at = cycle;
+    while ((chk_next <= 1) && (cycle - sent_at < FullHoldNextBound)) @(negedge clk);
+    check(chk_next > 1, $sformatf(
+          "the answer at next did not reach the output within %0d cycles", FullHoldNextBound));
+
+    // Fill what was refused
+    recovery_wait = 0;
+    recovery_batch = 48;
+    recovery_on = 1'b1;
+    fork
+      recovery_loop();
+    join_none
+    wait_delivered(FullHoldBacklog);
+    stop_recovery();
+    check(stored_replays > 0, "no replay went through hold");
+    $display(
+        "gfh_store: %0d answers above next refused with %0d cells free, longest replay wait %0d cycles",
+        refused_above, stored_free, replay_wait_max);
+  endtask
+
   // Replay copies of a sequence already stored and of one already delivered
   task automatic send_copy(input u64_t seq);
     u64_t      tag;
@@ -2027,6 +2097,8 @@ module tb_gfh_store;
       $display("gfh_store: random runs: %0d commits, %0d retracts, %0d spilled, %0d refusals",
                random_commits, random_retracts, random_spilled, random_refusals);
     end
+    scenario_number = 40;
+    if (only == 0 || only == 22) scenario_replay_behind_full_hold();
     $display("gfh_store: stored flag clear on %0d messages sent straight (%0d replayed)",
              straight_checks, straight_replays);
     $display("gfh_store: %0d passed, %0d failed", passed, failed);

@@ -172,7 +172,7 @@ The tests that fail on the design as it stands are listed in `dv/known_failures.
 - The gap request check of property 4 on gfh_seq is a bounded check of 11 cycles from reset, not a proof for every state. Its k-induction fails from states that no run reaches, such as the middle of a relist, as for property 2. With the table invariants of property 2 added it still fails, on relists every four cycles that merge into the due gap and renew it, and whether a run reaches that is not known. The check starts at sequence 0 without a join, where a relist from 0 inserts a second, overlapping entry, which the block never does because sequences start at 1. A check of 14 cycles, which runs past the limit of the target, fails at step 12. Two lower gaps that are due as well are each picked first and filled by a message in the cycle of their mark, so the watched gap is marked only in the ninth counted cycle. The bound of the specification does not apply while a lower gap is due, but the count of the check pauses only for a lower gap that is marked. It leaves out joins and failed frames, whose waits the concurrent checker of the offer still reports at the end of every top-level run.
 - The gap table of gfh_seq merges a range listed again after a refused fill with a touching entry that is already requested, clears the merged entry's requested mark and keeps the touching entry's immediate mark, so it offers the merged range again at once. In the build U random test on seed 3 (REQUEST_TIMEOUT 6,000, GAP_WAIT 1,200) a refusal of 246 brought back 246 to 1,328 while 247+6 was in flight, and the range was asked again within a few cycles (246+4, then 246+3). The specification allows neither the re-ask nor the missed GAP_WAIT. gfh_rcv therefore holds back a part that starts inside a request in flight until that request has ended, and ends any other part below the next request in flight. Both top-level testbenches now fail a request that asks again for a sequence of which no copy has arrived while an earlier request covering it is still within its REQUEST_TIMEOUT, in build T only while that request's connection stays up. A merged range is still asked again once the earlier request's deadline has passed, while that request's own retry asks for it too, and the merge itself is left to gfh_seq. Keeping a relisted range that only touches a requested entry in an entry of its own while the table has room removes the re-ask in that case, and the sequencer testbench passes with its model following it, but it is not in the design. In the build U random test on seed 3 the run then takes another course into a full table, where relisted ranges are still merged and offered again whole, and ends in a LOSS of 629 to 710 that the reference model rejects (see the next item).
 - gfh_rcv can hold one range as retry work in two entries, when the gap table offers a merged range again whole while an entry still retries it. Each entry counts its own attempts, so one can use up every server and declare the range lost while the other still asks for it. It was seen only with the separate entry of the item above, in `top_u.random.3` at 633 us. One entry had used up its attempts on both servers on the range from 583 to 710 and declared 629 to 710 lost, while the other had just asked for 629+82.
-- `top_u.r5_first_response_lost` passes, but a shift of one cycle in the request stream makes it end in a LOSS of 111 to 120, as registering the arbiter's learn output or gfh_rcv's offer input showed. Hold has no cell for the answers to an earlier request above `next`, so the block holds the replay stream back for good, and the answer to the request at `next` waits behind them on the same server while its deadline runs. The specification allows this outcome, the reference model does not, and the two are not yet reconciled. For this reason the learned session stays combinational from gfh_arb into gfh_rcv, as a path kept between units with its split of the period in the timing section of the specification.
+- `top_u.r5_first_response_lost` once ended in a LOSS of 111 to 120 when the request stream moved by one cycle, as registering the arbiter's learn output or gfh_rcv's offer input showed on an earlier design, while a server still held the range. The store never holds the replay stream back for hold cells. A replay message above `next` that hold has no cell for is dropped, counted under REPLAY_REFUSALS and listed again, so the answer at `next` never waits behind it, as the specification states, and the store testbench checks this with hold out of cells. On the current design the test passes with the learned session registered for one, two or three cycles and with the round trip of the replay servers changed by -2 to +11 cycles. The top-level variants that move the request stream are not written yet, and the learned session stays combinational from gfh_arb into gfh_rcv, as a path kept between units with its split of the period in the timing section of the specification.
 - In `top_u.random.3` the gap table is full during the catch-up, so it refuses the fills that would split an entry (GAP_SPLITS_REFUSED reads 2,516) and still lists sequences of which a copy has been accepted. A later copy of such a sequence is classified as a fill again. Hold drops it as a duplicate when it holds the sequence, but line A's accepted copies went to the spill ring, so hold refuses line B's copies for want of a cell and the sequences are listed again. Those 255 copies count in no counter, and line B DUPLICATES reads 1,075 against the model's 1,206 to 1,240. Replay copies refused in the same way count under REPLAY_REFUSALS instead of replay DUPLICATES and REPLAY_DROPS, so replay DUPLICATES reads 945 against the model's 987. That passes only because the model allows for build U answers that may have found the release buffer full, a bound that is loose in this run (220 to 987).
 - In `top_u.counter_replay_never_fits` the answer of 300 one-byte messages, which needs more than the 256 beats of the release buffer, is dropped whole but not counted under REPLAY_REFUSALS (0 against the model's 300), as in build T. The retries of 100 messages fill the range without a LOSS.
 - The Counters section now counts each message of a replay datagram that the release buffer cannot take, and each replay copy that arrives after a refused copy of its sequence and before the sequence is listed again, under REPLAY_REFUSALS. The counter model follows both. Build T follows the second in `top_t.random.3`, which now passes. Both builds now count the first, and `top_t.counter_replay_never_fits` passes.
