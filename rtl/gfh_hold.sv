@@ -497,6 +497,43 @@ module gfh_hold
     end
   end
 
+  // Look up the slot at next for the next cycle, both where next stays and one on, so the
+  // merge reads it from a flop. A load moves next anywhere, so the slot counts as held for the
+  // cycle after it. A drain take clears the slot at next only as next steps past it.
+  logic   [HOLD_WINDOW-1:0] valid_ahead;
+  index_t                   next_ahead_idx;
+  logic                     has_stay;
+  logic                     has_step;
+  logic                     has_next_q;
+
+  assign valid_ahead = {valid_q[0], valid_q[HOLD_WINDOW-1:1]};
+  assign next_ahead_idx = next_idx + 1'b1;
+
+  function automatic logic slot_set(input index_t idx);
+    return (mw_q[0] && (mw_idx_q[0] == idx)) || (mw_q[1] && (mw_idx_q[1] == idx)) ||
+        (map_we[0] && (map_widx[0] == idx)) || (map_we[1] && (map_widx[1] == idx));
+  endfunction
+
+  assign has_stay = (valid_q[next_idx] && !(discard_clear && (discard_clear_idx == next_idx))) ||
+      slot_set(
+      next_idx
+  );
+  assign has_step = (valid_ahead[next_idx] &&
+                     !(discard_clear && (discard_clear_idx == next_ahead_idx))) ||
+      slot_set(
+      next_ahead_idx
+  );
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      has_next_q <= 1'b0;
+    end else if (load_i) begin
+      has_next_q <= 1'b1;
+    end else begin
+      has_next_q <= step_i ? has_step : has_stay;
+    end
+  end
+
   // Slot bits and counts
   logic [1:0] free_now;
 
@@ -538,10 +575,12 @@ module gfh_hold
       discard_idle && !retract_busy_q && banks_idle;
   assign live_idle_o = !wr_busy[0] && !mw_q[0];
   assign busy_o = retract_busy_q;
-  assign has_next_o = valid_q[next_idx] || pending_next;
+  assign has_next_o = has_next_q;
   assign free_cells_o = avail_q;
 
   // Checks
+  `GFH_ASSERT(has_next_exact, !$past(load_i) |-> has_next_q == (valid_q[next_idx] || pending_next))
+  `GFH_ASSERT(drain_take_steps, drain_take_first |-> step_i || load_i)
   `GFH_ASSERT(avail_bound, avail_free <= {1'b0, free_count})
   `GFH_ASSERT(entries_bound, 32'(entries_q) <= HOLD_WINDOW)
   `GFH_ASSERT(no_double_clear,
