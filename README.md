@@ -172,7 +172,7 @@ The tests that fail on the design as it stands are listed in `dv/known_failures.
 - The gap request check of property 4 on gfh_seq is a bounded check of 11 cycles from reset, not a proof for every state. Its k-induction fails from states that no run reaches, such as the middle of a relist, as for property 2. With the table invariants of property 2 added it still fails, on relists every four cycles that merge into the due gap and renew it, and whether a run reaches that is not known. The check starts at sequence 0 without a join, where a relist from 0 inserts a second, overlapping entry, which the block never does because sequences start at 1. A check of 14 cycles, which runs past the limit of the target, fails at step 12. Two lower gaps that are due as well are each picked first and filled by a message in the cycle of their mark, so the watched gap is marked only in the ninth counted cycle. The bound of the specification does not apply while a lower gap is due, but the count of the check pauses only for a lower gap that is marked. It leaves out joins and failed frames, whose waits the concurrent checker of the offer still reports at the end of every top-level run.
 - The gap table of gfh_seq merges a range listed again after a refused fill with a touching entry that is already requested, clears the merged entry's requested mark and keeps the touching entry's immediate mark, so it offers the merged range again at once. In the build U random test on seed 3 (REQUEST_TIMEOUT 6,000, GAP_WAIT 1,200) a refusal of 246 brought back 246 to 1,328 while 247+6 was in flight, and the range was asked again within a few cycles (246+4, then 246+3). The specification allows neither the re-ask nor the missed GAP_WAIT. gfh_rcv therefore holds back a part that starts inside a request in flight until that request has ended, and ends any other part below the next request in flight. Both top-level testbenches now fail a request that asks again for a sequence of which no copy has arrived while an earlier request covering it is still within its REQUEST_TIMEOUT, in build T only while that request's connection stays up. A merged range is still asked again once the earlier request's deadline has passed, while that request's own retry asks for it too, and the merge itself is left to gfh_seq. Keeping a relisted range that only touches a requested entry in an entry of its own while the table has room removes the re-ask in that case, and the sequencer testbench passes with its model following it, but it is not in the design. In the build U random test on seed 3 the run then takes another course into a full table, where relisted ranges are still merged and offered again whole, and ends in a LOSS of 629 to 710 that the reference model rejects (see the next item).
 - gfh_rcv can hold one range as retry work in two entries, when the gap table offers a merged range again whole while an entry still retries it. Each entry counts its own attempts, so one can use up every server and declare the range lost while the other still asks for it. It was seen only with the separate entry of the item above, in `top_u.random.3` at 633 us. One entry had used up its attempts on both servers on the range from 583 to 710 and declared 629 to 710 lost, while the other had just asked for 629+82.
-- `top_u.r5_first_response_lost` passes, but a shift of one cycle in the request stream makes it end in a LOSS of 111 to 120, as registering the arbiter's learn output or gfh_rcv's offer input showed. Hold has no cell for the answers to an earlier request above `next`, so the block holds the replay stream back for good, and the answer to the request at `next` waits behind them on the same server while its deadline runs. The specification allows this outcome, the reference model does not, and the two are not yet reconciled. For this reason the learned session stays combinational from gfh_arb into gfh_rcv, as a path kept between units with its split of the period in the timing section of the specification.
+- `top_u.r5_first_response_lost` once ended in a LOSS of 111 to 120 when the request stream moved by one cycle, as registering the arbiter's learn output or gfh_rcv's offer input showed on an earlier design, while a server still held the range. The store never holds the replay stream back for hold cells. A replay message above `next` that hold has no cell for is dropped, counted under REPLAY_REFUSALS and listed again, so the answer at `next` never waits behind it, as the specification states, and the store testbench checks this with hold out of cells. On the current design the test passes with the learned session registered for one, two or three cycles and with the round trip of the replay servers changed by -2 to +11 cycles. The top-level variants that move the request stream are not written yet, and the learned session stays combinational from gfh_arb into gfh_rcv, as a path kept between units with its split of the period in the timing section of the specification.
 - In `top_u.random.3` the gap table is full during the catch-up, so it refuses the fills that would split an entry (GAP_SPLITS_REFUSED reads 2,516) and still lists sequences of which a copy has been accepted. A later copy of such a sequence is classified as a fill again. Hold drops it as a duplicate when it holds the sequence, but line A's accepted copies went to the spill ring, so hold refuses line B's copies for want of a cell and the sequences are listed again. Those 255 copies count in no counter, and line B DUPLICATES reads 1,075 against the model's 1,206 to 1,240. Replay copies refused in the same way count under REPLAY_REFUSALS instead of replay DUPLICATES and REPLAY_DROPS, so replay DUPLICATES reads 945 against the model's 987. That passes only because the model allows for build U answers that may have found the release buffer full, a bound that is loose in this run (220 to 987).
 - The Counters section now counts each message of a replay datagram that the release buffer cannot take, and each replay copy that arrives after a refused copy of its sequence and before the sequence is listed again, under REPLAY_REFUSALS. The counter model follows both. Build T follows the second in `top_t.random.3`, which now passes. Both builds now count the first, and `counter_replay_never_fits` passes in both.
 - A refused fill is listed again some cycles after the refusal, and touching gap entries are separate parts of a retry, as the specification and the protocol model now say. A request can therefore retire before its refused sequence is listed again, and the sequence is then requested as a new gap. The pipeline model with the relist took 851 s on a loaded machine, and 2,999 s on two threads with the hold of rule 17 as well, past the five-minute limit both times, and was not run on a quiet one.
@@ -180,7 +180,7 @@ The tests that fail on the design as it stands are listed in `dv/known_failures.
 - In `session_late_first` (both builds) the first datagram of the second session reaches line B a cycle before line A, and both copies wait for the adoption. Line A then delivers sequence 1 and line B sequences 2 to 4, although the line whose first message came first must deliver the whole datagram, so line B DUPLICATES reads 233 against the model's 232. The arbiter releases both lines' entries in the same cycle, before either line's wait register shows its entry, and after the tracker's retry each register still shows the entry after the rewound one, so neither line yields and the tracker takes line A first.
 - The block remembers the three sessions adopted before the current one in a join. A late datagram of a session adopted four or more changes earlier starts a session change again, as the specification states.
 - The block never sends a COMMIT riding on a message record; every commit is a record of its own, which the specification allows. The cover point of a riding commit is an ignore bin for that reason.
-- gfh_merge takes `hold_has_next_i` from the slot lookup of gfh_hold straight into its start choice and its test for a missing sequence, and the timing section of the specification does not list that path. The live message, the hold drain, the readies and the step and load of `next` are listed there with their split of the period. The gfh_arb and gfh_hold unit runs in the synthesis table predate those splits, which give `live_o` and `drain_o` 350 ps and `live_ready_i`, `frame_ready_i`, `drain_ready_i`, `step_i` and `load_i` 500 ps.
+- gfh_hold looks up the slot at `next` for the following cycle, where `next` stays and one further on, and registers the result, so `hold_has_next_i` enters gfh_merge from a flop and is no path between units. After a load of `next` (a join, a rejoin, a retract or the jump over a LOSS range) it reads as held for one cycle, which only delays the start that follows. The live message, the hold drain, the readies and the step and load of `next` stay listed in the timing section of the specification with their split of the period. The gfh_arb and gfh_hold unit runs in the synthesis table predate those splits, which give `live_o` and `drain_o` 350 ps and `live_ready_i`, `frame_ready_i`, `drain_ready_i`, `step_i` and `load_i` 500 ps, and the gfh_hold run also predates the registered lookup.
 - A spill-loss run is parked once `next` has passed every sequence sent to the spill ring, and restarts at the next message sent there, because within a session the ring reports one run until it stores a message again. Inside a run, a gap of the lines that lies below the last sequence sent to the ring is still stepped over as part of the run, with no request, if a later message waits.
 - Timing at 600 MHz is not met, and the synthesis table gives the figure of each unit run. gfh_rcv meets it by 4 ps and gfh_merge by 60 ps. gfh_seq missed by 513 ps while its decision needed `next` of its own cycle. Its decision now reads `next` only as the compare stage registered it, and `next_i` of the cycle only holds the ports and cancels the cycle's writes at the flops, and its unit run now gives -769.0 ps from the kind of the last decision out on the mark range to the offer and -550.1 ps into the gap table entries, worse than the -512.9 ps of the design before it. gfh_arb misses by 422 ps after sizing, on the full-width compare of the order stamps between the lines that the first-copy order by datagram brought in, where the design before it missed by 117 ps. gfh_merge meets it with the split of the period that the specification gives its paths to gfh_arb and gfh_hold. Registering the arbiter's queries cost a cycle of live latency, which is now 10 cycles worst against the target of 10. The arbiter's learned session stays combinational into gfh_rcv as a path kept between units, listed with its split of the period in the timing section of the specification, and its adoption valid, replay fill report and replay drop event still leave logic. A fresh whole-block `make synth` was stopped at the 7,000-second limit it was given, in technology mapping, on a host under a load average of 10 to 35, so the whole-block figures in the synthesis table are still those of the last finished run, which predates these changes.
 - `gfh_merge.sv` (about 1,030 lines, 370 of them logic statements and the rest ports, declarations and instance connections), `gfh_rcv.sv` (685 lines, about 300 of them instance connections) and `gfh_arb_line.sv` (669 lines, 100 of them ports) stay past the house size although each has been split into units of one job.
