@@ -105,6 +105,7 @@ module gfh_arb
   logic          [Lines-1:0]                       report_judged;
   logic          [Lines-1:0]                       report_valid;
   learn_t        [Lines-1:0]                       report;
+  logic          [Lines-1:0]                       report_join;
   logic          [Lines-1:0]                       report_drop;
   logic          [Lines-1:0]                       claim_top;
   ticket_t       [Lines-1:0]                       ticket;
@@ -130,7 +131,7 @@ module gfh_arb
   logic          [Lines-1:0]                       line_open;
   /* verilator lint_on UNUSEDSIGNAL */
   logic          [Lines-1:0]                       start;
-  stamp_t        [Lines-1:0]                       start_stamp;
+  logic          [Lines-1:0]                       start_late;
   seq_t          [Lines-1:0]                       progress;
   logic          [Lines-1:0]                       claim_sample;
   logic          [Lines-1:0]                       copy_sample;
@@ -196,8 +197,7 @@ module gfh_arb
   // Learn from the judged report without its session compares, which cannot apply while the
   // block learns, to keep the session and state inputs off the learn output
   for (genvar line = 0; line < Lines; line++) begin : g_match
-    assign learn_match[line] = report_judged[line] &&
-        (join_any_i || report[line].session == join_session_i);
+    assign learn_match[line] = report_judged[line] && (join_any_i || report_join[line]);
     assign candidate_match[line] = report_valid[line] && candidate_valid_q &&
         report[line].session == candidate_q.session;
     // Without SESSION_ANY a joined session never changes, so other sessions are dropped. So are
@@ -283,82 +283,84 @@ module gfh_arb
   // resolution and equal stamps go to line A.
   assign start[0] = msg_valid[1] && msg[1].first && msg_late_i[1];
   assign start[1] = msg_valid[0] && msg[0].first && line_open[0];
-  assign start_stamp[0] = stamp_previous_q;
-  assign start_stamp[1] = msg_late_i[0] ? stamp_previous_q : stamp_q;
+  assign start_late[0] = 1'b1;
+  assign start_late[1] = msg_late_i[0];
 
   for (genvar line = 0; line < Lines; line++) begin : g_line
     gfh_arb_line #(
         .SOURCE(line == 0 ? SRC_LINE_A : SRC_LINE_B)
     ) u_line (
-        .clk_i               (clk_i),
-        .rst_ni              (rst_ni),
-        .msg_valid_i         (msg_valid[line]),
-        .msg_i               (msg[line]),
-        .msg_late_i          (msg_late_i[line]),
-        .header_valid_i      (header_valid[line]),
-        .header_i            (header[line]),
-        .done_valid_i        (done_valid[line]),
-        .done_i              (done[line]),
-        .stamp_i             (stamp_q),
-        .stamp_previous_i    (stamp_previous_q),
-        .enable_i            (enable),
-        .hold_i              (hold_q),
-        .epoch_i             (epoch_i),
-        .session_known_i     (session_known),
-        .session_i           (session_i),
-        .past_valid_i        (past_valid_q),
-        .past_i              (past_q),
-        .report_drop_i       (report_drop[line]),
-        .skew_window_i       (cfg_i.skew_window),
-        .other_up_i          (up_q[1-line]),
-        .other_progress_i    (progress[1-line]),
-        .other_wait_i        (line_wait[1-line]),
-        .other_wait_stamp_i  (wait_stamp[1-line]),
-        .other_wait_seq_i    (wait_seq[1-line]),
-        .wait_o              (line_wait[line]),
-        .wait_stamp_o        (wait_stamp[line]),
-        .wait_seq_o          (wait_seq[line]),
-        .open_o              (line_open[line]),
-        .other_start_i       (start[line]),
-        .other_start_stamp_i (start_stamp[line]),
-        .other_start_seq_i   (msg[1-line].desc.seq[SEQ_HALF-1:0]),
-        .other_late_i        (line == 1 && line_a_late_next_i),
-        .report_judged_o     (report_judged[line]),
-        .report_valid_o      (report_valid[line]),
-        .report_o            (report[line]),
-        .query_valid_o       (query_valid_o[line]),
-        .query_o             (query_o[line]),
-        .result_i            (result_i[line]),
-        .claim_top_o         (claim_top[line]),
-        .ticket_i            (ticket[line]),
-        .beat_valid_o        (beat_valid[line]),
-        .beat_o              (beat[line]),
-        .beat_start_o        (beat_start[line]),
-        .beat_top_o          (beat_top[line]),
-        .beat_ticket_o       (beat_ticket[line]),
-        .beat_owner_o        (beat_owner[line]),
-        .grant_i             (grant[line]),
-        .top_valid_o         (top_valid[line]),
-        .top_ticket_o        (top_ticket[line]),
-        .fill_queued_o       (fill_queued[line]),
-        .frame_valid_o       (line_frame_valid[line]),
-        .frame_o             (line_frame[line]),
-        .frame_ready_i       (line_frame_ready[line]),
-        .good_frame_o        (good_frame[line]),
-        .progress_o          (progress[line]),
-        .claim_valid_o       (claim_sample[line]),
-        .copy_valid_o        (copy_sample[line]),
-        .sample_seq_o        (sample_seq[line]),
-        .sample_stamp_o      (sample_stamp[line]),
-        .end_valid_o         (end_valid[line]),
-        .end_seq_o           (end_seq[line]),
-        .end_time_o          (end_time[line]),
-        .duplicate_o         (duplicate[line]),
-        .frame_skipped_o     (frame_skipped[line]),
-        .skipped_o           (skipped[line]),
-        .other_session_o     (other_session[line]),
-        .overflow_o          (overflow[line]),
-        .frame_failed_o      (frame_failed[line])
+        .clk_i             (clk_i),
+        .rst_ni            (rst_ni),
+        .msg_valid_i       (msg_valid[line]),
+        .msg_i             (msg[line]),
+        .msg_late_i        (msg_late_i[line]),
+        .header_valid_i    (header_valid[line]),
+        .header_i          (header[line]),
+        .done_valid_i      (done_valid[line]),
+        .done_i            (done[line]),
+        .stamp_i           (stamp_q),
+        .stamp_previous_i  (stamp_previous_q),
+        .enable_i          (enable),
+        .hold_i            (hold_q),
+        .epoch_i           (epoch_i),
+        .session_known_i   (session_known),
+        .session_i         (session_i),
+        .past_valid_i      (past_valid_q),
+        .past_i            (past_q),
+        .report_drop_i     (report_drop[line]),
+        .join_session_i    (join_session_i),
+        .skew_window_i     (cfg_i.skew_window),
+        .other_up_i        (up_q[1-line]),
+        .other_progress_i  (progress[1-line]),
+        .other_wait_i      (line_wait[1-line]),
+        .other_wait_stamp_i(wait_stamp[1-line]),
+        .other_wait_seq_i  (wait_seq[1-line]),
+        .wait_o            (line_wait[line]),
+        .wait_stamp_o      (wait_stamp[line]),
+        .wait_seq_o        (wait_seq[line]),
+        .open_o            (line_open[line]),
+        .other_start_i     (start[line]),
+        .other_start_late_i(start_late[line]),
+        .other_start_seq_i (msg[1-line].desc.seq[SEQ_HALF-1:0]),
+        .other_late_i      (line == 1 && line_a_late_next_i),
+        .report_judged_o   (report_judged[line]),
+        .report_valid_o    (report_valid[line]),
+        .report_o          (report[line]),
+        .report_join_o     (report_join[line]),
+        .query_valid_o     (query_valid_o[line]),
+        .query_o           (query_o[line]),
+        .result_i          (result_i[line]),
+        .claim_top_o       (claim_top[line]),
+        .ticket_i          (ticket[line]),
+        .beat_valid_o      (beat_valid[line]),
+        .beat_o            (beat[line]),
+        .beat_start_o      (beat_start[line]),
+        .beat_top_o        (beat_top[line]),
+        .beat_ticket_o     (beat_ticket[line]),
+        .beat_owner_o      (beat_owner[line]),
+        .grant_i           (grant[line]),
+        .top_valid_o       (top_valid[line]),
+        .top_ticket_o      (top_ticket[line]),
+        .fill_queued_o     (fill_queued[line]),
+        .frame_valid_o     (line_frame_valid[line]),
+        .frame_o           (line_frame[line]),
+        .frame_ready_i     (line_frame_ready[line]),
+        .good_frame_o      (good_frame[line]),
+        .progress_o        (progress[line]),
+        .claim_valid_o     (claim_sample[line]),
+        .copy_valid_o      (copy_sample[line]),
+        .sample_seq_o      (sample_seq[line]),
+        .sample_stamp_o    (sample_stamp[line]),
+        .end_valid_o       (end_valid[line]),
+        .end_seq_o         (end_seq[line]),
+        .end_time_o        (end_time[line]),
+        .duplicate_o       (duplicate[line]),
+        .frame_skipped_o   (frame_skipped[line]),
+        .skipped_o         (skipped[line]),
+        .other_session_o   (other_session[line]),
+        .overflow_o        (overflow[line]),
+        .frame_failed_o    (frame_failed[line])
     );
 
     // A line with no valid datagram for the timeout is down
@@ -419,7 +421,9 @@ module gfh_arb
   msg_beat_t             granted_beat;
 
   assign out_pop  = live_valid_o && live_ready_i;
-  assign out_room = out_count_q != 2'd2 || out_pop;
+  // Count no room from a pop of this cycle, to keep the merge's ready off the grant. The queue
+  // then refills a cycle after it was full, which costs neither rate nor latency.
+  assign out_room = out_count_q != 2'd2;
 
   // A message may start when no other message is under way, the output belongs to no other
   // frame, and no older claim above it waits on the other line. The frame that owns the output

@@ -34,16 +34,20 @@ module gfh_arb_buffer
     input logic     [PAST_SESSIONS-1:0] past_valid_i,
     input session_t [PAST_SESSIONS-1:0] past_i,
     input logic                         report_drop_i,
+    input session_t                     join_session_i,
 
     // Session report
     output logic   report_judged_o,
     output logic   report_valid_o,
     output learn_t report_o,
+    output logic   report_join_o,
 
     // Entries towards the classification queue
     input  logic        queue_full_i,
     output logic        queue_push_o,
     output line_entry_t intake_o,
+    output logic        intake_held_o,
+    output line_entry_t held_o,
     output logic        intake_valid_o,
     output logic        intake_take_o,
     output logic        backlog_o,
@@ -235,9 +239,10 @@ module gfh_arb_buffer
 
   // Stage new entries in order
   // A message goes before a header that arrives with it, and the first new entry passes straight
-  // on when nothing is staged.
+  // on when nothing is staged. The decoder sends one step a cycle, so the header valid alone
+  // chooses the first new entry, which keeps the wide choice off the message valid and keep.
   assign message_new = message_start && message_keep;
-  assign stage_first_new = message_new ? message_entry : header_entry;
+  assign stage_first_new = header_valid_i ? header_entry : message_entry;
   assign stage_new = 2'(message_new) + 2'(header_take);
   assign stage_pass = stage_count_q == '0 && stage_pop;
 
@@ -335,6 +340,7 @@ module gfh_arb_buffer
       .past_valid_i    (past_valid_i),
       .past_i          (past_i),
       .report_drop_i   (report_drop_i),
+      .join_session_i  (join_session_i),
       .stage_valid_i   (stage_valid),
       .stage_head_i    (stage_head),
       .stage_any_i     (stage_count_q != '0),
@@ -342,6 +348,8 @@ module gfh_arb_buffer
       .header_entry_i  (header_entry),
       .header_take_i   (header_take),
       .message_new_i   (message_new),
+      .message_valid_i (msg_valid_i),
+      .header_valid_i  (header_valid_i),
       .message_entry_i (message_entry),
       .stage_pop_o     (stage_pop),
       .slot_resolved_i (slot_resolved_o),
@@ -357,6 +365,8 @@ module gfh_arb_buffer
       .intake_stored_o (intake_stored),
       .intake_take_o   (intake_take_o),
       .intake_o        (intake),
+      .intake_held_o   (intake_held_o),
+      .held_o          (held_o),
       .intake_next_id_o(intake_next_id_o),
       .skip_start_i    (skip_start_i),
       .skip_slot_i     (skip_slot_i),
@@ -364,6 +374,7 @@ module gfh_arb_buffer
       .report_judged_o (report_judged_o),
       .report_valid_o  (report_valid_o),
       .report_o        (report_o),
+      .report_join_o   (report_join_o),
       .other_session_o (other_session_o),
       .end_valid_o     (end_valid_o),
       .end_seq_o       (end_seq_o),
@@ -375,7 +386,7 @@ module gfh_arb_buffer
   assign good_frame_o   = done_valid_i && done_i.ok;
 
   // Count entries behind the intake, in the entry buffer or staged
-  assign backlog_o = entries_used != '0 || stage_count_q > (intake_stored ? 3'd0 : 3'd1);
+  assign backlog_o      = entries_used != '0 || stage_count_q > (intake_stored ? 3'd0 : 3'd1);
 
   // Free up to the oldest holder
   always_comb begin

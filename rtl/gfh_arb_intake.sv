@@ -18,6 +18,7 @@ module gfh_arb_intake
     input logic     [PAST_SESSIONS-1:0] past_valid_i,
     input session_t [PAST_SESSIONS-1:0] past_i,
     input logic                         report_drop_i,
+    input session_t                     join_session_i,
 
     // Staging queue and the entries arriving now
     input  logic        stage_valid_i,
@@ -27,6 +28,8 @@ module gfh_arb_intake
     input  line_entry_t header_entry_i,
     input  logic        header_take_i,
     input  logic        message_new_i,
+    input  logic        message_valid_i,
+    input  logic        header_valid_i,
     input  line_entry_t message_entry_i,
     output logic        stage_pop_o,
 
@@ -46,6 +49,8 @@ module gfh_arb_intake
     output logic        intake_stored_o,
     output logic        intake_take_o,
     output line_entry_t intake_o,
+    output logic        intake_held_o,
+    output line_entry_t held_o,
     output entry_id_t   intake_next_id_o,
     input  logic        skip_start_i,
     input  frame_slot_t skip_slot_i,
@@ -57,6 +62,7 @@ module gfh_arb_intake
     output logic   report_judged_o,
     output logic   report_valid_o,
     output learn_t report_o,
+    output logic   report_join_o,
     output logic   other_session_o,
     output logic   end_valid_o,
     output seq_t   end_seq_o,
@@ -94,6 +100,7 @@ module gfh_arb_intake
   logic                               queue_push;
   logic                               intake_valid;
   line_entry_t                        intake;
+  line_entry_t                        fresh;
   logic                               intake_take;
   logic                               intake_bypass;
   logic                               intake_marker;
@@ -139,8 +146,16 @@ module gfh_arb_intake
   assign intake_valid = entry_rdata_valid_q || intake_bypass;
   // Choose the staged head here again rather than take the copy that feeds the RAM write data,
   // whose load of eight macro pins would sit on the path into the classification port
-  assign intake = entry_rdata_valid_q ? entry_rdata : (stage_any_i ? stage_oldest_i :
-      (message_new_i ? message_entry_i : header_entry_i));
+  assign intake = entry_rdata_valid_q ? entry_rdata : (stage_any_i ? stage_oldest_i : fresh);
+
+  // Take the decoder's entry of this cycle by the kind of its step, since the decoder sends one
+  // step a cycle. The kind and slot follow the message valid and every other field the header
+  // valid, so that the wide choice of fields does not load the select of the intake's control.
+  always_comb begin
+    fresh      = header_valid_i ? header_entry_i : message_entry_i;
+    fresh.kind = message_valid_i ? ENTRY_MESSAGE : header_entry_i.kind;
+    fresh.slot = message_valid_i ? message_entry_i.slot : header_entry_i.slot;
+  end
   assign intake_marker = intake.kind != ENTRY_MESSAGE;
   assign intake_skipped = skip_valid_q && intake.slot == skip_slot_q;
 
@@ -196,6 +211,11 @@ module gfh_arb_intake
       !(session_known_i && stored.session == session_i) &&
       !(session_known_i && |stored_past);
 
+  // Compare each place the stored view may come from with the joined session, then pick, to keep
+  // the choice of the view off the learn path into gfh_rcv
+  assign report_join_o = entry_rdata_valid_q ? entry_rdata.session == join_session_i :
+      stage_oldest_i.session == join_session_i;
+
   assign report_o.session = stored.session;
   assign report_o.seq = stored.seq;
   assign report_o.ingress_time = stored.ingress_time;
@@ -230,6 +250,11 @@ module gfh_arb_intake
   assign intake_take_o = intake_take;
   assign intake_o = intake;
   assign intake_next_id_o = intake_next_id_q;
+
+  // Show the intake as held in a register or the entry RAM, for order tests made ahead of the
+  // choice between it and the decoder's entries of this cycle
+  assign intake_held_o = entry_rdata_valid_q || stage_any_i;
+  assign held_o = stored;
 
   // Events
   assign other_session_o = marker_here && !(skip_valid_q && marker.slot == skip_slot_q) &&
@@ -329,9 +354,13 @@ module gfh_arb_intake
       entry_address_copies_match,
       entry_waddr_q == entry_write_q[ENTRY_ADDR_WIDTH-1:0] && entry_raddr_q == entry_read_q[ENTRY_ADDR_WIDTH-1:0])
   `GFH_ASSERT(queue_push_has_room, queue_push |-> !queue_full_i)
-  `GFH_ASSERT(intake_is_staged_head, !entry_rdata_valid_q |-> intake == stage_head_i)
+  `GFH_ASSERT(one_decoder_step, !(message_valid_i && header_valid_i))
+  `GFH_ASSERT(intake_is_staged_head,
+              !entry_rdata_valid_q && intake_valid |-> intake == stage_head_i)
   `GFH_ASSERT(last_from_taken_datagram,
               last_start |-> intake_take && intake == marker && intake.kind == ENTRY_DATA)
   `GFH_ASSERT(report_from_marker, report_valid_o |-> stored == marker)
+  `GFH_ASSERT(join_match_of_stored,
+              report_judged_o |-> report_join_o == (stored.session == join_session_i))
 
 endmodule

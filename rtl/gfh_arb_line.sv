@@ -3,9 +3,9 @@
 module gfh_arb_line
   import gfh_pkg::*;
 #(
-    parameter source_e     SOURCE         = SRC_LINE_A,
-    parameter int unsigned HIGH_WATER     = 896,
-    parameter int unsigned MESSAGE_ROOM   = 128
+    parameter source_e     SOURCE       = SRC_LINE_A,
+    parameter int unsigned HIGH_WATER   = 896,
+    parameter int unsigned MESSAGE_ROOM = 128
 ) (
     input logic clk_i,
     // Assertions sample rst_ni in disable iff
@@ -36,6 +36,7 @@ module gfh_arb_line
     input logic     [PAST_SESSIONS-1:0] past_valid_i,
     input session_t [PAST_SESSIONS-1:0] past_i,
     input logic                         report_drop_i,
+    input session_t                     join_session_i,
     input logic     [             15:0] skew_window_i,
 
     // Other line
@@ -51,9 +52,10 @@ module gfh_arb_line
     output seq_half_t wait_seq_o,
     output logic      open_o,
 
-    // First beat of the other line arriving now that may reach the tracker before this line
+    // First beat of the other line arriving now that may reach the tracker before this line, and
+    // whether it carries the stamp of the previous cycle
     input logic      other_start_i,
-    input stamp_t    other_start_stamp_i,
+    input logic      other_start_late_i,
     input seq_half_t other_start_seq_i,
 
     // First beat of the other line due next cycle with the stamp of this one
@@ -63,6 +65,7 @@ module gfh_arb_line
     output logic   report_judged_o,
     output logic   report_valid_o,
     output learn_t report_o,
+    output logic   report_join_o,
 
     // Classification port
     output logic        query_valid_o,
@@ -114,9 +117,13 @@ module gfh_arb_line
   localparam int unsigned BeatPtrWidth = LINE_ADDR_WIDTH + 1;
   localparam int unsigned QueueDepth = 4;
   localparam int unsigned ClaimDepth = 4;
+  // Order stamps are weighed on their low bits, exact while they lie less than 2^17 cycles apart
+  localparam int unsigned OrderWidth = STAMP_WIDTH < 18 ? STAMP_WIDTH : 18;
+  localparam int unsigned OrderReach = 2 ** (OrderWidth - 1);
 
   typedef logic [BeatPtrWidth-1:0] beat_ptr_t;
   typedef logic [2:0] ring_t;
+  typedef logic [OrderWidth-1:0] order_t;
 
   // Queued entry, its epoch and the stamp that orders it against the other line
   typedef struct packed {
@@ -168,6 +175,11 @@ module gfh_arb_line
   frame_id_t                     head_frame;
   entry_id_t                     head_end_id;
   line_entry_t                   intake;
+  logic                          intake_held;
+  // Only the kind, sequence, slot and stamp of the held view are read
+  /* verilator lint_off UNUSEDSIGNAL */
+  line_entry_t                   held;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic                          intake_valid;
   logic                          intake_take;
   logic                          backlog;
@@ -223,12 +235,16 @@ module gfh_arb_line
       .past_valid_i     (past_valid_i),
       .past_i           (past_i),
       .report_drop_i    (report_drop_i),
+      .join_session_i   (join_session_i),
       .report_judged_o  (report_judged_o),
       .report_valid_o   (report_valid_o),
       .report_o         (report_o),
+      .report_join_o    (report_join_o),
       .queue_full_i     (queue_full),
       .queue_push_o     (queue_push),
       .intake_o         (intake),
+      .intake_held_o    (intake_held),
+      .held_o           (held),
       .intake_valid_o   (intake_valid),
       .intake_take_o    (intake_take),
       .backlog_o        (backlog),
@@ -293,55 +309,55 @@ module gfh_arb_line
 
   // Classification
 
-  port_e                            port_q;
-  logic                             port_ranged_q;
-  logic                             shadow_ranged_q;
-  logic                             port_ranged_d;
-  queued_t                          port_entry_q;
-  seq_query_t                       port_query_q;
-  port_e                            shadow_q;
-  logic                             shadow_void_q;
+  port_e             port_q;
+  logic              port_ranged_q;
+  logic              shadow_ranged_q;
+  logic              port_ranged_d;
+  queued_t           port_entry_q;
+  seq_query_t        port_query_q;
+  port_e             shadow_q;
+  logic              shadow_void_q;
   // An answered entry is popped whatever its dead mark says
   /* verilator lint_off UNUSEDSIGNAL */
-  queued_t                          shadow_entry_q;
+  queued_t           shadow_entry_q;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic                             shadow_speculative_q;
-  port_e                            port_d;
-  queued_t                          port_entry_d;
-  seq_query_t                       port_query_d;
-  logic                             rewind;
-  logic                             answer_entry;
-  logic                             answer_claim;
-  logic                             answer_drop;
-  logic                             answer_resolve;
-  logic                             open_valid_q;
-  frame_slot_t                      open_slot_q;
-  logic                             resolve_due;
-  queued_t                          queue_present;
-  queued_t                          present_entry;
-  logic                             present_from_push;
-  logic                             present_valid;
-  logic                             present_droppable;
-  logic                             present_free;
-  logic                             present_ready;
-  ring_t                            queue_next_stay;
-  ring_t                            queue_next_step;
-  logic                             yield_push;
-  logic                             yield_queued;
-  logic                             yield_turn;
-  logic                             candidate_live;
-  logic                             candidate_behind;
-  logic                             wait_d;
-  logic                             wait_q;
-  stamp_t                           wait_stamp_q;
-  seq_half_t                        wait_seq_q;
-  logic                             head_droppable;
-  ring_t                            queue_next_after;
-  logic        [               1:0] in_flight;
-  logic        [               2:0] claims_pending;
-  logic                             skip_covered;
-  logic                             skip_seen_q;
-  frame_slot_t                      skip_slot_q;
+  logic              shadow_speculative_q;
+  port_e             port_d;
+  queued_t           port_entry_d;
+  seq_query_t        port_query_d;
+  logic              rewind;
+  logic              answer_entry;
+  logic              answer_claim;
+  logic              answer_drop;
+  logic              answer_resolve;
+  logic              open_valid_q;
+  frame_slot_t       open_slot_q;
+  logic              resolve_due;
+  queued_t           queue_present;
+  queued_t           present_entry;
+  logic              present_from_push;
+  logic              present_valid;
+  logic              present_droppable;
+  logic              present_free;
+  logic              present_ready;
+  ring_t             queue_next_stay;
+  ring_t             queue_next_step;
+  logic              yield_push;
+  logic              yield_queued;
+  logic              yield_turn;
+  logic              candidate_live;
+  logic              candidate_behind;
+  logic              wait_d;
+  logic              wait_q;
+  stamp_t            wait_stamp_q;
+  seq_half_t         wait_seq_q;
+  logic              head_droppable;
+  ring_t             queue_next_after;
+  logic        [1:0] in_flight;
+  logic        [2:0] claims_pending;
+  logic              skip_covered;
+  logic              skip_seen_q;
+  frame_slot_t       skip_slot_q;
 
   // Present queries from the port registers
   assign query_valid_o = port_q != PORT_IDLE;
@@ -401,32 +417,107 @@ module gfh_arb_line
   // and its sequence is not below that copy. A lower sequence is a fill or a copy of what the
   // other line has already classified, so it passes, as the fills of a gap beneath a held
   // message must.
-  function automatic logic after_other(stamp_t own_stamp, seq_half_t own_seq, stamp_t stamp,
-                                       seq_half_t seq);
-    stamp_t    stamp_distance;
-    seq_half_t seq_distance;
-    stamp_distance = own_stamp - stamp;
-    seq_distance   = own_seq - seq;
-    return !stamp_distance[STAMP_WIDTH-1] && (stamp_distance != '0 || SOURCE == SRC_LINE_B) &&
-        !seq_distance[SEQ_HALF-1];
+  // Orders are compared as a distance on their low bits, with the sign as the order. Every
+  // stamp weighed here comes from a register, so the entry pushed now only picks among results.
+  function automatic logic order_after(order_t own, order_t other);
+    order_t distance;
+    distance = own - other;
+    return !distance[OrderWidth-1] && (distance != '0 || SOURCE == SRC_LINE_B);
+  endfunction
+
+  function automatic logic seq_not_below(seq_half_t own, seq_half_t other);
+    seq_half_t distance;
+    distance = own - other;
+    return !distance[SEQ_HALF-1];
+  endfunction
+
+  function automatic logic after_wait(order_t order);
+    return order_after(order, order_t'(other_wait_stamp_i));
+  endfunction
+
+  function automatic logic after_start(order_t order);
+    return other_start_late_i ? order_after(order, order_t'(stamp_previous_i)) :
+        order_after(order, order_t'(stamp_i));
   endfunction
 
   // Yield to an earlier copy of the other line, unless the entry belongs to the open frame
   // The other line's copies at or above the open frame's lowest claim wait for it anyway, and
   // waiting here as well would hold both.
-  function automatic logic yields(frame_slot_t slot, stamp_t stamp, seq_half_t seq);
+  function automatic logic yields(frame_slot_t slot, logic wait_later, logic start_later,
+                                  seq_half_t seq);
     return !(open_valid_q && open_slot_q == slot) &&
-        ((other_wait_i && after_other(stamp, seq, other_wait_stamp_i, other_wait_seq_i)) ||
-         (other_start_i && after_other(stamp, seq, other_start_stamp_i, other_start_seq_i)));
+        ((other_wait_i && wait_later && seq_not_below(seq, other_wait_seq_i)) ||
+         (other_start_i && start_later && seq_not_below(seq, other_start_seq_i)));
   endfunction
 
   assign present_droppable = entry_dead(present_entry);
 
-  // Judge the pushed and the queued entry apart and choose last, since the push arrives late
-  assign yield_push = yields(intake.slot, push_order, intake.seq[SEQ_HALF-1:0]);
-  assign yield_queued = yields(
-      queue_present.entry.slot, queue_present.order, queue_present.entry.seq[SEQ_HALF-1:0]
+  // Judge every queued entry
+  logic [QueueDepth-1:0] yield_queue;
+
+  for (genvar index = 0; index < QueueDepth; index++) begin : g_yield_queue
+    assign yield_queue[index] = yields(
+        queue_q[index].entry.slot,
+        after_wait(
+            order_t'(queue_q[index].order)
+        ),
+        after_start(
+            order_t'(queue_q[index].order)
+        ),
+        queue_q[index].entry.seq[SEQ_HALF-1:0]
+    );
+  end
+
+  assign yield_queued = yield_queue[2'(queue_next_after)];
+
+  // Judge the pushed entry for each place it may come from, then pick
+  // A message that continues its datagram takes the datagram's stamp, and a fresh first message
+  // the stamp of this cycle or, when it left its decoder late, of the cycle before.
+  order_t held_order;
+  logic   held_wait_later;
+  logic   held_start_later;
+  logic   fresh_wait_later;
+  logic   fresh_start_later;
+  logic   yield_held;
+  logic   yield_message;
+  logic   yield_header;
+
+  assign held_order = held.kind == ENTRY_MESSAGE && !datagram_fresh_q ?
+      order_t'(datagram_stamp_q) : order_t'(held.stamp);
+  assign held_wait_later = after_wait(held_order);
+  assign held_start_later = after_start(held_order);
+  assign fresh_wait_later = !datagram_fresh_q ? after_wait(
+      order_t'(datagram_stamp_q)
+  ) : (msg_late_i ? after_wait(
+      order_t'(stamp_previous_i)
+  ) : after_wait(
+      order_t'(stamp_i)
+  ));
+  assign fresh_start_later = !datagram_fresh_q ? after_start(
+      order_t'(datagram_stamp_q)
+  ) : (msg_late_i ? after_start(
+      order_t'(stamp_previous_i)
+  ) : after_start(
+      order_t'(stamp_i)
+  ));
+
+  assign yield_held = yields(
+      intake.slot, held_wait_later, held_start_later, held.seq[SEQ_HALF-1:0]
   );
+  assign yield_message = yields(
+      intake.slot, fresh_wait_later, fresh_start_later, msg_i.desc.seq[SEQ_HALF-1:0]
+  );
+  assign yield_header = yields(
+      intake.slot,
+      after_wait(
+          order_t'(stamp_i)
+      ),
+      after_start(
+          order_t'(stamp_i)
+      ),
+      header_i.seq[SEQ_HALF-1:0]
+  );
+  assign yield_push = intake_held ? yield_held : (msg_valid_i ? yield_message : yield_header);
   assign yield_turn = present_from_push ? yield_push : yield_queued;
 
   // An entry arriving now waits a cycle when the other line warns of a first beat stamped with
@@ -465,10 +556,10 @@ module gfh_arb_line
     end
   end
 
-  assign wait_o       = wait_q;
+  assign wait_o = wait_q;
   assign wait_stamp_o = wait_stamp_q;
-  assign wait_seq_o   = wait_seq_q;
-  assign open_o       = open_valid_q;
+  assign wait_seq_o = wait_seq_q;
+  assign open_o = open_valid_q;
 
   // The queue head is dropped only while nothing of the line is in flight
   assign head_droppable = queue_count != '0 && queue_next_q == queue_head_q &&
@@ -478,15 +569,14 @@ module gfh_arb_line
 
   // Next entry to present with and without a presentation now
   // A dead head is never presented, so both choices pass over it alike.
-  assign queue_next_stay = head_droppable && !answer_entry ? queue_head_q + 1'b1 :
-      queue_next_after;
+  assign queue_next_stay = head_droppable && !answer_entry ? queue_head_q + 1'b1 : queue_next_after;
   assign queue_next_step = head_droppable && !answer_entry ? queue_head_q + 1'b1 :
       queue_next_after + 1'b1;
 
   always_comb begin
-    port_d        = PORT_IDLE;
-    port_entry_d  = present_entry;
-    port_query_d  = '0;
+    port_d = PORT_IDLE;
+    port_entry_d = present_entry;
+    port_query_d = '0;
     port_ranged_d = present_entry.entry.kind == ENTRY_MESSAGE &&
         slot_resolved[present_entry.entry.slot] && slot_last_valid[present_entry.entry.slot];
 
@@ -499,12 +589,12 @@ module gfh_arb_line
     end else begin
       port_query_d.op          = present_entry.entry.kind == ENTRY_MESSAGE ? SEQ_OP_MESSAGE :
           SEQ_OP_HEARTBEAT;
-      port_query_d.seq         = present_entry.entry.seq;
+      port_query_d.seq = present_entry.entry.seq;
       port_query_d.last        = port_ranged_d ? slot_last[present_entry.entry.slot] :
           present_entry.entry.seq;
       port_query_d.speculative = !slot_resolved[present_entry.entry.slot];
-      port_query_d.frame       = present_entry.entry.frame;
-      port_query_d.stamp       = present_entry.entry.stamp;
+      port_query_d.frame = present_entry.entry.frame;
+      port_query_d.stamp = present_entry.entry.stamp;
     end
 
     // Choose the operation
@@ -752,6 +842,12 @@ module gfh_arb_line
 
   // Checks
 
+  function automatic logic order_near(stamp_t own, stamp_t other);
+    stamp_t distance;
+    distance = own - other + stamp_t'(OrderReach - 1);
+    return OrderWidth == STAMP_WIDTH || distance < stamp_t'(2 * OrderReach - 1);
+  endfunction
+
   `GFH_ASSERT(queue_within_depth, queue_count <= 3'(QueueDepth))
   `GFH_ASSERT(next_within_queue, 3'(queue_next_q - queue_head_q) <= queue_count)
   `GFH_ASSERT(answer_matches_head, answer_entry |-> queue_count != '0)
@@ -759,8 +855,13 @@ module gfh_arb_line
   `GFH_ASSERT_HANDSHAKE(frame_handshake, frame_valid_o, frame_ready_i, frame_o)
   `GFH_ASSERT_KNOWN(query_known, query_valid_o)
   `GFH_ASSERT(entry_when_ready, (port_d == PORT_ENTRY) == present_ready)
-  `GFH_ASSERT(wait_shown_when_held,
-              present_valid && !present_droppable && frame_holds(present_entry.entry.slot) |=>
-              wait_q)
+  `GFH_ASSERT(held_is_intake, intake_held |-> intake == held)
+  // The narrow order tests hold only while the stamps they weigh lie within their reach
+  `GFH_ASSERT(order_within_reach_of_wait, present_free && other_wait_i |-> order_near(
+                                          present_entry.order, other_wait_stamp_i))
+  `GFH_ASSERT(order_within_reach_of_start, present_free && other_start_i |-> order_near(
+                                           present_entry.order, stamp_i))
+  `GFH_ASSERT(wait_shown_when_held, present_valid && !present_droppable && frame_holds(
+                                    present_entry.entry.slot) |=> wait_q)
 
 endmodule
