@@ -482,9 +482,9 @@ module tb_gfh_arb;
   // ---------------------------------------------------------------------------------------------
   // Merge stand-in: take the streams, follow speculation and record what was delivered
 
-  int        delivered         [u64];
-  source_e   delivered_from    [u64];
-  u64        pending           [  $];
+  int        delivered            [u64];
+  source_e   delivered_from       [u64];
+  u64        pending              [  $];
   bit        owner_valid;
   source_e   owner_source;
   frame_id_t owner_frame;
@@ -500,8 +500,11 @@ module tb_gfh_arb;
   int        latency_over;
   u64        last_live_seq;
   bit        order_broken;
+  u64        last_head_seq;
+  u64        head_order_broken_at;
+  int        head_moves;
   int        retracts;
-  longint    first_copy_delay  [u64];
+  longint    first_copy_delay     [u64];
 
   // The arbiter's share of the live latency takes a cycle each for the registered query, the
   // answer, the registered claim and the output register
@@ -574,6 +577,13 @@ module tb_gfh_arb;
           latency_count++;
         end
         if (message_desc.seq != last_live_seq + 1) order_broken = 1'b1;
+        // Messages that move the head leave in the order they moved it, which is sequence order
+        if (message_desc.cls inside {CLS_NEW, CLS_AHEAD}) begin
+          if (message_desc.seq <= last_head_seq && head_order_broken_at == 0)
+            head_order_broken_at = message_desc.seq;
+          last_head_seq = message_desc.seq;
+          head_moves++;
+        end
         last_live_seq = message_desc.seq;
         delivered_from[message_desc.seq] = message_desc.source;
         if (message_desc.flags.speculative) pending.push_back(message_desc.seq);
@@ -588,6 +598,8 @@ module tb_gfh_arb;
         foreach (pending[i]) deliver(pending[i]);
       end else begin
         retracts++;
+        // A retract returns the head, so its messages move it again
+        last_head_seq = 0;
       end
       pending.delete();
       owner_valid = 1'b0;
@@ -753,6 +765,9 @@ module tb_gfh_arb;
     latency_over = 0;
     last_live_seq = 0;
     order_broken = 0;
+    last_head_seq = 0;
+    head_order_broken_at = 0;
+    head_moves = 0;
     retracts = 0;
     overflows = 0;
     replay_fills = 0;
@@ -880,8 +895,8 @@ module tb_gfh_arb;
     add_datagrams(30, 1, 12, 8, 200);
     run_traffic("clean");
     check_delivery("clean");
-    check(latency_over == 0, $sformatf("clean: every message within %0d cycles (max %0d)",
-                                       LatencyBound, latency_max));
+    check(latency_over == 0, $sformatf(
+          "clean: every message within %0d cycles (max %0d)", LatencyBound, latency_max));
     check(!order_broken, "clean: live output in sequence order");
     check(gap_count() == 0 && head == last_seq + 1, "clean: no gap, head one past the last");
   endtask
@@ -963,8 +978,33 @@ module tb_gfh_arb;
         lost++;
       end
     end
-    check(lost == 0, $sformatf("%s: %0d messages came from the later line, the first %0d", name,
-                               lost, first_lost));
+    check(lost == 0, $sformatf(
+          "%s: %0d messages came from the later line, the first %0d", name, lost, first_lost));
+  endtask
+
+  // Each line loses every other datagram, so the head moves on both lines by turns, and the output
+  // takes a quarter of the cycles, so most frames have resolved before their messages are
+  // classified and no open frame owns the output. The messages of the two lines that move the
+  // head must still leave in the order they moved it, which is sequence order.
+  task automatic test_head_order(int skew);
+    string name = $sformatf("head order across the lines, skew %0d", skew);
+    clear_test();
+    skew_b = skew;
+    ready_pct = 25;
+    start_test();
+    add_datagrams(40, 4, 10, 8, 120);
+    foreach (plan[f]) faults[f%2][f].lose = 1;
+    run_traffic(name);
+    check_delivery(name);
+    $display("  %s: %0d messages moved the head", name, head_moves);
+    // Without skew the datagrams reach the arbiter in sequence order, so none is a fill
+    if (skew == 0)
+      check(head_moves == int'(last_seq), $sformatf("%s: every message moved the head", name));
+    check(head_order_broken_at == 0, $sformatf(
+          "%s: messages that move the head leave in sequence order (%0d left late)",
+          name,
+          head_order_broken_at
+          ));
   endtask
 
   // Case 1: a flipped sequence bit that only the frame check reveals
@@ -1130,6 +1170,8 @@ module tb_gfh_arb;
     test_first_copy(-1);
     test_first_copy(40);
     test_first_copy(-40);
+    test_head_order(0);
+    test_head_order(30);
     test_window(8);
     test_window(17);
     test_corrupt_seq();

@@ -167,7 +167,6 @@ gfh_hold carries 64 macros at full size (8 of `fakeram7_256x256` and 56 of `fake
 The tests that fail on the design as it stands are listed in `dv/known_failures.txt` with their reasons. In `top_u.random.3` the gap table fills during the catch-up and line B DUPLICATES then differs from the model, as the list below gives.
 
 - Two random runs fail on one counter each since the order by datagram, the decoder's message queue, the replay counters, the spill-loss runs and the session table were merged. Both passed on the replay counter changes alone, the only part on which they were run. `top_u.random_all.7` reads TIMEOUTS 67 against the model's bound of 66, and `top_t.random.3` counts a third replay datagram under FAIL_FRAMING where the model expects two. Neither is traced yet, and the second may be a good replay datagram that the block refuses and asks for again.
-- Mutant M14 (the fill term of the arbiter's output order inverted) survives its test, the gfh_arb unit testbench, since the lines are ordered by the stamp of each datagram's first message. It is listed in `dv/known_failures.txt` as `mutant.M14` until a test that separates the two orders is written.
 - The claim-once proof of property 2 (`make formal`, on gfh_seq) assumes two rules of the neighbours that nothing in the merge or the arbiter enforces. A retract must reach the sequencer within 4 cycles of the failure, before the gap table trims below `next` again. Every top-level run keeps that bound (3 cycles) and `NextBack` in `gfh_sva_once` checks it. A line that asks without the speculative mark while its frame is open must then commit that frame, which holds because such a message belongs to the open frame after it passed. `PassedFrameCommits` in `gfh_sva_once` checks it.
 - The gap request check of property 4 on gfh_seq is a bounded check of 11 cycles from reset, not a proof for every state. Its k-induction fails from states that no run reaches, such as the middle of a relist, as for property 2. With the table invariants of property 2 added it still fails, on relists every four cycles that merge into the due gap and renew it, and whether a run reaches that is not known. The check starts at sequence 0 without a join, where a relist from 0 inserts a second, overlapping entry, which the block never does because sequences start at 1. A check of 14 cycles, which runs past the limit of the target, fails at step 12. Two lower gaps that are due as well are each picked first and filled by a message in the cycle of their mark, so the watched gap is marked only in the ninth counted cycle. The bound of the specification does not apply while a lower gap is due, but the count of the check pauses only for a lower gap that is marked. It leaves out joins and failed frames, whose waits the concurrent checker of the offer still reports at the end of every top-level run.
 - The gap table of gfh_seq merges a range listed again after a refused fill with a touching entry that is already requested, clears the merged entry's requested mark and keeps the touching entry's immediate mark, so it offers the merged range again at once. In the build U random test on seed 3 (REQUEST_TIMEOUT 6,000, GAP_WAIT 1,200) a refusal of 246 brought back 246 to 1,328 while 247+6 was in flight, and the range was asked again within a few cycles (246+4, then 246+3). The specification allows neither the re-ask nor the missed GAP_WAIT. gfh_rcv therefore holds back a part that starts inside a request in flight until that request has ended, and ends any other part below the next request in flight. Both top-level testbenches now fail a request that asks again for a sequence of which no copy has arrived while an earlier request covering it is still within its REQUEST_TIMEOUT, in build T only while that request's connection stays up. A merged range is still asked again once the earlier request's deadline has passed, while that request's own retry asks for it too, and the merge itself is left to gfh_seq. Keeping a relisted range that only touches a requested entry in an entry of its own while the table has room removes the re-ask in that case, and the sequencer testbench passes with its model following it, but it is not in the design. In the build U random test on seed 3 the run then takes another course into a full table, where relisted ranges are still merged and offered again whole, and ends in a LOSS of 629 to 710 that the reference model rejects (see the next item).
@@ -213,7 +212,7 @@ make lint test elab
 
 A test that fails on the design as it stands is listed in `dv/known_failures.txt` with its reason. It still runs and its failure is reported, but it is not counted. A surviving mutant listed there as `mutant.MNN` and a failing proof listed as `formal.<proof>` are reported the same way.
 
-The mutants are deliberate test bugs, each planted alone in a copy of the tree. Every row but M14, which survives and is listed as a known failure, is killed by the test named in it or proved equivalent to the design, the six rows of the top-level tests (M01, M02, M11, M16, M25 and M30) each by its own top-level test. M07, M19 and M23 are proved by SymbiYosys proofs that the changed reset value is never read before a write, and M08 and M24 by eqy, each with its proof in `dv/mutants/equiv/`. M05 is waived with its reason in `dv/mutants/waived.txt`.
+The mutants are deliberate test bugs, each planted alone in a copy of the tree. Every row is killed by the test named in it or proved equivalent to the design, the six rows of the top-level tests (M01, M02, M11, M16, M25 and M30) each by its own top-level test. M07, M19 and M23 are proved by SymbiYosys proofs that the changed reset value is never read before a write, and M08 and M24 by eqy, each with its proof in `dv/mutants/equiv/`. M05 is waived with its reason in `dv/mutants/waived.txt`.
 
 The tools are Verilator 5.052, slang, Yosys with `read_slang`, eqy and SymbiYosys, Icarus Verilog, gcc for the register header check, the OpenROAD flow and Verible for formatting. `.ci/run` installs tshark (Debian package `tshark`) for the request decode and ccache, which shares compiled testbench objects between `make test` and `make mutants`. It then runs the test command, `make coverage` and `make formal`, with `make mutants` beside them, and fails if any of the four fails. In a clean clone with an empty HOME on 8 cores, `.ci/run` took 1,918 s (another, lighter job shared the machine for its last 20 minutes). `make model` uses rumur (Debian package `rumur`).
 
