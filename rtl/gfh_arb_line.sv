@@ -823,8 +823,24 @@ module gfh_arb_line
   assign frame_failed_o = slot_retire && head_spec_sent && !head_ok;
 
   // Progress of the line
+  // A started message is taken a cycle late, since its start follows the output grant, which the
+  // tracker's answer of the same cycle can reach through a claim that passes straight on.
 
   seq_t progress_q;
+  logic started_q;
+  seq_t started_seq_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      started_q <= 1'b0;
+    end else begin
+      started_q <= start_taken;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    started_seq_q <= claim_head.seq;
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -833,8 +849,8 @@ module gfh_arb_line
       progress_q <= slot_last[shadow_entry_q.entry.slot];
     end else if (answer_drop) begin
       progress_q <= shadow_entry_q.entry.seq;
-    end else if (start_taken) begin
-      progress_q <= claim_head.seq;
+    end else if (started_q) begin
+      progress_q <= started_seq_q;
     end
   end
 
