@@ -75,6 +75,7 @@ class gfh_refmodel;
 
   // Live messages reported lost for a full spill ring
   u64_t live_since;
+  bit live_by_frame;
   bit spill_lost[u64_t];
   u64_t spill_lost_before;
   u64_t first_spill_loss;
@@ -173,6 +174,7 @@ class gfh_refmodel;
     spill_data_bytes = 0;
     spill_index_entries = 0;
     live_since = 0;
+    live_by_frame = 1'b0;
     spill_lost.delete();
     spill_lost_before = 0;
     first_spill_loss = 0;
@@ -229,7 +231,7 @@ class gfh_refmodel;
         gfh_copy first;
         if (spill_lost.exists(seq)) continue;
         first = first_line_copy(session, seq);
-        if (first == null || first.last_cycle() <= live_since) continue;
+        if (first == null || !arrived_live(first)) continue;
         carried_bytes += u64_t'(first.frame.dgram.messages[first.index].data.size()) + 4;
         if (count % 64 == 0 || first.frame != last_frame) carried_blocks++;
         last_frame = first.frame;
@@ -292,6 +294,15 @@ class gfh_refmodel;
           && copies[id][seq][i].frame.ingress_time == ingress_time)
       return copies[id][seq][i];
     return null;
+  endfunction
+
+  // Whether a line copy came as a live message of the current session. After a join that is a
+  // copy whose last byte came after the join. The datagram that starts a session change waits
+  // with the frames behind it until the adoption and is then spilled, so after a change every
+  // copy in that datagram or a later frame counts, although its first messages came earlier.
+  function bit arrived_live(gfh_copy copy);
+    if (live_by_frame) return copy.frame.last_cycle >= live_since;
+    return copy.last_cycle() > live_since;
   endfunction
 
   // First good line copy by arrival stamp, line A first on equal stamps
@@ -668,8 +679,18 @@ class gfh_refmodel;
     int freed_count = 0;
     why = "";
     if (first == null || !first.frame.ended() || first.last_cycle() >= record_cycle
-        || first.last_cycle() <= live_since) begin
-      why = "no line copy came between the adoption and the record";
+        || !arrived_live(
+            first
+        )) begin
+      why = first == null ? "no line copy of it came" : $sformatf(
+          "no line copy came between the adoption and the record (first copy %s message %0d, last byte at %0d, frame ended at %0d, live from %s %0d)",
+          first.frame.describe(),
+          first.index,
+          first.last_cycle(),
+          first.frame.last_cycle,
+          live_by_frame ? "frames ending at" : "last bytes after",
+          live_since
+      );
       return 1'b0;
     end
     foreach (copies[session][seq][i])
@@ -694,8 +715,7 @@ class gfh_refmodel;
       if (other >= seq) break;
       if (spill_lost.exists(other)) continue;
       earlier = first_line_copy(session, other);
-      if (earlier == null || earlier.last_cycle() <= live_since || earlier.last_cycle() > arrival)
-        continue;
+      if (earlier == null || !arrived_live(earlier) || earlier.last_cycle() > arrival) continue;
       written_bytes += u64_t'(earlier.frame.dgram.messages[earlier.index].data.size()) + 4;
       if (written_messages % 64 == 0 || earlier.frame != last_frame) written_blocks++;
       last_frame = earlier.frame;
@@ -792,7 +812,8 @@ class gfh_refmodel;
     adopted_cycle[id] = valid_cycle(record);
     in_cut_run = 1'b0;
     if (phase == PHASE_ACTIVE) carry_spilled();
-    live_since = phase == PHASE_WAIT_SESSION ? join_cycle : change_cycle - 1;
+    live_since = phase == PHASE_WAIT_SESSION ? join_cycle : change_cycle;
+    live_by_frame = phase != PHASE_WAIT_SESSION;
     epoch = (epoch + 1) % 4;
     session = id;
     adopted.push_back(id);
