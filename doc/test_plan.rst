@@ -31,6 +31,8 @@ Testbench
 
 The reference model predicts which sequences each epoch delivers and which it reports lost, in order, the bytes of every message, and every field of SESSION, END_OF_SESSION and LOSS. It predicts the source of each message where the winner follows from the arrival stamps alone, which a test asks for (the live and latency tests). Where the specification leaves timing free, it checks the record against the rules instead: a message comes from a copy that arrived before it left with the ``source`` and ``ingress_time`` of that copy, a message that is not speculative comes from a frame that ended and passed, a speculative run contains only its frame's messages and ends with exactly one COMMIT (alone or riding) or RETRACT covering exactly the run, and a LOSS covers only sequences that no server could give and that never arrived in a good frame.
 
+A test that lets the spill ring overflow may also see a LOSS of sequences that arrived. The model accepts one only if no replay copy of it came, the ring may have lacked room for it when its first good line copy arrived, and that copy was a live message of the epoch. After a join, a live message is one whose last byte came after the join. After a session change it is any copy in the datagram that started the change or in a later frame, because that datagram waits with the frames behind it until the adoption and its messages are then spilled.
+
 Each run ends with the line ``gfh_top_u: N passed, N failed``, where a check is one named comparison or one group of model findings, and calls ``$fatal`` when anything failed. A run stops at its first failure: a failed check, a reference model mismatch or a finding of any model ends it at once with the mismatch printed, so a failing test never runs on to its limits. A run also fails when the output sends no record for 100,000 cycles while published messages remain to be delivered and the output is not held off. That is more than twice the longest request timeout wait that a test sets up. A watchdog fails a run that passes its cycle limit.
 
 Reset
