@@ -230,10 +230,10 @@ module gfh_seq_table
 
   assign mark_place = core_cancel ? mark_index_i : edit_place;
 
-  // Mark the asked entry whatever else the cycle edits, unless the edit drops it, rewrites it
-  // whole, ages it afresh or tags it speculative. New bounds alone are taken into the offer.
-  assign rewrites = edit.modify &&
-      (!edit.modify_local || edit.modify_detected || edit.modify_speculative);
+  // Mark the asked entry whatever else the cycle edits, unless the edit drops it, ages it afresh
+  // or tags it speculative. New bounds alone are taken into the offer, also from a merge, which
+  // keeps the age of the entries it joins.
+  assign rewrites = edit.modify && (edit.modify_detected || edit.modify_speculative);
   assign edit_drops_mark = edit.clear_all ||
       (edit.remove && mark_index_i == edit.remove_index) ||
       (rewrites && edit.modify_index == edit_place) ||
@@ -245,8 +245,8 @@ module gfh_seq_table
     mark_range_o.first = entry[mark_index_i].first;
     mark_range_o.last  = entry[mark_index_i].last;
     if (!core_cancel && edit.modify && edit.modify_index == edit_place) begin
-      if (edit.modify_first) mark_range_o.first = edit.modify_entry.first;
-      if (edit.modify_last) mark_range_o.last = edit.modify_entry.last;
+      if (edit.modify_first || !edit.modify_local) mark_range_o.first = edit.modify_entry.first;
+      if (edit.modify_last || !edit.modify_local) mark_range_o.last = edit.modify_entry.last;
     end
   end
 

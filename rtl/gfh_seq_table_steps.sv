@@ -77,6 +77,13 @@ module gfh_seq_table_steps
   typedef logic [RunCountWidth-1:0] run_count_t;
   typedef logic [Half-1:0] half_t;
 
+  // Whether a stamp is older than another, for ages below half the stamp range
+  function automatic logic stamp_older(stamp_t value, stamp_t bound);
+    stamp_t difference;
+    difference = bound - value;
+    return difference != '0 && !difference[STAMP_WIDTH-1];
+  endfunction
+
   // Add or take one in one half, written as bit logic so that synthesis can balance the chain.
   // The top bit returned is the carry or borrow out.
   function automatic logic [Half:0] plus_one(half_t value);
@@ -176,6 +183,8 @@ module gfh_seq_table_steps
   gap_index_t                 lowest_q;
   count_t                     below_count_q;
   gap_t                       merged_q;
+  stamp_t                     upper_detected_q;
+  logic                       upper_older;
   half_t                      last_plus_low;
   logic                       last_plus_carry;
   half_t                      first_minus_low;
@@ -223,15 +232,12 @@ module gfh_seq_table_steps
     end
   end
 
-  // Merge with touching entries
+  // Merge with touching entries. The merged entry keeps the age of the entries it joins, which
+  // are older than the range, so a merge never makes a due gap wait again.
   always_comb begin
-    merged_entry          = entry_i[lowest_touch];
-    merged_entry.first    = range_first_q;
-    merged_entry.detected = range_stamp_q;
-    if (first_a_less_i[lowest_touch]) begin
-      merged_entry.first    = entry_i[lowest_touch].first;
-      merged_entry.detected = entry_i[lowest_touch].detected;
-    end
+    merged_entry       = entry_i[lowest_touch];
+    merged_entry.first = range_first_q;
+    if (first_a_less_i[lowest_touch]) merged_entry.first = entry_i[lowest_touch].first;
     merged_entry.last = range_last_q;
     if (second_touch) begin
       if (last_d_more_i[lowest_touch+1]) merged_entry.last = entry_i[lowest_touch+1].last;
@@ -249,7 +255,11 @@ module gfh_seq_table_steps
     lowest_q      <= lowest_touch;
     below_count_q <= below_count;
     merged_q      <= merged_entry;
+    upper_detected_q <= entry_i[lowest_touch+1].detected;
   end
+
+  // Take the older age of two merged entries
+  assign upper_older = second_q && stamp_older(upper_detected_q, merged_q.detected);
 
   // Widen the range by one
   assign {last_plus_carry, last_plus_low} = plus_one(range_last_q[Half-1:0]);
@@ -331,6 +341,7 @@ module gfh_seq_table_steps
             edit_o.modify = 1'b1;
             edit_o.modify_index = lowest_q;
             edit_o.modify_entry = merged_q;
+            if (upper_older) edit_o.modify_entry.detected = upper_detected_q;
             edit_o.modify_speculative = speculative_i[lowest_q] ||
                 (second_q && speculative_i[lowest_q+1]);
             edit_o.modify_immediate = immediate_i[lowest_q] || run_immediate_q ||
@@ -363,10 +374,8 @@ module gfh_seq_table_steps
           edit_o.modify_unrequest = 1'b1;
           edit_o.modify_entry.first = range_first_q;
           edit_o.modify_entry.last = range_last_q;
-          edit_o.modify_entry.detected = range_stamp_q;
           edit_o.modify_last = near_take_below;
           edit_o.modify_first = !near_take_below;
-          edit_o.modify_detected = !near_take_below;
         end
         STEP_CUT_APPLY: begin
           // Entries at or above the bound are the top ones, and the last kept may straddle it

@@ -128,8 +128,9 @@ class gfh_seq_model;
   endfunction
 
   // List a range, merging with every entry it overlaps or touches; a full table merges it with
-  // the nearest entry, the lower one on a tie. A merged entry is offered again whole. A range
-  // listed above a requested entry that it only touches gets an entry of its own.
+  // the nearest entry, the lower one on a tie. A merged entry keeps the age of the oldest entry
+  // it joins and is offered again whole. A range listed above a requested entry that it only
+  // touches gets an entry of its own.
   function void insert(seq_u first, seq_u last, int unsigned stamp, bit speculative,
                        bit append = 0, bit immediate = 0);
     gap_s entry;
@@ -153,10 +154,9 @@ class gfh_seq_model;
         continue;
       end
       if (gaps[i].first <= last + 1 && first <= gaps[i].last + 1) begin
-        if (gaps[i].first < entry.first) begin
-          entry.first = gaps[i].first;
-          entry.detected = gaps[i].detected;
-        end
+        // The merged entry keeps the age of the oldest entry it joins
+        if (!touched || gaps[i].detected < entry.detected) entry.detected = gaps[i].detected;
+        if (gaps[i].first < entry.first) entry.first = gaps[i].first;
         if (gaps[i].last > entry.last) entry.last = gaps[i].last;
         entry.speculative |= gaps[i].speculative;
         entry.immediate |= gaps[i].immediate;
@@ -185,10 +185,7 @@ class gfh_seq_model;
         best = i;
       end
     end
-    if (first < gaps[best].first) begin
-      gaps[best].first = first;
-      gaps[best].detected = stamp;
-    end
+    if (first < gaps[best].first) gaps[best].first = first;
     if (last > gaps[best].last) gaps[best].last = last;
     gaps[best].speculative |= speculative;
     gaps[best].immediate |= immediate;

@@ -637,7 +637,7 @@ module tb_gfh_seq;
       end
       // Offer a range and hold it until it is taken
       if (!(relist_valid && !relist_ready)) begin
-        relist_valid <= relists.size() != 0 && $urandom_range(99) < 50;
+        relist_valid <= relists.size() != 0 && (relist_eager || $urandom_range(99) < 50);
         if (relists.size() != 0) relist <= relists[0];
       end
       present(rewind);
@@ -655,6 +655,7 @@ module tb_gfh_seq;
   end
 
   bit running;
+  bit relist_eager;
   u64 last_next;
   seq_range_t relists[$];
 
@@ -731,6 +732,7 @@ module tb_gfh_seq;
     replay_steady = 0;
     relists.delete();
     relist_valid = 1'b0;
+    relist_eager = 0;
     gap_wait = stamp_t'(200);
     line_up = 2'b11;
     relist_immediate = 1'b0;
@@ -1034,6 +1036,39 @@ module tb_gfh_seq;
           "offer under fills: the upper gap is filled and the lower one requested");
   endtask
 
+  // A gap stays due while relists every few cycles merge into it from both sides
+  task automatic test_relist_due();
+    longint detected;
+    longint rise = -1;
+    $display("test relist into a due gap");
+    reset_all();
+    gap_wait = stamp_t'(60);
+    start_cycle[0] = cycle;
+    add_frame(0, 1, 4);
+    add_frame(0, 40, 4);
+    wait_idle(0);
+    check(model.gaps.size() == 1 && model.gaps[0].first == 5 && model.gaps[0].last == 39,
+          $sformatf("relist into a due gap: one gap listed, %s", model.show()));
+    detected = longint'(model.gaps[0].detected);
+
+    // Send the claimed sequences back one at a time, above and below the gap
+    relist_eager = 1;
+    while (since_reset < detected + longint'(gap_wait) - 30) @(posedge clk);
+    for (int k = 0; k < 4; k++) begin
+      relists.push_back('{first: 40 + u64'(k), last: 40 + u64'(k)});
+      relists.push_back('{first: 4 - u64'(k), last: 4 - u64'(k)});
+    end
+    while (relists.size() != 0 || since_reset < detected + longint'(gap_wait) + 24) begin
+      if (offer_valid && offer.first <= 5 && 5 <= offer.last && rise < 0) rise = since_reset;
+      @(posedge clk);
+    end
+    relist_eager = 0;
+    check(rise >= 0 && rise - detected <= longint'(gap_wait) + 16, $sformatf(
+          "relist into a due gap: offered within the gap wait plus 16 cycles (%0d cycles)",
+          rise < 0 ? -1 : rise - detected));
+    wait_idle(SettleCycles);
+  endtask
+
   // A gap that starts beyond the request window waits for next to bring it in
   task automatic test_window();
     int count;
@@ -1205,6 +1240,7 @@ module tb_gfh_seq;
     test_relist();
     test_offers();
     test_offer_under_fills();
+    test_relist_due();
     test_window();
     test_beyond_window();
     test_answers();
