@@ -183,17 +183,32 @@ module gfh_seq_request
     end
   end
 
-  // Count the cycles in which the gap is due, no offer waits for the recovery engine and no
-  // lower gap is marked ahead of it. The count starts again only once the gap is not due.
-  logic       lower_marked;
-  logic [7:0] waiting_q = '0;
+  // A lower gap that may be requested by the specification, by its age, at once, because both
+  // lines are past it or because a line is down. Gaps are requested lowest first, so the bound
+  // does not apply while one is due.
+  logic lower_due;
 
-  assign lower_marked = mark_taken && mark_range.last < watch_i;
+  always_comb begin
+    lower_due = 1'b0;
+    for (int slot = 0; slot < Entries; slot++) begin
+      if (gaps[slot].valid && gaps[slot].gap.last < watch_i && !gaps[slot].speculative &&
+          !gaps[slot].gap.requested &&
+          {1'b0, gaps[slot].gap.first} < {1'b0, next_i} + (SEQ_WIDTH + 1)'(HOLD_WINDOW) &&
+          (stamp - gaps[slot].gap.detected >= gap_wait_i || gaps[slot].immediate || past[slot] ||
+           line_up_i != 2'b11)) begin
+        lower_due = 1'b1;
+      end
+    end
+  end
+
+  // Count the cycles in which the gap is due, no offer waits for the recovery engine and no
+  // lower gap is due. The count starts again only once the gap is not due.
+  logic [7:0] waiting_q = '0;
 
   always_ff @(posedge clk_i) begin
     if (!due) begin
       waiting_q <= '0;
-    end else if (!offer_valid && !lower_marked && waiting_q != '1) begin
+    end else if (!offer_valid && !lower_due && waiting_q != '1) begin
       waiting_q <= waiting_q + 8'd1;
     end
   end

@@ -2,7 +2,8 @@
 
 # The offer task proves the bound of the offer unit with the gap table as assumptions and quiet.
 # The table task checks the bound on the whole sequencer, where classified messages, relists and
-# trims may edit the table while a gap is due, for a bounded number of cycles from reset.
+# trims may edit the table while a gap is due, for a bounded number of cycles from reset. Its
+# count pauses while a lower gap is due, since gaps are requested lowest first.
 
 [tasks]
 offer
