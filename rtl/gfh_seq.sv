@@ -205,12 +205,12 @@ module gfh_seq
     end
   end
 
-  assign decide_port = outcome.port;
-  assign chosen      = outcome.chosen;
-  assign result_o    = result;
-  assign changed     = chosen.accepted && !hold;
-  assign commit      = chosen.commit && !hold;
-  assign fail        = chosen.fail && !hold;
+  assign decide_port      = outcome.port;
+  assign chosen           = outcome.chosen;
+  assign result_o         = result;
+  assign changed          = chosen.accepted && !hold;
+  assign commit           = chosen.commit && !hold;
+  assign fail             = chosen.fail && !hold;
 
   // List a range again like a failed frame with one run
   assign relist_ready_o   = !table_busy && !fail && !init_valid_i;
@@ -238,6 +238,7 @@ module gfh_seq
       open_line_q       <= 1'b0;
       open_frame_q      <= '0;
       open_low_q        <= '0;
+      runs_q            <= '0;
       open_head_q       <= '0;
       open_top_q        <= 1'b0;
       run_count_q       <= '0;

@@ -403,14 +403,16 @@ module gfh_seq_table_steps
   // Step through the work
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      step_q           <= STEP_IDLE;
-      runs_left_q      <= '0;
-      run_at_q         <= '0;
-      cut_q            <= 1'b0;
-      run_immediate_q  <= 1'b0;
-      dirty_q          <= 1'b0;
-      near_has_below_q <= 1'b0;
-      near_has_above_q <= 1'b0;
+      step_q             <= STEP_IDLE;
+      runs_left_q        <= '0;
+      near_index_q       <= '0;
+      near_below_index_q <= '0;
+      run_at_q           <= '0;
+      cut_q              <= 1'b0;
+      run_immediate_q    <= 1'b0;
+      dirty_q            <= 1'b0;
+      near_has_below_q   <= 1'b0;
+      near_has_above_q   <= 1'b0;
     end else begin
       dirty_q <= dirty_q || core_change_i;
       if (init_i) begin
