@@ -82,8 +82,8 @@ Synthesis figures are from the OpenROAD flow at the slow corner after synthesis.
 
 | unit or block | run | worst setup slack | notes |
 |---|---|---|---|
-| gfh_top_u, whole block | `make synth` | -12,602 ps raw, -2,103 ps after `repair_design`, -1,107 ps on logic paths after sizing | 737,199 cells, 181,992 um2, 232 macros. 4,474 s to the netlist. The raw worst paths started at the reset branch of gfh_seq, where the reset was still used as data (since removed). The worst logic path ran from a claim count of line B in gfh_arb into the hold drain fetch index, 61 cells deep. This run predates the session change, counter, spill and sequence window work |
-| gfh_top_u, reset release | `make synth` (`syn/reset.tcl`) | +1,168 ps slow, +29 ps fast | recovery and removal from each branch of the reset synchronizer, after gain buffering, on the same netlist |
+| gfh_top_u, whole block | `make synth SYNTH_LIMIT=12000 SYNTH_CORES=3` | -15,501.9 ps raw and -3,009.9 ps after sizing, both from the reset synchronizer, and -573.8 ps on logic paths | 794,829 cells, 198,534 um2, 268 macros, 10,279 failing endpoints, 2,406 s to the netlist and 3,719 s in all, on a host at a load of 5 to 10. The run predates the arbiter's narrow order compare, the decoder's head registers, the registered `hold_has_next`, the registered learned session and the changes to the gap table and gfh_rcv. 522 endpoints took the reset synchronizer as data: the fill runs of gfh_seq and the nearest-entry indices of its gap table were written in a process with an asynchronous reset that did not reset them, so synthesis gated their enable with the reset. Both are now reset. The worst logic path per unit: gfh_seq_offer -573.8 ps (from the step of the gap table into the offer's ready flags, 47 cells deep), gfh_seq -509.4 ps (into the table entries), gfh_arb -474.5 ps (from line A's decoder output into a line's next-entry pointer), gfh_hold -231.8 ps (from the count of cells not yet handed out by the free lists into a free FIFO's read pointer), gfh_dgram -154.5 ps (the replay decoder's front read pointer into its beat buffer address), gfh_merge -136.4 ps (from that count in gfh_hold into the merge's count of spilled messages). gfh_rcv, gfh_spill, gfh_axi, gfh_out, gfh_csr, gfh_rx and gfh_rply_u have no failing endpoint. The run before it (737,199 cells, 4,474 s to the netlist) gave -1,107 ps on logic paths after sizing |
+| gfh_top_u, reset release | `make synth` (`syn/reset.tcl`) | +1,201.7 ps slow, +29.3 ps fast | recovery and removal from each branch of the reset synchronizer, after gain buffering, on the same netlist |
 | gfh_seq | unit, `make synth DESIGN_NAME=gfh_seq UNIT_FILES="rtl/gfh_seq_pkg.sv rtl/gfh_seq_table_entries.sv rtl/gfh_seq_table_compare.sv rtl/gfh_seq_table_steps.sv rtl/gfh_seq_table_query.sv rtl/gfh_seq_table.sv rtl/gfh_seq_compare.sv rtl/gfh_seq_decide.sv rtl/gfh_seq.sv"` | -769.0 ps, -550.1 ps internal | 186,598 cells, 22,124 um2, 5,452 failing endpoints, 1,996 s, with the decision reading `next` only as the compare stage registered it and `next_i` of the cycle only holding the ports and cancelling the cycle's writes. The worst paths run from the kind of the last decision (`last_kind_q`) 44 cells deep out on the mark range to the offer (`mark_range_o`), and internally 50 cells deep into the gap table entries. Two earlier runs of this design stopped at their limits (1,800 s and 5,400 s) on a loaded host. The design before it gave -512.9 ps (-231.8 ps internal) with 176,277 cells, with every one of its ten worst paths from `next_i` through a 64-bit equality into the gap table's edit |
 | gfh_seq_table | unit | +103.4 ps, +138.1 ps internal | 110,316 cells, 13,216 um2, after the split and the shorter edit paths. The same run on the table before gave -145.2 ps and 107,442 cells. The 128 full-width compares of the entries remain, because a query needs both bounds of its lowest hit in the cycle that finds it |
 | gfh_merge | unit, `make synth DESIGN_NAME=gfh_merge UNIT_FILES="rtl/gfh_merge_drain.sv rtl/gfh_merge_lane.sv rtl/gfh_merge_next.sv rtl/gfh_merge_output.sv rtl/gfh_merge_record.sv rtl/gfh_merge_steer.sv rtl/gfh_merge_store.sv rtl/gfh_merge.sv" SYNTH_LIMIT=1800` | +59.6 ps, +174.4 ps internal | 36,872 cells, 4,970 um2, no failing endpoints, 558 s. The worst path runs from `frame_valid_i` to `hold_load_o`. The start, the record, the skip and the drain test the arrival of a frame event without its frame compare, which only matters while a resolve is pending, and they wait for that anyway. The run before that change missed by 84.9 ps (+140.2 ps internal, 83 failing endpoints) from bit 6 of `frame_i`, the upper bit of its source, through the frame event take and the drain's rejoin into the start and out on `hold_step_o`. Earlier, the start was weighed against the records without the candidates, the loss jump was left out of the live, hold and replay starts, the room of a message was tested against its length, the steering took the one-hot start, and the credit of each possible start was worked out in gfh_merge and only picked in the output unit (-595.0 ps before those changes) |
@@ -95,7 +95,7 @@ Synthesis figures are from the OpenROAD flow at the slow corner after synthesis.
 | gfh_csr | unit | +460 ps | |
 | gfh_hold, gfh_rx | unit | +25 and +415 ps | |
 
-`make gate` passed on the whole-block netlist above: from unknown state every control output is known after reset, and the register accesses read back as the register map gives them.
+`make gate` passed on the whole-block netlist above (225 cycles with every control output known and none unknown, 0 failed register checks): from unknown state every control output is known after reset, and the register accesses read back as the register map gives them.
 
 For the gate-level runs in Verilator, Yosys builds each ASAP7 cell from the function and flip-flop groups of the Liberty files that synthesis used, because Verilator does not take the UDPs of the PDK cell models. `make gate_top` first checks all 192 of these cells against the PDK Verilog models in Icarus, every input value of a combinational cell and 2,000 random steps of a sequential one, and found no difference in 53,853 known outputs (7 s). `make gate_unit` then ran each unit netlist below in lockstep with its RTL for 20,000 cycles of random inputs with no output different. Each of three gfh_out models with one AND gate changed to an OR at a random place failed the same check.
 
