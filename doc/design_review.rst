@@ -1,7 +1,7 @@
 Design review
 =============
 
-The plan was reviewed before any design work by reviewers who had only the requirements and the plan. They worked concrete cases through it and reported only faults that they could show, each with its failing case. Rows R1 to R14 are their findings, and rows S1 to S6 are six further cases found by a later reading of the plan. Every fix below is in the architecture or the interface specification. The status column gives the result of the covering test in ``make test`` as it stands.
+The plan was reviewed before any design work by reviewers who had only the requirements and the plan. They worked concrete cases through it and reported only faults that they could show, each with its failing case. Rows R1 to R14 are their findings, and rows S1 to S6 are six further cases found by a later reading of the plan. Rows F1 to F9 are faults that tests, proofs and synthesis runs found in the design later, each reduced to its failing case in the same way. Every fix below is in the architecture or the interface specification. The status column gives the result of the covering test in ``make test`` as it stands.
 
 .. list-table::
    :header-rows: 1
@@ -133,3 +133,57 @@ The plan was reviewed before any design work by reviewers who had only the requi
      - When a range is declared lost, the output steps through it, delivers every sequence that hold or spill contains, and sends LOSS only for the runs stored nowhere.
      - Top test of this case. LOSS for 4990 and for 5000 alone, with 4991 to 4999 delivered, as the reference model predicts.
      - passes (``rv2_full_table_loss``, ``make test``)
+   * - F1
+     - A relist merged into a due gap renewed its age, so relists every few cycles kept the gap from ever being requested.
+     - high
+     - A merge keeps the age of the oldest entry it joins, and a due gap stays due.
+     - gfh_seq unit case of relists into a due gap every few cycles, and the gap request check of property 4 (``make formal``, bounded).
+     - passes (``gfh_seq``, ``seq_request``)
+   * - F2
+     - The spill ring is full across a session change. The new session's first drops were part of the old session's report, so the merge had no loss run for them and waited at the first of them for good.
+     - high
+     - Each epoch's drops start a run of their own. A new epoch's first drop that meets a held report of a committing frame waits a cycle behind it.
+     - gfh_spill unit phase of drops in three epochs on a full ring, and top test ``spill_full_session_change``.
+     - passes (``gfh_spill``, ``spill_full_session_change``, ``make test``)
+   * - F3
+     - Build T fails over while a Data message arrives. The close cut the message short and it counted under replay FAIL_FRAMING, and a whole Data message that arrived while the Logout waited was dropped uncounted.
+     - low
+     - A Data message that a close cuts short counts in no counter, and the client takes whole Data messages until the close.
+     - gfh_rply_t unit checks, and top test ``random.3`` of build T.
+     - unit check passes; ``top_t.random.3`` now fails later on F5
+   * - F4
+     - The fill runs of gfh_seq and the nearest-entry indices of its gap table were written in a process with an asynchronous reset that did not reset them. Synthesis gated their enable with the reset, and 522 endpoints took the reset synchronizer as data (-15.5 ns).
+     - medium
+     - Both are reset.
+     - Whole-block ``make synth``.
+     - fixed in the RTL, not yet synthesized again
+   * - F5
+     - A full gap table refuses to split an entry, yet a line copy of the filled sequence goes to the spill ring while the sequence stays listed. A later copy is classified as a fill, refused by hold and counted nowhere.
+     - medium
+     - None yet. Refusing the line fill left the request table of gfh_rcv full of blocked parts (F8) and was taken back.
+     - Top tests ``full_table_spilled_copies`` and ``random.3`` of both builds.
+     - fails, listed in ``dv/known_failures.txt``
+   * - F6
+     - A range listed again after a refused fill merges with a touching requested entry and is asked for again within a few cycles, and gfh_rcv can then hold one range in two retry entries, one of which may declare it lost.
+     - high
+     - None yet. gfh_rcv holds back a part that starts inside a request in flight. A separate entry for the relisted range and one owner for each range in gfh_rcv were written and taken back with F5.
+     - Top-level check of re-asks before REQUEST_TIMEOUT in every run, and top test ``refusal_in_flight`` of both builds.
+     - re-ask check passes; ``top_u.refusal_in_flight`` fails on F8
+   * - F7
+     - An offer waits behind a join backlog while a reordered line frame fills its gap. The request is sent for a range the table no longer lists and times out.
+     - medium
+     - None yet. A check of each new part against the gap table once it is sent was written with F6 and taken back.
+     - Top test ``random_all.7``.
+     - fails, listed in ``dv/known_failures.txt``
+   * - F8
+     - Hold is out of cells and the request issue holds a fresh part above N that cells block. It is parked only while two entries are free, so the offer holding N is never taken, and once a next level takes the last free entry no request is sent again.
+     - high
+     - None yet. A blocked fresh part that gives way to a lower offer fixed the hang but made a failover appear in ``r5_first_response_lost``.
+     - Top test ``refusal_in_flight`` of build U.
+     - fails (hang), listed in ``dv/known_failures.txt``
+   * - F9
+     - The first datagram of a new session reaches line B a cycle before line A and both wait for the adoption. Each line's view of the other still shows the old session, so line A delivers sequence 1 and line B the rest.
+     - low
+     - Each line shows the other its oldest unanswered entry, and the lines are held for a few cycles past an adoption.
+     - Top test ``session_late_first`` of both builds.
+     - fails, listed in ``dv/known_failures.txt``

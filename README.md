@@ -164,16 +164,17 @@ gfh_hold carries 64 macros at full size (8 of `fakeram7_256x256` and 56 of `fake
 
 ## Known issues
 
-The tests that fail on the design as it stands are listed in `dv/known_failures.txt` with their reasons. In `top_u.random.3` the gap table fills during the catch-up and line B DUPLICATES then differs from the model, as the list below gives.
+The tests that fail on the design as it stands are listed in `dv/known_failures.txt` with their reasons. One of them, `top_u.refusal_in_flight`, is a hang, so the block is not ready for a release. The others read a counter that differs from the counter model or pick the other line's copy, and the items below give their causes.
 
-- `top_u.random_all.7` reads TIMEOUTS 67 against the model's bound of 66 since the order by datagram, the decoder's message queue, the replay counters, the spill-loss runs and the session table were merged. It passed on the replay counter changes alone, the only part on which it was run, and it is not traced yet.
+- `top_u.random_all.7` reads TIMEOUTS 67 against the model's bound of 66. A reordered line A frame filled 937 to 945 at cycle 1,243, after the gap table had marked them for an offer. That offer waited behind the join backlog until cycle 131,418, so gfh_rcv asked for 937+6 and 943+3 when the table no longer listed them. Nothing filled them and `next` did not pass them, so both requests timed out. The specification retires a request whose range is not listed, so the design is wrong. A check of each new part against the gap table once it is sent removes the fault, but it was written together with a change of gfh_rcv that keeps one owner for each range, which ends both `random.3` runs in a LOSS and misses 600 MHz by 112 ps in the gfh_rcv unit run, so neither is in the design.
+- `top_u.refusal_in_flight` (a late join of 1,024 messages of 512 bytes, requests of 64 and the first answer lost) stops at sequence 257 with hold out of cells. The store refused 257 and it was listed again, but the request issue of gfh_rcv holds a fresh part above `next` that hold cells block, and such a part is parked only while two request entries are free, so the offer behind it, which holds 257, is never taken. Once a blocked entry's next level takes the last free entry, every entry holds a part that hold cells block and none is in flight. Letting a blocked fresh part give way to a waiting offer lower than it made this test pass but made `r5_first_response_lost` fail over, so it is not in the design. Build T passes the same test.
+- In `random.3` of both builds the gap table is full during the catch-up, and a line fill that would split an entry is stored (in the spill ring) while its sequence stays listed. A later copy of such a sequence is classified as a fill again and refused by hold for want of a cell, and it counts in no counter, so line B DUPLICATES reads 1,162 against the model's 1,265 to 1,299 in build U and 1,176 against 1,181 to 1,204 in build T. `top_u.full_table_spilled_copies` shows the same fault directly (line B DUPLICATES 384 against 480). Refusing the line fill instead, with its sequence left listed and counted under GAP_SPLITS_REFUSED, and keeping a relisted range next to a requested entry in an entry of its own, removed the miscount but made the request table of gfh_rcv fill as in the item above, so `r5_first_response_lost` and `rv2_lost_replay_512` hung at sequence 249. Those changes are not in the design.
 - The claim-once proof of property 2 (`make formal`, on gfh_seq) assumes two rules of the neighbours that nothing in the merge or the arbiter enforces. A retract must reach the sequencer within 4 cycles of the failure, before the gap table trims below `next` again. Every top-level run keeps that bound (3 cycles) and `NextBack` in `gfh_sva_once` checks it. A line that asks without the speculative mark while its frame is open must then commit that frame, which holds because such a message belongs to the open frame after it passed. `PassedFrameCommits` in `gfh_sva_once` checks it.
-- The gap request check of property 4 on gfh_seq is a bounded check of 11 cycles from reset, not a proof for every state. Its k-induction fails from states that no run reaches, such as the middle of a relist, as for property 2. With the table invariants of property 2 added it still fails, on relists every four cycles that merge into the due gap and renew it, and whether a run reaches that is not known. The check starts at sequence 0 without a join, where a relist from 0 inserts a second, overlapping entry, which the block never does because sequences start at 1. A check of 14 cycles, which runs past the limit of the target, fails at step 12. Two lower gaps that are due as well are each picked first and filled by a message in the cycle of their mark, so the watched gap is marked only in the ninth counted cycle. The bound of the specification does not apply while a lower gap is due, but the count of the check pauses only for a lower gap that is marked. It leaves out joins and failed frames, whose waits the concurrent checker of the offer still reports at the end of every top-level run.
+- The gap request check of property 4 on gfh_seq is a bounded check of 11 cycles from reset, not a proof for every state. It counts the cycles in which the watched gap is due, no offer waits for gfh_rcv and no lower gap is due, since gaps are requested lowest first, and fails at 8. A merge into a due gap no longer renews its age or the offer's verdict on it, which was the counterexample of the earlier induction (relists every four cycles into the due gap), and a gfh_seq unit case relists into a due gap every few cycles and checks the offer. The check starts at sequence 0 without a join, where a relist from 0 inserts a second, overlapping entry, which the block never does because sequences start at 1. Two attempts at k-induction failed. PDR (`abc pdr`) on the check was stopped undecided after about four minutes. k-induction at depth 12, on a copy of the check that joins at sequence 1 in its first cycle and adds the table invariants of property 2, passed its base case to depth 12 and failed its induction step in 467 s. The counterexample starts with the count at 7 while an offer waits for gfh_rcv and a relist keeps the table busy, and counts the cycle after gfh_rcv takes the offer, before the offer unit has marked the due entry, so the induction needs an invariant that ties the count to the offer unit's state, which is not written. It leaves out joins and failed frames, whose waits the concurrent checker of the offer still reports at the end of every top-level run.
 - The gap table of gfh_seq merges a range listed again after a refused fill with a touching entry that is already requested, clears the merged entry's requested mark and keeps the touching entry's immediate mark, so it offers the merged range again at once. In the build U random test on seed 3 (REQUEST_TIMEOUT 6,000, GAP_WAIT 1,200) a refusal of 246 brought back 246 to 1,328 while 247+6 was in flight, and the range was asked again within a few cycles (246+4, then 246+3). The specification allows neither the re-ask nor the missed GAP_WAIT. gfh_rcv therefore holds back a part that starts inside a request in flight until that request has ended, and ends any other part below the next request in flight. Both top-level testbenches now fail a request that asks again for a sequence of which no copy has arrived while an earlier request covering it is still within its REQUEST_TIMEOUT, in build T only while that request's connection stays up. A merged range is still asked again once the earlier request's deadline has passed, while that request's own retry asks for it too, and the merge itself is left to gfh_seq. Keeping a relisted range that only touches a requested entry in an entry of its own while the table has room removes the re-ask in that case, and the sequencer testbench passes with its model following it, but it is not in the design. In the build U random test on seed 3 the run then takes another course into a full table, where relisted ranges are still merged and offered again whole, and ends in a LOSS of 629 to 710 that the reference model rejects (see the next item).
 - gfh_rcv can hold one range as retry work in two entries, when the gap table offers a merged range again whole while an entry still retries it. Each entry counts its own attempts, so one can use up every server and declare the range lost while the other still asks for it. It was seen only with the separate entry of the item above, in `top_u.random.3` at 633 us. One entry had used up its attempts on both servers on the range from 583 to 710 and declared 629 to 710 lost, while the other had just asked for 629+82.
-- `top_u.r5_first_response_lost` once ended in a LOSS of 111 to 120 when the request stream moved by one cycle, as registering the arbiter's learn output or gfh_rcv's offer input showed on an earlier design, while a server still held the range. The store never holds the replay stream back for hold cells. A replay message above `next` that hold has no cell for is dropped, counted under REPLAY_REFUSALS and listed again, so the answer at `next` never waits behind it, as the specification states, and the store testbench checks this with hold out of cells. On the current design the test passes with the learned session registered for one, two or three cycles and with the round trip of the replay servers changed by -2 to +11 cycles. The top-level variants that move the request stream are not written yet, and the learned session stays combinational from gfh_arb into gfh_rcv, as a path kept between units with its split of the period in the timing section of the specification.
-- In `top_u.random.3` the gap table is full during the catch-up, so it refuses the fills that would split an entry (GAP_SPLITS_REFUSED reads 2,516) and still lists sequences of which a copy has been accepted. A later copy of such a sequence is classified as a fill again. Hold drops it as a duplicate when it holds the sequence, but line A's accepted copies went to the spill ring, so hold refuses line B's copies for want of a cell and the sequences are listed again. Those 255 copies count in no counter, and line B DUPLICATES reads 1,075 against the model's 1,206 to 1,240. Replay copies refused in the same way count under REPLAY_REFUSALS instead of replay DUPLICATES and REPLAY_DROPS, so replay DUPLICATES reads 945 against the model's 987. That passes only because the model allows for build U answers that may have found the release buffer full, a bound that is loose in this run (220 to 987).
-- The Counters section now counts each message of a replay datagram that the release buffer cannot take, and each replay copy that arrives after a refused copy of its sequence and before the sequence is listed again, under REPLAY_REFUSALS. The counter model follows both. Build T follows the second in `top_t.random.3`, which now passes. Both builds now count the first, and `counter_replay_never_fits` passes in both.
+- `top_u.r5_first_response_lost` once ended in a LOSS of 111 to 120 when the request stream moved by one cycle. The store never holds the replay stream back for hold cells. A replay message above `next` that hold has no cell for is dropped, counted under REPLAY_REFUSALS and listed again, so the answer at `next` never waits behind it, and the store testbench checks this with hold out of cells. Variants of the test with the live lines, the server answers or the requests moved by one and two cycles pass, and so does a random run with the first answer of each burst lost in both builds. The learned session stays combinational from gfh_arb into gfh_rcv, as a path kept between units with its split of the period in the timing section of the specification.
+- The Counters section counts each message of a replay datagram that the release buffer cannot take, and each replay copy that arrives after a refused copy of its sequence and before the sequence is listed again, under REPLAY_REFUSALS, and the counter model follows both. A Data message that a close cuts short counts in no counter, and build T takes whole Data messages until the close that follows a Logout.
 - A refused fill is listed again some cycles after the refusal, and touching gap entries are separate parts of a retry, as the specification and the protocol model now say. A request can therefore retire before its refused sequence is listed again, and the sequence is then requested as a new gap. The pipeline model with the relist took 851 s on a loaded machine, and 2,999 s on two threads with the hold of rule 17 as well, past the five-minute limit both times, and was not run on a quiet one.
 - The arbiter corrects the stamp of a first message that leaves its decoder late by one cycle only. gfh_dgram gives the whole wait, up to 15 cycles, on `msg_wait_o`, which the arbiter does not read yet, so a first message that waits longer behind earlier small messages is stamped one cycle before it leaves, later than its line beat. No test shows a different winner from it.
 - In `session_late_first` (both builds) the first datagram of the second session reaches line B a cycle before line A, and both copies wait for the adoption. Line A then delivers sequence 1 and line B sequences 2 to 4, although the line whose first message came first must deliver the whole datagram, so line B DUPLICATES reads 233 against the model's 232. The arbiter releases both lines' entries in the same cycle, before either line's wait register shows its entry, and after the tracker's retry each register still shows the entry after the rewound one, so neither line yields and the tracker takes line A first.
@@ -181,10 +182,10 @@ The tests that fail on the design as it stands are listed in `dv/known_failures.
 - The block never sends a COMMIT riding on a message record; every commit is a record of its own, which the specification allows. The cover point of a riding commit is an ignore bin for that reason.
 - gfh_hold looks up the slot at `next` for the following cycle, where `next` stays and one further on, and registers the result, so `hold_has_next_i` enters gfh_merge from a flop and is no path between units. After a load of `next` (a join, a rejoin, a retract or the jump over a LOSS range) it reads as held for one cycle, which only delays the start that follows. The live message, the hold drain, the readies and the step and load of `next` stay listed in the timing section of the specification with their split of the period. The gfh_arb and gfh_hold unit runs in the synthesis table predate those splits, which give `live_o` and `drain_o` 350 ps and `live_ready_i`, `frame_ready_i`, `drain_ready_i`, `step_i` and `load_i` 500 ps, and the gfh_hold run also predates the registered lookup.
 - A spill-loss run is parked once `next` has passed every sequence sent to the spill ring, and restarts at the next message sent there, because within a session the ring reports one run until it stores a message again. Inside a run, a gap of the lines that lies below the last sequence sent to the ring is still stepped over as part of the run, with no request, if a later message waits.
-- Timing at 600 MHz is not met, and the synthesis table gives the figure of each unit run. gfh_arb meets it by 1 ps after sizing, gfh_rcv by 4 ps and gfh_merge by 60 ps. gfh_seq missed by 513 ps while its decision needed `next` of its own cycle. Its decision now reads `next` only as the compare stage registered it, and `next_i` of the cycle only holds the ports and cancels the cycle's writes at the flops, and its unit run now gives -769.0 ps from the kind of the last decision out on the mark range to the offer and -550.1 ps into the gap table entries, worse than the -512.9 ps of the design before it. gfh_dgram misses by 75 ps inside its new message queue. gfh_merge meets it with the split of the period that the specification gives its paths to gfh_arb and gfh_hold. Registering the arbiter's queries cost a cycle of live latency, which is now 10 cycles worst against the target of 10. The arbiter's learned session stays combinational into gfh_rcv as a path kept between units, listed with its split of the period in the timing section of the specification, and its adoption valid, replay fill report and replay drop event still leave logic. A fresh whole-block `make synth` was stopped at the 7,000-second limit it was given, in technology mapping, on a host under a load average of 10 to 35, so the whole-block figures in the synthesis table are still those of the last finished run, which predates these changes.
+- Timing at 600 MHz is not met. In their unit runs gfh_arb meets it by 1.3 ps after sizing, gfh_dgram by 21.2 ps, gfh_rcv by 4.0 ps, gfh_spill with gfh_axi by 55.3 ps and gfh_merge by 59.6 ps, and gfh_seq misses by 769.0 ps (-550.1 ps internal) on the full-width compares of its gap table, whose change to window offsets is not made. The whole-block run of the tree before the changes to gfh_arb, gfh_dgram and gfh_hold misses on logic paths in gfh_seq and its offer unit (-573.8 ps), gfh_arb (-474.5 ps), gfh_hold (-231.8 ps, from the count of cells not yet handed out by the free lists), gfh_dgram (-154.5 ps) and gfh_merge (-136.4 ps, from that count in gfh_hold into the merge's count of spilled messages, a path between units that the timing section does not list). The gfh_hold unit run predates the registered lookup. Registering the arbiter's queries cost a cycle of live latency, which is now 10 cycles worst against the target of 10.
 - `gfh_merge.sv` (about 1,030 lines, 370 of them logic statements and the rest ports, declarations and instance connections), `gfh_rcv.sv` (685 lines, about 300 of them instance connections) and `gfh_arb_line.sv` (669 lines, 100 of them ports) stay past the house size although each has been split into units of one job.
 - `.ci/run` took 1,918 s in its last clean run on a quiet host, over its half-hour aim. A clean-clone run of the merged tree, on a host shared with other jobs at a load of 6 to 25, took 4,546 s, and says nothing about that aim. The mutants finish last, about 22 minutes after they start, and they wait about 10 minutes for the store testbench to build so that they can share its compiled objects.
-- Layout (`make pnr`) has passed on two units only, gfh_out and gfh_rx. gfh_csr missed twice, and gfh_rply_release and gfh_spill ran past their time limit once each on a loaded host (see Layout). The units that miss 600 MHz in synthesis (gfh_seq, gfh_arb) and gfh_dgram, gfh_merge and gfh_rcv have not been laid out. `make gate_top` is built and checked on unit netlists, but no whole-block netlist of the current RTL exists yet, so the gate-level top-level test has not run.
+- Layout (`make pnr`) has passed on two units only, gfh_out and gfh_rx. gfh_csr missed twice, and gfh_rply_release and gfh_spill ran past their time limit once each on a loaded host (see Layout). gfh_seq, which misses 600 MHz in synthesis, and gfh_arb, gfh_dgram, gfh_merge, gfh_rcv and gfh_hold have not been laid out. `make gate_top` is built and checked on unit netlists but has not run on a whole-block netlist.
 
 ## Running the checks
 
