@@ -88,6 +88,7 @@ module gfh_arb
 
   localparam int unsigned Lines = 2;
   localparam int unsigned ProbeTimeout = 65535;
+  localparam int unsigned SettleCycles = 4;
 
   function automatic logic ticket_before(ticket_t early, ticket_t late);
     ticket_t distance;
@@ -155,6 +156,8 @@ module gfh_arb
   logic                                            enable;
   logic                                            session_known;
   logic                                            hold_q;
+  logic                                            line_hold;
+  logic          [      2:0]                       settle_q;
   logic                                            replay_drop;
   logic                                            replay_duplicate;
 
@@ -275,6 +278,21 @@ module gfh_arb
     end
   end
 
+  // Hold the lines a few cycles past the adoption
+  // Copies that waited for the adoption are pushed together on both lines. Holding them until
+  // each line's wait register shows its oldest entry lets the earlier copy go first.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      settle_q <= '0;
+    end else if (init_valid_i) begin
+      settle_q <= 3'(SettleCycles);
+    end else if (settle_q != '0) begin
+      settle_q <= settle_q - 1'b1;
+    end
+  end
+
+  assign line_hold = hold_q || settle_q != '0;
+
   // Lines
 
   // First beats that may reach the tracker before the other line's entry of the same cycle
@@ -302,7 +320,7 @@ module gfh_arb
         .stamp_i           (stamp_q),
         .stamp_previous_i  (stamp_previous_q),
         .enable_i          (enable),
-        .hold_i            (hold_q),
+        .hold_i            (line_hold),
         .epoch_i           (epoch_i),
         .session_known_i   (session_known),
         .session_i         (session_i),

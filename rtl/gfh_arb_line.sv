@@ -346,7 +346,6 @@ module gfh_arb_line
   logic              yield_queued;
   logic              yield_turn;
   logic              candidate_live;
-  logic              candidate_behind;
   logic              wait_d;
   logic              wait_q;
   stamp_t            wait_stamp_q;
@@ -530,17 +529,23 @@ module gfh_arb_line
       claims_pending < 3'(ClaimDepth);
   assign present_ready = present_free && !yield_turn;
 
-  // Show the other line the oldest entry still to be presented, from a register
-  // The order is that of the entry left waiting, or of the one presented now while more follow,
-  // which is a bound below theirs. Both lines then decide from registers and from the raw first
-  // beats of their decoders, and no path runs from one line's intake into the other's choice. A
-  // marker that waits for its session verdict is not shown, since the other line may have to
-  // finish the old session first.
+  // Show the other line the oldest unanswered entry, from a register
+  // An entry stays shown while it is in flight, since the tracker may retry it and rewind the
+  // line to it. A dead head is passed over, as it is never presented. Both lines then decide from
+  // registers and from the raw first beats of their decoders, and no path runs from one line's
+  // intake into the other's choice. A marker that waits for its session verdict is not shown,
+  // since the other line may have to finish the old session first.
+  logic      shown_from_queue;
+  stamp_t    shown_order;
+  seq_half_t shown_seq;
+
   assign candidate_live = present_valid && !present_droppable;
-  assign candidate_behind = (!present_from_push && (queue_tail_q - queue_next_after > 3'd1 ||
-      intake_valid)) || backlog;
-  assign wait_d = candidate_live ? !present_ready || candidate_behind :
-      backlog && (!intake_valid || intake_take);
+  assign shown_from_queue = queue_count != '0 && !entry_dead(queue_head);
+  assign shown_order = shown_from_queue ? queue_head.order : present_entry.order;
+  assign shown_seq = shown_from_queue ? queue_head.entry.seq[SEQ_HALF-1:0] :
+      present_entry.entry.seq[SEQ_HALF-1:0];
+  assign wait_d = candidate_live || (port_q == PORT_ENTRY && !rewind) ||
+      (backlog && (!intake_valid || intake_take));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -549,9 +554,9 @@ module gfh_arb_line
       wait_seq_q   <= '0;
     end else begin
       wait_q <= wait_d;
-      if (candidate_live) begin
-        wait_stamp_q <= present_entry.order;
-        wait_seq_q   <= present_entry.entry.seq[SEQ_HALF-1:0];
+      if (candidate_live || shown_from_queue) begin
+        wait_stamp_q <= shown_order;
+        wait_seq_q   <= shown_seq;
       end
     end
   end

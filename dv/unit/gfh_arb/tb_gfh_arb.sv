@@ -484,6 +484,7 @@ module tb_gfh_arb;
 
   int        delivered            [u64];
   source_e   delivered_from       [u64];
+  source_e   adopted_from         [u64];
   u64        pending              [  $];
   bit        owner_valid;
   source_e   owner_source;
@@ -586,6 +587,7 @@ module tb_gfh_arb;
         end
         last_live_seq = message_desc.seq;
         delivered_from[message_desc.seq] = message_desc.source;
+        if (adopt_seen) adopted_from[message_desc.seq] = message_desc.source;
         if (message_desc.flags.speculative) pending.push_back(message_desc.seq);
         else deliver(message_desc.seq);
       end
@@ -746,6 +748,7 @@ module tb_gfh_arb;
     expected.delete();
     delivered.delete();
     delivered_from.delete();
+    adopted_from.delete();
     pending.delete();
     for (int line = 0; line < 2; line++) begin
       beat_at[line].delete();
@@ -1067,6 +1070,40 @@ module tb_gfh_arb;
           "session change: the new session is adopted at its first datagram");
   endtask
 
+  // A new session whose first datagram reaches one line a cycle before the other, so both copies
+  // wait for the adoption and are released together. The earlier line delivers the whole of the
+  // new session, line A on equal stamps.
+  task automatic test_session_skew(int skew);
+    string   name = $sformatf("session change, skew %0d", skew);
+    source_e winner = skew < 0 ? SRC_LINE_B : SRC_LINE_A;
+    int      lost = 0;
+    u64      first_lost = 0;
+    u64      first_new;
+    clear_test();
+    skew_b = skew;
+    start_test();
+    cfg.line_down_timeout = 32'd100000;
+    add_datagrams(10, 2, 6, 8, 64);
+    plan_session = OtherSession;
+    last_seq = 4999;
+    first_new = 5000;
+    add_datagrams(10, 2, 6, 8, 64);
+    run_traffic(name);
+    check_delivery(name);
+    check(adopt_seen && adopted.session == OtherSession && adopted.seq == first_new, $sformatf(
+          "%s: the new session is adopted at its first datagram", name));
+    foreach (adopted_from[seq]) begin
+      if (adopted_from[seq] != winner) begin
+        if (lost == 0) first_lost = seq;
+        lost++;
+      end
+    end
+    check(lost == 0, $sformatf(
+          "%s: %0d messages came from the later line, the first %0d", name, lost, first_lost));
+    check(adopted_from.size() == int'(last_seq - first_new + 1), $sformatf(
+          "%s: %0d of the new session's messages delivered", name, adopted_from.size()));
+  endtask
+
   // Heartbeat after a loss on both lines lists the gap below it
   task automatic test_heartbeat();
     clear_test();
@@ -1179,6 +1216,8 @@ module tb_gfh_arb;
     test_corrupt_session();
     test_heartbeat();
     test_session_change();
+    test_session_skew(-1);
+    test_session_skew(1);
     test_reset_midway();
     for (int seed = 1; seed <= 40; seed++) test_random(seed);
     $display("gfh_arb: %0d passed, %0d failed", passed, failed);
