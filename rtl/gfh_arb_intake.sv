@@ -170,10 +170,12 @@ module gfh_arb_intake
   // Match the sessions adopted earlier in the join
   logic [PAST_SESSIONS-1:0] marker_past;
   logic [PAST_SESSIONS-1:0] stored_past;
+  logic                     stored_current;
 
   for (genvar entry = 0; entry < PAST_SESSIONS; entry++) begin : g_past
     assign marker_past[entry] = past_valid_i[entry] && marker.session == past_i[entry];
-    assign stored_past[entry] = past_valid_i[entry] && stored.session == past_i[entry];
+    assign stored_past[entry] = past_valid_i[entry] && (entry_rdata_valid_q ?
+        entry_rdata.session == past_i[entry] : stage_oldest_i.session == past_i[entry]);
   end
 
   // Judge the session of a datagram
@@ -199,17 +201,31 @@ module gfh_arb_intake
     end
   end
 
+  function automatic logic slot_passed(frame_slot_t slot);
+    return !(skip_valid_q && slot == skip_slot_q) && slot_resolved_i[slot] && slot_ok_i[slot];
+  endfunction
+
+  logic rdata_passed;
+  logic stage_passed;
+
+  assign rdata_passed = slot_passed(entry_rdata.slot);
+  assign stage_passed = slot_passed(stage_oldest_i.slot);
+
   // Report a datagram of an unknown session once it has passed its checks
   // A header taken in this cycle waits a cycle, since its slot's flags still belong to the slot's
   // previous frame. The report reads only stored entries, so that no decoder input reaches it.
   assign stored = entry_rdata_valid_q ? entry_rdata : stage_oldest_i;
   assign report_judged_o = (entry_rdata_valid_q ? entry_rdata.kind != ENTRY_MESSAGE :
       entries_used == '0 && stage_any_i && stage_oldest_i.kind != ENTRY_MESSAGE) &&
-      !(skip_valid_q && stored.slot == skip_slot_q) &&
-      slot_resolved_i[stored.slot] && slot_ok_i[stored.slot];
+      (entry_rdata_valid_q ? rdata_passed : stage_passed);
   assign report_valid_o = report_judged_o && enable_i &&
-      !(session_known_i && stored.session == session_i) &&
+      !(session_known_i && stored_current) &&
       !(session_known_i && |stored_past);
+
+  // Compare each place the stored view may come from with the current session, then pick, since
+  // the choice of the view fans out to every field of the view
+  assign stored_current = entry_rdata_valid_q ? entry_rdata.session == session_i :
+      stage_oldest_i.session == session_i;
 
   // Compare each place the stored view may come from with the joined session, then pick, to keep
   // the choice of the view off the learn path into gfh_rcv

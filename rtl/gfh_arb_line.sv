@@ -544,7 +544,7 @@ module gfh_arb_line
   assign shown_order = shown_from_queue ? queue_head.order : present_entry.order;
   assign shown_seq = shown_from_queue ? queue_head.entry.seq[SEQ_HALF-1:0] :
       present_entry.entry.seq[SEQ_HALF-1:0];
-  assign wait_d = candidate_live || (port_q == PORT_ENTRY && !rewind) ||
+  assign wait_d = candidate_live || port_q == PORT_ENTRY ||
       (backlog && (!intake_valid || intake_take));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
