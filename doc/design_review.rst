@@ -185,5 +185,5 @@ The plan was reviewed before any design work by reviewers who had only the requi
      - The first datagram of a new session reaches line B a cycle before line A and both wait for the adoption. Each line's view of the other still shows the old session, so line A delivers sequence 1 and line B the rest.
      - low
      - Each line shows the other its oldest unanswered entry, and the lines are held for a few cycles past an adoption.
-     - Top test ``session_late_first`` of both builds.
-     - fails, listed in ``dv/known_failures.txt``
+     - Top test ``session_late_first`` of both builds, and gfh_arb unit cases with the new session one cycle apart on the lines.
+     - passes (``session_late_first``, ``gfh_arb``, ``make test``)

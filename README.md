@@ -177,7 +177,6 @@ The tests that fail on the design as it stands are listed in `dv/known_failures.
 - The Counters section counts each message of a replay datagram that the release buffer cannot take, and each replay copy that arrives after a refused copy of its sequence and before the sequence is listed again, under REPLAY_REFUSALS, and the counter model follows both. A Data message that a close cuts short counts in no counter, and build T takes whole Data messages until the close that follows a Logout.
 - A refused fill is listed again some cycles after the refusal, and touching gap entries are separate parts of a retry, as the specification and the protocol model now say. A request can therefore retire before its refused sequence is listed again, and the sequence is then requested as a new gap. The pipeline model with the relist took 851 s on a loaded machine, and 2,999 s on two threads with the hold of rule 17 as well, past the five-minute limit both times, and was not run on a quiet one.
 - The arbiter corrects the stamp of a first message that leaves its decoder late by one cycle only. gfh_dgram gives the whole wait, up to 15 cycles, on `msg_wait_o`, which the arbiter does not read yet, so a first message that waits longer behind earlier small messages is stamped one cycle before it leaves, later than its line beat. No test shows a different winner from it.
-- In `session_late_first` (both builds) the first datagram of the second session reaches line B a cycle before line A, and both copies wait for the adoption. Line A then delivers sequence 1 and line B sequences 2 to 4, although the line whose first message came first must deliver the whole datagram, so line B DUPLICATES reads 233 against the model's 232. The arbiter releases both lines' entries in the same cycle, before either line's wait register shows its entry, and after the tracker's retry each register still shows the entry after the rewound one, so neither line yields and the tracker takes line A first.
 - The block remembers the three sessions adopted before the current one in a join. A late datagram of a session adopted four or more changes earlier starts a session change again, as the specification states.
 - The block never sends a COMMIT riding on a message record; every commit is a record of its own, which the specification allows. The cover point of a riding commit is an ignore bin for that reason.
 - gfh_hold looks up the slot at `next` for the following cycle, where `next` stays and one further on, and registers the result, so `hold_has_next_i` enters gfh_merge from a flop and is no path between units. After a load of `next` (a join, a rejoin, a retract or the jump over a LOSS range) it reads as held for one cycle, which only delays the start that follows. The live message, the hold drain, the readies and the step and load of `next` stay listed in the timing section of the specification with their split of the period. The gfh_arb and gfh_hold unit runs in the synthesis table predate those splits, which give `live_o` and `drain_o` 350 ps and `live_ready_i`, `frame_ready_i`, `drain_ready_i`, `step_i` and `load_i` 500 ps, and the gfh_hold run also predates the registered lookup.
