@@ -50,21 +50,21 @@ Each figure below comes from `make test`, which fails when a target is missed, u
 | Front end (gfh_rx and gfh_dgram), line beat to message beat | 4 cycles of the budget | 4 cycles worst | `gfh_frontend` |
 | Gap request, message lost on both lines, both lines past the gap | gap wait + 16 = 1,216 cycles | 34 cycles | `top_u.gap_request` |
 | Gap request, line B 3,000 cycles behind | gap wait + 16 = 1,216 cycles | 1,213 cycles | `top_u.gap_request_lagging` |
-| Catch-up from a 10,000-message backlog, live 2/us, pace 6/us, 20 us round trip, from the JOIN write taken at the register port to the first cut-through record seen at the output | 1.1 x backlog/(pace - live) + one round trip = 2,770 us | 1,725 us (LIVE_SINCE less JOIN_TIME within one cycle of it) | `top_u.catchup` |
-| Drain of 64-byte messages from DRAM at 120-cycle latency | 90 percent data beats | 92.8 percent | `top_u.drain` |
+| Catch-up from a 10,000-message backlog, live 2/us, pace 6/us, 20 us round trip, from the JOIN write taken at the register port to the first cut-through record seen at the output | 1.1 x backlog/(pace - live) + one round trip = 2,770 us | 1,726 us (LIVE_SINCE less JOIN_TIME within one cycle of it) | `top_u.catchup` |
+| Drain of 64-byte messages from DRAM at 120-cycle latency | 90 percent data beats | 92.6 percent | `top_u.drain` |
 | Offer to first request byte in gfh_rcv and gfh_rply_u | 10 cycles with gfh_seq | 6 cycles | `gfh_rcv` |
 | Build T live latency, line A | 10 cycles | 10 cycles worst, 7 mean, 1,366 messages | `top_t.latency_line_a` |
-| Build T gap request, session logged in at the join | gap wait + 16 = 1,216 cycles | 35 cycles | `top_t.gap_request` |
-| Build T catch-up, the same case as build U | 2,770 us | 1,712 us | `top_t.catchup` |
+| Build T gap request, session logged in at the join | gap wait + 16 = 1,216 cycles | 34 cycles | `top_t.gap_request` |
+| Build T catch-up, the same case as build U | 2,770 us | 1,727 us | `top_t.catchup` |
 | Build T drain | 90 percent data beats | 93.2 percent | `top_t.drain` |
 
 Line and branch coverage of the RTL over the runs of `make test`, as `make coverage` reports it:
 
 | scope | lines | branches |
 |---|---|---|
-| build U, every top-level run | 95.3 percent (1,086 of 1,140) | 96.2 percent (2,066 of 2,148) |
-| build T, every top-level run | 93.4 percent (1,123 of 1,202) | 93.1 percent (2,124 of 2,282) |
-| total, with the unit testbenches | 96.1 percent (1,174 of 1,222) | 97.6 percent (2,249 of 2,304) |
+| build U, every top-level run | 95.5 percent (1,199 of 1,256) | 96.9 percent (2,257 of 2,330) |
+| build T, every top-level run | 94.5 percent (1,248 of 1,321) | 94.7 percent (2,336 of 2,468) |
+| total, with the unit testbenches | 96.4 percent (1,295 of 1,344) | 97.8 percent (2,434 of 2,490) |
 
 No line or branch is excluded. Every cover point of the test plan is hit except the bin of a commit riding on a message, which is an ignore bin because the block never sends one. A run of a listed known failure leaves no coverage data and is not counted.
 
@@ -183,7 +183,6 @@ The tests that fail on the design as it stands are listed in `dv/known_failures.
 - A spill-loss run is parked once `next` has passed every sequence sent to the spill ring, and restarts at the next message sent there, because within a session the ring reports one run until it stores a message again. Inside a run, a gap of the lines that lies below the last sequence sent to the ring is still stepped over as part of the run, with no request, if a later message waits.
 - Timing at 600 MHz is not met. In their unit runs gfh_arb misses it by 20.4 ps after sizing since the late-session fix (it met it by 1.3 ps just before), gfh_dgram meets it by 21.2 ps, gfh_rcv by 4.0 ps, gfh_spill with gfh_axi by 55.3 ps and gfh_merge by 59.6 ps, and gfh_seq misses by 769.0 ps (-550.1 ps internal) on the full-width compares of its gap table, whose change to window offsets is not made. The whole-block run of the tree before the changes to gfh_arb, gfh_dgram and gfh_hold misses on logic paths in gfh_seq and its offer unit (-573.8 ps), gfh_arb (-474.5 ps), gfh_hold (-231.8 ps, from the count of cells not yet handed out by the free lists), gfh_dgram (-154.5 ps) and gfh_merge (-136.4 ps, from that count in gfh_hold into the merge's count of spilled messages, a path between units that the timing section does not list). The gfh_hold unit run predates the registered lookup. Registering the arbiter's queries cost a cycle of live latency, which is now 10 cycles worst against the target of 10.
 - `gfh_merge.sv` (about 1,030 lines, 370 of them logic statements and the rest ports, declarations and instance connections), `gfh_rcv.sv` (685 lines, about 300 of them instance connections) and `gfh_arb_line.sv` (669 lines, 100 of them ports) stay past the house size although each has been split into units of one job.
-- `.ci/run` took 1,918 s in its last clean run on a quiet host, over its half-hour aim. A clean-clone run of the merged tree, on a host shared with other jobs at a load of 6 to 25, took 4,546 s, and says nothing about that aim. The mutants finish last, about 22 minutes after they start, and they wait about 10 minutes for the store testbench to build so that they can share its compiled objects.
 - Layout (`make pnr`) has passed on two units only, gfh_out and gfh_rx. gfh_csr missed twice, and gfh_rply_release and gfh_spill ran past their time limit once each on a loaded host (see Layout). gfh_seq and gfh_arb, which miss 600 MHz in synthesis, and gfh_dgram, gfh_merge, gfh_rcv and gfh_hold have not been laid out. `make gate_top` is built and checked on unit netlists but has not run on a whole-block netlist.
 
 ## Running the checks
@@ -213,7 +212,7 @@ A test that fails on the design as it stands is listed in `dv/known_failures.txt
 
 The mutants are deliberate test bugs, each planted alone in a copy of the tree. Every row is killed by the test named in it or proved equivalent to the design, the six rows of the top-level tests (M01, M02, M11, M16, M25 and M30) each by its own top-level test. M07, M19 and M23 are proved by SymbiYosys proofs that the changed reset value is never read before a write, and M08 and M24 by eqy, each with its proof in `dv/mutants/equiv/`. M05 is waived with its reason in `dv/mutants/waived.txt`.
 
-The tools are Verilator 5.052, slang, Yosys with `read_slang`, eqy and SymbiYosys, Icarus Verilog, gcc for the register header check, the OpenROAD flow and Verible for formatting. `.ci/run` installs tshark (Debian package `tshark`) for the request decode and ccache, which shares compiled testbench objects between `make test` and `make mutants`. It then runs the test command, `make coverage` and `make formal`, with `make mutants` beside them, and fails if any of the four fails. In a clean clone with an empty HOME on 8 cores, `.ci/run` took 1,918 s (another, lighter job shared the machine for its last 20 minutes). `make model` uses rumur (Debian package `rumur`).
+The tools are Verilator 5.052, slang, Yosys with `read_slang`, eqy and SymbiYosys, Icarus Verilog, gcc for the register header check, the OpenROAD flow and Verible for formatting. `.ci/run` installs tshark (Debian package `tshark`) for the request decode and ccache, which shares compiled testbench objects between `make test` and `make mutants`. It then runs the test command, `make coverage` and `make formal`, with `make mutants` beside them, and fails if any of the four fails. In a clean clone with an empty HOME on 8 cores, `.ci/run` took 1,098 s, within its half-hour aim, while a whole-block synthesis ran beside it on up to two cores (a load of 8 to 9). `make test` ended after about 11 minutes of it and the mutants last. `make model` uses rumur (Debian package `rumur`).
 
 ## Repository
 
