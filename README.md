@@ -82,8 +82,8 @@ Synthesis figures are from the OpenROAD flow at the slow corner after synthesis.
 
 | unit or block | run | worst setup slack | notes |
 |---|---|---|---|
-| gfh_top_u, whole block | `make synth SYNTH_LIMIT=12000 SYNTH_CORES=3` | -15,501.9 ps raw and -3,009.9 ps after sizing, both from the reset synchronizer, and -573.8 ps on logic paths | 794,829 cells, 198,534 um2, 268 macros, 10,279 failing endpoints, 2,406 s to the netlist and 3,719 s in all, on a host at a load of 5 to 10. The run predates the arbiter's narrow order compare, the decoder's head registers, the registered `hold_has_next`, the registered learned session and the changes to the gap table and gfh_rcv. 522 endpoints took the reset synchronizer as data: the fill runs of gfh_seq and the nearest-entry indices of its gap table were written in a process with an asynchronous reset that did not reset them, so synthesis gated their enable with the reset. Both are now reset. The worst logic path per unit: gfh_seq_offer -573.8 ps (from the step of the gap table into the offer's ready flags, 47 cells deep), gfh_seq -509.4 ps (into the table entries), gfh_arb -474.5 ps (from line A's decoder output into a line's next-entry pointer), gfh_hold -231.8 ps (from the count of cells not yet handed out by the free lists into a free FIFO's read pointer), gfh_dgram -154.5 ps (the replay decoder's front read pointer into its beat buffer address), gfh_merge -136.4 ps (from that count in gfh_hold into the merge's count of spilled messages). gfh_rcv, gfh_spill, gfh_axi, gfh_out, gfh_csr, gfh_rx and gfh_rply_u have no failing endpoint. The run before it (737,199 cells, 4,474 s to the netlist) gave -1,107 ps on logic paths after sizing |
-| gfh_top_u, reset release | `make synth` (`syn/reset.tcl`) | +1,201.7 ps slow, +29.3 ps fast | recovery and removal from each branch of the reset synchronizer, after gain buffering, on the same netlist |
+| gfh_top_u, whole block | `make synth SYNTH_LIMIT=9000 SYNTH_CORES=2` | -632.6 ps, no failing path from the reset | 797,461 cells, 199,199 um2, 268 macros, 8,226 failing endpoints, 1,920 s to the netlist and 2,572 s in all, on a host at a load of 5 to 10, of the RTL as it stands. The worst path per unit: gfh_merge -632.6 ps (from the count of cells not yet handed out by the free lists of gfh_hold into the merge's count of open spill blocks, 39 cells deep, a path between units that the timing section of the specification does not list), gfh_seq_offer -607.0 ps (from the port of the last decision of gfh_seq into the offer's ready flags, 49 deep), gfh_seq -540.9 ps (into the gap table entries), gfh_arb -445.7 ps (from the registered `next` of gfh_seq through the tracker's answer into a line's claim flag), gfh_hold -286.9 ps (from the same count into a free FIFO's read pointer), gfh_rcv -16.3 ps (from the table's ages into the issue's write slot) and gfh_dgram -1.9 ps. gfh_spill, gfh_axi, gfh_out, gfh_csr, gfh_rx and gfh_rply_u have no failing endpoint. The run before it, of the RTL before the changes to gfh_arb, gfh_dgram, gfh_hold and gfh_spill, gave 794,829 cells and -573.8 ps on logic paths, and -15,501.9 ps raw from the reset synchronizer, which 522 flops of gfh_seq took as data because a process with an asynchronous reset wrote them without resetting them (they are now reset) |
+| gfh_top_u, reset release | `make synth` (`syn/reset.tcl`) | +1,415.4 ps slow, +29.3 ps fast | recovery and removal from each branch of the reset synchronizer, after gain buffering, on the same netlist |
 | gfh_seq | unit, `make synth DESIGN_NAME=gfh_seq UNIT_FILES="rtl/gfh_seq_pkg.sv rtl/gfh_seq_table_entries.sv rtl/gfh_seq_table_compare.sv rtl/gfh_seq_table_steps.sv rtl/gfh_seq_table_query.sv rtl/gfh_seq_table.sv rtl/gfh_seq_compare.sv rtl/gfh_seq_decide.sv rtl/gfh_seq.sv"` | -769.0 ps, -550.1 ps internal | 186,598 cells, 22,124 um2, 5,452 failing endpoints, 1,996 s, with the decision reading `next` only as the compare stage registered it and `next_i` of the cycle only holding the ports and cancelling the cycle's writes. The worst paths run from the kind of the last decision (`last_kind_q`) 44 cells deep out on the mark range to the offer (`mark_range_o`), and internally 50 cells deep into the gap table entries. Two earlier runs of this design stopped at their limits (1,800 s and 5,400 s) on a loaded host. The design before it gave -512.9 ps (-231.8 ps internal) with 176,277 cells, with every one of its ten worst paths from `next_i` through a 64-bit equality into the gap table's edit |
 | gfh_seq_table | unit | +103.4 ps, +138.1 ps internal | 110,316 cells, 13,216 um2, after the split and the shorter edit paths. The same run on the table before gave -145.2 ps and 107,442 cells. The 128 full-width compares of the entries remain, because a query needs both bounds of its lowest hit in the cycle that finds it |
 | gfh_merge | unit, `make synth DESIGN_NAME=gfh_merge UNIT_FILES="rtl/gfh_merge_drain.sv rtl/gfh_merge_lane.sv rtl/gfh_merge_next.sv rtl/gfh_merge_output.sv rtl/gfh_merge_record.sv rtl/gfh_merge_steer.sv rtl/gfh_merge_store.sv rtl/gfh_merge.sv" SYNTH_LIMIT=1800` | +59.6 ps, +174.4 ps internal | 36,872 cells, 4,970 um2, no failing endpoints, 558 s. The worst path runs from `frame_valid_i` to `hold_load_o`. The start, the record, the skip and the drain test the arrival of a frame event without its frame compare, which only matters while a resolve is pending, and they wait for that anyway. The run before that change missed by 84.9 ps (+140.2 ps internal, 83 failing endpoints) from bit 6 of `frame_i`, the upper bit of its source, through the frame event take and the drain's rejoin into the start and out on `hold_step_o`. Earlier, the start was weighed against the records without the candidates, the loss jump was left out of the live, hold and replay starts, the room of a message was tested against its length, the steering took the one-hot start, and the credit of each possible start was worked out in gfh_merge and only picked in the output unit (-595.0 ps before those changes) |
@@ -181,7 +181,7 @@ The tests that fail on the design as it stands are listed in `dv/known_failures.
 - The block never sends a COMMIT riding on a message record; every commit is a record of its own, which the specification allows. The cover point of a riding commit is an ignore bin for that reason.
 - gfh_hold looks up the slot at `next` for the following cycle, where `next` stays and one further on, and registers the result, so `hold_has_next_i` enters gfh_merge from a flop and is no path between units. After a load of `next` (a join, a rejoin, a retract or the jump over a LOSS range) it reads as held for one cycle, which only delays the start that follows. The live message, the hold drain, the readies and the step and load of `next` stay listed in the timing section of the specification with their split of the period. The gfh_arb and gfh_hold unit runs in the synthesis table predate those splits, which give `live_o` and `drain_o` 350 ps and `live_ready_i`, `frame_ready_i`, `drain_ready_i`, `step_i` and `load_i` 500 ps, and the gfh_hold run also predates the registered lookup.
 - A spill-loss run is parked once `next` has passed every sequence sent to the spill ring, and restarts at the next message sent there, because within a session the ring reports one run until it stores a message again. Inside a run, a gap of the lines that lies below the last sequence sent to the ring is still stepped over as part of the run, with no request, if a later message waits.
-- Timing at 600 MHz is not met. In their unit runs gfh_arb misses it by 20.4 ps after sizing since the late-session fix (it met it by 1.3 ps just before), gfh_dgram meets it by 21.2 ps, gfh_rcv by 4.0 ps, gfh_spill with gfh_axi by 55.3 ps and gfh_merge by 59.6 ps, and gfh_seq misses by 769.0 ps (-550.1 ps internal) on the full-width compares of its gap table, whose change to window offsets is not made. The whole-block run of the tree before the changes to gfh_arb, gfh_dgram and gfh_hold misses on logic paths in gfh_seq and its offer unit (-573.8 ps), gfh_arb (-474.5 ps), gfh_hold (-231.8 ps, from the count of cells not yet handed out by the free lists), gfh_dgram (-154.5 ps) and gfh_merge (-136.4 ps, from that count in gfh_hold into the merge's count of spilled messages, a path between units that the timing section does not list). The gfh_hold unit run predates the registered lookup. Registering the arbiter's queries cost a cycle of live latency, which is now 10 cycles worst against the target of 10.
+- Timing at 600 MHz is not met. In their unit runs gfh_arb misses it by 20.4 ps after sizing since the late-session fix (it met it by 1.3 ps just before), gfh_dgram meets it by 21.2 ps, gfh_rcv by 4.0 ps, gfh_spill with gfh_axi by 55.3 ps and gfh_merge by 59.6 ps, and gfh_seq misses by 769.0 ps (-550.1 ps internal) on the full-width compares of its gap table, whose change to window offsets is not made. The whole-block run of the RTL as it stands misses by 632.6 ps, in gfh_merge on a path from gfh_hold that the timing section does not list, in gfh_seq and its offer unit (-607.0 ps), gfh_arb (-445.7 ps, from gfh_seq's `next` through the tracker's answer), gfh_hold (-286.9 ps), gfh_rcv (-16.3 ps) and gfh_dgram (-1.9 ps), as the synthesis table gives. The gfh_hold unit run predates the registered lookup. Registering the arbiter's queries cost a cycle of live latency, which is now 10 cycles worst against the target of 10.
 - `gfh_merge.sv` (about 1,030 lines, 370 of them logic statements and the rest ports, declarations and instance connections), `gfh_rcv.sv` (685 lines, about 300 of them instance connections) and `gfh_arb_line.sv` (669 lines, 100 of them ports) stay past the house size although each has been split into units of one job.
 - Layout (`make pnr`) has passed on two units only, gfh_out and gfh_rx. gfh_csr missed twice, and gfh_rply_release and gfh_spill ran past their time limit once each on a loaded host (see Layout). gfh_seq and gfh_arb, which miss 600 MHz in synthesis, and gfh_dgram, gfh_merge, gfh_rcv and gfh_hold have not been laid out. `make gate_top` is built and checked on unit netlists but has not run on a whole-block netlist.
 
