@@ -95,7 +95,7 @@ Synthesis figures are from the OpenROAD flow at the slow corner after synthesis.
 | gfh_csr | unit | +460 ps | |
 | gfh_hold, gfh_rx | unit | +25 and +415 ps | |
 
-`make gate` passed on the whole-block netlist above (225 cycles with every control output known and none unknown, 0 failed register checks): from unknown state every control output is known after reset, and the register accesses read back as the register map gives them.
+`make gate` passed on both whole-block netlists above (225 cycles with every control output known and none unknown, 0 failed register checks, each time): from unknown state every control output is known after reset, and the register accesses read back as the register map gives them.
 
 For the gate-level runs in Verilator, Yosys builds each ASAP7 cell from the function and flip-flop groups of the Liberty files that synthesis used, because Verilator does not take the UDPs of the PDK cell models. `make gate_top` first checks all 192 of these cells against the PDK Verilog models in Icarus, every input value of a combinational cell and 2,000 random steps of a sequential one, and found no difference in 53,853 known outputs (7 s). `make gate_unit` then ran each unit netlist below in lockstep with its RTL for 20,000 cycles of random inputs with no output different. Each of three gfh_out models with one AND gate changed to an OR at a random place failed the same check.
 
