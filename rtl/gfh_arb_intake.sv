@@ -167,6 +167,12 @@ module gfh_arb_intake
       entries_used == '0 && (stage_any_i ? stage_oldest_i.kind != ENTRY_MESSAGE :
       header_take_i && !message_new_i);
 
+  // Compare each place the stored view may come from with a session, then pick, since the
+  // choice of the view fans out to every field of the view
+  function automatic logic stored_session_is(session_t session);
+    return entry_rdata_valid_q ? entry_rdata.session == session : stage_oldest_i.session == session;
+  endfunction
+
   // Match the sessions adopted earlier in the join
   logic [PAST_SESSIONS-1:0] marker_past;
   logic [PAST_SESSIONS-1:0] stored_past;
@@ -174,8 +180,7 @@ module gfh_arb_intake
 
   for (genvar entry = 0; entry < PAST_SESSIONS; entry++) begin : g_past
     assign marker_past[entry] = past_valid_i[entry] && marker.session == past_i[entry];
-    assign stored_past[entry] = past_valid_i[entry] && (entry_rdata_valid_q ?
-        entry_rdata.session == past_i[entry] : stage_oldest_i.session == past_i[entry]);
+    assign stored_past[entry] = past_valid_i[entry] && stored_session_is(past_i[entry]);
   end
 
   // Judge the session of a datagram
@@ -222,15 +227,9 @@ module gfh_arb_intake
       !(session_known_i && stored_current) &&
       !(session_known_i && |stored_past);
 
-  // Compare each place the stored view may come from with the current session, then pick, since
-  // the choice of the view fans out to every field of the view
-  assign stored_current = entry_rdata_valid_q ? entry_rdata.session == session_i :
-      stage_oldest_i.session == session_i;
-
-  // Compare each place the stored view may come from with the joined session, then pick, to keep
-  // the choice of the view off the learn path into gfh_rcv
-  assign report_join_o = entry_rdata_valid_q ? entry_rdata.session == join_session_i :
-      stage_oldest_i.session == join_session_i;
+  // Match the current and the joined session, the latter kept off the learn path into gfh_rcv
+  assign stored_current = stored_session_is(session_i);
+  assign report_join_o = stored_session_is(join_session_i);
 
   assign report_o.session = stored.session;
   assign report_o.seq = stored.seq;

@@ -419,9 +419,13 @@ module gfh_hold
   index_t spec_low_q;
   index_t spec_high_q;
 
+  // Map writes of a slot still on their way to its valid bit
+  function automatic logic map_pending(input index_t idx);
+    return (mw_q[0] && (mw_idx_q[0] == idx)) || (mw_q[1] && (mw_idx_q[1] == idx));
+  endfunction
+
   assign sweep = step_i && !drain_own_step && (valid_q[next_idx] || pending_next);
-  assign pending_next = (mw_q[0] && (mw_idx_q[0] == next_idx)) ||
-      (mw_q[1] && (mw_idx_q[1] == next_idx));
+  assign pending_next = map_pending(next_idx);
   assign walk_hit = walk_q && valid_q[walk_idx_q] && (spec_q[walk_idx_q] || walk_all_q);
   assign walk_step = walk_q && (!walk_hit || (discard_ready && !sweep));
   assign discard_push = sweep || (walk_hit && discard_ready);
@@ -510,8 +514,8 @@ module gfh_hold
   assign next_ahead_idx = next_idx + 1'b1;
 
   function automatic logic slot_set(input index_t idx);
-    return (mw_q[0] && (mw_idx_q[0] == idx)) || (mw_q[1] && (mw_idx_q[1] == idx)) ||
-        (map_we[0] && (map_widx[0] == idx)) || (map_we[1] && (map_widx[1] == idx));
+    return map_pending(idx) || (map_we[0] && (map_widx[0] == idx)) ||
+        (map_we[1] && (map_widx[1] == idx));
   endfunction
 
   assign has_stay = (valid_q[next_idx] && !(discard_clear && (discard_clear_idx == next_idx))) ||
