@@ -154,7 +154,7 @@ Common ports
      - out
      - 140
      - \-
-     - Record sideband (``out_user_t``), the same on every beat of a record.
+     - Record sideband (``out_user_t``), the same on every beat of a record except for ``flags.aborted``.
    * - ``out_tready_i``
      - in
      - 1
@@ -790,7 +790,7 @@ Each receiver parses Ethernet II with at most one 802.1Q tag, IPv4 with or witho
    * - length
      - The IPv4 total length is at most 1,500 and at least the header length plus 28. The UDP length is at least 28 and at most the total length less the header length. Bytes after the UDP length are ignored.
    * - address
-     - Line A needs destination address LINE_A_GROUP and destination port LINE_A_PORT, line B likewise. The replay receiver needs destination LOCAL_IP and LOCAL_PORT and a source address equal to SERVER_n_IP of a server that is enabled and in the join set. The destination MAC is not checked.
+     - Line A needs destination address LINE_A_GROUP and destination port LINE_A_PORT, line B likewise. The replay receiver needs destination LOCAL_IP and LOCAL_PORT and a source address equal to SERVER_n_IP of a server that is enabled and in the join set. The join set is the one copied at the last accepted JOIN, and is empty after reset. The destination MAC is not checked.
 
 A frame that passes has its header decoded, and a line frame's messages are released as their bytes arrive. At tlast the frame is checked again, and it fails when any of these holds:
 
@@ -799,9 +799,9 @@ A frame that passes has its header decoded, and a line frame's messages are rele
 * the frame ends before its UDP length is reached,
 * a framing error: a length prefix overruns the datagram, the datagram ends before its count of messages, bytes follow the last counted message, a length is zero, or a heartbeat or end of session is longer than its header.
 
-A line frame that fails has the messages it released retracted, and its sequences are refilled from the other line or reopened as a gap, as Speculation and failed frames describes. A message that its datagram ends before completing is released with the bytes that are there and closed with ``flags.aborted``, and its frame fails. A replay frame releases nothing before it has passed every check, so a replay frame that fails is dropped whole.
+A line frame that fails has the messages it released retracted, and its sequences are refilled from the other line or reopened as a gap, as Speculation and failed frames describes. A message that its datagram ends before completing makes its frame fail, and a record of it that has begun to leave is closed with ``flags.aborted``. A message cut short by its frame none of which has left when the frame fails is discarded with the frame. A replay frame releases nothing before it has passed every check, so a replay frame that fails is dropped whole.
 
-A datagram that passed every check and carries a session other than the current one is dropped and counted (OTHER_SESSION), unless it starts a session change. While the block is IDLE every datagram is dropped after its checks. The checks still keep the line state up to date.
+A datagram that passed every check and carries a session other than the current one is dropped and counted (OTHER_SESSION), unless it starts a session change. While the block is IDLE every datagram is dropped after its checks. Such a datagram counts under DATAGRAMS, and a heartbeat also under HEARTBEATS. Whether it also counts under OTHER_SESSION, or its messages under REPLAY_DROPS, is free. The same holds while the block is leaving. The checks still keep the line state up to date.
 
 Short messages
 ~~~~~~~~~~~~~~
@@ -834,7 +834,7 @@ Every message keeps the ``ingress_time`` of its own frame and the ``frame`` of i
 Output records
 --------------
 
-The output carries records. Every record starts on a new beat with its byte 0 in lane 0, and ends with tlast. A MESSAGE record carries exactly one message, and every other record is one beat. ``out_tuser_o`` is the same on every beat of a record. The output never drops anything because ``out_tready_i`` is low. Messages then wait in hold or in the spill ring.
+The output carries records. Every record starts on a new beat with its byte 0 in lane 0, and ends with tlast. A MESSAGE record carries exactly one message, and every other record is one beat. ``out_tuser_o`` is the same on every beat of a record, except that ``flags.aborted`` can first be set on the last beat. The output never drops anything because ``out_tready_i`` is low. Messages then wait in hold or in the spill ring.
 
 .. list-table::
    :header-rows: 1
@@ -911,7 +911,7 @@ The sideband is the packed ``out_user_t``. Its fields, from the most significant
      - The message left while its frame was still open.
    * - 5
      - ``flags.aborted``
-     - The message was cut short by the end of its datagram. Such a message is always speculative, and a RETRACT covering it always follows.
+     - The message was cut short by the end of its datagram. When the frame ends after the message's first beat has left, aborted is set from the beat that closes the record, and that beat carries only the bytes that are there. Such a message is always speculative, and a RETRACT covering it always follows.
    * - 4
      - ``flags.replayed``
      - The message came from a replay server.
@@ -989,7 +989,7 @@ A join takes the session (a value, or any when SESSION_ANY is set), the first se
 
 From that datagram the block learns the session and the live head. The head is one past the datagram's last message, or a heartbeat's sequence. The block adopts the session, sends a SESSION record whose ``seq`` is the first sequence F, raises SESSION, and enters CATCHUP. If F is below the head, the backlog from F to one below the head is listed as one gap that may be requested at once. If F is at or above the head, there is no backlog, the head is moved up to F, and line messages below F are dropped as copies.
 
-From the adoption on, the merge spills every live message to DRAM. Replay at N goes straight to the output, replay above N and inside the hold window (N to N + 1,023) goes to hold, and replay at or above the live head is dropped, since the lines deliver those messages. Replay beyond the hold window is dropped too, and its gap stays listed. The output delivers replay in order, then drains the spill. When the spill holds fewer than SPILL_LOW_WATER messages, the merge stops spilling at the next frame boundary and keeps new live messages on chip while the last spilled ones drain. A line message is spilled only if its sequence is above the last one written to the spill ring. Otherwise it goes to hold if the window and the cells that live messages may use allow it, and a copy of a sequence that hold already contains is dropped. A fill that neither store can take is dropped and its sequence is listed again as a gap, which waits GAP_WAIT like any other.
+From the adoption on, the merge keeps live messages in hold while hold takes them and spills those that hold refuses. Once it spills, it spills every live message until the low-water rule stops it. Replay at N goes straight to the output, replay above N and inside the hold window (N to N + 1,023) goes to hold, and replay at or above the live head is dropped, since the lines deliver those messages. Replay beyond the hold window is dropped too, and its gap stays listed. The output delivers replay in order, then drains the spill. When the spill holds fewer than SPILL_LOW_WATER messages, the merge stops spilling at the next frame boundary and keeps new live messages on chip while the last spilled ones drain. A line message is spilled only if its sequence is above the last one written to the spill ring. Otherwise it goes to hold if the window and the cells that live messages may use allow it, and a copy of a sequence that hold already contains is dropped. A fill that neither store can take is dropped and its sequence is listed again as a gap, which waits GAP_WAIT like any other.
 
 The block switches to cut-through when N equals the head, no gap is listed and nothing is stored, at the start of a live message whose sequence is N. That message is the first one cut through, and the switch may fall inside a frame. The switch is made only while the merge holds, never straight from spilling, and a retract takes the merge from cut-through back to holding. STATE becomes LIVE, LIVE_SINCE takes ``time_i`` and LIVE is raised. In build T the block has also connected and logged in during this time.
 
@@ -1042,7 +1042,7 @@ A gap may be requested GAP_WAIT cycles after its first sighting, or at once when
 
 The token bucket holds up to PACE_BURST tokens, starts empty at reset and gains PACE_RATE tokens every TICK_CYCLES cycles. A request takes the lowest unrequested part of the lowest requestable gap, and its count is the smallest of that part, PACE_BURST and the tokens held. It is sent when that count is at least one, fewer than PACE_OUTSTANDING requests are in flight, and hold has a free cell for each requested message beyond those reserved by the requests in flight. A request whose first sequence is N needs no cells, since its messages go straight to the output. The count is debited from the bucket when the request is sent.
 
-Each request in flight has a deadline REQUEST_TIMEOUT cycles after it was sent, and every fill inside its range pushes the deadline to REQUEST_TIMEOUT cycles after the fill. A server answers its requests in order, so a fill also pushes, in the same way, the deadline of every request in flight that was sent to the same server after the request whose range holds the fill. This holds whether or not a store takes the filling message, because a deadline measures the server and not the block's own refusals. A request whose own answer is lost is not pushed by the answers to later requests, so it still times out on time. The deadline stops running while the block itself refuses or back-pressures replay. This happens while the output is stalled, while a checked replay datagram waits to enter the block (in build T also while ``tcp_rx_tready_o`` is low), and while hold has no cell for a replay message, which it then refuses. Hold has no cell from the cycle a store refuses a message until hold next frees a cell, and this stops the deadlines only while a request in flight covers N. Without such a request hold may never free a cell, so the deadlines run, and the requests above N time out and give up their entries. Such time never counts as an attempt. The deadline of the request whose range covers N is the exception. It stops only while the output is stalled, never because hold is full or a store has refused a message. A request retires when the gap table lists nothing in its range.
+A request is in flight from the cycle it is decided, before its first byte leaves the replay port, until it retires or its deadline passes. Each request in flight has a deadline REQUEST_TIMEOUT cycles after it was sent, and every fill inside its range pushes the deadline to REQUEST_TIMEOUT cycles after the fill. A server answers its requests in order, so a fill also pushes, in the same way, the deadline of every request in flight that was sent to the same server after the request whose range holds the fill. This holds whether or not a store takes the filling message, because a deadline measures the server and not the block's own refusals. A request whose own answer is lost is not pushed by the answers to later requests, so it still times out on time. The deadline stops running while the block itself refuses or back-pressures replay. This happens while the output is stalled, while a checked replay datagram waits to enter the block (in build T also while ``tcp_rx_tready_o`` is low), and while hold has no cell for a replay message, which it then refuses. Hold has no cell from the cycle a store refuses a message until hold next frees a cell, and this stops the deadlines only while a request in flight covers N. Without such a request hold may never free a cell, so the deadlines run, and the requests above N time out and give up their entries. Such time never counts as an attempt. The deadline of the request whose range covers N is the exception. It stops only while the output is stalled, never because hold is full or a store has refused a message. A request retires when the gap table lists nothing in its range.
 
 When a deadline passes, the request waits BACKOFF × 2\ :sup:`k-1` cycles after its k-th timeout on its server, saturating at 2\ :sup:`32` - 1. It then re-sends one request for each part of its range that is still listed, so a retry asks for exactly the unfilled range. Each part takes its own table entry and its own tokens, so PACE_OUTSTANDING is never exceeded. Two gap entries that touch are two parts. Entries touch only where a range was listed right above an entry that had already been requested, since the new range then keeps an entry of its own.
 
@@ -1178,7 +1178,7 @@ Registers
 
 The register file is an AXI4-Lite slave with a 12-bit byte address and 32-bit data. Every register is 32 bits wide at a 4-byte-aligned offset, and address bits 1:0 are ignored. An access to an offset that is not listed below is answered with SLVERR, and such a read returns zero. Reserved bits read as zero and ignore writes. A write honours ``csr_wstrb_i``, so a byte whose strobe is low keeps its value (in a W1C or WO register that byte has no effect). A write to a read-only register is ignored and answered with OKAY. A read of a write-only register returns zero.
 
-The access types are these.
+A write is performed in the cycle after the one in which the register port takes both its address and its data. The access types are these.
 
 .. list-table::
    :header-rows: 1
@@ -1300,7 +1300,7 @@ Identification and commands
      - 0
      - First sequence wanted, bits 63:32.
 
-A write of CMD with both bits set, a JOIN while STATUS.STATE is not IDLE or STATUS.LEAVING is 1, and a JOIN whose server set holds no enabled server or whose data or index ring size is zero are refused. A refused command has no effect and sets IRQ_STATUS.CMD_ERROR. A LEAVE while the block is IDLE and not leaving is ignored.
+A write of CMD with both bits set, a JOIN while STATUS.STATE is not IDLE or STATUS.LEAVING is 1, and a JOIN whose server set holds no enabled server or whose data or index ring size is zero are refused. A refused command has no effect, sets IRQ_STATUS.CMD_ERROR and is answered with OKAY. A LEAVE while the block is IDLE and not leaving is ignored.
 
 Status
 ~~~~~~
@@ -1441,7 +1441,7 @@ Status
      - IN_FLIGHT
      - RO
      - 0
-     - Requests in flight, 0 to 8. A request that has timed out and waits for its retry is not in flight.
+     - Requests in flight, 0 to 8, as Gaps and requests defines them. A request that has timed out and waits for its retry is not in flight.
    * -
      -
      - 31:16
@@ -1490,7 +1490,7 @@ Status
      - TIME
      - RO
      - 0
-     - ``time_i`` in the cycle of the last accepted JOIN, bits 31:0.
+     - ``time_i`` in the cycle in which the write of the last accepted JOIN is performed, bits 31:0.
    * - 0x084
      - JOIN_TIME_HI
      - 31:0
@@ -1539,7 +1539,7 @@ Status
      - LATE_B
      - RO
      - 0
-     - 1 when line B was the later line of that message, 0 when line A was.
+     - 1 when line B was the later line of that message, 0 when line A was. On equal arrival, line B counts as the later line.
    * -
      -
      - 31
@@ -2032,7 +2032,7 @@ Every other message of a replay data datagram that passed every check is deliver
      - Frames with a bad UDP checksum.
    * - +0x28
      - FAIL_FRAMING
-     - Frames that failed the datagram framing checks.
+     - Frames that failed the datagram framing checks. A line frame that ends before its UDP length counts under FAIL_FRAMING.
    * - +0x2C
      - DATAGRAMS
      - Datagrams that passed every check.
@@ -2123,7 +2123,7 @@ The block meets these four targets under the conditions given. ``make test`` mea
      - Conditions and measurement
    * - Live latency
      - Every message reaches the output within 10 cycles of the ingress beat holding its last byte.
-     - No gap open, the output ready and the block in LIVE, for messages of 8 to 512 bytes on either line. The figure runs from the cycle the line beat holding the message's last byte is taken to the cycle the output beat holding that byte is valid. A message cannot leave before its predecessor, so where one line delivers a message before the other line finishes its predecessor, the wait behind that predecessor is not part of the figure.
+     - No gap open, the output ready and the block in LIVE, for messages of 8 to 512 bytes on either line. The figure runs from the cycle the line beat holding the message's last byte is taken to the cycle the output beat holding that byte is valid. A message cannot leave before its predecessor. Where the delivered copy of a message's predecessor is still arriving, the wait for it is not part of the figure.
    * - Gap request
      - After a message is lost on both lines, the first byte of the request leaves within the gap wait plus 16 cycles.
      - Counted from the line beat holding the first byte of the first message beyond the gap to the cycle the first beat of the request is taken by the replay port. It holds when the bucket holds a token, a request slot is free, the gap lies in the request window, the replay port is ready (build T logged in), and the frame of that message has committed before GAP_WAIT runs out, since a gap listed by an open frame is not requested.

@@ -14,6 +14,7 @@
 #define GFH_VERSION_MAJOR_SHIFT         16u
 #define GFH_VERSION_MAJOR_MASK          0xFFFF0000u
 
+/* A refused command is answered with OKAY and sets GFH_IRQ_CMD_ERROR */
 #define GFH_CMD                         0x010u
 #define GFH_CMD_JOIN                    0x00000001u
 #define GFH_CMD_LEAVE                   0x00000002u
@@ -70,6 +71,7 @@
 #define GFH_REQUESTS                    0x05Cu
 #define GFH_RETRIES                     0x060u
 
+/* A request is in flight from its decision until it retires or times out */
 #define GFH_RECOVERY                    0x064u
 #define GFH_RECOVERY_GAPS_SHIFT         0u
 #define GFH_RECOVERY_GAPS_MASK          0x0000003Fu
@@ -93,6 +95,7 @@
 #define GFH_LOSS_SEQ_LO                 0x090u
 #define GFH_LOSS_SEQ_HI                 0x094u
 
+/* Line B counts as the later line on equal arrival */
 #define GFH_LINE_SKEW                   0x098u
 #define GFH_LINE_SKEW_CYCLES_SHIFT      0u
 #define GFH_LINE_SKEW_CYCLES_MASK       0x0000FFFFu
