@@ -2137,7 +2137,7 @@ The block meets these four targets under the conditions given. ``make test`` mea
 Timing between units
 --------------------
 
-The block is built from units that are synthesized and timed on their own. A signal between two units leaves a flop in the unit that drives it or enters a flop in the unit that takes it, except on the paths in the table below. Such a path runs through logic in both units, so the 1,667 ps period is split between them. Each share is counted from the clock edge, and a unit run gives the port on each side of the path the other side's share as its external delay.
+The block is built from units that are synthesized and timed on their own. A signal between two units leaves a flop in the unit that drives it or enters a flop in the unit that takes it, except on the paths in the table below. Such a path runs through logic in both units, so the 1,667 ps period is split between them. Each share is counted from the clock edge, and a unit run gives the port on each side of the path the other side's share as its external delay. For hold, every output of a unit changes no earlier than 100 ps after the clock edge, and every input of a unit may rely on that.
 
 .. list-table::
    :header-rows: 1
@@ -2183,7 +2183,19 @@ The block is built from units that are synthesized and timed on their own. A sig
      - gfh_hold, into the sweep of the slot at N and the drain flush
      - 1,167 ps
      - 500 ps
+   * - Hold write (``hold_live_valid``, ``hold_live``, ``hold_live_window`` and the same of ``hold_replay``)
+     - gfh_merge, from the steering of its live and replay lanes
+     - gfh_hold, into its write ports and through their admission check into the answer
+     - 500 ps
+     - 1,167 ps
+   * - Hold write answer (``hold_live_ready``, ``hold_live_refuse``, ``hold_live_stored`` and the same of ``hold_replay``)
+     - gfh_hold, from the hold write through the admission check, or from its cell count and slot map
+     - gfh_merge, into the lane readies, the spill of a refused message and the merge mode
+     - 1,000 ps
+     - 667 ps
 
 The learned session is kept combinational so that recovery starts in the cycle after the datagram it is learned from is judged. A registered learn moves every later step of the join by a cycle.
 
 The live message and the hold drain are taken into the start of a message in the cycle they arrive, and the merge answers each with its ready in the same cycle. A register on the live message or its ready would add a cycle to the live latency, which is already at its bound of 10 cycles, and a register on the hold drain would add a cycle to each start from hold. The step and load of N reach hold in the cycle N moves, so hold drops the slot at N and restarts its drain before it offers the next message.
+
+A hold write and its answer make one round trip within a cycle, so their shares add up. gfh_merge has the write out by 500 ps, gfh_hold has the answer out by 1,000 ps, which leaves it 500 ps from its write ports to its answer, and gfh_merge takes the answer in the remaining 667 ps. gfh_merge spills or drops a live message that hold refuses in the cycle of the refusal.

@@ -4,59 +4,108 @@
 set clk_period 1667
 create_clock -name clk -period $clk_period [get_ports clk_i]
 
+# Clock uncertainty
+# Setup keeps 50 ps (3% of the period) for clock jitter and for on-chip
+# variation that the slow and fast corners do not cover. Hold keeps 20 ps for
+# skew variation between launch and capture, since jitter moves both edges of
+# a hold check alike.
+set_clock_uncertainty -setup 50 [get_clocks clk]
+set_clock_uncertainty -hold 20 [get_clocks clk]
+
+# Whole block or one unit
+set whole_block [expr {[lsearch -exact {gfh_top_u gfh_top_t} $::env(DESIGN_NAME)] >= 0}]
+
 # Port budgets
-# Logic outside a port takes at most 30% of the period (500 ps). An input is
-# launched by a flop on the same clock tree, so it arrives no earlier than the
-# insertion delay plus clock-to-q, taken as 20% (333 ps). With a floor of zero
-# every input to a flop or RAM fails hold once the clock is propagated.
-# Outputs need no hold time beyond the clock edge (minimum 0).
+# Logic outside a port takes at most 30% of the period (500 ps).
+# The minimum is one budget for both sides of a boundary. An output must not
+# change before 100 ps after the clock edge, and an input is credited with the
+# same earliest arrival, so hold between two units is met when each unit meets
+# it in its own run. The value stays small because an output with a 350 ps
+# share of the period has to meet both bounds, and a delay at the fast corner
+# about doubles at the slow one.
 set io_max [expr {round(0.3 * $clk_period)}]
-set input_min [expr {round(0.2 * $clk_period)}]
-set output_min 0
+set io_min 100
 set data_inputs [all_inputs -no_clocks]
 set_input_delay -max $io_max -clock clk $data_inputs
-set_input_delay -min $input_min -clock clk $data_inputs
+set_input_delay -min $io_min -clock clk $data_inputs
 set_output_delay -max $io_max -clock clk [all_outputs]
-set_output_delay -min $output_min -clock clk [all_outputs]
+set_output_delay -min [expr {-$io_min}] -clock clk [all_outputs]
 
 # Reset
-# rst_ni asserts asynchronously and is released through the gfh_rst_sync
-# synchronizers, so the port itself is not timed. The release from each
-# synchronizer branch is timed as a recovery and removal check.
-set_false_path -from [get_ports rst_ni]
+# The whole block releases rst_ni through the gfh_rst_sync synchronizers, so
+# the port itself is not timed there, and syn/reset.tcl times the release from
+# each synchronizer branch. In a unit run rst_ni stands for such a branch flop,
+# so it keeps the port budgets and its release is timed as recovery and removal.
+if {$whole_block} {
+  set_false_path -from [get_ports rst_ni]
+}
 
-# Paths between units kept without a flop
+# Paths kept between units
 # The timing section of the specification splits the period on each such path.
 # A unit run gives the port on each side the other side's share as its external
-# delay in place of the port budget above. The whole block has none of these ports.
-set learn_driver_share 1100
-set learn_outputs [get_ports -quiet {learn_valid_o learn_o*}]
-if {[llength $learn_outputs] > 0} {
-  set_output_delay -max [expr {$clk_period - $learn_driver_share}] -clock clk $learn_outputs
-}
-set learn_inputs [get_ports -quiet {learn_valid_i learn_i*}]
-if {[llength $learn_inputs] > 0} {
-  set_input_delay -max $learn_driver_share -clock clk $learn_inputs
+# delay in place of the port budget above. Each list names the ports of one
+# unit, so a port of the same name in another unit keeps the port budget.
+proc unit_ports {unit names} {
+  if {$::env(DESIGN_NAME) ne $unit} {
+    return {}
+  }
+  set ports {}
+  foreach name $names {
+    set found [get_ports -quiet $name]
+    if {[llength $found] == 0} {
+      error "constraint.sdc: $unit has no port $name"
+    }
+    lappend ports {*}$found
+  }
+  return $ports
 }
 
-# Live messages and the hold drain, read from the driver's queue head
-set queue_driver_share 350
-set queue_outputs [get_ports -quiet {live_valid_o live_o* drain_valid_o drain_o*}]
-if {[llength $queue_outputs] > 0} {
-  set_output_delay -max [expr {$clk_period - $queue_driver_share}] -clock clk $queue_outputs
+# Drive a path out of the unit, leaving the taker's share as output delay
+proc driver_ports {unit names taker_share} {
+  set ports [unit_ports $unit $names]
+  if {[llength $ports] > 0} {
+    set_output_delay -max $taker_share -clock clk $ports
+  }
 }
-set queue_inputs [get_ports -quiet {live_valid_i live_i* hold_drain_valid_i hold_drain_i*}]
-if {[llength $queue_inputs] > 0} {
-  set_input_delay -max $queue_driver_share -clock clk $queue_inputs
+
+# Take a path into the unit after the driver's share
+proc taker_ports {unit names driver_share} {
+  set ports [unit_ports $unit $names]
+  if {[llength $ports] > 0} {
+    set_input_delay -max $driver_share -clock clk $ports
+  }
 }
+
+# Learned session
+set learn_share 1100
+driver_ports gfh_arb {learn_valid_o learn_o} [expr {$clk_period - $learn_share}]
+taker_ports gfh_rcv {learn_valid_i learn_i} $learn_share
+
+# Live message and hold drain, read from the driver's queue head
+set queue_share 350
+driver_ports gfh_arb {live_valid_o live_o} [expr {$clk_period - $queue_share}]
+taker_ports gfh_merge {live_valid_i live_i} $queue_share
+driver_ports gfh_hold {drain_valid_o drain_o} [expr {$clk_period - $queue_share}]
+taker_ports gfh_merge {hold_drain_valid_i hold_drain_i} $queue_share
 
 # Readies, the frame event take and the step of N, driven by gfh_merge
-set merge_driver_share 1167
-set merge_outputs [get_ports -quiet {live_ready_o frame_ready_o hold_drain_ready_o hold_step_o hold_load_o}]
-if {[llength $merge_outputs] > 0} {
-  set_output_delay -max [expr {$clk_period - $merge_driver_share}] -clock clk $merge_outputs
-}
-set merge_inputs [get_ports -quiet {live_ready_i frame_ready_i drain_ready_i step_i load_i}]
-if {[llength $merge_inputs] > 0} {
-  set_input_delay -max $merge_driver_share -clock clk $merge_inputs
-}
+set merge_share 1167
+driver_ports gfh_merge {live_ready_o frame_ready_o hold_drain_ready_o hold_step_o hold_load_o} \
+  [expr {$clk_period - $merge_share}]
+taker_ports gfh_arb {live_ready_i frame_ready_i} $merge_share
+taker_ports gfh_hold {drain_ready_i step_i load_i} $merge_share
+
+# Hold writes of gfh_merge and the answers of gfh_hold in the same cycle
+# The round trip splits the period three ways. gfh_merge drives the write by
+# 500 ps, gfh_hold answers by 1,000 ps, and gfh_merge takes the answer in the
+# remaining 667 ps.
+set write_share 500
+set answer_share 1000
+driver_ports gfh_merge {hold_live_valid_o hold_live_o hold_live_window_o
+  hold_replay_valid_o hold_replay_o hold_replay_window_o} [expr {$clk_period - $write_share}]
+taker_ports gfh_hold {live_valid_i live_i live_window_i
+  replay_valid_i replay_i replay_window_i} $write_share
+driver_ports gfh_hold {live_ready_o live_refuse_o live_stored_o
+  replay_ready_o replay_refuse_o replay_stored_o} [expr {$clk_period - $answer_share}]
+taker_ports gfh_merge {hold_live_ready_i hold_live_refuse_i hold_live_stored_i
+  hold_replay_ready_i hold_replay_refuse_i hold_replay_stored_i} $answer_share

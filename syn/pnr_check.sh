@@ -36,11 +36,16 @@ wc_setup=$(field "$summary" '^corner WC setup -?[0-9.]+ ps hold -?[0-9.]+ ps$' 4
 wc_hold=$(field "$summary" '^corner WC setup -?[0-9.]+ ps hold -?[0-9.]+ ps$' 7)
 bc_setup=$(field "$summary" '^corner BC setup -?[0-9.]+ ps hold -?[0-9.]+ ps$' 4)
 bc_hold=$(field "$summary" '^corner BC setup -?[0-9.]+ ps hold -?[0-9.]+ ps$' 7)
-for name in design cells area macros utilization unrouted wc_setup wc_hold bc_setup bc_hold; do
+wc_recovery=$(field "$summary" '^corner WC recovery -?[0-9.]+ ps removal -?[0-9.]+ ps$' 4)
+wc_removal=$(field "$summary" '^corner WC recovery -?[0-9.]+ ps removal -?[0-9.]+ ps$' 7)
+bc_recovery=$(field "$summary" '^corner BC recovery -?[0-9.]+ ps removal -?[0-9.]+ ps$' 4)
+bc_removal=$(field "$summary" '^corner BC recovery -?[0-9.]+ ps removal -?[0-9.]+ ps$' 7)
+for name in design cells area macros utilization unrouted wc_setup wc_hold bc_setup bc_hold \
+    wc_recovery wc_removal bc_recovery bc_removal; do
   [ -n "${!name}" ] || { miss "summary section $name missing, repeated or unreadable"; printf -v "$name" '?'; }
 done
 [ "$unrouted" = 0 ] || miss "$unrouted nets unrouted"
-for name in wc_setup wc_hold bc_setup bc_hold; do
+for name in wc_setup wc_hold bc_setup bc_hold wc_recovery wc_removal bc_recovery bc_removal; do
   awk -v slack="${!name}" 'BEGIN { exit !(slack ~ /^[0-9.]+$/) }' || miss "$name slack ${!name} ps"
 done
 
@@ -95,6 +100,7 @@ seconds=$(cat "$logs"/[1-6]_*.log 2>/dev/null | awk '
 # Print the figures and the verdict
 echo "pnr: design $design, $cells cells, $area um2, $macros macros, utilization $utilization percent"
 echo "pnr: WC setup $wc_setup ps, hold $wc_hold ps; BC setup $bc_setup ps, hold $bc_hold ps"
+echo "pnr: WC recovery $wc_recovery ps, removal $wc_removal ps; BC recovery $bc_recovery ps, removal $bc_removal ps"
 echo "pnr: $drc router DRC violations, $unrouted unrouted nets, flow time $seconds s"
 echo "pnr: row | $design | $cells | $area | $macros | $utilization | $wc_setup | $wc_hold | $bc_setup | $bc_hold | $drc | $seconds |"
 if [ "$misses" -ne 0 ]; then

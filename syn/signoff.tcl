@@ -1,6 +1,11 @@
 # Sign-off checks of the routed design
 
 source $::env(SCRIPTS_DIR)/load.tcl
+
+# Time the reset release as recovery and removal checks
+# They are switched on before the first timing update, because OpenSTA fails
+# when they are switched on over a finished one.
+set sta_recovery_removal_checks_enabled 1
 load_design 6_final.odb 6_final.sdc
 set design $::env(DESIGN_NAME)
 set failures 0
@@ -88,6 +93,28 @@ foreach corner $::env(CORNERS) {
 }
 report_checks -path_delay max -corner WC -format full_clock_expanded -digits 1
 report_checks -path_delay min -corner BC -format full_clock_expanded -digits 1
+
+# Take the worst recovery and removal checks at both corners
+# A unit without them has rst_ni untimed, which counts as a miss.
+proc release_slack { delay corner } {
+  set paths [find_timing_paths -path_delay $delay -corner $corner \
+    -path_group asynchronous -group_path_count 1]
+  if { [llength $paths] == 0 } {
+    return none
+  }
+  return [sta::format_time [[lindex $paths 0] slack] 1]
+}
+foreach corner $::env(CORNERS) {
+  set recovery [release_slack max $corner]
+  set removal [release_slack min $corner]
+  puts "signoff: corner $corner recovery slack $recovery ps, removal slack $removal ps"
+  puts $summary_stream "corner $corner recovery $recovery ps removal $removal ps"
+  if { $recovery == "none" || $removal == "none" || $recovery < 0 || $removal < 0 } {
+    incr failures
+  }
+}
+report_checks -path_delay max -corner WC -path_group asynchronous -format full_clock_expanded -digits 1
+report_checks -path_delay min -corner BC -path_group asynchronous -format full_clock_expanded -digits 1
 
 close $summary_stream
 

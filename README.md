@@ -131,7 +131,7 @@ A line buffer takes 64 regfile macros for its 16 KiB of data. The beat RAM holds
 
 ## Layout
 
-The whole block maps to about 740,000 cells, far more than the OpenROAD flow can route on a 24 GB host (about 60,000 ASAP7 cells), so layout is made unit by unit. Each unit is placed and routed with its own RAM macros from the same `syn/config.mk` and `syn/constraint.sdc` that synthesis uses, at 600 MHz with the slow (WC) and fast (BC) corners. Every port has its own minimum and maximum external delay. An input arrives at most 500 ps (30 percent of the period) and at least 333 ps after the clock edge. An output must leave 500 ps of the period to the logic outside, and its minimum delay is 0 ps. The maximum delay of a port on a path kept between units is the other unit's share of the period instead.
+The whole block maps to about 740,000 cells, far more than the OpenROAD flow can route on a 24 GB host (about 60,000 ASAP7 cells), so layout is made unit by unit. Each unit is placed and routed with its own RAM macros from the same `syn/config.mk` and `syn/constraint.sdc` that synthesis uses, at 600 MHz with the slow (WC) and fast (BC) corners. Every port has its own minimum and maximum external delay. An input arrives at most 500 ps (30 percent of the period) and at least 100 ps after the clock edge. An output must leave 500 ps of the period to the logic outside and must not change before 100 ps after the clock edge, so the earliest arrival that an input relies on is checked at the output that drives it, and hold between units is met when each unit meets it in its own run. The maximum delay of a port on a path kept between units is the other unit's share of the period instead, set only in the run of the unit that owns the port. The clock carries 50 ps of uncertainty for setup and 20 ps for hold. In a unit run `rst_ni` stands for a branch of the reset synchronizer and is timed as an input with the same budgets, so the release of the unit's reset tree is checked for recovery and removal. Only the whole block, where `rst_ni` enters the synchronizers, leaves the port untimed.
 
 You lay out one unit with `make pnr DESIGN_NAME=<unit> UNIT_FILES="<files>"`, for example:
 
@@ -139,14 +139,14 @@ You lay out one unit with `make pnr DESIGN_NAME=<unit> UNIT_FILES="<files>"`, fo
 make pnr DESIGN_NAME=gfh_out UNIT_FILES=rtl/gfh_out.sv
 ```
 
-The target runs the flow to its final report, then `syn/signoff.tcl` on the routed design with extracted parasitics, then `syn/pnr_check.sh`, which reads the flow's reports and fails on any miss or on any report section it cannot find. A run passes when every net is routed, the router reports no DRC violation and no setup or hold slack is negative at either corner. The target refuses a run without `DESIGN_NAME` and `UNIT_FILES`, so the whole block is never started. `PNR_CORES` (default 2) and `PNR_LIMIT` (default 7,200 s) set the cores and the time limit of a run.
+The target runs the flow to its final report, then `syn/signoff.tcl` on the routed design with extracted parasitics, then `syn/pnr_check.sh`, which reads the flow's reports and fails on any miss or on any report section it cannot find. A run passes when every net is routed, the router reports no DRC violation and no setup, hold, recovery or removal slack is negative at either corner. The target refuses a run without `DESIGN_NAME` and `UNIT_FILES`, so the whole block is never started. `PNR_CORES` (default 2) and `PNR_LIMIT` (default 7,200 s) set the cores and the time limit of a run.
 
 | unit | cells | area (um2) | macros | utilization | WC setup | WC hold | BC setup | BC hold | DRC | run time | result |
 |---|---|---|---|---|---|---|---|---|---|---|---|
 | gfh_out | 6,050 | 2,198.0 | 5 | 41.5 % | +427.3 ps | +91.4 ps | +542.9 ps | +8.9 ps | 0 | 5,183 s | passed |
 | gfh_rx | 4,836 | 631.1 | 0 | 44.0 % | +271.4 ps | +81.3 ps | +868.2 ps | +35.9 ps | 0 | 1,983 s | passed |
 
-Slack is the worst slack over every timed path of the unit, ports included, after extraction. Cells leave out fillers, decaps and tap cells. Area is the standard cell and macro area, and utilization is that area over the core area. Run time is the flow's own elapsed time summed over its steps. Both runs shared the host with several other jobs (a load average of 20 to 40 on 8 cores), so their run times say little about the design. Detailed routing took 71 minutes of the gfh_out run and 23 minutes of the gfh_rx run, and pin access took about 4 to 6.5 minutes each time global and detailed routing started.
+Both runs were made with the constraints before the present ones, with inputs credited with 333 ps, outputs free to change at the clock edge, no clock uncertainty and `rst_ni` untimed, so they do not show that either unit meets the present ones. Slack is the worst slack over every timed path of the unit, ports included, after extraction. Cells leave out fillers, decaps and tap cells. Area is the standard cell and macro area, and utilization is that area over the core area. Run time is the flow's own elapsed time summed over its steps. Both runs shared the host with several other jobs (a load average of 20 to 40 on 8 cores), so their run times say little about the design. Detailed routing took 71 minutes of the gfh_out run and 23 minutes of the gfh_rx run, and pin access took about 4 to 6.5 minutes each time global and detailed routing started.
 
 The other units that meet 600 MHz in unit synthesis have not been laid out yet. gfh_csr was tried twice and missed both times. The first run was stopped in global routing, where it had 25,382 placed instances (tap cells included) and the flow's estimate gave +272.8 ps of setup slack with no setup or hold violation. The second ran past the 7,200-second limit of `make pnr` in detailed routing, on a host under a load average of 10 to 35, so it gives no signed-off figure. It is left at that, with its best figure the placement estimate above. gfh_rply_release and gfh_spill with gfh_axi were each started once, side by side on two cores each, on a host under a load average of 15 to 30, and both ran past the 9,000-second limit they were given (`PNR_LIMIT=9000`). gfh_rply_release stopped in detailed routing, at 60 percent with 1,619 violations open, after a global routing estimate of +177.5 ps setup slack at 4,153 um2 and 40 percent utilization. gfh_spill stopped in detailed placement, after a placement estimate of +74.2 ps at 22,793 um2 and 41 percent. Neither gives a signed-off figure. The runs are:
 
