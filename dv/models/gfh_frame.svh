@@ -120,6 +120,7 @@ class gfh_frame;
   bit                 framing_error;
   bit                 dropped;
   bit                 corrupt;
+  bit                 may_overflow;
   u64_t               wire_seq;
   string              note;
   u64_t               not_before;

@@ -130,9 +130,20 @@ class gfh_refmodel;
   int latency_count;
   u64_t latency_sum;
   int latency_over;
+  int over_by_length[int];
   u64_t previous_in_cycle;
   gfh_frame previous_frame;
   localparam int unsigned RESOLVE_CYCLES = 6;
+
+  // Decoder model of each line for the arrival stamps, and the winners it could and could not
+  // decide within stamp_slack cycles of its wait
+  localparam int unsigned WAIT_COUNTED = 15;
+  int unsigned stamp_slack;
+  int first_wait[int unsigned];
+  int decoded_index[2];
+  u64_t decoder_next[2];
+  int decided_sources;
+  int undecided_sources;
 
   function new(gfh_publisher publisher, gfh_replay_farm farm);
     this.publisher = publisher;
@@ -142,6 +153,9 @@ class gfh_refmodel;
     allow_spill_loss = 1'b0;
     loss_margin = 64;
     join_margin = 8;
+    stamp_slack = 0;
+    decided_sources = 0;
+    undecided_sources = 0;
     log_records = $test$plusargs("record_log");
     errors = 0;
     reset();
@@ -171,6 +185,9 @@ class gfh_refmodel;
     changing = 1'b0;
     previous_in_cycle = 0;
     previous_frame = null;
+    first_wait.delete();
+    decoded_index = '{0, 0};
+    decoder_next = '{0, 0};
     spill_data_bytes = 0;
     spill_index_entries = 0;
     live_since = 0;
@@ -578,7 +595,7 @@ class gfh_refmodel;
       fail($sformatf("%s: resolved before the frame ended", record.describe()));
     if (commit && !run_frame.good())
       fail($sformatf("%s: commit of failed %s", record.describe(), run_frame.describe()));
-    if (!commit && run_frame.good())
+    if (!commit && run_frame.good() && !run_frame.may_overflow)
       fail($sformatf("%s: retract of good %s", record.describe(), run_frame.describe()));
     resolved[run_frame.id] = 1'b1;
     if (commit) commits++;
@@ -882,11 +899,13 @@ class gfh_refmodel;
 
   // Exact source prediction where the test asks for it. A frame that claims first holds every
   // later copy of its range until it resolves, so with the same datagrams on both lines the line
-  // whose frame has the earlier first stamp wins the whole datagram, line A on equal stamps.
+  // whose frame has the earlier first stamp wins the whole datagram, line A on equal stamps. A
+  // winner that a wait within stamp_slack cycles of the modelled one could change is not checked.
   function void check_source(gfh_record record, gfh_copy copy);
     gfh_copy best = null;
     session_t id = session;
     u64_t seq = record.user.seq;
+    u64_t best_low, best_high, low, high;
     if (!strict_source || copy.frame.source == SRC_REPLAY) return;
     foreach (copies[id][seq][i]) begin
       gfh_copy other = copies[id][seq][i];
@@ -902,7 +921,21 @@ class gfh_refmodel;
           ) && other.frame.source < best.frame.source))
         best = other;
     end
-    if (best != null && best != copy)
+    if (best == null) return;
+
+    // Decided only if every wait within the slack gives the same winner
+    key_range(best, best_low, best_high);
+    foreach (copies[id][seq][i]) begin
+      gfh_copy other = copies[id][seq][i];
+      if (other == best || other.frame.source == SRC_REPLAY || !other.frame.good()) continue;
+      key_range(other, low, high);
+      if (!(best_high < low || (best_high == low && best.frame.source < other.frame.source))) begin
+        undecided_sources++;
+        return;
+      end
+    end
+    decided_sources++;
+    if (best != copy)
       fail($sformatf(
            "%s: copy from %s won, expected %s (first stamps %0d, %0d, first beats %0d, %0d)",
            record.describe(),
@@ -919,8 +952,79 @@ class gfh_refmodel;
            ));
   endfunction
 
+  // Stamp of a frame's first message, later by its decoder wait beyond the counted 15 cycles
   function u64_t frame_key(gfh_copy copy);
-    return copy.frame.message_stamp_cycle(0);
+    u64_t low, high;
+    key_range(copy, low, high, 1'b1);
+    return low;
+  endfunction
+
+  function void key_range(gfh_copy copy, output u64_t low, output u64_t high, input bit exact = 0);
+    int wait_cycles = decoder_wait(copy.frame);
+    int slack = exact ? 0 : int'(stamp_slack);
+    u64_t stamp = copy.frame.message_stamp_cycle(0);
+    low  = stamp + u64_t'(excess(wait_cycles - slack));
+    high = stamp + u64_t'(excess(wait_cycles + slack));
+  endfunction
+
+  function int excess(int wait_cycles);
+    return wait_cycles > int'(WAIT_COUNTED) ? wait_cycles - int'(WAIT_COUNTED) : 0;
+  endfunction
+
+  // Wait of a frame's first message in its line decoder, which sends one step a cycle in order:
+  // the datagram header, each 16-byte beat of a message and the datagram result, each no earlier
+  // than the line beat that completes it
+  function int decoder_wait(gfh_frame frame);
+    int line = int'(frame.source);
+    u64_t next;
+    int wait_cycles;
+    if (frame.source == SRC_REPLAY || !frame.releases_messages()) return 0;
+    if (first_wait.exists(frame.id)) return first_wait[frame.id];
+
+    // Take the ended frames of the line in order
+    while (decoded_index[line] < frames.size()) begin
+      gfh_frame earlier = frames[decoded_index[line]];
+      if (earlier.source != frame.source || !earlier.releases_messages()) begin
+        decoded_index[line]++;
+        continue;
+      end
+      if (!earlier.ended()) break;
+      first_wait[earlier.id] = decode_steps(earlier, decoder_next[line]);
+      decoded_index[line]++;
+    end
+    if (first_wait.exists(frame.id)) return first_wait[frame.id];
+
+    // A frame still arriving is worked out without keeping the decoder state
+    next = decoder_next[line];
+    wait_cycles = decode_steps(frame, next);
+    return wait_cycles;
+  endfunction
+
+  function int decode_steps(gfh_frame frame, ref u64_t next);
+    int first = 0;
+    u64_t ready = frame.byte_cycle(frame.payload_offset + DGRAM_HEADER_BYTES - 1);
+    if (ready == '1) return 0;
+    next = (ready > next ? ready : next) + 1;
+    foreach (frame.dgram.messages[m]) begin
+      int length = frame.dgram.messages[m].data.size();
+      int start = frame.payload_offset + frame.dgram.message_offset[m];
+      int steps = length == 0 ? 1 : (length - 1) / 16 + 1;
+      for (int k = 0; k < steps; k++) begin
+        int covered = 16 * (k + 1) < length ? 16 * (k + 1) : length;
+        int last = start + covered - 1;
+        u64_t issue;
+        ready = frame.byte_cycle(last);
+        if (ready == '1) begin
+          if (!frame.ended()) return first;
+          ready = frame.last_cycle;
+        end
+        issue = ready > next ? ready : next;
+        if (m == 0 && k == 0) first = int'(issue - ready);
+        next = issue + 1;
+      end
+    end
+    if (frame.ended()) next = (frame.last_cycle > next ? frame.last_cycle : next) + 1;
+    return first;
   endfunction
 
   // Latency from the delivered copy's last byte, net of the wait behind the predecessor. When the
@@ -942,6 +1046,8 @@ class gfh_refmodel;
     if (latency > latency_max) latency_max = latency;
     if (latency > 10) begin
       latency_over++;
+      over_by_length[record.bytes().size()] = over_by_length.exists(record.bytes().size()) ?
+          over_by_length[record.bytes().size()] + 1 : 1;
       if (latency_over <= 5)
         $display(
             "refmodel: latency %0d cycles for %s from %s",

@@ -90,8 +90,9 @@ endtask
 // A datagram of many short messages on line A keeps the decoder busy, so the first message of
 // the datagram right behind it on line A leaves the decoder many cycles after its line beat.
 // Line B carries only that second datagram, with the beat that completes the first 16 bytes of
-// its first message a few cycles before or after line A's. The winner follows the stamps of the
-// line beats, line A on equal stamps, which the model checks with exact sources.
+// its first message a few cycles before or after line A's. Line A's first message waits far more
+// than 15 cycles, so its stamp is later than its line beat by the excess and line B wins. The
+// model checks the winner with exact sources.
 task test_late_first_message_stamp();
   int b_behind = 0, rounds = 0;
   int differences[int];
