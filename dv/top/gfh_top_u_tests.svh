@@ -1636,6 +1636,12 @@ task run();
     "leave_wait_live": test_leave_in(STATE_WAIT_LIVE);
     "leave_live": test_leave_in(STATE_LIVE);
     "reset_ready_first_cycle": test_reset_ready_first_cycle();
+    "end_repeat_first_time": test_end_repeat_first_time();
+    "latency_two_lines": test_latency_two_lines();
+    "late_stamp_winner": test_late_stamp_winner();
+    "retract_both_lines_late": test_retract_both_lines_late();
+    "decoder_overflow_run": test_decoder_overflow_run();
+    "outstanding_lowered": test_outstanding_lowered();
     default: check(1'b0, $sformatf("test %s exists", test_name));
   endcase
   end_test();
@@ -1650,3 +1656,4 @@ endtask
 `include "gfh_top_session_tests.svh"
 `include "gfh_top_replay_tests.svh"
 `include "gfh_top_u_store_tests.svh"
+`include "gfh_top_port_tests.svh"

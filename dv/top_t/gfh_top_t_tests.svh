@@ -1114,6 +1114,12 @@ task run();
     "reset_ready_first_cycle": test_reset_ready_first_cycle();
     "random_first_answer_lost": test_random_first_answer_lost();
     "refusal_in_flight": test_refusal_in_flight();
+    "end_repeat_first_time": test_end_repeat_first_time();
+    "latency_two_lines": test_latency_two_lines();
+    "late_stamp_winner": test_late_stamp_winner();
+    "retract_both_lines_late": test_retract_both_lines_late();
+    "decoder_overflow_run": test_decoder_overflow_run();
+    "outstanding_lowered": test_outstanding_lowered();
     default: check(1'b0, $sformatf("test %s exists", test_name));
   endcase
   end_test();
