@@ -164,7 +164,7 @@ gfh_hold carries 64 macros at full size (8 of `fakeram7_256x256` and 56 of `fake
 
 ## Known issues
 
-The tests that fail on the design as it stands are listed in `dv/known_failures.txt` with their reasons. One of them, `top_u.refusal_in_flight`, is a hang, so the block is not ready for a release. The others read a counter that differs from the counter model or pick the other line's copy, and the items below give their causes.
+The tests that fail on the design as it stands are listed in `dv/known_failures.txt` with their reasons. One of them, `top_u.refusal_in_flight`, is a hang, so the block is not ready for a release. The others read a counter that differs from the counter model, pick the other line's copy, miss the live latency bound while both lines carry the feed, or stop at a concurrent checker, and the items below give the causes that are known.
 
 - `top_u.random_all.7` reads TIMEOUTS 67 against the model's bound of 66. A reordered line A frame filled 937 to 945 at cycle 1,243, after the gap table had marked them for an offer. That offer waited behind the join backlog until cycle 131,418, so gfh_rcv asked for 937+6 and 943+3 when the table no longer listed them. Nothing filled them and `next` did not pass them, so both requests timed out. The specification retires a request whose range is not listed, so the design is wrong. A check of each new part against the gap table once it is sent removes the fault, but it was written together with a change of gfh_rcv that keeps one owner for each range, which ends both `random.3` runs in a LOSS and misses 600 MHz by 112 ps in the gfh_rcv unit run, so neither is in the design.
 - `top_u.refusal_in_flight` (a late join of 1,024 messages of 512 bytes, requests of 64 and the first answer lost) stops at sequence 257 with hold out of cells. The store refused 257 and it was listed again, but the request issue of gfh_rcv holds a fresh part above `next` that hold cells block, and such a part is parked only while two request entries are free, so the offer behind it, which holds 257, is never taken. Once a blocked entry's next level takes the last free entry, every entry holds a part that hold cells block and none is in flight. Letting a blocked fresh part give way to a waiting offer lower than it made this test pass but made `r5_first_response_lost` fail over, so it is not in the design. Build T passes the same test.
@@ -176,7 +176,8 @@ The tests that fail on the design as it stands are listed in `dv/known_failures.
 - `top_u.r5_first_response_lost` once ended in a LOSS of 111 to 120 when the request stream moved by one cycle. The store never holds the replay stream back for hold cells. A replay message above `next` that hold has no cell for is dropped, counted under REPLAY_REFUSALS and listed again, so the answer at `next` never waits behind it, and the store testbench checks this with hold out of cells. Variants of the test with the live lines, the server answers or the requests moved by one and two cycles pass, and so does a random run with the first answer of each burst lost in both builds. The learned session stays combinational from gfh_arb into gfh_rcv, as a path kept between units with its split of the period in the timing section of the specification.
 - The Counters section counts each message of a replay datagram that the release buffer cannot take, and each replay copy that arrives after a refused copy of its sequence and before the sequence is listed again, under REPLAY_REFUSALS, and the counter model follows both. A Data message that a close cuts short counts in no counter, and build T takes whole Data messages until the close that follows a Logout.
 - A refused fill is listed again some cycles after the refusal, and touching gap entries are separate parts of a retry, as the specification and the protocol model now say. A request can therefore retire before its refused sequence is listed again, and the sequence is then requested as a new gap. The pipeline model with the relist took 851 s on a loaded machine, and 2,999 s on two threads with the hold of rule 17 as well, past the five-minute limit both times, and was not run on a quiet one.
-- The arbiter corrects the stamp of a first message that leaves its decoder late by one cycle only. gfh_dgram gives the whole wait, up to 15 cycles, on `msg_wait_o`, which the arbiter does not read yet, so a first message that waits longer behind earlier small messages is stamped one cycle before it leaves, later than its line beat. No test shows a different winner from it.
+- The arbiter corrects the stamp of a first message that leaves its decoder late by one cycle only. gfh_dgram gives the whole wait, up to 15 cycles, on `msg_wait_o`, which the arbiter does not read yet, so a first message that waits longer behind earlier small messages is stamped one cycle before it leaves, later than its line beat. In `late_stamp_winner` of both builds, line B wins a datagram whose first message it completed 1 to 3 cycles after line A whenever line A's first message waited 4 to 11 cycles in its decoder.
+- With both lines carrying every datagram and line B 2 to 1,500 cycles behind, `latency_two_lines` of both builds measures up to 78 cycles of live latency, and 619 of 10,108 messages (most of them of 8 and 17 bytes) take more than 10. Line A's messages wait behind line B's duplicate copies of messages already delivered.
 - The block remembers the three sessions adopted before the current one in a join. A late datagram of a session adopted four or more changes earlier starts a session change again, as the specification states.
 - The block never sends a COMMIT riding on a message record; every commit is a record of its own, which the specification allows. The cover point of a riding commit is an ignore bin for that reason.
 - gfh_hold looks up the slot at `next` for the following cycle, where `next` stays and one further on, and registers the result, so `hold_has_next_i` enters gfh_merge from a flop and is no path between units. After a load of `next` (a join, a rejoin, a retract or the jump over a LOSS range) it reads as held for one cycle, which only delays the start that follows. The live message, the hold drain, the readies and the step and load of `next` stay listed in the timing section of the specification with their split of the period. The gfh_arb and gfh_hold unit runs in the synthesis table predate those splits, which give `live_o` and `drain_o` 350 ps and `live_ready_i`, `frame_ready_i`, `drain_ready_i`, `step_i` and `load_i` 500 ps, and the gfh_hold run also predates the registered lookup.
