@@ -84,6 +84,7 @@ Synthesis figures are from the OpenROAD flow at the slow corner after synthesis.
 |---|---|---|---|
 | gfh_top_u, whole block | `make synth SYNTH_LIMIT=9000 SYNTH_CORES=2` | -632.6 ps, no failing path from the reset | 797,461 cells, 199,199 um2, 268 macros, 8,226 failing endpoints, 1,920 s to the netlist and 2,572 s in all, on a host at a load of 5 to 10, of the RTL as it stands. The worst path per unit: gfh_merge -632.6 ps (from the count of cells not yet handed out by the free lists of gfh_hold into the merge's count of open spill blocks, 39 cells deep, a path between units that the timing section of the specification does not list), gfh_seq_offer -607.0 ps (from the port of the last decision of gfh_seq into the offer's ready flags, 49 deep), gfh_seq -540.9 ps (into the gap table entries), gfh_arb -445.7 ps (from the registered `next` of gfh_seq through the tracker's answer into a line's claim flag), gfh_hold -286.9 ps (from the same count into a free FIFO's read pointer), gfh_rcv -16.3 ps (from the table's ages into the issue's write slot) and gfh_dgram -1.9 ps. gfh_spill, gfh_axi, gfh_out, gfh_csr, gfh_rx and gfh_rply_u have no failing endpoint. The run before it, of the RTL before the changes to gfh_arb, gfh_dgram, gfh_hold and gfh_spill, gave 794,829 cells and -573.8 ps on logic paths, and -15,501.9 ps raw from the reset synchronizer, which 522 flops of gfh_seq took as data because a process with an asynchronous reset wrote them without resetting them (they are now reset) |
 | gfh_top_u, reset release | `make synth` (`syn/reset.tcl`) | +1,415.4 ps slow, +29.3 ps fast | recovery and removal from each branch of the reset synchronizer, after gain buffering, on the same netlist |
+| gfh_top_t, whole block | `make synth DESIGN_NAME=gfh_top_t RTL_LIST=rtl/gfh_t.f SYNTH_LIMIT=9000 SYNTH_CORES=2` (`RTL_LIST` as an absolute path) | -573.5 ps, no failing path from the reset | 800,079 cells, 199,428 um2, 268 macros, 7,602 failing endpoints, 1,912 s to the netlist and 2,603 s in all, on a host at a load of 4 to 7, of the RTL before the changes to the merge, the recovery engine, the decoder, the arbiter and the constraints listed in the known issues. The worst path runs from the port of the last decision of gfh_seq (`last_port_q`) 50 cells deep into the ready flags of gfh_seq_offer. Reset release after gain buffering: +1,415.4 ps slow, +29.3 ps fast. |
 | gfh_seq | unit, `make synth DESIGN_NAME=gfh_seq UNIT_FILES="rtl/gfh_seq_pkg.sv rtl/gfh_seq_table_entries.sv rtl/gfh_seq_table_compare.sv rtl/gfh_seq_table_steps.sv rtl/gfh_seq_table_query.sv rtl/gfh_seq_table.sv rtl/gfh_seq_compare.sv rtl/gfh_seq_decide.sv rtl/gfh_seq.sv"` | -769.0 ps, -550.1 ps internal | 186,598 cells, 22,124 um2, 5,452 failing endpoints, 1,996 s, with the decision reading `next` only as the compare stage registered it and `next_i` of the cycle only holding the ports and cancelling the cycle's writes. The worst paths run from the kind of the last decision (`last_kind_q`) 44 cells deep out on the mark range to the offer (`mark_range_o`), and internally 50 cells deep into the gap table entries. Two earlier runs of this design stopped at their limits (1,800 s and 5,400 s) on a loaded host. The design before it gave -512.9 ps (-231.8 ps internal) with 176,277 cells, with every one of its ten worst paths from `next_i` through a 64-bit equality into the gap table's edit |
 | gfh_seq_table | unit | +103.4 ps, +138.1 ps internal | 110,316 cells, 13,216 um2, after the split and the shorter edit paths. The same run on the table before gave -145.2 ps and 107,442 cells. The 128 full-width compares of the entries remain, because a query needs both bounds of its lowest hit in the cycle that finds it |
 | gfh_merge | unit, `make synth DESIGN_NAME=gfh_merge UNIT_FILES="rtl/gfh_merge_drain.sv rtl/gfh_merge_lane.sv rtl/gfh_merge_next.sv rtl/gfh_merge_output.sv rtl/gfh_merge_record.sv rtl/gfh_merge_steer.sv rtl/gfh_merge_store.sv rtl/gfh_merge.sv" SYNTH_LIMIT=1800` | +59.6 ps, +174.4 ps internal | 36,872 cells, 4,970 um2, no failing endpoints, 558 s. The worst path runs from `frame_valid_i` to `hold_load_o`. The start, the record, the skip and the drain test the arrival of a frame event without its frame compare, which only matters while a resolve is pending, and they wait for that anyway. The run before that change missed by 84.9 ps (+140.2 ps internal, 83 failing endpoints) from bit 6 of `frame_i`, the upper bit of its source, through the frame event take and the drain's rejoin into the start and out on `hold_step_o`. Earlier, the start was weighed against the records without the candidates, the loss jump was left out of the live, hold and replay starts, the room of a message was tested against its length, the steering took the one-hot start, and the credit of each possible start was worked out in gfh_merge and only picked in the output unit (-595.0 ps before those changes) |
