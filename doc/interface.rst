@@ -2032,7 +2032,7 @@ Every other message of a replay data datagram that passed every check is deliver
      - Frames with a bad UDP checksum.
    * - +0x28
      - FAIL_FRAMING
-     - Frames that failed the datagram framing checks. A frame that ends before its UDP length counts here, in the replay receiver of build U too.
+     - Frames that failed the datagram framing checks. A line frame that ends before its UDP length counts under FAIL_FRAMING, and a replay frame under DROP_LENGTH.
    * - +0x2C
      - DATAGRAMS
      - Datagrams that passed every check.
