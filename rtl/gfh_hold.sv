@@ -67,6 +67,7 @@ module gfh_hold
   logic        [               1:0]                           wr_first;
   index_t      [               1:0]                           wr_new_idx;
   logic        [               1:0][     MSG_CELLS_WIDTH-1:0] wr_need;
+  logic        [               1:0]                           wr_held;
   logic        [               1:0]                           wr_admit;
   logic        [               1:0]                           wr_stored;
   logic        [               1:0]                           wr_map_grant;
@@ -101,6 +102,24 @@ module gfh_hold
   logic                                                       retract_busy_q;
   logic                                                       map_turn_q;
 
+  // Slot lookup for a write index, which arrives late. Both halves of the index are decoded and
+  // the held bits are reduced row by row, so the index drives no deep mux tree.
+  localparam int unsigned ColumnWidth = HOLD_INDEX_WIDTH / 2;
+  localparam int unsigned Columns = 1 << ColumnWidth;
+  localparam int unsigned Rows = HOLD_WINDOW / Columns;
+
+  function automatic logic slot_held(input logic [HOLD_WINDOW-1:0] held, input index_t idx);
+    logic [Columns-1:0] column;
+    logic [Rows-1:0] row;
+    logic [Rows-1:0] row_held;
+    column = Columns'(1) << idx[ColumnWidth-1:0];
+    row = Rows'(1) << (idx >> ColumnWidth);
+    for (int r = 0; r < Rows; r++) begin
+      row_held[r] = |(held[r*Columns+:Columns] & column);
+    end
+    return |(row_held & row);
+  endfunction
+
   assign wr_valid  = {replay_valid_i, live_valid_i};
   assign wr_beat   = {replay_i, live_i};
   assign wr_window = {replay_window_i, live_window_i};
@@ -123,15 +142,19 @@ module gfh_hold
   assign avail_free = {1'b0, avail_q} - (mw_q[0] ? (HOLD_COUNT_WIDTH + 1)'(mw_need_q[0]) : '0) -
       (mw_q[1] ? (HOLD_COUNT_WIDTH + 1)'(mw_need_q[1]) : '0);
 
-  assign wr_admit[0] = wr_window[0] && !valid_q[wr_new_idx[0]] && !pending_hit[0] &&
+  for (genvar p = 0; p < 2; p++) begin : g_held
+    assign wr_held[p] = slot_held(valid_q, wr_new_idx[p]);
+  end
+
+  assign wr_admit[0] = wr_window[0] && !wr_held[0] && !pending_hit[0] &&
       (avail_free >= ({1'b0, count_t'(wr_need[0])} + (HOLD_COUNT_WIDTH + 1)'(HOLD_RESERVE)));
 
   if (ReserveCovers) begin : g_replay_admit
-    assign wr_admit[1] = wr_window[1] && !valid_q[wr_new_idx[1]] && !pending_hit[1] &&
+    assign wr_admit[1] = wr_window[1] && !wr_held[1] && !pending_hit[1] &&
         !(wr_first[0] && (wr_new_idx[0] == wr_new_idx[1])) &&
         (avail_free >= {1'b0, count_t'(wr_need[1])});
   end else begin : g_replay_admit_small
-    assign wr_admit[1] = wr_window[1] && !valid_q[wr_new_idx[1]] && !pending_hit[1] &&
+    assign wr_admit[1] = wr_window[1] && !wr_held[1] && !pending_hit[1] &&
         !(wr_first[0] && (wr_new_idx[0] == wr_new_idx[1])) &&
         (avail_free >= ({1'b0, count_t'(wr_need[1])} +
                         ((wr_first[0] && wr_admit[0]) ? {1'b0, count_t'(wr_need[0])} : '0)));
@@ -152,7 +175,7 @@ module gfh_hold
 
   // Tell a refused copy of a sequence already held, or being written, from one without room
   for (genvar p = 0; p < 2; p++) begin : g_stored
-    assign wr_stored[p] = wr_window[p] && (valid_q[wr_new_idx[p]] || pending_hit[p]);
+    assign wr_stored[p] = wr_window[p] && (wr_held[p] || pending_hit[p]);
   end
   assign live_stored_o = live_refuse_o && wr_stored[0];
   assign replay_stored_o = replay_refuse_o && wr_stored[1];
@@ -538,10 +561,16 @@ module gfh_hold
     end
   end
 
-  // Slot bits and counts
-  logic [1:0] free_now;
+  // Slot bits and counts, the drain's take and free of the cycle only selecting
+  logic   [1:0] free_now;
+  count_t       entries_base;
+  count_t       avail_base;
 
   assign free_now = free;
+  assign entries_base = entries_q + count_t'(mw_q[0]) + count_t'(mw_q[1]) -
+      count_t'(discard_clear);
+  assign avail_base = avail_q - (mw_q[0] ? count_t'(mw_need_q[0]) : '0) -
+      (mw_q[1] ? count_t'(mw_need_q[1]) : '0) + count_t'(free_now[1]);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -567,11 +596,8 @@ module gfh_hold
           spec_q[mw_idx_q[p]]  <= (p == 0) && mw_spec_q && !commit_i;
         end
       end
-      entries_q <= entries_q + count_t'(mw_q[0]) + count_t'(mw_q[1]) -
-          count_t'(drain_take_first) - count_t'(discard_clear);
-      avail_q <= avail_q - (mw_q[0] ? count_t'(mw_need_q[0]) : '0) -
-          (mw_q[1] ? count_t'(mw_need_q[1]) : '0) + count_t'(free_now[0]) +
-          count_t'(free_now[1]);
+      entries_q <= drain_take_first ? entries_base - 1'b1 : entries_base;
+      avail_q   <= free_now[0] ? avail_base + 1'b1 : avail_base;
     end
   end
 

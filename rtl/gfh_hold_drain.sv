@@ -164,6 +164,9 @@ module gfh_hold_drain
 
   // Beat buffer
   drain_beat_t buffer_q      [Beats];
+  drain_beat_t head_beat_q;
+  hold_entry_t head_entry_q;
+  logic        head_spec_q;
   beat_slot_t  buffer_head_q;
   beat_slot_t  buffer_tail;
   drain_beat_t low_beat;
@@ -198,18 +201,18 @@ module gfh_hold_drain
   assign out_valid_o = buffer_count_q != '0;
   always_comb begin
     out_o                        = '0;
-    out_o.first                  = buffer_q[buffer_head_q].first;
-    out_o.last                   = buffer_q[buffer_head_q].last;
-    out_o.data                   = buffer_q[buffer_head_q].data;
-    out_o.desc                   = entry_q[head_q].desc;
-    out_o.desc.flags.speculative = entry_spec_q[head_q];
+    out_o.first                  = head_beat_q.first;
+    out_o.last                   = head_beat_q.last;
+    out_o.data                   = head_beat_q.data;
+    out_o.desc                   = head_entry_q.desc;
+    out_o.desc.flags.speculative = head_spec_q;
     out_o.desc.flags.stored      = 1'b1;
   end
 
   assign take_first_o = pop && out_o.first;
   assign take_idx_o   = entry_idx_q[head_q];
-  assign free_o       = pop && buffer_q[buffer_head_q].free;
-  assign free_cell_o  = buffer_q[buffer_head_q].owner;
+  assign free_o       = pop && head_beat_q.free;
+  assign free_cell_o  = head_beat_q.owner;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -225,8 +228,10 @@ module gfh_hold_drain
     end
   end
 
+  // A beat is stored even in a flush cycle, which empties the buffer anyway, so the late flush
+  // does not gate the whole buffer
   always_ff @(posedge clk_i) begin
-    if (read_pending_q && !flush_i) begin
+    if (read_pending_q) begin
       buffer_q[buffer_tail] <= low_beat;
       if (read_pair_q) begin
         buffer_q[next_slot(buffer_tail, 3'd1)] <= high_beat;
@@ -325,9 +330,68 @@ module gfh_hold_drain
     if (fetch) begin
       entry_idx_q[head_q+slot_t'(count_q)] <= fetch_idx_q;
     end
-    if (map_pending_q && !flush_i) begin
+    // Loaded in a flush cycle too, because the flush leaves the entry unused
+    if (map_pending_q) begin
       entry_q[map_slot_q] <= map_data_i;
     end
+  end
+
+  // Head beat and head entry in registers of their own, so the output leaves from flops. Each
+  // takes what its slot will hold in the next cycle, and the late pop only selects the slot.
+  function automatic drain_beat_t beat_next(beat_slot_t slot);
+    if (read_pending_q && (slot == buffer_tail)) begin
+      return low_beat;
+    end
+    if (read_pending_q && read_pair_q && (slot == next_slot(buffer_tail, 3'd1))) begin
+      return high_beat;
+    end
+    return buffer_q[slot];
+  endfunction
+
+  function automatic hold_entry_t entry_next(slot_t slot);
+    return (map_pending_q && (map_slot_q == slot)) ? map_data_i : entry_q[slot];
+  endfunction
+
+  function automatic logic spec_next(slot_t slot);
+    if (flush_i) begin
+      return entry_spec_q[slot];
+    end
+    if (commit_i) begin
+      return 1'b0;
+    end
+    if (fetch && (slot == head_q + slot_t'(count_q))) begin
+      return fetch_spec_i;
+    end
+    return entry_spec_q[slot];
+  endfunction
+
+  drain_beat_t beat_stay;
+  drain_beat_t beat_step;
+  hold_entry_t entry_stay;
+  hold_entry_t entry_step;
+  logic        spec_stay;
+  logic        spec_step;
+  logic        retire;
+
+  assign beat_stay  = beat_next(buffer_head_q);
+  assign beat_step  = beat_next(next_slot(buffer_head_q, 3'd1));
+  assign entry_stay = entry_next(head_q);
+  assign entry_step = entry_next(head_q + 1'b1);
+  assign spec_stay  = spec_next(head_q);
+  assign spec_step  = spec_next(head_q + 1'b1);
+  assign retire     = pop && out_o.last;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      head_spec_q <= 1'b0;
+    end else begin
+      head_spec_q <= retire ? spec_step : spec_stay;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    head_beat_q  <= pop ? beat_step : beat_stay;
+    head_entry_q <= retire ? entry_step : entry_stay;
   end
 
   assign idle_o = (count_q == '0) && (buffer_count_q == '0) && !map_pending_q &&
@@ -342,6 +406,9 @@ module gfh_hold_drain
       out_valid_o && out_o.first |-> (entry_q[head_q].desc.seq[HOLD_INDEX_WIDTH-1:0] == entry_idx_q[head_q]))
   `GFH_ASSERT(link_before_free, read_o && read_word_q[0] && more_cells |-> link_ok_q)
   `GFH_ASSERT(read_pos_bound, read_pos_q <= count_q)
+  `GFH_ASSERT(head_copy,
+              out_valid_o |-> (head_beat_q == buffer_q[buffer_head_q]) &&
+                  (head_entry_q == entry_q[head_q]) && (head_spec_q == entry_spec_q[head_q]))
   // A waiting beat stays until taken or flushed, though a commit may clear its speculative mark
   `GFH_ASSERT(out_stable,
               out_valid_o && !out_ready_i && !flush_i |=> flush_i || (out_valid_o && $stable

@@ -32,6 +32,8 @@ module gfh_hold_free
 
   // Cells never used since reset, handed out from both ends of the range
   count_t       fresh_q;
+  logic         fresh_many_q;
+  logic         fresh_one_q;
   cell_t        fresh_low_q;
   cell_t        fresh_high_q;
   logic         turn_q;
@@ -64,12 +66,12 @@ module gfh_hold_free
   logic [2:0] have;
   logic [1:0] have_count;
 
-  assign have = {fifo_valid[1], fifo_valid[0], fresh_q != '0};
+  assign have = {fifo_valid[1], fifo_valid[0], fresh_many_q || fresh_one_q};
   assign have_count = 2'(have[0]) + 2'(have[1]) + 2'(have[2]);
 
   always_comb begin
     from = {FROM_NONE, FROM_NONE};
-    if (fresh_q >= count_t'(2)) begin
+    if (fresh_many_q) begin
       from = {FROM_FRESH, FROM_FRESH};
     end else if (have_count == 2'd1) begin
       from[turn_q] = have[0] ? FROM_FRESH : (have[1] ? FROM_LOW : FROM_HIGH);
@@ -83,8 +85,7 @@ module gfh_hold_free
     assign offer_valid_o[p] = from[p] != FROM_NONE;
     always_comb begin
       unique case (from[p])
-        FROM_FRESH:
-        offer_cell_o[p] = ((p == 0) || (fresh_q == count_t'(1))) ? fresh_low_q : fresh_high_q;
+        FROM_FRESH: offer_cell_o[p] = ((p == 0) || fresh_one_q) ? fresh_low_q : fresh_high_q;
         FROM_LOW: offer_cell_o[p] = fifo_cell[0];
         default: offer_cell_o[p] = fifo_cell[1];
       endcase
@@ -95,33 +96,45 @@ module gfh_hold_free
   assign fifo_pop[1] = (take_i[0] && (from[0] == FROM_HIGH)) ||
       (take_i[1] && (from[1] == FROM_HIGH));
 
-  // Return cells to the shorter list
-  always_comb begin
-    fifo_push = free_i;
-    push_cell = free_cell_i;
-    if (free_i == 2'b01 && (fifo_count[1] < fifo_count[0])) begin
-      fifo_push = 2'b10;
-      push_cell[1] = free_cell_i[0];
-    end else if (free_i == 2'b10 && (fifo_count[0] <= fifo_count[1])) begin
-      fifo_push = 2'b01;
-      push_cell[0] = free_cell_i[1];
-    end
+  // Return a lone cell to the shorter list. The drain's free comes late, so it only selects
+  // between pushes worked out from the list counts.
+  logic lone_high;
+
+  assign lone_high    = fifo_count[1] < fifo_count[0];
+  assign fifo_push[0] = free_i[0] ? (free_i[1] || !lone_high) : (free_i[1] && !lone_high);
+  assign fifo_push[1] = free_i[0] ? (free_i[1] || lone_high) : (free_i[1] && lone_high);
+  assign push_cell[0] = free_i[0] ? free_cell_i[0] : free_cell_i[1];
+  assign push_cell[1] = free_i[1] ? free_cell_i[1] : free_cell_i[0];
+
+  // Fresh count flags for each number of fresh cells taken, so the takes only select
+  logic [1:0] fresh_takes;
+  logic [2:0] fresh_many_after;
+  logic [2:0] fresh_one_after;
+
+  assign fresh_takes = 2'(take_i[0] && (from[0] == FROM_FRESH)) +
+      2'(take_i[1] && (from[1] == FROM_FRESH));
+  for (genvar n = 0; n < 3; n++) begin : g_fresh_after
+    assign fresh_many_after[n] = fresh_q >= count_t'(n + 2);
+    assign fresh_one_after[n]  = fresh_q == count_t'(n + 1);
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       fresh_q      <= count_t'(HOLD_CELLS);
+      fresh_many_q <= HOLD_CELLS >= 2;
+      fresh_one_q  <= HOLD_CELLS == 1;
       fresh_low_q  <= '0;
       fresh_high_q <= cell_t'(HOLD_CELLS - 1);
       turn_q       <= 1'b0;
     end else begin
-      fresh_q <= fresh_q - count_t'(take_i[0] && (from[0] == FROM_FRESH)) -
-          count_t'(take_i[1] && (from[1] == FROM_FRESH));
+      fresh_q      <= fresh_q - count_t'(fresh_takes);
+      fresh_many_q <= fresh_many_after[fresh_takes];
+      fresh_one_q  <= fresh_one_after[fresh_takes];
       if (take_i[0] && (from[0] == FROM_FRESH)) begin
         fresh_low_q <= fresh_low_q + 1'b1;
       end
       if (take_i[1] && (from[1] == FROM_FRESH)) begin
-        if (fresh_q == count_t'(1)) begin
+        if (fresh_one_q) begin
           fresh_low_q <= fresh_low_q + 1'b1;
         end else begin
           fresh_high_q <= fresh_high_q - 1'b1;
@@ -136,6 +149,7 @@ module gfh_hold_free
   // Checks
   `GFH_ASSERT(take_offered, (take_i & ~offer_valid_o) == 2'b00)
   `GFH_ASSERT(never_over_full, 32'(free_count_o) <= HOLD_CELLS)
+  `GFH_ASSERT(fresh_flags, {fresh_many_q, fresh_one_q} == {fresh_q >= count_t'(2), fresh_q == count_t'(1)})
   `GFH_ASSERT(two_offers_differ, offer_valid_o == 2'b11 |-> offer_cell_o[0] != offer_cell_o[1])
 
 endmodule
