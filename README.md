@@ -93,7 +93,8 @@ Synthesis figures are from the OpenROAD flow at the slow corner after synthesis.
 | gfh_rply_t | unit | +325 ps | with gfh_dgram and the shared release, before the late first-beat mark |
 | gfh_spill with gfh_axi | unit, `make synth DESIGN_NAME=gfh_spill UNIT_FILES="rtl/gfh_axi.sv rtl/gfh_spill_entry.sv rtl/gfh_spill_front.sv rtl/gfh_spill_pack.sv rtl/gfh_spill_span.sv rtl/gfh_spill_read.sv rtl/gfh_spill_unpack.sv rtl/gfh_spill_write.sv rtl/gfh_spill.sv" SYNTH_CORES=1 SYNTH_LIMIT=2400` | +55.3 ps | 101,919 cells, 22,498 um2, 29 macros, no failing endpoint, 284 s, with a run of drops started at the first drop of each new epoch. The worst paths run 28 and 29 cells deep from the writer's published count (`published_o`), the worst through a chain of 13 fanout buffers, into the index ring count (`index_low_q`) and the frame checkpoint of the front. The same run on the design before that change gave +44.8 ps with 101,285 cells, from the same start into the front's last message registers |
 | gfh_csr | unit | +460 ps | |
-| gfh_hold, gfh_rx | unit | +25 and +415 ps | |
+| gfh_hold | unit, `make synth DESIGN_NAME=gfh_hold UNIT_FILES="rtl/gfh_hold_banks.sv rtl/gfh_hold_discard.sv rtl/gfh_hold_drain.sv rtl/gfh_hold_free.sv rtl/gfh_hold_write.sv rtl/gfh_hold.sv" SYNTH_CORES=1` | -285.8 ps, -243.6 ps after sizing | 72,294 cells, 47,590 um2, 64 macros, 818 failing endpoints, 138 s, with the port splits of the timing section. The drain output leaves from head registers loaded a cycle ahead, the drain's pop and free of the cycle only select the next head and the cell and entry counts, the free lists keep their fresh-cell compares in flags, and a write's slot is looked up through its decoded index. The worst paths run from the sequence of a live write through the admission check and the cell take into the read pointer of a free list FIFO, 33 cells deep. The answers miss their 1,000 ps share by 178.7 ps on `live_refuse_o` and 138.4 ps on `replay_refuse_o`, because the lookup of 1,024 slot bits by an index that arrives at 500 ps does not fit in the 500 ps left, and `drain_ready_i` misses by 164.4 ps into the drain's fetch index (these three after sizing, in OpenSTA on the same netlist). A run without the head registers and the count selects gave -244.1 ps and -211.6 ps after sizing, with `drain_o` 164.5 ps past its 350 ps share. The design before these changes gave -264.0 ps, 3,230 failing endpoints and -258.7 ps after sizing, from `drain_ready_i` into the free lists and the drain buffer |
+| gfh_rx | unit | +415 ps | |
 
 `make gate` passed on both whole-block netlists above (225 cycles with every control output known and none unknown, 0 failed register checks, each time): from unknown state every control output is known after reset, and the register accesses read back as the register map gives them.
 
