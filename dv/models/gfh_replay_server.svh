@@ -80,6 +80,7 @@ class gfh_replay_farm;
   int                      errors;
   string                   error_text [      $];
   bit                      first_lost [u64_t];
+  bit                      withheld   [u64_t];
 
   function new(gfh_publisher publisher, u64_t seed);
     this.publisher = publisher;
@@ -98,9 +99,37 @@ class gfh_replay_farm;
     $display("replay server: ERROR %s", text);
   endfunction
 
-  function bit can_supply(logic [SERVERS-1:0] server_set);
+  // A withheld sequence is sent by no server
+  function bit can_supply(logic [SERVERS-1:0] server_set, u64_t first = 0, u64_t last = 0);
+    if (withheld.size() != 0)
+      for (u64_t seq = first; seq <= last && seq - first < 100_000; seq++)
+      if (withheld.exists(seq)) return 1'b0;
     foreach (servers[i]) if (server_set[i] && servers[i].reliable()) return 1'b1;
     return 1'b0;
+  endfunction
+
+  // Leave the withheld sequences out of an answer, splitting a datagram around each
+  local function void withhold(ref gfh_datagram replies[$]);
+    gfh_datagram kept[$];
+    foreach (replies[i]) begin
+      gfh_datagram part = null;
+      foreach (replies[i].messages[m]) begin
+        u64_t seq = replies[i].seq + u64_t'(m);
+        if (withheld.exists(seq)) begin
+          part = null;
+          continue;
+        end
+        if (part == null) begin
+          part = new();
+          part.session = replies[i].session;
+          part.seq = seq;
+          part.kind = DG_DATA;
+          kept.push_back(part);
+        end
+        part.messages.push_back(replies[i].messages[m]);
+      end
+    end
+    replies = kept;
   endfunction
 
   // Decode one request frame, log it and queue the responses
@@ -158,6 +187,7 @@ class gfh_replay_farm;
 
     // Answer with house datagrams after the round trip
     publisher.replay(entry.session, entry.first, entry.count + server.overshoot, replies);
+    if (withheld.size() != 0) withhold(replies);
     if (server.shuffle)
       for (int i = replies.size() - 1; i > 0; i--) begin
         int j = rng.range(0, i);

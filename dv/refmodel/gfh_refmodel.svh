@@ -628,7 +628,7 @@ class gfh_refmodel;
     losses++;
     lost_messages += last - user.seq + 1;
     for (u64_t seq = user.seq; seq <= last && seq - user.seq < 100_000; seq++) lost_seq[seq] = 1'b1;
-    if (!allow_spill_loss && !changing && farm.can_supply(join_servers))
+    if (!allow_spill_loss && !changing && farm.can_supply(join_servers, user.seq, last))
       fail($sformatf("%s: a server could still supply the range", record.describe()));
     for (u64_t seq = user.seq; seq <= last; seq++) begin
       u64_t  seen_by = changing ? change_cycle : valid_cycle(record);
@@ -647,7 +647,7 @@ class gfh_refmodel;
       end else if (allow_spill_loss && !changing) begin
         // A line copy that came just before the record may still have been dropped
         if (spill_drop_possible(seq, valid_cycle(record), why)) spill_lost[seq] = 1'b1;
-        else if (farm.can_supply(join_servers)) begin
+        else if (farm.can_supply(join_servers, seq, seq)) begin
           fail($sformatf(
                "%s: sequence %0d was not dropped for a full spill ring (%s) and a server could still supply it",
                record.describe(),

@@ -68,3 +68,90 @@ task test_refusal_in_flight();
   check(refusals != 0, $sformatf("hold refused replay fills (REPLAY_REFUSALS %0d)", refusals));
   check(refmodel.losses == 0, "no LOSS");
 endtask
+
+// A late join of 1,400-byte messages in which neither server ever sends sequence 5, so hold
+// fills with the answers above it and refuses the rest. The requests above N time out while
+// hold has no cell, which counts as no attempt, so every other sequence is delivered and the
+// one LOSS is of 5.
+task test_refused_time_no_attempt();
+  logic [31:0] refusals;
+  int loss;
+  start(4'b0011, 300);
+  publisher.min_length = 1_400;
+  publisher.max_length = 1_400;
+  write(REG_PACE_BURST, 40);
+  write(REG_PACE_RATE, 60);
+  write(REG_REQUEST_TIMEOUT, 6_000);
+  write(REG_BACKOFF, 500);
+  write(REG_ATTEMPTS, 1);
+  write(REG_GAP_WAIT, 0);
+  foreach (farm.servers[i]) farm.servers[i].jitter = 300;
+  farm.withheld[5] = 1'b1;
+  prepublish(300);
+  join_session(1'b1, '0, 1, 4'b0011);
+  feed(40, 1, 600);
+  expect_complete(1_500_000);
+  counter_read(REG_RECOVERY_COUNTERS + 12'(4 * RC_REPLAY_REFUSALS), refusals);
+  $display("[%0d] %0d requests, REPLAY_REFUSALS %0d, %0d LOSS records", cycle, farm.log.size(),
+           refusals, refmodel.losses);
+  check(refusals != 0, $sformatf("hold refused replay fills (REPLAY_REFUSALS %0d)", refusals));
+  loss = find_record(REC_LOSS);
+  check(refmodel.losses == 1 && refmodel.lost_messages == 1 && loss >= 0 &&
+        records[loss].user.seq == 5, "one LOSS, of sequence 5");
+endtask
+
+// Four requests are in flight when PACE_OUTSTANDING is lowered to 1. They complete, no request
+// is sent while one is in flight, and the catch-up ends with no LOSS.
+task test_outstanding_lowered();
+  logic [31:0] recovery;
+  u64_t begin_cycle;
+  start(4'b0011, 6_000);
+  write(REG_PACE_OUTSTANDING, 4);
+  write(REG_PACE_BURST, 32);
+  write(REG_PACE_RATE, 256);
+  prepublish(600);
+  join_session(1'b1, '0, 1, 4'b0011);
+  feed(4, 4, 300);
+  begin_cycle = cycle;
+  do begin
+    wait_cycles(20);
+    read(REG_RECOVERY, recovery);
+  end while (recovery[11:8] < 4 && cycle - begin_cycle < 20_000);
+  $display("[%0d] %0d requests in flight, PACE_OUTSTANDING to 1", cycle, recovery[11:8]);
+  check(recovery[11:8] == 4, $sformatf("four requests in flight (%0d)", recovery[11:8]));
+  write(REG_PACE_OUTSTANDING, 1);
+  feed(40, 4, 300);
+  expect_complete(2_000_000);
+  check(refmodel.losses == 0, "no LOSS");
+endtask
+
+// LEAVE 8,000 cycles into a catch-up, with the backlog and line gaps listed. The gap table is
+// discarded with hold and the spill ring, so RECOVERY.GAPS reads 0 in IDLE.
+task test_leave_clears_gaps();
+  logic [31:0] recovery;
+  bit reached;
+  start();
+  write(REG_PACE_RATE, 4);
+  prepublish(2_000);
+  join_session(1'b1, '0, 1, 4'b0011);
+  for (int i = 0; i < 20; i++) begin
+    gfh_datagram dgram = publisher.datagram(4);
+    if (i % 5 != 2) send_both(dgram, cycle);
+    wait_cycles(400);
+  end
+  read(REG_RECOVERY, recovery);
+  $display("[%0d] RECOVERY.GAPS %0d, LEAVE", cycle, recovery[5:0]);
+  check(recovery[5:0] != 0, $sformatf("gaps listed before the leave (%0d)", recovery[5:0]));
+  write(REG_CMD, 32'h2);
+  cancel_cycle = cycle;
+  refmodel.leave();
+  wait_state(STATE_IDLE, 200_000, reached);
+  check(reached, "LEAVE returns to IDLE");
+  refmodel.left();
+  wait_cycles(100);
+  read(REG_RECOVERY, recovery);
+  check(recovery[5:0] == 0, $sformatf("RECOVERY.GAPS is 0 in IDLE (%0d)", recovery[5:0]));
+  wait_cycles(5_000);
+  read(REG_RECOVERY, recovery);
+  check(recovery[5:0] == 0, $sformatf("RECOVERY.GAPS stays 0 in IDLE (%0d)", recovery[5:0]));
+endtask

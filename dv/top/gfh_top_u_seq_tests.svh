@@ -41,3 +41,37 @@ task test_seq_window();
     end
   end
 endtask
+
+// Every server is dead and every other datagram is lost on both lines for 12,000 cycles, so the
+// gap table fills and merges and more than eight ranges are declared lost above next at once, out
+// of order. The output must step through every one of them in order. Each lost datagram carries
+// one message, so that no run stored nowhere is split between two requests that the bucket cut
+// short, which gives two LOSS records for one run.
+task test_many_lost_ranges();
+  logic [31:0] merges;
+  u64_t begin_cycle;
+  u64_t lost = 0;
+  start(4'b0011);
+  foreach (farm.servers[i]) farm.servers[i].silent = 1'b1;
+  write(REG_GAP_WAIT, 20_000);
+  write(REG_REQUEST_TIMEOUT, 2_000);
+  write(REG_BACKOFF, 300);
+  write(REG_ATTEMPTS, 1);
+  publisher.min_length = 16;
+  publisher.max_length = 32;
+  go_live();
+  begin_cycle = cycle;
+  for (int i = 0; cycle - begin_cycle < 12_000; i++) begin
+    gfh_datagram dgram = publisher.datagram(i % 2 == 1 ? 1 : rng.range(3, 6));
+    if (i % 2 == 1) lost += u64_t'(dgram.messages.size());
+    else send_both(dgram, cycle);
+    wait_cycles(rng.range(60, 80));
+  end
+  counter_read(REG_RECOVERY_COUNTERS + 12'(4 * RC_GAP_MERGES), merges);
+  $display("[%0d] %0d messages lost on both lines, GAP_MERGES %0d", cycle, lost, merges);
+  check(merges != 0, $sformatf("the gap table filled and merged gaps (GAP_MERGES %0d)", merges));
+  expect_complete(600_000);
+  check(refmodel.lost_messages == lost, $sformatf(
+        "LOSS covers exactly the %0d sequences lost on both lines (%0d)", lost,
+        refmodel.lost_messages));
+endtask

@@ -1636,6 +1636,10 @@ task run();
     "leave_wait_live": test_leave_in(STATE_WAIT_LIVE);
     "leave_live": test_leave_in(STATE_LIVE);
     "reset_ready_first_cycle": test_reset_ready_first_cycle();
+    "many_lost_ranges": test_many_lost_ranges();
+    "refused_time_no_attempt": test_refused_time_no_attempt();
+    "outstanding_lowered": test_outstanding_lowered();
+    "leave_clears_gaps": test_leave_clears_gaps();
     default: check(1'b0, $sformatf("test %s exists", test_name));
   endcase
   end_test();

@@ -1114,6 +1114,9 @@ task run();
     "reset_ready_first_cycle": test_reset_ready_first_cycle();
     "random_first_answer_lost": test_random_first_answer_lost();
     "refusal_in_flight": test_refusal_in_flight();
+    "refused_time_no_attempt": test_refused_time_no_attempt();
+    "outstanding_lowered": test_outstanding_lowered();
+    "leave_clears_gaps": test_leave_clears_gaps();
     default: check(1'b0, $sformatf("test %s exists", test_name));
   endcase
   end_test();
