@@ -90,9 +90,11 @@ module gfh_sva_pacing
   RequestWithinOutstanding :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       send && settle_q == '0 |-> 4'(in_flight_i) < limit_q);
+  // Requests sent before a lower limit complete, so in flight may stand above the limit but never
+  // grows past it
   InFlightWithinOutstanding :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      settle_q == '0 |-> 4'(in_flight_i) <= limit_q);
+      settle_q == '0 |-> 4'(in_flight_i) <= limit_q || in_flight_i <= $past(in_flight_i));
 
   // Ticks come exactly TICK_CYCLES apart
   TickPeriod :
