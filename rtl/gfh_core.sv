@@ -366,6 +366,7 @@ module gfh_core
       .draining_i           (draining),
       .init_next_i          (init_next),
       .init_head_i          (init_head),
+      .leave_i              (leave),
       .learn_valid_o        (learn_valid),
       .learn_o              (learn),
       .adopt_valid_o        (adopt_valid),

@@ -20,6 +20,9 @@ module gfh_seq
     input seq_t init_next_i,
     input seq_t init_head_i,
 
+    // Leave, which discards the gap table
+    input logic leave_i = 1'b0,
+
     // Output position and live head. The merge raises next_skip_i in the cycle before it steps
     // next over a sequence that nothing claims, and every port is then held while a message would
     // claim that sequence.
@@ -328,9 +331,9 @@ module gfh_seq
       .undo_immediate_i(!fail && relist_immediate_i),
       .undo_bound_i    (open_head_q),
       .undo_stamp_i    (fail ? query_q[decide_port].stamp : stamp_q),
-      .init_i          (init_valid_i),
-      .init_next_i     (init_next_i),
-      .init_head_i     (init_head_i),
+      .init_i          (init_valid_i || leave_i),
+      .init_next_i     (leave_i ? head_q : init_next_i),
+      .init_head_i     (leave_i ? head_q : init_head_i),
       .next_i          (next_i),
       .head_i          (head_q),
       .head_moved_i    (chosen.head_moved && changed),

@@ -98,7 +98,7 @@ bind gfh_arb_seq gfh_sva_offer u_sva_offer (
     .clk_i        (clk_i),
     .rst_ni       (rst_ni),
     .cfg_i        (cfg_i),
-    .init_valid_i (init_valid_i),
+    .init_valid_i (init_valid_i || leave_i),
     .next_i       (next_i),
     .gaps_i       (gaps),
     .near_i       (near),
