@@ -316,6 +316,7 @@ module gfh_rcv
   logic       [     ENTRIES-1:0]       fill_hit;
   logic       [     ENTRIES-1:0]       due;
   logic       [     ENTRIES-1:0]       timeout_due;
+  logic       [     ENTRIES-1:0]       refused_time;
   logic       [     ENTRIES-1:0]       timeout;
   logic       [     ENTRIES-1:0]       timeout_lost;
   rcv_meta_t  [     ENTRIES-1:0]       timeout_meta;
@@ -384,7 +385,8 @@ module gfh_rcv
       .covers_next_o      (covers_next),
       .passed_o           (passed),
       .fill_hit_o         (fill_hit),
-      .due_o              (due)
+      .due_o              (due),
+      .refused_time_o     (refused_time)
   );
 
   gfh_rcv_timeout #(
@@ -401,6 +403,7 @@ module gfh_rcv
       .backoff_i            (pacing_q.backoff),
       .in_flight_i          (in_flight),
       .due_i                (due),
+      .refused_time_i       (refused_time),
       .req_meta_i           (req_meta),
       .write_i              (allocate),
       .write_slot_i         (write_slot),

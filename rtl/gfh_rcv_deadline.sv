@@ -35,7 +35,8 @@ module gfh_rcv_deadline
     output logic [ENTRIES-1:0] covers_next_o,
     output logic [ENTRIES-1:0] passed_o,
     output logic [ENTRIES-1:0] fill_hit_o,
-    output logic [ENTRIES-1:0] due_o
+    output logic [ENTRIES-1:0] due_o,
+    output logic [ENTRIES-1:0] refused_time_o
 );
 
   `include "gfh_assert.svh"
@@ -153,25 +154,46 @@ module gfh_rcv_deadline
   assign refusing = refusing_i ||
       ((replay_refused_i || refused_q) && (covers_next_q & in_flight_i) != '0);
 
+  // Hold has no cell and no request in flight covers next, so the deadlines run on the block's
+  // own refusal, and a timeout that such time led to is no attempt. Whether a request covers next
+  // is known only from the third cycle after it is written, so those cycles never count.
+  logic [1:0] written_q;
+  logic       hold_full_alone;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) written_q <= '0;
+    else written_q <= {written_q[0], write_i};
+  end
+
+  assign hold_full_alone = (replay_refused_i || refused_q) && (covers_next_q & in_flight_i) == '0 &&
+      !write_i && written_q == '0;
+
   // Count each deadline down. A local refusal freezes it, except for the request that next
   // waits on.
   logic [31:0] remaining_q[ENTRIES];
+  logic [ENTRIES-1:0] refused_time_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       for (int entry = 0; entry < ENTRIES; entry++) remaining_q[entry] <= '0;
+      refused_time_q <= '0;
     end else begin
       for (int entry = 0; entry < ENTRIES; entry++) begin
         if (in_flight_i[entry]) begin
           if (fill_hit_q[entry] || pushed_q[entry]) begin
-            remaining_q[entry] <= request_timeout_i;
+            remaining_q[entry]    <= request_timeout_i;
+            refused_time_q[entry] <= 1'b0;
           end else if (remaining_q[entry] != '0 && !output_stalled_i &&
                        (!refusing || covers_next_q[entry])) begin
             remaining_q[entry] <= remaining_q[entry] - 32'd1;
+            if (hold_full_alone) refused_time_q[entry] <= 1'b1;
           end
         end
       end
-      if (write_i) remaining_q[write_slot_i] <= request_timeout_i;
+      if (write_i) begin
+        remaining_q[write_slot_i]    <= request_timeout_i;
+        refused_time_q[write_slot_i] <= 1'b0;
+      end
     end
   end
 
@@ -185,6 +207,7 @@ module gfh_rcv_deadline
   assign covers_next_o = covers_next_q;
   assign passed_o      = passed_q;
   assign fill_hit_o    = fill_hit_q;
+  assign refused_time_o = refused_time_q;
 
   // Low parts compared only
   /* verilator lint_off UNUSEDSIGNAL */

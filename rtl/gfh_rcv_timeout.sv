@@ -21,6 +21,7 @@ module gfh_rcv_timeout
     // Request table
     input logic      [    ENTRIES-1:0] in_flight_i,
     input logic      [    ENTRIES-1:0] due_i,
+    input logic      [    ENTRIES-1:0] refused_time_i,
     input rcv_meta_t [    ENTRIES-1:0] req_meta_i,
     input logic                        write_i,
     input logic      [ENTRY_WIDTH-1:0] write_slot_i,
@@ -91,14 +92,19 @@ module gfh_rcv_timeout
     for (int entry = 0; entry < ENTRIES; entry++) begin
       logic [SERVERS-1:0] untried;
       logic               again;
+      logic               spared;
       untried = usable_servers_i & ~req_meta_i[entry].tried;
       again = req_meta_i[entry].attempts < attempts_i;
+      spared = refused_time_i[entry] && !expired_q[entry];
       timeout_due[entry] = in_flight_i[entry] && (expired_q[entry] || due_i[entry]);
-      timeout_failover[entry] = !again && untried != '0 && !abandoned_q[entry];
-      timeout_lost_o[entry] = (!again && untried == '0) || abandoned_q[entry];
+      timeout_failover[entry] = !spared && !again && untried != '0 && !abandoned_q[entry];
+      timeout_lost_o[entry] = (!spared && !again && untried == '0) || abandoned_q[entry];
       timeout_meta_o[entry] = req_meta_i[entry];
       timeout_backoff_o[entry] = '0;
-      if (again) begin
+      if (spared) begin
+        // A deadline that ran while hold refused replay on its own is no attempt
+        timeout_backoff_o[entry] = scaled_backoff(backoff_i, req_meta_i[entry].attempts);
+      end else if (again) begin
         timeout_meta_o[entry].attempts = req_meta_i[entry].attempts + AttemptWidth'(1);
         timeout_backoff_o[entry] = scaled_backoff(backoff_i, req_meta_i[entry].attempts);
       end else begin
