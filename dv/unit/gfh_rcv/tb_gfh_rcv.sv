@@ -92,6 +92,7 @@ module tb_gfh_rcv;
     bit                            failover;
     longint unsigned               sent;
     longint unsigned               remaining;
+    bit                            spared;
     longint unsigned               timeout_at;
     longint unsigned               seen_at;
     bit                            seen;
@@ -494,6 +495,7 @@ module tb_gfh_rcv;
   bit                                    refusing_force;
   bit                                    refusal_pulse;
   bit                                    refusal_latched;
+  longint unsigned                       cells_short_at;
   int unsigned                           refusal_free;
   bit                                    stall_force;
   bit                                    hold_force;
@@ -800,6 +802,7 @@ module tb_gfh_rcv;
     item.failover = 1'b0;
     item.sent = cycle;
     item.remaining = cfg.request_timeout;
+    item.spared = 1'b0;
     item.seen = 1'b0;
     item.empty = 1'b0;
     item.parts_known = 1'b0;
@@ -828,6 +831,15 @@ module tb_gfh_rcv;
     item.timeout_at = cycle;
     timeouts_expected++;
     timeout_expect.push_back(window_at(cycle, 1'b0, item.id));
+
+    // A deadline that ran on the block's own refusal is no attempt
+    if (item.spared) begin
+      item.phase = FlightResend;
+      item.failover = 1'b0;
+      item.target = item.server;
+      item.due = cycle + backoff_of(item.attempt + 1);
+      return;
+    end
     item.attempt++;
     if (item.attempt < attempts_allowed()) begin
       item.phase = FlightResend;
@@ -961,6 +973,7 @@ module tb_gfh_rcv;
         next_covered = 1'b1;
     end
     held_off = refusing || ((store_refused || refusal_latched) && next_covered);
+    if (hold_free == '0) cells_short_at = cycle;
     if (store_refused) begin
       refusal_latched = 1'b1;
       refusal_free = hold_free;
@@ -996,10 +1009,13 @@ module tb_gfh_rcv;
         end
         if (fill_valid && fill_seq >= item.first && fill_seq <= item.last) begin
           item.remaining = cfg.request_timeout;
+          item.spared = 1'b0;
         end else if (pushed) begin
           item.remaining = cfg.request_timeout;
+          item.spared = 1'b0;
         end else if (!(output_stalled || (held_off && !covers_next))) begin
           if (item.remaining != 0) item.remaining--;
+          if ((store_refused || refusal_latched) && !next_covered) item.spared = 1'b1;
         end
         if (item.remaining == 0) flight_timeout(item, listed);
       end else if (item.phase == FlightResend) begin
@@ -1222,7 +1238,7 @@ module tb_gfh_rcv;
       unsent_cut(found, request.first, last);
       found.parts_sent++;
       due = found.seen ? found.seen_at : found.timeout_at;
-      if (!found.failover) due += backoff_of(found.attempt);
+      if (!found.failover) due += backoff_of(found.spared ? found.attempt + 1 : found.attempt);
       check(cycle + 3 >= due, $sformatf(
             "retry %s sent at %0d, before %0d (%s)",
             span_text(
@@ -1232,7 +1248,9 @@ module tb_gfh_rcv;
             due,
             found.failover ? "failover" : "backoff"
             ));
-      if (tight_timing) begin
+      // A retry above next waits while hold has no cell
+      if (tight_timing && !(request.first != next && cells_short_at >= due &&
+                            cycle <= cells_short_at + 24 + 16 * found.parts_sent)) begin
         check(cycle <= due + 24 + 16 * found.parts_sent, $sformatf(
               "retry %s sent at %0d, due at %0d (%s)",
               span_text(
