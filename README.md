@@ -184,6 +184,8 @@ The tests that fail on the design as it stands are listed in `dv/known_failures.
 - Timing at 600 MHz is not met. In their unit runs gfh_arb misses it by 20.4 ps after sizing since the late-session fix (it met it by 1.3 ps just before), gfh_dgram meets it by 21.2 ps, gfh_rcv by 4.0 ps, gfh_spill with gfh_axi by 55.3 ps and gfh_merge by 59.6 ps, and gfh_seq misses by 769.0 ps (-550.1 ps internal) on the full-width compares of its gap table, whose change to window offsets is not made. The whole-block run of the RTL as it stands misses by 632.6 ps, in gfh_merge on a path from gfh_hold that the timing section does not list, in gfh_seq and its offer unit (-607.0 ps), gfh_arb (-445.7 ps, from gfh_seq's `next` through the tracker's answer), gfh_hold (-286.9 ps), gfh_rcv (-16.3 ps) and gfh_dgram (-1.9 ps), as the synthesis table gives. The gfh_hold unit run predates the registered lookup. Registering the arbiter's queries cost a cycle of live latency, which is now 10 cycles worst against the target of 10.
 - `gfh_merge.sv` (about 1,030 lines, 370 of them logic statements and the rest ports, declarations and instance connections), `gfh_rcv.sv` (685 lines, about 300 of them instance connections) and `gfh_arb_line.sv` (669 lines, 100 of them ports) stay past the house size although each has been split into units of one job.
 - Layout (`make pnr`) has passed on two units only, gfh_out and gfh_rx. gfh_csr missed twice, and gfh_rply_release and gfh_spill ran past their time limit once each on a loaded host (see Layout). gfh_seq and gfh_arb, which miss 600 MHz in synthesis, and gfh_dgram, gfh_merge, gfh_rcv and gfh_hold have not been laid out. `make gate_top` is built and checked on unit netlists but has not run on a whole-block netlist.
+- `top_u.refused_time_no_attempt` and `top_t.refused_time_no_attempt` (a late join in which no server sends sequence 5, so hold fills and refuses the answers above it) end with a LOSS of sequences that the servers sent, after the LOSS of 5 (28 to 31 in build U, 161 in build T). A deadline that runs while hold has no cell and no request in flight covers N is no longer counted as an attempt, which moved build T's first wrong LOSS from 134 later, but the cause of the remaining one is not found.
+- A run of sequences stored nowhere can still get two LOSS records. When the bucket cuts a request short, the parts of one lost datagram are requested and declared lost separately, and if the output reaches the first part before the second is declared, the merge sends its LOSS and then waits. The reference model reports it as a second LOSS record for one run. `top_u.many_lost_ranges` therefore loses datagrams of one message each, and with lost datagrams of 3 to 6 messages at the default pacing the model stops at the first such pair.
 
 ## Running the checks
 
