@@ -1120,6 +1120,9 @@ task run();
     "retract_both_lines_late": test_retract_both_lines_late();
     "decoder_overflow_run": test_decoder_overflow_run();
     "outstanding_lowered": test_outstanding_lowered();
+    "refused_time_no_attempt": test_refused_time_no_attempt();
+    "outstanding_lowered": test_outstanding_lowered();
+    "leave_clears_gaps": test_leave_clears_gaps();
     default: check(1'b0, $sformatf("test %s exists", test_name));
   endcase
   end_test();
