@@ -100,31 +100,6 @@ task test_refused_time_no_attempt();
         records[loss].user.seq == 5, "one LOSS, of sequence 5");
 endtask
 
-// Four requests are in flight when PACE_OUTSTANDING is lowered to 1. They complete, no request
-// is sent while one is in flight, and the catch-up ends with no LOSS.
-task test_outstanding_lowered();
-  logic [31:0] recovery;
-  u64_t begin_cycle;
-  start(4'b0011, 6_000);
-  write(REG_PACE_OUTSTANDING, 4);
-  write(REG_PACE_BURST, 32);
-  write(REG_PACE_RATE, 256);
-  prepublish(600);
-  join_session(1'b1, '0, 1, 4'b0011);
-  feed(4, 4, 300);
-  begin_cycle = cycle;
-  do begin
-    wait_cycles(20);
-    read(REG_RECOVERY, recovery);
-  end while (recovery[11:8] < 4 && cycle - begin_cycle < 20_000);
-  $display("[%0d] %0d requests in flight, PACE_OUTSTANDING to 1", cycle, recovery[11:8]);
-  check(recovery[11:8] == 4, $sformatf("four requests in flight (%0d)", recovery[11:8]));
-  write(REG_PACE_OUTSTANDING, 1);
-  feed(40, 4, 300);
-  expect_complete(2_000_000);
-  check(refmodel.losses == 0, "no LOSS");
-endtask
-
 // LEAVE 8,000 cycles into a catch-up, with the backlog and line gaps listed. The gap table is
 // discarded with hold and the spill ring, so RECOVERY.GAPS reads 0 in IDLE.
 task test_leave_clears_gaps();

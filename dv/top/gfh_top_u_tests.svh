@@ -1644,7 +1644,6 @@ task run();
     "outstanding_lowered": test_outstanding_lowered();
     "many_lost_ranges": test_many_lost_ranges();
     "refused_time_no_attempt": test_refused_time_no_attempt();
-    "outstanding_lowered": test_outstanding_lowered();
     "leave_clears_gaps": test_leave_clears_gaps();
     default: check(1'b0, $sformatf("test %s exists", test_name));
   endcase

@@ -1121,7 +1121,6 @@ task run();
     "decoder_overflow_run": test_decoder_overflow_run();
     "outstanding_lowered": test_outstanding_lowered();
     "refused_time_no_attempt": test_refused_time_no_attempt();
-    "outstanding_lowered": test_outstanding_lowered();
     "leave_clears_gaps": test_leave_clears_gaps();
     default: check(1'b0, $sformatf("test %s exists", test_name));
   endcase
