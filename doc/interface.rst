@@ -2099,7 +2099,7 @@ The recovery counters sit at 0x500.
      - Replay messages refused because hold had no cell for them, or because the release buffer could not take their datagram. A replay copy that arrives after a store refused an earlier copy of its sequence, and before that sequence is listed again, is dropped and counted here too, since no copy of it has been accepted. A copy of a sequence that hold already contains is a duplicate and is not counted here, even when a full gap table still lists that sequence.
    * - 0x538
      - DRAM_ERRORS
-     - DRAM responses other than OKAY.
+     - DRAM responses other than OKAY. Each write response and each read data beat is one response.
    * - 0x53C
      - SESSION_CHANGES
      - Sessions adopted after the first one of a join.

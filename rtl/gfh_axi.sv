@@ -27,6 +27,9 @@ module gfh_axi
     output logic         wr_done_valid_o,
     output axi_wr_done_t wr_done_o,
 
+    // Responses other than OKAY, a read beat and a write response a cycle
+    output logic [1:0] resp_error_o,
+
     // DRAM
     output logic [  DRAM_ID_WIDTH-1:0] dram_awid_o,
     output logic [DRAM_ADDR_WIDTH-1:0] dram_awaddr_o,
@@ -492,6 +495,7 @@ module gfh_axi
   assign b_take = dram_bvalid_i && bready_q;
   assign wr_done_valid_o = done_valid_q;
   assign wr_done_o = done_q;
+  assign resp_error_o = {r_valid_q && (r_resp_q != RespOkay), done_valid_q && done_q.error};
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

@@ -443,6 +443,8 @@ module gfh_core
   seq_t                                  spill_loss_seq;
   epoch_t                                spill_loss_epoch;
   logic                                  spill_drop;
+  spill_total_t                          spill_discarded;
+  logic           [                 1:0] dram_resp_error;
   logic                                  session_valid;
   logic                                  session_ready;
   session_event_t                        session_event;
@@ -511,6 +513,7 @@ module gfh_core
       .spill_loss_valid_i   (spill_loss_valid),
       .spill_loss_seq_i     (spill_loss_seq),
       .spill_loss_epoch_i   (spill_loss_epoch),
+      .spill_discarded_i    (spill_discarded),
       .out_tdata_o          (out_tdata_o),
       .out_tkeep_o          (out_tkeep_o),
       .out_tvalid_o         (out_tvalid_o),
@@ -548,9 +551,11 @@ module gfh_core
       .spill_loss_seq_o   (spill_loss_seq),
       .spill_loss_epoch_o (spill_loss_epoch),
       .spill_drop_o       (spill_drop),
+      .spill_discarded_o  (spill_discarded),
       .dram_error_valid_o (dram_error_valid),
       .dram_error_first_o (dram_error_first),
       .dram_error_last_o  (dram_error_last),
+      .dram_resp_error_o  (dram_resp_error),
       .dram_awid_o        (dram_awid_o),
       .dram_awaddr_o      (dram_awaddr_o),
       .dram_awlen_o       (dram_awlen_o),
@@ -938,7 +943,7 @@ module gfh_core
     events.frames_failed = 2'(arb_events.frame_failed);
     events.replay_drop = 2'(replay_drop_event) + 2'(arb_events.replay_drop);
     events.replay_refusal = count_t'(replay_refuse_event) + replay_refused_i;
-    events.dram_errors = 2'(dram_error_valid);
+    events.dram_errors = 2'(dram_resp_error[0]) + 2'(dram_resp_error[1]);
     events.session_change = arb_events.session_change;
     events.line_a_down = arb_events.went_down[0];
     events.line_b_down = arb_events.went_down[1];

@@ -82,6 +82,7 @@ module gfh_merge
     input  logic                  spill_loss_valid_i,
     input  seq_t                  spill_loss_seq_i,
     input  epoch_t                spill_loss_epoch_i,
+    input  spill_total_t          spill_discarded_i,
     // Output
     output logic                  out_valid_o,
     output out_item_t             out_o,
@@ -161,6 +162,7 @@ module gfh_merge
   seq_t                 mark_commit_q;
   logic          [31:0] spill_held_q;
   logic          [31:0] spill_open_q;
+  spill_total_t         spill_discarded_q;
 
   // Routes
   merge_route_e         live_route_q;
@@ -764,7 +766,6 @@ module gfh_merge
       lane_open_frame_q  <= '0;
       mark_q             <= '0;
       mark_commit_q      <= '0;
-      spill_held_q       <= '0;
       spill_open_q       <= '0;
     end else if (join_i) begin
       open_q        <= 1'b0;
@@ -803,18 +804,32 @@ module gfh_merge
         mark_commit_q <= mark_q;
       end
 
-      // Count out a message the full ring dropped as next steps over it
-      if (stop_q) begin
-        spill_held_q <= '0;
-      end else begin
-        spill_held_q <= spill_held_q + 32'(lane_spill_first) -
-            32'(start_spill || spill_discard) - (fe_retract ? spill_open_q : '0) -
-            32'(skip_take && spill_step && (spill_held_q > 32'(spill_discard)));
-      end
       if (fe_take) begin
         spill_open_q <= '0;
       end else if (lane_spill_first && lane_beat.desc.flags.speculative) begin
         spill_open_q <= spill_open_q + 1'b1;
+      end
+    end
+  end
+
+  // Count the messages sent to the spill ring and not yet out. A message the full ring dropped
+  // is counted out as next steps over it, and the messages that a DRAM error discarded inside the
+  // ring as the ring reports them, which may fall in a join or session change cycle.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      spill_held_q      <= '0;
+      spill_discarded_q <= '0;
+    end else begin
+      spill_discarded_q <= spill_discarded_i;
+      if (stop_q) begin
+        spill_held_q <= '0;
+      end else if (join_i || change_i) begin
+        spill_held_q <= spill_held_q - 32'(spill_discarded_q);
+      end else begin
+        spill_held_q <= spill_held_q + 32'(lane_spill_first) -
+            32'(start_spill || spill_discard) - (fe_retract ? spill_open_q : '0) -
+            32'(skip_take && spill_step && (spill_held_q > 32'(spill_discard))) -
+            32'(spill_discarded_q);
       end
     end
   end
@@ -1027,6 +1042,7 @@ module gfh_merge
   `GFH_ASSERT(barrier_in_open_frame,
               bar_q |-> open_q && (open_source_q == bar_source_q) && (open_frame_q == bar_frame_q))
   `GFH_ASSERT(one_start, (start != SEL_NONE) |-> !fe_take)
+  `GFH_ASSERT(spill_discard_held, !stop_q |-> 32'(spill_discarded_q) <= spill_held_q)
   `GFH_ASSERT(spill_count_sane,
               (spill_held_q == '0) && !stop_q |-> !(spill_discard || (start == SEL_SPILL)))
   `GFH_ASSERT(nothing_starts_stopped, stop_q |-> (start == SEL_NONE) && !record_take && !skip_take)

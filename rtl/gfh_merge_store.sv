@@ -53,6 +53,7 @@ module gfh_merge_store
     input  logic                                  spill_loss_valid_i,
     input  seq_t                                  spill_loss_seq_i,
     input  epoch_t                                spill_loss_epoch_i,
+    input  spill_total_t                          spill_discarded_i,
     // Block output
     output logic           [       MSG_WIDTH-1:0] out_tdata_o,
     output logic           [  MSG_KEEP_WIDTH-1:0] out_tkeep_o,
@@ -172,6 +173,7 @@ module gfh_merge_store
       .spill_loss_valid_i   (spill_loss_valid_i),
       .spill_loss_seq_i     (spill_loss_seq_i),
       .spill_loss_epoch_i   (spill_loss_epoch_i),
+      .spill_discarded_i    (spill_discarded_i),
       .out_valid_o          (out_valid),
       .out_o                (out_item),
       .out_pop_i            (out_pop),

@@ -34,11 +34,13 @@ module gfh_spill
     output seq_t             spill_loss_seq_o,
     output epoch_t           spill_loss_epoch_o,
     output logic             spill_drop_o,
+    output spill_total_t     spill_discarded_o,
 
-    // Sequence range of a block hit by a DRAM error response
+    // Sequence range of a block hit by a DRAM error response, and each response other than OKAY
     output logic dram_error_valid_o,
     output seq_t dram_error_first_o,
     output seq_t dram_error_last_o,
+    output logic [1:0] dram_resp_error_o,
 
     // DRAM
     output logic [  DRAM_ID_WIDTH-1:0] dram_awid_o,
@@ -180,6 +182,8 @@ module gfh_spill
   spill_total_t                                   delivered_total;
   dram_word_t                                     freed_words;
   logic                                           unpack_idle;
+  spill_total_t                                   discarded;
+  logic           [                          1:0] resp_error;
   logic                                           reader_idle;
 
   // Ring space
@@ -513,6 +517,7 @@ module gfh_spill
       .spill_rd_ready_i (out_ready),
       .spill_rd_o       (spill_rd_o),
       .delivered_total_o(delivered_total),
+      .discarded_o      (discarded),
       .freed_words_o    (freed_words),
       .idle_o           (unpack_idle),
       .error_valid_o    (error_valid[2]),
@@ -539,6 +544,7 @@ module gfh_spill
       .wr_beat_i      (wr_beat),
       .wr_done_valid_o(wr_done_valid),
       .wr_done_o      (wr_done),
+      .resp_error_o   (resp_error),
       .dram_awid_o    (dram_awid_o),
       .dram_awaddr_o  (dram_awaddr_o),
       .dram_awlen_o   (dram_awlen_o),
@@ -598,6 +604,8 @@ module gfh_spill
   end
 
   assign dram_error_valid_o = error_out_q && !discarding_q;
+  assign dram_resp_error_o = discarding_q ? '0 : resp_error;
+  assign spill_discarded_o = discarded;
 
   // A leave drops the rings by reading them out at full speed with the output muted, since only
   // the reader frees ring space. The message the merge is taking is completed first. New first

@@ -31,6 +31,7 @@ module gfh_spill_unpack
 
     // Progress
     output spill_total_t delivered_total_o,
+    output spill_total_t discarded_o,
     output dram_word_t   freed_words_o,
     output logic         idle_o,
 
@@ -146,6 +147,9 @@ module gfh_spill_unpack
   spill_total_t                             consumed_q;
   logic          [        PendingWidth-1:0] pending_q;
   spill_total_t                             delivered_q;
+  spill_total_t                             consumed_last_q;
+  logic                                     emitted_last_q;
+  spill_total_t                             discarded_q;
 
   // Message parse
   spill_prefix_t                            prefix;
@@ -532,7 +536,21 @@ module gfh_spill_unpack
     end
   end
 
+  // Count the messages consumed without being sent, a cycle behind the consumed count
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      consumed_last_q <= '0;
+      emitted_last_q  <= 1'b0;
+      discarded_q     <= '0;
+    end else begin
+      consumed_last_q <= consumed_q;
+      emitted_last_q  <= emitted_q;
+      discarded_q     <= consumed_q - consumed_last_q - spill_total_t'(emitted_last_q);
+    end
+  end
+
   assign delivered_total_o = delivered_q;
+  assign discarded_o = discarded_q;
   assign freed_words_o = word_q;
   assign idle_o = (state_q == UNPACK_IDLE) && !t1_valid_q && !t2_valid_q && !spill_rd_valid_o;
   assign error_valid_o = error_valid_q;

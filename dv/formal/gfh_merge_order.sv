@@ -44,6 +44,7 @@ module gfh_merge_order
     input logic spill_loss_valid_i,
     input seq_t spill_loss_seq_i,
     input epoch_t spill_loss_epoch_i,
+    input spill_total_t spill_discarded_i,
     input logic out_pop_i
 );
 
@@ -160,6 +161,7 @@ module gfh_merge_order
       .spill_loss_valid_i   (spill_loss_valid_i),
       .spill_loss_seq_i     (spill_loss_seq_i),
       .spill_loss_epoch_i   (spill_loss_epoch_i),
+      .spill_discarded_i    (spill_discarded_i),
       .out_valid_o          (out_valid),
       .out_o                (out),
       .out_pop_i            (out_pop_i),

@@ -169,7 +169,7 @@ task automatic check_random_counters(bit tcp_replay);
   counters.line_group = '{GROUP_A, GROUP_B};
   counters.line_port = '{PORT_A, PORT_B};
   counters.tcp_replay = tcp_replay;
-  counters.predict_recovery(dram.write_errors_sent, low);
+  counters.predict_recovery(dram.write_errors_sent + dram.read_errors_sent, low);
   high = low;
   counters.bound_random(u64_t'(timeout_cycles), low, high, reason);
   compare_counters(rx, recovery, low, high, reason, '0, 1'b1);

@@ -31,7 +31,7 @@ task check_replay_drop_counters(string name);
   wait_cycles(200);
   read_counters(rx, recovery);
   counters.predict_receiver(SRC_REPLAY, expected_rx);
-  counters.predict_recovery(dram.write_errors_sent, expected);
+  counters.predict_recovery(dram.write_errors_sent + dram.read_errors_sent, expected);
   $display("[%0d] %s: replay DUPLICATES %0d, REPLAY_DROPS %0d, REPLAY_REFUSALS %0d; model %0d, %0d, %0d",
            cycle, name, rx[SRC_REPLAY][RX_DUPLICATES], recovery[RC_REPLAY_DROPS],
            recovery[RC_REPLAY_REFUSALS], expected_rx[RX_DUPLICATES], expected[RC_REPLAY_DROPS],
@@ -193,4 +193,43 @@ task test_first_copy_by_stamp();
   expect_complete(400_000);
   check(refmodel.losses == 0, "no LOSS");
   check_random_counters(build.tcp_replay);
+endtask
+
+// DRAM error responses during a slow catch-up, alone and two or three back to back, on writes of
+// the spill ring. DRAM_ERRORS counts every response other than OKAY, and DRAM_ERROR is raised
+// again after each group once it has been cleared.
+task test_counter_dram_errors();
+  int groups[$] = '{1, 1, 2, 1, 3, 1, 2};
+  int given = 0;
+  logic [31:0] status, value;
+  recovery_counts_t expected;
+  start();
+  use_counter_model();
+  write(REG_PACE_RATE, 1);
+  prepublish(2_000);
+  join_session(1'b1, '0, 1, 4'b0011);
+  fork
+    feed(300, 8, 100);
+  join_none
+  foreach (groups[g]) begin
+    int unsigned writes = dram.writes_accepted;
+    while (dram.writes_accepted < writes + 4) wait_cycles(1);
+    dram.fail_next_writes(groups[g]);
+    given += groups[g];
+    while (dram.write_errors_sent < given) wait_cycles(1);
+    wait_cycles(20);
+    read(REG_IRQ_STATUS, status);
+    check(status[IRQ_DRAM_ERROR], $sformatf("DRAM_ERROR raised by a group of %0d", groups[g]));
+    write(REG_IRQ_STATUS, 32'(1) << IRQ_DRAM_ERROR);
+  end
+  $display("[%0d] %0d write error responses given in %0d groups", cycle, given, groups.size());
+  wait_feeds();
+  write(REG_PACE_RATE, 100);
+  expect_complete(2_000_000);
+  counter_read(REG_RECOVERY_COUNTERS + 12'(4 * RC_DRAM_ERRORS), value);
+  counters.predict_recovery(dram.write_errors_sent + dram.read_errors_sent, expected);
+  check(dram.write_errors_sent == 11, $sformatf("11 error responses given (%0d)",
+                                                dram.write_errors_sent));
+  check(u64_t'(value) == expected[RC_DRAM_ERRORS], $sformatf(
+        "DRAM_ERRORS reads %0d, expected %0d", value, expected[RC_DRAM_ERRORS]));
 endtask

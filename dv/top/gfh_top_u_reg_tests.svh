@@ -176,7 +176,7 @@ task check_counters(logic [RECOVERY_COUNTERS-1:0] skip = '0, bit after_reset = 1
   while (!replay_idle()) wait_cycles(8);
   wait_cycles(200);
   read_counters(rx, recovery);
-  counters.predict_recovery(dram.write_errors_sent, expected);
+  counters.predict_recovery(dram.write_errors_sent + dram.read_errors_sent, expected);
 
   // FRAMES read once the first frame after reset had ended
   if (after_reset)

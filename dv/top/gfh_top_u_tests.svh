@@ -1636,6 +1636,9 @@ task run();
     "leave_wait_live": test_leave_in(STATE_WAIT_LIVE);
     "leave_live": test_leave_in(STATE_LIVE);
     "reset_ready_first_cycle": test_reset_ready_first_cycle();
+    "dram_write_error_switchover": test_dram_error_switchover(1'b0);
+    "dram_read_error_switchover": test_dram_error_switchover(1'b1);
+    "counter_dram_errors": test_counter_dram_errors();
     default: check(1'b0, $sformatf("test %s exists", test_name));
   endcase
   end_test();
@@ -1650,3 +1653,4 @@ endtask
 `include "gfh_top_session_tests.svh"
 `include "gfh_top_replay_tests.svh"
 `include "gfh_top_u_store_tests.svh"
+`include "gfh_top_spill_tests.svh"

@@ -19,7 +19,7 @@ task check_request_counters();
   read(REG_RECOVERY_COUNTERS + 12'(4 * RC_REQUESTS), requests);
   read(REG_RECOVERY_COUNTERS + 12'(4 * RC_RETRIES), retries);
   read(REG_RECOVERY_COUNTERS + 12'(4 * RC_TIMEOUTS), timeouts);
-  counters_t.predict_recovery(dram.write_errors_sent, expected);
+  counters_t.predict_recovery(dram.write_errors_sent + dram.read_errors_sent, expected);
   counters_t.timeout_bounds(tcp.failure_cycles, u64_t'(timeout_cycles), low, high);
   cut = counters_t.cut_requests(reset_release_cycle);
   foreach (tcp.failure_cycles[f])

@@ -1114,6 +1114,9 @@ task run();
     "reset_ready_first_cycle": test_reset_ready_first_cycle();
     "random_first_answer_lost": test_random_first_answer_lost();
     "refusal_in_flight": test_refusal_in_flight();
+    "dram_write_error_switchover": test_dram_error_switchover(1'b0);
+    "dram_read_error_switchover": test_dram_error_switchover(1'b1);
+    "counter_dram_errors": test_counter_dram_errors();
     default: check(1'b0, $sformatf("test %s exists", test_name));
   endcase
   end_test();

@@ -150,6 +150,7 @@ module tb_gfh_top_t;
     `include "gfh_top_u_core_tests.svh"
     `include "gfh_top_session_tests.svh"
     `include "gfh_top_replay_tests.svh"
+    `include "gfh_top_spill_tests.svh"
   endclass
 
   gfh_top_t_tests env;

@@ -72,6 +72,8 @@ module tb_gfh_spill;
   seq_t                               loss_seq;
   epoch_t                             loss_epoch;
   logic                               error_valid;
+  logic         [                1:0] resp_error;
+  spill_total_t                       discarded;
   seq_t                               error_first;
   seq_t                               error_last;
 
@@ -127,6 +129,8 @@ module tb_gfh_spill;
       .dram_error_valid_o (error_valid),
       .dram_error_first_o (error_first),
       .dram_error_last_o  (error_last),
+      .dram_resp_error_o  (resp_error),
+      .spill_discarded_o  (discarded),
       .dram_awid_o        (awid),
       .dram_awaddr_o      (awaddr),
       .dram_awlen_o       (awlen),
@@ -245,6 +249,9 @@ module tb_gfh_spill;
   int unsigned     skipped_error;
   int unsigned     loss_reports;
   int unsigned     error_reports;
+  int unsigned     resp_errors;
+  int unsigned     resp_errors_base;
+  int unsigned     discarded_total;
 
   // Reports and deliveries of the epoch phase
   seq_t            report_seqs       [        $];
@@ -500,6 +507,8 @@ module tb_gfh_spill;
         report_epochs.push_back(loss_epoch);
         loss_reports++;
       end
+      resp_errors += $countones(resp_error);
+      discarded_total += int'(discarded);
       if (error_valid) begin
         check(error_first <= error_last, "error range runs backwards");
         range_first.push_back(error_first);
@@ -726,6 +735,9 @@ module tb_gfh_spill;
     skipped_error = 0;
     loss_reports  = 0;
     error_reports = 0;
+    resp_errors   = 0;
+    resp_errors_base = u_dram.read_errors_sent + u_dram.write_errors_sent;
+    discarded_total = 0;
     lost_seq.delete();
     report_seqs.delete();
     report_epochs.delete();
@@ -778,6 +790,16 @@ module tb_gfh_spill;
       end
     end
     drain(phase.name);
+
+    // Every error response is reported, and only messages of error ranges are discarded
+    check(resp_errors == u_dram.read_errors_sent + u_dram.write_errors_sent - resp_errors_base,
+          $sformatf("%s: %0d error responses reported, the DRAM gave %0d", phase.name, resp_errors,
+                    u_dram.read_errors_sent + u_dram.write_errors_sent - resp_errors_base));
+    check(discarded_total <= skipped_error, $sformatf(
+          "%s: %0d messages discarded, %0d left out in error ranges", phase.name,
+          discarded_total, skipped_error));
+    $display("gfh_spill: %s: %0d error responses, %0d messages discarded", phase.name,
+             resp_errors, discarded_total);
   endtask
 
   // Leave: a discard drops what is stored, completes only the message the output is taking, and

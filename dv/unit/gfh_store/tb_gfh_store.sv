@@ -190,6 +190,8 @@ module tb_gfh_store;
       .spill_loss_valid_i   (spill_loss_valid),
       .spill_loss_seq_i     (spill_loss_seq),
       .spill_loss_epoch_i   (spill_loss_epoch),
+      // The spill model never loses a stored message
+      .spill_discarded_i    ('0),
       .out_tdata_o          (out_tdata),
       .out_tkeep_o          (out_tkeep),
       .out_tvalid_o         (out_tvalid),
