@@ -370,6 +370,7 @@ module gfh_merge
   logic          cut_allowed;
   logic          hold_cand;
   logic          spill_cand;
+  logic          spill_at_next;
   logic          replay_cand;
   merge_source_e start;
   msg_beat_t     start_beat;
@@ -398,10 +399,12 @@ module gfh_merge
   assign hold_cand = hold_drain_valid_i && hold_drain_i.first && (hold_drain_i.desc.seq == next_q) &&
       (!bar_q || hold_drain_i.desc.flags.speculative) &&
       credit_fits(hold_drain_i.desc.len);
-  assign spill_cand = spill_valid && spill_beat.first && (spill_route_q == ROUTE_NONE) &&
+  assign spill_at_next = spill_valid && spill_beat.first && (spill_route_q == ROUTE_NONE) &&
       !spill_new && spill_pos_valid && pos_at(
       spill_pos
-  ) && !bar_q && !hold_has_next_i && credit_fits(spill_beat.desc.len);
+  );
+  assign spill_cand = spill_at_next && !bar_q && !hold_has_next_i &&
+      credit_fits(spill_beat.desc.len);
   assign replay_cand = replay_valid && replay_beat.first && (replay_route_q == ROUTE_NONE) &&
       !replay_new && replay_pos_valid && pos_at(
       replay_pos
@@ -553,6 +556,7 @@ module gfh_merge
       .next_step_i       (next_step),
       .next_load_i       (next_load),
       .candidate_i       (candidate),
+      .spill_at_next_i   (spill_at_next),
       .missing_i         (missing),
       .quiet_i           (quiet),
       .record_valid_o    (record_valid),

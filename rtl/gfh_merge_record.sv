@@ -38,6 +38,7 @@ module gfh_merge_record
     input  logic           next_load_i,
     // What the merge sees at next
     input  logic           candidate_i,
+    input  logic           spill_at_next_i,
     input  logic           missing_i,
     input  logic           quiet_i,
     // Requests to the merge
@@ -141,8 +142,9 @@ module gfh_merge_record
   assign spill_run = spill_count_q != '0;
   assign in_spill = spill_pos_valid_q && (pos_before(spill_pos_q) || pos_at(spill_pos_q));
 
-  // A spill run ends at the first sequence stored again
-  assign spill_done = in_spill && candidate_i;
+  // A spill run ends at the first message the ring stores again. A message that hold delivers
+  // inside the run does not end it, since the ring may still be dropping what is sent there.
+  assign spill_done = in_spill && spill_at_next_i;
   assign spill_step_o = in_spill;
 
   // Park the head run once next has passed every sequence sent to the ring. The ring drops
