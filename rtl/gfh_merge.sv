@@ -806,6 +806,8 @@ module gfh_merge
       end
       if (fe_take && !fe_retract) begin
         mark_commit_q <= mark_q;
+      end else if (lane_first_take && lane_above && !lane_beat.desc.flags.speculative) begin
+        mark_commit_q <= lane_beat.desc.seq;
       end
 
       if (fe_take) begin

@@ -147,3 +147,44 @@ task test_late_first_message_stamp();
   check(differences.exists(-1) && differences.exists(0), "line B one cycle ahead and level");
   check(refmodel.losses == 0, "no LOSS");
 endtask
+
+// During a late join, line B runs 2,498 cycles behind line A and line A loses the datagram of
+// one sequence. Line A's next frames wait behind their AHEAD message for the skew window, so
+// their messages are spilled without speculation. Line A's frame after them is spilled while
+// open and fails, and line B's copy of the lost sequence then comes as a fill below the last
+// message written to the spill ring. It must go to hold or be listed again, and every message
+// must be delivered.
+task test_fill_below_spilled();
+  gfh_datagram lost, failing;
+  int passed_frames = 13;
+  logic [31:0] failed_frames;
+  start();
+  model_b.skew = 2_498;
+  prepublish(1_300);
+  join_session(1'b1, '0, 1, 4'b0011);
+
+  // Let line B come up, so that line A's AHEAD message waits for it
+  feed(30, 4, 150);
+
+  // Lose one datagram on line A and carry the next frames on both lines
+  lost = publisher.datagram_of('{40});
+  send_line_b(lost, cycle);
+  for (int i = 0; i < passed_frames; i++) begin
+    send_both(publisher.datagram_of('{40}), cycle);
+    wait_cycles(80);
+  end
+  wait_cycles(300);
+
+  // Line A's next frame fails its FCS once its message has been released
+  failing = publisher.datagram_of('{120});
+  line_a.schedule(model_a.frame(failing, cycle, 1'b1));
+  send_line_b(failing, cycle);
+  $display("[%0d] %0d lost on line A, %0d+%0d passed, %0d failed on line A", cycle, lost.seq,
+           lost.seq + 1, passed_frames, failing.seq);
+  feed(40, 4, 150);
+  expect_complete(600_000);
+  counter_read(REG_RECOVERY_COUNTERS + 12'(4 * RC_FRAMES_FAILED), failed_frames);
+  check(failed_frames != 0, $sformatf(
+        "line A's failing frame released a message first (FRAMES_FAILED %0d)", failed_frames));
+  check(refmodel.losses == 0, "no LOSS");
+endtask

@@ -1640,6 +1640,7 @@ task run();
     "dram_read_error_switchover": test_dram_error_switchover(1'b1);
     "counter_dram_errors": test_counter_dram_errors();
     "spill_loss_hold_in_run": test_spill_loss_hold_in_run();
+    "fill_below_spilled": test_fill_below_spilled();
     default: check(1'b0, $sformatf("test %s exists", test_name));
   endcase
   end_test();
