@@ -27,7 +27,7 @@ module gfh_axi
     output logic         wr_done_valid_o,
     output axi_wr_done_t wr_done_o,
 
-    // Responses other than OKAY, a read beat and a write response a cycle
+    // Read beat (bit 1) and write response (bit 0) other than OKAY
     output logic [1:0] resp_error_o,
 
     // DRAM
