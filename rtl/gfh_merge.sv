@@ -163,6 +163,8 @@ module gfh_merge
   logic          [31:0] spill_held_q;
   logic          [31:0] spill_open_q;
   spill_total_t         spill_discarded_q;
+  logic          [31:0] spill_lost_q;
+  logic                 spill_lost_step_q;
 
   // Routes
   merge_route_e         live_route_q;
@@ -820,22 +822,60 @@ module gfh_merge
 
   // Count the messages sent to the spill ring and not yet out. A message the full ring dropped
   // is counted out as next steps over it, and the messages that a DRAM error discarded inside the
-  // ring as the ring reports them, which may fall in a join or session change cycle.
+  // ring one a cycle. Every sum is made from registers, and the late steps of the cycle only pick
+  // one. A retract takes the lane and the skip out of the cycle, since both wait for its event.
+  logic [31:0] spill_lost_next;
+  logic [31:0] held_base;
+  logic [31:0] held_up;
+  logic [31:0] held_down;
+  logic [31:0] held_down_two;
+  logic [31:0] held_retract;
+  logic [31:0] held_retract_down;
+  logic [31:0] held_next;
+  logic        held_above_one;
+  logic        spill_out;
+  logic        skip_out;
+
+  assign spill_lost_next = spill_lost_q + 32'(spill_discarded_q) - 32'(spill_lost_step_q);
+  assign held_base = spill_held_q - 32'(spill_lost_step_q);
+  assign held_up = held_base + 1'b1;
+  assign held_down = held_base - 1'b1;
+  assign held_down_two = held_base - 32'd2;
+  assign held_retract = held_base - spill_open_q;
+  assign held_retract_down = held_retract - 1'b1;
+  assign held_above_one = spill_held_q > 32'd1;
+  assign spill_out = start_spill || spill_discard;
+  assign skip_out = skip_take && spill_step &&
+      (spill_discard ? held_above_one : (spill_held_q != '0));
+
+  always_comb begin
+    unique case ({lane_spill_first, spill_out, skip_out})
+      3'b100:                 held_next = held_up;
+      3'b010, 3'b001, 3'b111: held_next = held_down;
+      3'b011:                 held_next = held_down_two;
+      default:                held_next = held_base;
+    endcase
+    if (fe_retract) begin
+      held_next = spill_out ? held_retract_down : held_retract;
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       spill_held_q      <= '0;
       spill_discarded_q <= '0;
+      spill_lost_q      <= '0;
+      spill_lost_step_q <= 1'b0;
     end else begin
       spill_discarded_q <= spill_discarded_i;
+      spill_lost_q      <= stop_q ? '0 : spill_lost_next;
+      spill_lost_step_q <= !stop_q && (spill_lost_next != '0);
       if (stop_q) begin
         spill_held_q <= '0;
       end else if (join_i || change_i) begin
-        spill_held_q <= spill_held_q - 32'(spill_discarded_q);
+        spill_held_q <= held_base;
       end else begin
-        spill_held_q <= spill_held_q + 32'(lane_spill_first) -
-            32'(start_spill || spill_discard) - (fe_retract ? spill_open_q : '0) -
-            32'(skip_take && spill_step && (spill_held_q > 32'(spill_discard))) -
-            32'(spill_discarded_q);
+        spill_held_q <= held_next;
       end
     end
   end
@@ -1048,7 +1088,8 @@ module gfh_merge
   `GFH_ASSERT(barrier_in_open_frame,
               bar_q |-> open_q && (open_source_q == bar_source_q) && (open_frame_q == bar_frame_q))
   `GFH_ASSERT(one_start, (start != SEL_NONE) |-> !fe_take)
-  `GFH_ASSERT(spill_discard_held, !stop_q |-> 32'(spill_discarded_q) <= spill_held_q)
+  `GFH_ASSERT(spill_lost_held, !stop_q && spill_lost_step_q |-> spill_held_q != '0)
+  `GFH_ASSERT(retract_alone, fe_retract |-> !lane_spill_first && !skip_out)
   `GFH_ASSERT(spill_count_sane,
               (spill_held_q == '0) && !stop_q |-> !(spill_discard || (start == SEL_SPILL)))
   `GFH_ASSERT(nothing_starts_stopped, stop_q |-> (start == SEL_NONE) && !record_take && !skip_take)
