@@ -82,6 +82,7 @@ module gfh_merge
     input  logic                  spill_loss_valid_i,
     input  seq_t                  spill_loss_seq_i,
     input  epoch_t                spill_loss_epoch_i,
+    input  spill_total_t          spill_discarded_i,
     // Output
     output logic                  out_valid_o,
     output out_item_t             out_o,
@@ -161,6 +162,9 @@ module gfh_merge
   seq_t                 mark_commit_q;
   logic          [31:0] spill_held_q;
   logic          [31:0] spill_open_q;
+  spill_total_t         spill_discarded_q;
+  logic          [31:0] spill_lost_q;
+  logic                 spill_lost_step_q;
 
   // Routes
   merge_route_e         live_route_q;
@@ -368,6 +372,7 @@ module gfh_merge
   logic          cut_allowed;
   logic          hold_cand;
   logic          spill_cand;
+  logic          spill_at_next;
   logic          replay_cand;
   merge_source_e start;
   msg_beat_t     start_beat;
@@ -396,10 +401,12 @@ module gfh_merge
   assign hold_cand = hold_drain_valid_i && hold_drain_i.first && (hold_drain_i.desc.seq == next_q) &&
       (!bar_q || hold_drain_i.desc.flags.speculative) &&
       credit_fits(hold_drain_i.desc.len);
-  assign spill_cand = spill_valid && spill_beat.first && (spill_route_q == ROUTE_NONE) &&
+  assign spill_at_next = spill_valid && spill_beat.first && (spill_route_q == ROUTE_NONE) &&
       !spill_new && spill_pos_valid && pos_at(
       spill_pos
-  ) && !bar_q && !hold_has_next_i && credit_fits(spill_beat.desc.len);
+  );
+  assign spill_cand = spill_at_next && !bar_q && !hold_has_next_i &&
+      credit_fits(spill_beat.desc.len);
   assign replay_cand = replay_valid && replay_beat.first && (replay_route_q == ROUTE_NONE) &&
       !replay_new && replay_pos_valid && pos_at(
       replay_pos
@@ -551,6 +558,7 @@ module gfh_merge
       .next_step_i       (next_step),
       .next_load_i       (next_load),
       .candidate_i       (candidate),
+      .spill_at_next_i   (spill_at_next),
       .missing_i         (missing),
       .quiet_i           (quiet),
       .record_valid_o    (record_valid),
@@ -764,7 +772,6 @@ module gfh_merge
       lane_open_frame_q  <= '0;
       mark_q             <= '0;
       mark_commit_q      <= '0;
-      spill_held_q       <= '0;
       spill_open_q       <= '0;
     end else if (join_i) begin
       open_q        <= 1'b0;
@@ -801,20 +808,74 @@ module gfh_merge
       end
       if (fe_take && !fe_retract) begin
         mark_commit_q <= mark_q;
+      end else if (lane_first_take && lane_above && !lane_beat.desc.flags.speculative) begin
+        mark_commit_q <= lane_beat.desc.seq;
       end
 
-      // Count out a message the full ring dropped as next steps over it
-      if (stop_q) begin
-        spill_held_q <= '0;
-      end else begin
-        spill_held_q <= spill_held_q + 32'(lane_spill_first) -
-            32'(start_spill || spill_discard) - (fe_retract ? spill_open_q : '0) -
-            32'(skip_take && spill_step && (spill_held_q > 32'(spill_discard)));
-      end
       if (fe_take) begin
         spill_open_q <= '0;
       end else if (lane_spill_first && lane_beat.desc.flags.speculative) begin
         spill_open_q <= spill_open_q + 1'b1;
+      end
+    end
+  end
+
+  // Count the messages sent to the spill ring and not yet out. A message the full ring dropped
+  // is counted out as next steps over it, and the messages that a DRAM error discarded inside the
+  // ring one a cycle. Every sum is made from registers, and the late steps of the cycle only pick
+  // one. A retract takes the lane and the skip out of the cycle, since both wait for its event.
+  logic [31:0] spill_lost_next;
+  logic [31:0] held_base;
+  logic [31:0] held_up;
+  logic [31:0] held_down;
+  logic [31:0] held_down_two;
+  logic [31:0] held_retract;
+  logic [31:0] held_retract_down;
+  logic [31:0] held_next;
+  logic        held_above_one;
+  logic        spill_out;
+  logic        skip_out;
+
+  assign spill_lost_next = spill_lost_q + 32'(spill_discarded_q) - 32'(spill_lost_step_q);
+  assign held_base = spill_held_q - 32'(spill_lost_step_q);
+  assign held_up = held_base + 1'b1;
+  assign held_down = held_base - 1'b1;
+  assign held_down_two = held_base - 32'd2;
+  assign held_retract = held_base - spill_open_q;
+  assign held_retract_down = held_retract - 1'b1;
+  assign held_above_one = spill_held_q > 32'd1;
+  assign spill_out = start_spill || spill_discard;
+  assign skip_out = skip_take && spill_step &&
+      (spill_discard ? held_above_one : (spill_held_q != '0));
+
+  always_comb begin
+    unique case ({lane_spill_first, spill_out, skip_out})
+      3'b100:                 held_next = held_up;
+      3'b010, 3'b001, 3'b111: held_next = held_down;
+      3'b011:                 held_next = held_down_two;
+      default:                held_next = held_base;
+    endcase
+    if (fe_retract) begin
+      held_next = spill_out ? held_retract_down : held_retract;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      spill_held_q      <= '0;
+      spill_discarded_q <= '0;
+      spill_lost_q      <= '0;
+      spill_lost_step_q <= 1'b0;
+    end else begin
+      spill_discarded_q <= spill_discarded_i;
+      spill_lost_q      <= stop_q ? '0 : spill_lost_next;
+      spill_lost_step_q <= !stop_q && (spill_lost_next != '0);
+      if (stop_q) begin
+        spill_held_q <= '0;
+      end else if (join_i || change_i) begin
+        spill_held_q <= held_base;
+      end else begin
+        spill_held_q <= held_next;
       end
     end
   end
@@ -1027,6 +1088,8 @@ module gfh_merge
   `GFH_ASSERT(barrier_in_open_frame,
               bar_q |-> open_q && (open_source_q == bar_source_q) && (open_frame_q == bar_frame_q))
   `GFH_ASSERT(one_start, (start != SEL_NONE) |-> !fe_take)
+  `GFH_ASSERT(spill_lost_held, !stop_q && spill_lost_step_q |-> spill_held_q != '0)
+  `GFH_ASSERT(retract_alone, fe_retract |-> !lane_spill_first && !skip_out)
   `GFH_ASSERT(spill_count_sane,
               (spill_held_q == '0) && !stop_q |-> !(spill_discard || (start == SEL_SPILL)))
   `GFH_ASSERT(nothing_starts_stopped, stop_q |-> (start == SEL_NONE) && !record_take && !skip_take)

@@ -1645,6 +1645,11 @@ task run();
     "many_lost_ranges": test_many_lost_ranges();
     "refused_time_no_attempt": test_refused_time_no_attempt();
     "leave_clears_gaps": test_leave_clears_gaps();
+    "dram_write_error_switchover": test_dram_error_switchover(1'b0);
+    "dram_read_error_switchover": test_dram_error_switchover(1'b1);
+    "counter_dram_errors": test_counter_dram_errors();
+    "spill_loss_hold_in_run": test_spill_loss_hold_in_run();
+    "fill_below_spilled": test_fill_below_spilled();
     default: check(1'b0, $sformatf("test %s exists", test_name));
   endcase
   end_test();
@@ -1660,3 +1665,4 @@ endtask
 `include "gfh_top_replay_tests.svh"
 `include "gfh_top_u_store_tests.svh"
 `include "gfh_top_port_tests.svh"
+`include "gfh_top_spill_tests.svh"

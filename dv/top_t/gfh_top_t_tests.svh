@@ -1122,6 +1122,10 @@ task run();
     "outstanding_lowered": test_outstanding_lowered();
     "refused_time_no_attempt": test_refused_time_no_attempt();
     "leave_clears_gaps": test_leave_clears_gaps();
+    "dram_write_error_switchover": test_dram_error_switchover(1'b0);
+    "dram_read_error_switchover": test_dram_error_switchover(1'b1);
+    "counter_dram_errors": test_counter_dram_errors();
+    "spill_loss_hold_in_run": test_spill_loss_hold_in_run();
     default: check(1'b0, $sformatf("test %s exists", test_name));
   endcase
   end_test();
