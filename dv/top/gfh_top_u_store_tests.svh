@@ -180,7 +180,7 @@ task test_fill_below_spilled();
   failing = publisher.datagram_of('{120});
   line_a.schedule(model_a.frame(failing, cycle, 1'b1));
   send_line_b(failing, cycle);
-  $display("[%0d] %0d lost on line A, %0d+%0d passed, %0d failed on line A", cycle, lost.seq,
+  $display("[%0d] %0d lost on line A, %0d+%0d passed, %0d fails on line A", cycle, lost.seq,
            lost.seq + 1, passed_frames, failing.seq);
   feed(40, 4, 150);
   expect_complete(600_000);
