@@ -163,7 +163,9 @@ module gfh_arb_beats
     beat_o.desc.seq               = claim_head.seq;
     beat_o.desc.ingress_time      = claim_head.ingress_time;
     beat_o.desc.source            = SOURCE;
-    beat_o.desc.len               = claim_head.len;
+    // Take the low length bits from the beat, which differ only on the closing beat of a record
+    // cut short by its frame, where they give the bytes that beat holds
+    beat_o.desc.len               = {claim_head.len[MSG_LEN_WIDTH-1:4], candidate.tail};
     beat_o.desc.frame             = claim_head.frame;
     beat_o.desc.epoch             = claim_head.epoch;
     beat_o.desc.cls               = claim_head.cls;
@@ -276,6 +278,8 @@ module gfh_arb_beats
   `GFH_ASSERT(message_starts_first, beat_take && !streaming_q |-> candidate.first)
   `GFH_ASSERT(fetch_copy_matches, fetch_raddr_q == fetch_addr_q)
   `GFH_ASSERT(fetch_within_two, 32'(fetched_count_q) + 32'(fetch_inflight_q) <= 2)
+  `GFH_ASSERT(tail_of_length, beat_take && !(candidate.aborted && candidate.last) |->
+                                  candidate.tail == claim_head.len[3:0])
   `GFH_ASSERT_KNOWN(beat_valid_known, beat_valid_o)
 
 endmodule

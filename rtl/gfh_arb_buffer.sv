@@ -181,6 +181,7 @@ module gfh_arb_buffer
   assign write_beat.first = msg_i.first;
   assign write_beat.last = msg_i.last;
   assign write_beat.aborted = msg_i.desc.flags.aborted;
+  assign write_beat.tail = msg_i.desc.len[3:0];
   assign write_beat.data = msg_i.data;
 
   always_comb begin

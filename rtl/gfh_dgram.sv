@@ -167,6 +167,10 @@ module gfh_dgram
   logic                               ended;
   logic                               ready;
   logic                               closing;
+  logic                               cut;
+  logic                               discard;
+  logic                               drop_rest_q;
+  msg_len_t                           cut_length;
   logic                               beat_last;
   logic                               aborted;
   logic                               emit;
@@ -179,6 +183,8 @@ module gfh_dgram
   logic          [       SeqHigh-1:0] seq_high_q;
   logic                               seq_low_full_q;
   logic                               frame_failed;
+  logic                               length_dropped;
+  logic                               swallow_dropped;
   dgram_header_t                      current_header;
   logic                               late;
   logic                               late_next;
@@ -192,6 +198,8 @@ module gfh_dgram
   // Step limit against each end of the arriving beat
   dgram_addr_t                        limit_offset;
   logic          [ LINE_KEEP_WIDTH:0] reached;
+  logic          [ LINE_KEEP_WIDTH:0] passed;
+  logic                               final_step;
 
   // Compare buffer addresses that may have wrapped
   function automatic logic later(input dgram_addr_t a, input dgram_addr_t b);
@@ -350,8 +358,13 @@ module gfh_dgram
   always_comb begin
     for (int lane = 0; lane <= LINE_KEEP_WIDTH; lane++) begin
       reached[lane] = !later(limit_offset, DGRAM_ADDR_WIDTH'(lane));
+      passed[lane]  = later(DGRAM_ADDR_WIDTH'(lane), limit_offset);
     end
   end
+
+  // Hold a step that is not the message's last and ends exactly where the frame ends, so that it
+  // leaves a cycle later as the closing beat of the cut record rather than before an empty one
+  assign final_step = limit == head.limit;
 
   always_comb begin
     if (ended) begin
@@ -359,17 +372,34 @@ module gfh_dgram
     end else if (!beat_valid_i) begin
       ready = !later(limit, avail_q);
     end else if (beat_i.last) begin
-      ready = reached[in_end_lane];
+      ready = final_step ? reached[in_end_lane] : passed[in_end_lane];
     end else begin
       ready = reached[LINE_KEEP_WIDTH];
     end
   end
 
-  assign closing = ended && later(limit, end_address);
-  assign beat_last = closing || (limit == head.limit);
-  assign aborted = head.aborted || (ended && later(head.limit, end_address)) || overrun_q;
-  assign emit = try_beat && ready && window_ready;
-  assign pop = emit && beat_last;
+  assign closing = ended && !later(end_address, limit);
+  assign beat_last = closing || final_step;
+  assign cut = ended && later(head.limit, end_address);
+  assign aborted = head.aborted || cut || overrun_q;
+
+  // Drop a message none of which has left once its frame has ended before it, and one of no
+  // bytes, since a record holds at least one byte. The messages after one of no bytes are dropped
+  // as well, since its frame fails anyway.
+  assign discard = try_beat && first_q && (cut || (head.len == '0) || drop_rest_q);
+  assign emit = try_beat && ready && window_ready && !discard;
+  assign pop = (emit && beat_last) || discard;
+
+  // Drop the rest of a datagram after a message of no bytes
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      drop_rest_q <= 1'b0;
+    end else if (send_done) begin
+      drop_rest_q <= 1'b0;
+    end else if (discard && (head.len == '0)) begin
+      drop_rest_q <= 1'b1;
+    end
+  end
 
   // Fetch the beats of the step that follows, judged without the arriving beat
   // A step that the arriving beat makes ready reads recent beats, which the banks never serve.
@@ -380,7 +410,9 @@ module gfh_dgram
   assign fetch[1] = start[DGRAM_ADDR_WIDTH-1:3] + beat_number_t'(MSG_KEEP_WIDTH / 8);
   assign fetch[2] = next_valid ? next_entry.start[DGRAM_ADDR_WIDTH-1:3] :
       start[DGRAM_ADDR_WIDTH-1:3];
-  assign fetch_pick = {emit_held && beat_last, emit_held && !beat_last, !emit_held};
+  assign fetch_pick = {
+    (emit_held && beat_last) || discard, emit_held && !beat_last && !discard, !emit_held && !discard
+  };
 
   // Fail everything queued once the line is about to write over a waiting beat
   // The flag holds until the queue is empty, and no message is queued meanwhile.
@@ -437,6 +469,7 @@ module gfh_dgram
   assign byte_count = byte_span[DGRAM_ADDR_WIDTH-1] ? '0 :
       ((byte_span > DGRAM_ADDR_WIDTH'(MSG_KEEP_WIDTH)) ? 5'(MSG_KEEP_WIDTH) : 5'(byte_span));
   assign rest = head.limit - start;
+  assign cut_length = msg_len_t'(end_address - head.start);
 
   // Shift the bytes of the three beats under the message to lane 0
   assign window = {window_word[2], window_word[1], window_word[0]};
@@ -625,7 +658,7 @@ module gfh_dgram
         msg_o.desc.seq <= {seq_high_q, seq_low_q};
         msg_o.desc.ingress_time <= current_header.ingress_time;
         msg_o.desc.source <= SOURCE;
-        msg_o.desc.len <= head.len;
+        msg_o.desc.len <= closing ? cut_length : head.len;
         msg_o.desc.frame <= current_header.frame;
         msg_o.desc.epoch <= '0;
         msg_o.desc.cls <= CLS_NONE;
@@ -648,6 +681,11 @@ module gfh_dgram
   end
 
   // Count each frame once, under its first failure
+  // The replay receiver counts a frame that ends before its UDP length under DROP_LENGTH, so its
+  // decoder counts no failure and no datagram for it.
+  assign length_dropped = (SOURCE == SRC_REPLAY) && record_length_q[current];
+  assign swallow_dropped = (SOURCE == SRC_REPLAY) && done_i.length_error;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       events_o        <= '0;
@@ -656,10 +694,11 @@ module gfh_dgram
     end else begin
       events_o <= '0;
       if (send_done) begin
-        events_o.fail_fcs <= record_fcs_q[current];
-        events_o.fail_checksum <= !record_fcs_q[current] && record_checksum_q[current];
-        events_o.fail_framing <= !record_fcs_q[current] && !record_checksum_q[current] &&
-            frame_failed;
+        events_o.fail_fcs <= !length_dropped && record_fcs_q[current];
+        events_o.fail_checksum <= !length_dropped && !record_fcs_q[current] &&
+            record_checksum_q[current];
+        events_o.fail_framing <= !length_dropped && !record_fcs_q[current] &&
+            !record_checksum_q[current] && frame_failed;
         events_o.datagram <= !record_fcs_q[current] && !record_checksum_q[current] && !frame_failed;
         events_o.heartbeat <= !record_fcs_q[current] && !record_checksum_q[current] &&
             !frame_failed && (current_header.kind == DG_HEARTBEAT);
@@ -670,9 +709,11 @@ module gfh_dgram
       if (done_valid_i && swallow_q) begin
         short_pending_q              <= 1'b1;
         short_events_q               <= '0;
-        short_events_q.fail_fcs      <= done_i.fcs_error;
-        short_events_q.fail_checksum <= !done_i.fcs_error && done_i.checksum_error;
-        short_events_q.fail_framing  <= !done_i.fcs_error && !done_i.checksum_error;
+        short_events_q.fail_fcs      <= !swallow_dropped && done_i.fcs_error;
+        short_events_q.fail_checksum <= !swallow_dropped && !done_i.fcs_error &&
+            done_i.checksum_error;
+        short_events_q.fail_framing  <= !swallow_dropped && !done_i.fcs_error &&
+            !done_i.checksum_error;
         short_events_q.overflow      <= swallow_overflow_q;
       end else if (!send_done) begin
         short_pending_q <= 1'b0;
@@ -692,7 +733,8 @@ module gfh_dgram
   assign record_open = record_valid_q[close_slot] || (open_valid && (record_write_q == close_slot));
 
   // Form ready and the late warning from the beat end address
-  assign ready_direct = ended || !later(limit, avail);
+  assign ready_direct = ended || ((beat_valid_i && beat_i.last && !final_step) ?
+      later(avail, limit) : !later(limit, avail));
   assign late_next_direct = beat_valid_i && (push_count != '0) && !later(
       push_first_limit[0], avail
   ) && (queue_empty || (queue_single && pop));
@@ -718,6 +760,8 @@ module gfh_dgram
 `endif
 
   `GFH_ASSERT(one_output_per_cycle, $onehot0({header_valid_o, msg_valid_o, done_valid_o}))
+  `GFH_ASSERT(message_has_bytes, emit && first_q |-> head.len != '0)
+  `GFH_ASSERT(fetch_one_pick, $onehot(fetch_pick))
   `GFH_ASSERT(message_starts_with_first, msg_valid_o |-> (msg_o.first == !in_message_q))
   `GFH_ASSERT(header_between_messages, header_valid_o |-> !in_message_q && !frame_open_q)
   `GFH_ASSERT(done_after_last_beat, done_valid_o |-> !in_message_q && frame_open_q)

@@ -18,7 +18,8 @@ module gfh_merge_output
     input  msg_beat_t                            start_beat_i,
     input  logic                                 start_spec_i,
     // Channel beats
-    // Only the data and last bit of a channel beat are read here
+    // Only the data and last bit of a channel beat are read here, and on a live beat the aborted
+    // flag and low length bits
     /* verilator lint_off UNUSEDSIGNAL */
     input  logic                                 live_valid_i,
     input  msg_beat_t                            live_i,
@@ -105,6 +106,7 @@ module gfh_merge_output
   logic      [      MSG_WIDTH-1:0] chan_data;
   logic                            chan_last;
   logic                            chan_beat_valid;
+  logic                            chan_cut;
   logic                            beat_out;
   msg_len_t                        beat_bytes;
   msg_desc_t                       beat_desc;
@@ -143,6 +145,10 @@ module gfh_merge_output
 
   assign beat_out = starting || chan_beat_valid;
 
+  // A live record cut short by its frame closes with the bytes its last beat holds, given by the
+  // low length bits of that beat, and sets flags.aborted there
+  assign chan_cut = (chan_q == SEL_LIVE) && live_i.last && live_i.desc.flags.aborted;
+
   always_comb begin
     if (starting) begin
       beat_bytes = start_beat_i.desc.len;
@@ -177,6 +183,10 @@ module gfh_merge_output
       out_next.keep = keep_of(beat_bytes);
       out_next.data = beat_data;
       out_next.desc = beat_desc;
+      if (!starting && chan_cut) begin
+        out_next.keep = keep_of(msg_len_t'({live_i.desc.len[3:0] == '0, live_i.desc.len[3:0]}));
+        out_next.desc.flags.aborted = 1'b1;
+      end
     end
   end
 

@@ -485,11 +485,12 @@ package gfh_pkg;
     beat_addr_t  start;
   } line_entry_t;
 
-  // Beat as kept in a line buffer
+  // Beat as kept in a line buffer, with the low four bits of the length its decoder gave it
   typedef struct packed {
     logic                 first;
     logic                 last;
     logic                 aborted;
+    logic [3:0]           tail;
     logic [MSG_WIDTH-1:0] data;
   } line_beat_t;
 

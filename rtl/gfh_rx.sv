@@ -127,6 +127,7 @@ module gfh_rx
   logic                              emit_last;
   logic        [LINE_KEEP_WIDTH-1:0] payload_keep;
   logic                              truncated;
+  logic                              cut_short;
 
   // Frame result pipeline
   logic                              result_valid_q;
@@ -397,6 +398,10 @@ module gfh_rx
   assign truncated = !decided_q || (in_beat_q < end_beat_q) ||
       ((in_beat_q == end_beat_q) && (last_lane < end_lane_q));
 
+  // A frame that passed its header checks and ends before its UDP length. The replay receiver
+  // counts it under DROP_LENGTH, and a line counts it with its datagram's framing.
+  assign cut_short = in_valid_q && in_last_q && truncated && ((decide && (cause == '0)) || pass_q);
+
   // Track the decision within the frame
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -439,6 +444,9 @@ module gfh_rx
       end
       frame_o <= in_valid_q && in_last_q;
       drop_o  <= decide ? cause : '0;
+      if (Replay && cut_short) begin
+        drop_o.length <= 1'b1;
+      end
     end
   end
 

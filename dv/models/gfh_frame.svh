@@ -173,11 +173,32 @@ class gfh_frame;
     return beat < beat_cycles.size() ? beat_cycles[beat] : '1;
   endfunction
 
+  // A frame cut short ends the message at its last byte
   function u64_t message_last_cycle(int index);
     int last = payload_offset + dgram.message_offset[index] + dgram.messages[index].data.size() - 1;
     if (dgram.messages[index].data.size() == 0)
       last = payload_offset + dgram.message_offset[index] - 1;
+    if (last >= bytes.size()) last = bytes.size() - 1;
     return byte_cycle(last);
+  endfunction
+
+  // Bytes of a message that the frame carries inside its UDP length
+  function int carried_bytes(int index);
+    int start = payload_offset + dgram.message_offset[index];
+    int datagram_end = payload_offset + int'(get_bytes(bytes, payload_offset - 4, 2))
+        - UDP_HEADER_BYTES;
+    int frame_end = bytes.size() < datagram_end ? bytes.size() : datagram_end;
+    int length = dgram.messages[index].data.size();
+    if (frame_end - start < length) length = frame_end - start;
+    return length < 0 ? 0 : length;
+  endfunction
+
+  // Cut the frame after a number of its bytes, with the UDP checksum left out, while its IPv4
+  // and UDP lengths still count the whole datagram
+  function void cut(int keep_bytes);
+    set_bytes(bytes, payload_offset - 2, 0, 2);
+    while (bytes.size() > keep_bytes) void'(bytes.pop_back());
+    note = $sformatf("cut after %0d bytes", keep_bytes);
   endfunction
 
   // Arrival stamp: the beat completing the first 16 bytes of a message
@@ -382,6 +403,10 @@ function automatic gfh_decoded decode_datagram(const ref bytes_t payload);
       end
       length = get_bytes(payload, offset, 2);
       offset += 2;
+      if (length == 0) begin
+        decoded.error = "zero length";
+        return decoded;
+      end
       if (offset + length > payload.size()) begin
         decoded.error = "length prefix overruns";
         return decoded;

@@ -32,6 +32,12 @@ class gfh_line_model;
     held = null;
   endfunction
 
+  // A zero length prefix is a framing error
+  static function bit has_empty(gfh_datagram dgram);
+    foreach (dgram.messages[i]) if (dgram.messages[i].data.size() == 0) return 1'b1;
+    return 1'b0;
+  endfunction
+
   // Build one frame of a datagram with the given faults
   function gfh_frame frame(gfh_datagram dgram, u64_t at, bit fcs_error = 0, bit checksum_error = 0,
                            int overrun = 0, bit corrupt_seq = 0, bit bad_header = 0,
@@ -51,7 +57,7 @@ class gfh_line_model;
     result.not_before = at + u64_t'(skew);
     result.fcs_error = fcs_error;
     result.checksum_error = checksum_error;
-    result.framing_error = overrun != 0 && !fcs_error && !checksum_error;
+    result.framing_error = (overrun != 0 || has_empty(dgram)) && !fcs_error && !checksum_error;
     result.dropped = bad_header || foreign;
     result.wire_seq = dgram.seq;
 

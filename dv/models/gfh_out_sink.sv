@@ -83,7 +83,14 @@ module gfh_out_sink
         if (partial == null) begin
           partial = new();
           partial.user = tuser_i;
-        end else if (tuser_i != partial.user) error("tuser changed within a record");
+        end else if (tuser_i != partial.user) begin
+          // The beat that closes a record cut short by its frame may add flags.aborted
+          automatic out_user_t closing = tuser_i;
+          closing.flags.aborted = partial.user.flags.aborted;
+          if (tlast_i && tuser_i.flags.aborted && closing == partial.user)
+            partial.user.flags.aborted = 1'b1;
+          else error("tuser changed within a record");
+        end
         partial.data.push_back(tdata_i);
         partial.keep.push_back(tkeep_i);
         partial.valid_cycles.push_back(valid_since);

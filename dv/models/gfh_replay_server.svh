@@ -25,6 +25,8 @@ class gfh_replay_server;
   bit          late;
   int          answer_limit;
   int          overrun_next;
+  int          empty_next;
+  int          cut_next;
   int          skip_next;
   bit          lose_first;
   int          overshoot;
@@ -49,6 +51,8 @@ class gfh_replay_server;
     late = 1'b0;
     answer_limit = -1;
     overrun_next = 0;
+    empty_next = 0;
+    cut_next = 0;
     skip_next = 0;
     lose_first = 1'b0;
     overshoot = 0;
@@ -253,7 +257,23 @@ class gfh_replay_farm;
       result.framing_error = 1'b1;
       server.overrun_next--;
     end
-    payload = dgram.encode();
+
+    // Send the last message with a zero length prefix
+    if (server.empty_next > 0 && dgram.kind == DG_DATA && dgram.messages.size() != 0) begin
+      gfh_datagram shown = new();
+      gfh_message empty = new();
+      shown.session = dgram.session;
+      shown.seq = dgram.seq;
+      shown.kind = dgram.kind;
+      foreach (dgram.messages[m]) shown.messages.push_back(dgram.messages[m]);
+      empty.seq = dgram.messages[$].seq;
+      shown.messages[$] = empty;
+      result.dgram = shown;
+      result.framing_error = 1'b1;
+      result.note = "zero length";
+      server.empty_next--;
+    end
+    payload = result.dgram.encode();
     dgram.overrun = 0;
     if (bad_checksum) server.checksum_next--;
     result.checksum_error = bad_checksum;
@@ -265,6 +285,13 @@ class gfh_replay_farm;
     if (server.fcs_next > 0) begin
       result.fcs_error = 1'b1;
       server.fcs_next--;
+    end
+
+    // End the frame inside its datagram, which the receiver drops for its length
+    if (server.cut_next > 0) begin
+      result.cut(result.payload_offset + DGRAM_HEADER_BYTES + 8);
+      result.dropped = 1'b1;
+      server.cut_next--;
     end
     server.datagrams++;
     return result;

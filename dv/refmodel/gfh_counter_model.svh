@@ -83,6 +83,7 @@ class gfh_counter_model;
     int l3, header_bytes, total_length, udp_offset, udp_length, sum;
     logic [15:0] ether_type;
     int vlan = -1;
+    bit cut;
     bytes_t payload;
     gfh_decoded decoded;
 
@@ -120,7 +121,13 @@ class gfh_counter_model;
         || udp_length < UDP_HEADER_BYTES || udp_length > total_length - header_bytes)
       return RX_DROP_LENGTH;
     if (!address_ok(frame, bytes, l3, udp_offset)) return RX_DROP_ADDRESS;
+
+    // A frame that ends before its UDP length fails on a line and is dropped by the replay
+    // receiver, whose datagram never passes
+    cut = bytes.size() < udp_offset + udp_length;
+    if (cut && frame.source == SRC_REPLAY) return RX_DROP_LENGTH;
     if (frame.fcs_error) return RX_FAIL_FCS;
+    if (cut) return get_bytes(bytes, udp_offset + 6, 2) != 0 ? RX_FAIL_CHECKSUM : RX_FAIL_FRAMING;
     if (get_bytes(bytes, udp_offset + 6, 2) != 0) begin
       sum = ones_sum(bytes, l3 + 12, 8, 17 + udp_length);
       sum = ones_sum(bytes, udp_offset, udp_length, sum);

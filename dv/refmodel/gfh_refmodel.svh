@@ -470,8 +470,10 @@ class gfh_refmodel;
       return;
     end
 
-    // Bytes and tkeep
+    // Bytes and tkeep. A record holds at least one byte, and an aborted one is checked against
+    // its copy below.
     length = truth.data.size();
+    if (data.size() == 0) fail($sformatf("%s: a record without bytes", record.describe()));
     if (user.flags.aborted) begin
       if (!user.flags.speculative)
         fail($sformatf("%s: aborted but not speculative", record.describe()));
@@ -512,6 +514,15 @@ class gfh_refmodel;
     end
     if (user.flags.replayed != (user.source == SRC_REPLAY))
       fail($sformatf("%s: replayed flag does not match the source", record.describe()));
+
+    // An aborted record ends with the bytes that its frame carried of the message
+    if (user.flags.aborted) begin
+      int carried = copy.frame.carried_bytes(copy.index);
+      if (data.size() != carried || record.beats() != (carried + 15) / 16)
+        fail($sformatf("%s: aborted with %0d bytes in %0d beats, and its frame carried %0d",
+                       record.describe(), data.size(), record.beats(), carried));
+    end
+
     if (out_cycle <= copy.last_cycle())
       fail($sformatf("%s: left before its last byte arrived", record.describe()));
     if (user.flags.stored) stored_messages++;

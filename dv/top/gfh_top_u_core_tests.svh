@@ -365,3 +365,127 @@ task test_equal_stamp_framings();
     end
   check(b_won == 0, $sformatf("line A won every pair with equal stamps (line B won %0d)", b_won));
 endtask
+
+// Line receiver counter difference between two readings
+function automatic u64_t rx_delta(const ref rx_counts_t counts_before[3],
+                                  const ref rx_counts_t counts_after[3], input source_e source,
+                                  input rx_counter_e counter);
+  return counts_after[source][counter] - counts_before[source][counter];
+endfunction
+
+// Line A carries a datagram of two messages whose second length prefix is zero, with a UDP
+// checksum that verifies, and line B carries it intact 500 cycles later. Line A's frame fails
+// its framing and its first message is retracted, and both messages come from line B.
+task test_zero_length_prefix();
+  gfh_datagram dgram, shown;
+  gfh_message empty;
+  gfh_frame frame_a;
+  rx_counts_t counts_before[3], counts_after[3];
+  recovery_counts_t recovery_before, recovery_after;
+  int retract, empty_records = 0, from_b = 0;
+  start();
+  go_live();
+  wait_lines_idle();
+  wait_cycles(500);
+  read_counters(counts_before, recovery_before);
+
+  // Line A shows the second message with no bytes
+  model_b.skew = 500;
+  dgram = publisher.datagram_of('{40, 40});
+  shown = new();
+  shown.session = dgram.session;
+  shown.seq = dgram.seq;
+  shown.kind = DG_DATA;
+  shown.messages.push_back(dgram.messages[0]);
+  empty = new();
+  empty.seq = dgram.messages[1].seq;
+  shown.messages.push_back(empty);
+  frame_a = model_a.frame(shown, cycle);
+  check(frame_a.framing_error, "line A's frame is marked as a framing error");
+  send_line(SRC_LINE_A, frame_a);
+  send_line(SRC_LINE_B, model_b.frame(dgram, cycle));
+  $display("[%0d] line A sends %0d and %0d with the second length zero, line B 500 cycles later",
+           cycle, dgram.seq, dgram.seq + 1);
+  wait_lines_idle();
+  feed(5, 4, 200);
+  expect_complete(100_000);
+
+  // Records and counters
+  read_counters(counts_after, recovery_after);
+  retract = find_record(REC_RETRACT);
+  check(retract >= 0 && records[retract].user.seq == dgram.seq, $sformatf(
+        "RETRACT of %0d", dgram.seq));
+  foreach (records[i])
+    if (records[i].user.kind == REC_MESSAGE) begin
+      if (records[i].bytes().size() == 0) empty_records++;
+      if (records[i].user.seq >= dgram.seq && records[i].user.seq <= dgram.seq + 1
+          && records[i].user.source == SRC_LINE_B)
+        from_b++;
+    end
+  check(empty_records == 0, $sformatf("no record without bytes (%0d)", empty_records));
+  check(from_b == 2, $sformatf("both messages delivered from line B (%0d)", from_b));
+  check(rx_delta(counts_before, counts_after, SRC_LINE_A, RX_FAIL_FRAMING) == 1, $sformatf(
+        "line A FAIL_FRAMING up by 1 (%0d)",
+        rx_delta(counts_before, counts_after, SRC_LINE_A, RX_FAIL_FRAMING)));
+  check(recovery_after[RC_RETRACTS] - recovery_before[RC_RETRACTS] == 1, "RETRACTS up by 1");
+endtask
+
+// Line A's frame of a datagram ends 146 bytes into its first message of 216 bytes, while its
+// IPv4 and UDP lengths count the whole datagram and its UDP checksum is zero. Line B carries the
+// datagram 400 cycles later. Line A's record of the message has left by then, so it ends with the
+// 146 bytes there and carries flags.aborted, its frame fails under FAIL_FRAMING, and both
+// messages come from line B after the RETRACT.
+task test_frame_cut_short();
+  gfh_datagram dgram;
+  gfh_frame frame_a;
+  rx_counts_t counts_before[3], counts_after[3];
+  recovery_counts_t recovery_before, recovery_after;
+  int cut_record = -1, retract;
+  start();
+  go_live();
+  wait_lines_idle();
+  wait_cycles(500);
+  read_counters(counts_before, recovery_before);
+
+  model_b.skew = 400;
+  dgram = publisher.datagram_of('{216, 40});
+  frame_a = model_a.frame(dgram, cycle);
+  frame_a.cut(frame_a.payload_offset + dgram.message_offset[0] + 146);
+  frame_a.framing_error = 1'b1;
+  check(frame_a.carried_bytes(0) == 146 && frame_a.carried_bytes(1) == 0,
+        "line A's frame carries 146 bytes of the first message and none of the second");
+  send_line(SRC_LINE_A, frame_a);
+  send_line(SRC_LINE_B, model_b.frame(dgram, cycle));
+  $display("[%0d] line A cuts %0d after 146 of 216 bytes, line B 400 cycles later", cycle,
+           dgram.seq);
+  wait_lines_idle();
+  feed(5, 4, 200);
+  expect_complete(100_000);
+
+  // The cut record, its RETRACT and the counters
+  read_counters(counts_after, recovery_after);
+  foreach (records[i])
+    if (records[i].user.kind == REC_MESSAGE && records[i].user.seq == dgram.seq
+        && records[i].user.source == SRC_LINE_A && cut_record < 0)
+      cut_record = i;
+  check(cut_record >= 0, "line A's record of the cut message left");
+  if (cut_record >= 0) begin
+    $display("[%0d] %s in %0d beats, last tkeep %h", cycle, records[cut_record].describe(),
+             records[cut_record].beats(), records[cut_record].keep[$]);
+    check(records[cut_record].user.flags.aborted && records[cut_record].user.flags.speculative,
+          "the cut record carries flags.aborted and flags.speculative");
+    check(records[cut_record].bytes().size() == 146 && records[cut_record].beats() == 10
+            && records[cut_record].keep[$] == 16'h0003,
+          "the cut record ends with the 146 bytes there, in 10 beats");
+  end
+  retract = find_record(REC_RETRACT);
+  check(retract > cut_record && records[retract].user.seq == dgram.seq, $sformatf(
+        "RETRACT of %0d after the cut record", dgram.seq));
+  check(rx_delta(counts_before, counts_after, SRC_LINE_A, RX_FAIL_FRAMING) == 1, $sformatf(
+        "line A FAIL_FRAMING up by 1 (%0d)",
+        rx_delta(counts_before, counts_after, SRC_LINE_A, RX_FAIL_FRAMING)));
+  check(rx_delta(counts_before, counts_after, SRC_LINE_A, RX_DROP_LENGTH) == 0,
+        "line A DROP_LENGTH unchanged");
+  check(recovery_after[RC_FRAMES_FAILED] - recovery_before[RC_FRAMES_FAILED] == 1,
+        "FRAMES_FAILED up by 1");
+endtask

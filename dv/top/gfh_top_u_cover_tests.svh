@@ -218,3 +218,32 @@ task test_random_live();
   check(reached, "block back in LIVE after the faults");
   expect_complete(100_000);
 endtask
+
+// Server 0's first answer to a gap ends inside its datagram, and its second has a zero length
+// prefix. The first is dropped under replay DROP_LENGTH and the second fails under
+// FAIL_FRAMING, so neither releases a message, and the third fills the gap.
+task test_replay_cut_short();
+  u64_t first_gap;
+  logic [31:0] length_drops, framing_failures;
+  gfh_request_t asked[$];
+  start(4'b0011);
+  use_counter_model();
+  go_live();
+  farm.servers[0].cut_next = 1;
+  lose_three(first_gap);
+  for (int waited = 0; farm.log.size() == 0 && waited < 20_000; waited += 16) wait_cycles(16);
+  farm.servers[0].empty_next = 1;
+  wait_next(first_gap + 3, 200_000);
+  check(refmodel.next_seq > first_gap + 2, $sformatf("gap at %0d filled", first_gap));
+  requests_for(first_gap, asked);
+  check(asked.size() == 3, $sformatf("the range was asked for three times (%0d)", asked.size()));
+  feed(5, 3, 200);
+  expect_complete(100_000);
+  read_rx_counter(SRC_REPLAY, RX_DROP_LENGTH, length_drops);
+  read_rx_counter(SRC_REPLAY, RX_FAIL_FRAMING, framing_failures);
+  check(length_drops == 1 && framing_failures == 1, $sformatf(
+        "replay DROP_LENGTH and FAIL_FRAMING read 1 each (%0d, %0d)", length_drops,
+        framing_failures));
+  check(refmodel.losses == 0, "no LOSS");
+  check_counters();
+endtask

@@ -1636,6 +1636,9 @@ task run();
     "leave_wait_live": test_leave_in(STATE_WAIT_LIVE);
     "leave_live": test_leave_in(STATE_LIVE);
     "reset_ready_first_cycle": test_reset_ready_first_cycle();
+    "zero_length_prefix": test_zero_length_prefix();
+    "frame_cut_short": test_frame_cut_short();
+    "replay_cut_short": test_replay_cut_short();
     default: check(1'b0, $sformatf("test %s exists", test_name));
   endcase
   end_test();

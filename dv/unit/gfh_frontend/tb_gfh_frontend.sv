@@ -127,6 +127,7 @@ module tb_gfh_frontend;
     int              present;
     bit              cut;
     bit              aborted;
+    bit              optional;
     byte unsigned    bytes      [$];
     int              first_byte;
     int              last_byte;
@@ -159,6 +160,7 @@ module tb_gfh_frontend;
     bit                     has_header;
     bit                     framing;
     bit                     may_overflow;
+    bit                     zero;
     bit                     has_short;
     bit                     backlogged;
     int                     frame_id;
@@ -530,6 +532,10 @@ module tb_gfh_frontend;
       f.checksum_bad = fold(sum) != 'hFFFF;
     end
 
+    // The replay receiver counts a frame that ends before its UDP length under DROP_LENGTH at
+    // its end, and its decoder counts nothing for it
+    if ((c == Replay) && f.truncated) chains[c].expect_drops.push_back(CauseLength);
+
     // Datagram decode
     if (payload.size() < DGRAM_HEADER_BYTES) begin
       dgram_count_t result;
@@ -537,7 +543,7 @@ module tb_gfh_frontend;
       result.fail_fcs = f.fcs;
       result.fail_checksum = !f.fcs && f.checksum_bad;
       result.fail_framing = !f.fcs && !f.checksum_bad;
-      chains[c].expect_events.push_back(result);
+      if (!((c == Replay) && f.truncated)) chains[c].expect_events.push_back(result);
       return;
     end
     begin
@@ -562,6 +568,12 @@ module tb_gfh_frontend;
         int len;
         if (position + 2 > payload.size()) break;
         len = get16(payload, position);
+
+        // A zero length fails the datagram, and neither it nor any message after it leaves
+        if (len == 0) begin
+          f.zero = 1'b1;
+          break;
+        end
         m = new();
         m.frame = f;
         m.index = found;
@@ -576,16 +588,21 @@ module tb_gfh_frontend;
         m.aborted = m.cut || (m.present < m.len);
         for (int i = 0; i < m.present; i++) m.bytes.push_back(payload[position+2+i]);
         m.last_byte = (len == 0) ? p + position + 1 : p + position + 1 + len;
-        m.beats = (m.present < m.len) ? (m.present / 16 + 1) :
+
+        // A message that its frame ends before completing leaves with the bytes there if its
+        // first beat leaves before the frame ends, and is dropped otherwise. One of no bytes,
+        // cut at its prefix, never leaves.
+        m.beats = (m.present < m.len) ? (m.present + 15) / 16 :
             ((m.len == 0) ? 1 : (m.len + 15) / 16);
+        m.optional = (m.present < m.len) || (m.present == 0);
         if (len < ShortLength) f.has_short = 1'b1;
         f.msgs.push_back(m);
-        chains[c].expect_msgs.push_back(m);
+        if (m.present > 0) chains[c].expect_msgs.push_back(m);
         found++;
         position += 2 + len;
         if (m.aborted) break;
       end
-      f.framing = (found != expected) || (position != payload.size());
+      f.framing = (found != expected) || (position != payload.size()) || f.zero;
       chains[c].expect_headers.push_back(f);
       chains[c].expect_dones.push_back(f);
       result = '0;
@@ -593,10 +610,15 @@ module tb_gfh_frontend;
       result.fail_checksum = !f.fcs && f.checksum_bad;
       result.fail_framing = !f.fcs && !f.checksum_bad &&
           (f.framing || f.truncated || f.may_overflow);
+      if ((c == Replay) && f.truncated) begin
+        result.fail_fcs = 1'b0;
+        result.fail_checksum = 1'b0;
+        result.fail_framing = 1'b0;
+      end
       result.datagram = !f.fcs && !f.checksum_bad && !f.framing && !f.truncated && !f.may_overflow;
       result.heartbeat = result.datagram && (f.kind == DG_HEARTBEAT);
       result.overflow = f.may_overflow;
-      chains[c].expect_events.push_back(result);
+      if (result != '0) chains[c].expect_events.push_back(result);
     end
   endfunction
 
@@ -754,6 +776,7 @@ module tb_gfh_frontend;
     int j;
     int latency;
     bit strict;
+    int closing_len;
     if (mb.first) begin
       if (chains[c].current != null) begin
         check(1'b0, $sformatf("chain %0d: message started before the last one ended", c));
@@ -829,8 +852,10 @@ module tb_gfh_frontend;
           mb.data,
           data
           ));
+    // The closing beat of a message cut short by its frame gives the length it was cut to
+    closing_len = (mb.last && (m.present < m.len)) ? m.present : m.len;
     check(
-        (mb.desc.seq == seq_t'(m.seq)) && (mb.desc.len == msg_len_t'(m.len)) &&
+        (mb.desc.seq == seq_t'(m.seq)) && (mb.desc.len == msg_len_t'(closing_len)) &&
           (mb.desc.frame == frame_id_t'(m.frame.frame_id)) &&
           (mb.desc.ingress_time == m.frame.ingress) &&
           (mb.desc.source == source_e'(c)) && (mb.desc.epoch == '0) && (mb.desc.cls == CLS_NONE) &&
@@ -844,7 +869,7 @@ module tb_gfh_frontend;
         mb.desc.len,
         mb.desc.frame,
         m.seq,
-        m.len,
+        closing_len,
         m.frame.frame_id
         ));
     if (m.cut || !m.aborted) begin
@@ -919,8 +944,17 @@ module tb_gfh_frontend;
     f.done_seen = 1'b1;
     check(chains[c].current == null, $sformatf("chain %0d %s: done inside a message", c, f.name));
 
-    // A datagram that overflows the message queue emits only its first messages
-    if (f.may_overflow) begin
+    // A datagram that overflows the message queue emits only its first messages, and one with a
+    // zero length prefix none from that prefix on
+    if (f.may_overflow && f.zero) begin
+      check(f.emitted <= f.msgs.size(), $sformatf(
+            "chain %0d %s: %0d of %0d messages before the zero length", c, f.name, f.emitted,
+            f.msgs.size()));
+      while ((chains[c].expect_msgs.size() != 0) && (chains[c].expect_msgs[0].frame == f)) begin
+        void'(chains[c].expect_msgs.pop_front());
+      end
+      framing = 1'b1;
+    end else if (f.may_overflow) begin
       check((f.emitted >= QueueMessages) && (f.emitted < f.msgs.size()), $sformatf(
             "chain %0d %s: %0d of %0d messages before the overflow",
             c,
@@ -933,8 +967,14 @@ module tb_gfh_frontend;
       end
       framing = 1'b1;
     end else begin
-      check(f.emitted == f.msgs.size(), $sformatf(
+      int required;
+      required = 0;
+      foreach (f.msgs[i]) if (!f.msgs[i].optional) required++;
+      check((f.emitted >= required) && (f.emitted <= f.msgs.size()), $sformatf(
             "chain %0d %s: %0d of %0d messages before done", c, f.name, f.emitted, f.msgs.size()));
+      while ((chains[c].expect_msgs.size() != 0) && (chains[c].expect_msgs[0].frame == f)) begin
+        void'(chains[c].expect_msgs.pop_front());
+      end
       framing = f.framing || f.truncated;
     end
     check(

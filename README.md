@@ -114,7 +114,7 @@ Every array over 4,096 bits sits behind a RAM wrapper (`rtl/common/gfh_ram_1p.sv
 | hold map, one per write port | gfh_hold | 512 x 165, two | fakeregfile_128x64 | 24 | 168,960 of 196,608 |
 | hold cell links, one per write port | gfh_hold | 1,024 x 10, two | fakeregfile_128x64 | 16 | 20,480 of 131,072 |
 | hold free lists | gfh_hold | 1,024 x 10, two | fakeregfile_128x64 | 16 | 20,480 of 131,072 |
-| line buffer beats, one per line | gfh_arb | 1,024 x 131, two | fakeregfile_128x64 | 48 | 268,288 of 393,216 |
+| line buffer beats, one per line | gfh_arb | 1,024 x 135, two | fakeregfile_128x64 | 48 | 276,480 of 393,216 |
 | line buffer entries, one per line | gfh_arb | 1,024 x 300, two | fakeregfile_128x64 | 80 | 614,400 of 655,360 |
 | decoder beat buffer, 4 banks, one buffer per decoder | gfh_dgram | 128 x 64 each | fakeregfile_128x64 | 12 | 98,304 of 98,304 |
 | decoder message queue, 4 banks, one queue per decoder | gfh_dgram | 128 x 56 each | fakeregfile_128x64 | 12 | 86,016 of 98,304 |
@@ -127,7 +127,7 @@ Every array over 4,096 bits sits behind a RAM wrapper (`rtl/common/gfh_ram_1p.sv
 | DRAM read reorder buffer | gfh_axi | 512 x 129 | fakeregfile_128x64 | 12 | 66,048 of 98,304 |
 | replay release buffer | gfh_rply_release | 256 x 142 | fakeregfile_128x64 | 6 | 36,352 of 49,152 |
 
-A line buffer takes 64 regfile macros for its 16 KiB of data. The beat RAM holds the 128 data bits with the first, last and aborted flags, and the three flags take a third 64-bit column, so 24 macros. The entry RAM holds one 300-bit entry per message, because each entry carries the 80-bit session, the 64-bit ingress time and the 16-bit count of its datagram, so 40 macros. Moving the flags into the entry RAM and keeping session, time and count once per frame slot (32 slots) would bring a line buffer to about 40 macros. That change is not made. The hold links and free lists use 16 percent of their macros, because the macro is 64 bits wide.
+A line buffer takes 64 regfile macros for its 16 KiB of data. The beat RAM holds the 128 data bits with the first, last and aborted flags and the low four bits of the length the decoder gave the beat, which take a third 64-bit column, so 24 macros. The entry RAM holds one 300-bit entry per message, because each entry carries the 80-bit session, the 64-bit ingress time and the 16-bit count of its datagram, so 40 macros. Moving the flags into the entry RAM and keeping session, time and count once per frame slot (32 slots) would bring a line buffer to about 40 macros. That change is not made. The hold links and free lists use 16 percent of their macros, because the macro is 64 bits wide.
 
 ## Layout
 
