@@ -13,6 +13,11 @@ module gfh_rx
     input gfh_cfg_t cfg_i,
     input time_t time_i,
 
+    // Servers of the last accepted join that are enabled, read by the replay receiver only
+    /* verilator lint_off UNUSEDSIGNAL */
+    input logic [SERVERS-1:0] servers_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+
     // Frames from the MAC
     input  logic [     LINE_WIDTH-1:0] s_tdata_i,
     input  logic [LINE_KEEP_WIDTH-1:0] s_tkeep_i,
@@ -335,12 +340,22 @@ module gfh_rx
 
   // Match addresses against the configuration
   if (Replay) begin : g_replay_filter
-    logic server_match;
+    logic [SERVERS-1:0] servers_q;
+    logic               server_match;
+
+    // Take the join set into a flop of this unit
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        servers_q <= '0;
+      end else begin
+        servers_q <= servers_i;
+      end
+    end
 
     always_comb begin
       server_match = 1'b0;
       for (int n = 0; n < SERVERS; n++) begin
-        if (cfg_i.server[n].enable && (cfg_i.server[n].ip == source_ip_q)) begin
+        if (servers_q[n] && cfg_i.server[n].enable && (cfg_i.server[n].ip == source_ip_q)) begin
           server_match = 1'b1;
         end
       end

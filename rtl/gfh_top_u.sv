@@ -142,6 +142,9 @@ module gfh_top_u
   count_t         replay_refused;
   csr_rx_events_t replay_rx_events;
 
+  // Servers enabled in the join set, for the source check of replay frames
+  logic [SERVERS-1:0] join_servers;
+
   gfh_rx #(
       .SOURCE(SRC_REPLAY)
   ) u_rx_replay (
@@ -149,6 +152,7 @@ module gfh_top_u
       .rst_ni      (replay_rst_n[0]),
       .cfg_i       (cfg),
       .time_i      (time_i),
+      .servers_i   (join_servers),
       .s_tdata_i   (rply_rx_tdata_i),
       .s_tkeep_i   (rply_rx_tkeep_i),
       .s_tvalid_i  (rply_rx_tvalid_i),
@@ -248,7 +252,7 @@ module gfh_top_u
       .replay_rx_events_i      (replay_rx_events),
       .rply_active_o           (),
       .rply_session_known_o    (),
-      .rply_servers_o          (),
+      .rply_servers_o          (join_servers),
       .rply_server_o           (),
       .rply_server_i           ('0),
       .rply_tcp_state_i        (2'b00),

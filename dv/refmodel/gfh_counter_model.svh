@@ -140,7 +140,8 @@ class gfh_counter_model;
     return RX_PASSED;
   endfunction
 
-  // Lines filter on group and port, the replay receiver on the local address and a server
+  // Lines filter on group and port, the replay receiver on the local address and a server that
+  // is enabled and in the join set
   function bit address_ok(gfh_frame frame, const ref bytes_t bytes, input int l3,
                           input int udp_offset);
     logic [31:0] src_ip = 32'(get_bytes(bytes, l3 + 12, 4));
@@ -151,8 +152,8 @@ class gfh_counter_model;
       return dst_ip == line_group[frame.source] && dst_port == line_port[frame.source];
     if (dst_ip != model.farm.local_ip || dst_port != model.farm.local_port) return 1'b0;
     foreach (model.farm.servers[i])
-    if (model.farm.servers[i].enabled && model.farm.servers[i].ip == src_ip
-          && model.farm.servers[i].port == src_port)
+    if (model.farm.servers[i].enabled && model.join_servers[i]
+          && model.farm.servers[i].ip == src_ip && model.farm.servers[i].port == src_port)
       return 1'b1;
     return 1'b0;
   endfunction

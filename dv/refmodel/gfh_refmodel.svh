@@ -169,6 +169,7 @@ class gfh_refmodel;
     run_frame = null;
     resolved.delete();
     changing = 1'b0;
+    join_servers = '0;
     previous_in_cycle = 0;
     previous_frame = null;
     spill_data_bytes = 0;

@@ -219,6 +219,47 @@ task test_random_live();
   expect_complete(100_000);
 endtask
 
+// The join names servers 0 and 1, and server 3 is enabled as well. Server 3 answers a gap lost
+// on both lines before the block asks for it. The replay receiver drops the answer under
+// DROP_ADDRESS, since server 3 is outside the join set, and server 0 fills the gap.
+task test_replay_outside_join_set();
+  gfh_datagram lost;
+  gfh_frame answer;
+  logic [31:0] address_drops;
+  int from_answer = 0;
+  start(4'b1011);
+  use_counter_model();
+  go_live(4'b0011);
+  wait_lines_idle();
+  wait_cycles(500);
+
+  // Lose a datagram on both lines, carry the next, and let server 3 answer at once
+  lost = publisher.datagram_of('{100, 100, 100});
+  send_both(publisher.datagram(3), cycle);
+  wait_lines_idle();
+  wait_cycles(200);
+  answer = farm.response(farm.servers[3], lost, cycle);
+  answer.dropped = 1'b1;
+  answer.note = "from server 3, outside the join set";
+  rply_rx.schedule(answer);
+  $display("[%0d] lost %0d+3 on both lines, server 3 answers it", cycle, lost.seq);
+  while (!rply_rx.idle()) wait_cycles(8);
+  feed(3, 3, 200);
+  expect_complete(100_000);
+
+  // Dropped by its source, and the gap filled by the join set
+  read_rx_counter(SRC_REPLAY, RX_DROP_ADDRESS, address_drops);
+  check(address_drops == 1, $sformatf("replay DROP_ADDRESS reads 1 (%0d)", address_drops));
+  foreach (records[i])
+    if (records[i].user.kind == REC_MESSAGE && records[i].user.source == SRC_REPLAY
+        && records[i].user.ingress_time == answer.ingress_time)
+      from_answer++;
+  check(from_answer == 0, $sformatf("nothing delivered from server 3's answer (%0d)", from_answer));
+  check(requests_to(3) == 0, "no request to server 3");
+  check(refmodel.losses == 0, "no LOSS");
+  check_counters();
+endtask
+
 // Server 0's first answer to a gap ends inside its datagram, and its second has a zero length
 // prefix. The first is dropped under replay DROP_LENGTH and the second fails under
 // FAIL_FRAMING, so neither releases a message, and the third fills the gap.

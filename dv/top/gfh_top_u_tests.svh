@@ -1638,6 +1638,7 @@ task run();
     "reset_ready_first_cycle": test_reset_ready_first_cycle();
     "zero_length_prefix": test_zero_length_prefix();
     "frame_cut_short": test_frame_cut_short();
+    "replay_outside_join_set": test_replay_outside_join_set();
     "replay_cut_short": test_replay_cut_short();
     default: check(1'b0, $sformatf("test %s exists", test_name));
   endcase

@@ -80,6 +80,7 @@ module tb_gfh_frontend;
         .rst_ni      (rst_ni),
         .cfg_i       (cfg),
         .time_i      (time_now),
+        .servers_i   ('1),
         .s_tdata_i   (tdata[c]),
         .s_tkeep_i   (tkeep[c]),
         .s_tvalid_i  (tvalid[c]),
