@@ -36,6 +36,7 @@ module gfh_core
     output logic           replay_ready_o,
     input  msg_beat_t      replay_i,
     input  logic           replay_refusing_i,
+    input  count_t         replay_drops_i,
     input  count_t         replay_refused_i,
     input  csr_rx_events_t replay_rx_events_i,
 
@@ -938,7 +939,8 @@ module gfh_core
     events.spill_loss_seq = spill_loss_seq;
     events.retract = record_sent && out_user.kind == REC_RETRACT;
     events.frames_failed = 2'(arb_events.frame_failed);
-    events.replay_drop = 2'(replay_drop_event) + 2'(arb_events.replay_drop);
+    events.replay_drop = count_t'(replay_drop_event) + count_t'(arb_events.replay_drop) +
+        replay_drops_i;
     events.replay_refusal = count_t'(replay_refuse_event) + replay_refused_i;
     events.dram_errors = 2'(dram_error_valid);
     events.session_change = arb_events.session_change;

@@ -902,7 +902,7 @@ package gfh_pkg;
     seq_t                                           spill_loss_seq;
     logic                                           retract;
     logic [1:0]                                     frames_failed;
-    logic [1:0]                                     replay_drop;
+    count_t                                         replay_drop;
     count_t                                         replay_refusal;
     logic [1:0]                                     dram_errors;
     logic                                           session_change;

@@ -34,9 +34,10 @@ module gfh_rply_release
     input  logic      replay_ready_i,
     output msg_beat_t replay_o,
 
-    // Events, with a passed data datagram of another session dropped, and the messages of a
-    // passed data datagram of the session that found no room
+    // Events, with a passed data datagram of another session dropped and its messages, and the
+    // messages of a passed data datagram of the session that found no room
     output logic   dropped_o,
+    output count_t drops_o,
     output count_t refused_o,
     output logic   refusing_o
 );
@@ -131,9 +132,11 @@ module gfh_rply_release
       other_session_q  <= 1'b0;
       datagram_first_q <= 1'b0;
       dropped_o        <= 1'b0;
+      drops_o          <= '0;
       refused_o        <= '0;
     end else begin
       dropped_o <= 1'b0;
+      drops_o   <= '0;
       refused_o <= '0;
       if (header_valid_i) begin
         open_q           <= 1'b1;
@@ -158,6 +161,7 @@ module gfh_rply_release
         end else begin
           write_q   <= start_q;
           dropped_o <= carries_data_q && other_session_q && done_i.ok;
+          if (carries_data_q && other_session_q && done_i.ok) drops_o <= count_q;
           if (carries_data_q && !other_session_q && done_i.ok) refused_o <= count_q;
         end
       end

@@ -57,6 +57,7 @@ module gfh_rply_t
     output logic           moved_o,
     output logic           replay_down_o,
     output logic           dropped_o,
+    output count_t         drops_o,
     output count_t         refused_o,
     output logic           refusing_o,
     output csr_rx_events_t rx_events_o
@@ -545,6 +546,7 @@ module gfh_rply_t
       .replay_ready_i(replay_ready_i),
       .replay_o      (replay_o),
       .dropped_o     (dropped_o),
+      .drops_o       (drops_o),
       .refused_o     (refused_o),
       .refusing_o    (release_refusing)
   );

@@ -42,6 +42,7 @@ module gfh_rply_u
 
     // Events
     output logic   dropped_o,
+    output count_t drops_o,
     output count_t refused_o,
     output logic   refusing_o
 );
@@ -250,6 +251,7 @@ module gfh_rply_u
       .replay_ready_i(replay_ready_i),
       .replay_o      (replay_o),
       .dropped_o     (dropped_o),
+      .drops_o       (drops_o),
       .refused_o     (refused_o),
       .refusing_o    (refusing_o)
   );

@@ -124,6 +124,7 @@ module gfh_top_t
   logic                         replay_ready;
   msg_beat_t                    replay;
   logic                         replay_refusing;
+  count_t                       replay_drops;
   count_t                       replay_refused;
   csr_rx_events_t               replay_rx_events;
   server_t                      connection_server;
@@ -177,6 +178,7 @@ module gfh_top_t
       .moved_o            (connection_moved),
       .replay_down_o      (replay_down),
       .dropped_o          (),
+      .drops_o            (replay_drops),
       .refused_o          (replay_refused),
       .refusing_o         (replay_refusing),
       .rx_events_o        (replay_rx_events)
@@ -216,6 +218,7 @@ module gfh_top_t
       .replay_ready_o          (replay_ready),
       .replay_i                (replay),
       .replay_refusing_i       (replay_refusing),
+      .replay_drops_i          (replay_drops),
       .replay_refused_i        (replay_refused),
       .replay_rx_events_i      (replay_rx_events),
       .rply_active_o           (core_joined),

@@ -139,6 +139,7 @@ module gfh_top_u
   msg_beat_t      replay;
   logic           replay_dropped;
   logic           replay_refusing;
+  count_t         replay_drops;
   count_t         replay_refused;
   csr_rx_events_t replay_rx_events;
 
@@ -213,6 +214,7 @@ module gfh_top_u
       .replay_ready_i(replay_ready),
       .replay_o      (replay),
       .dropped_o     (replay_dropped),
+      .drops_o       (replay_drops),
       .refused_o     (replay_refused),
       .refusing_o    (replay_refusing)
   );
@@ -248,6 +250,7 @@ module gfh_top_u
       .replay_ready_o          (replay_ready),
       .replay_i                (replay),
       .replay_refusing_i       (replay_refusing),
+      .replay_drops_i          (replay_drops),
       .replay_refused_i        (replay_refused),
       .replay_rx_events_i      (replay_rx_events),
       .rply_active_o           (),

@@ -260,6 +260,47 @@ task test_replay_outside_join_set();
   check_counters();
 endtask
 
+// A gap is asked of servers with a round trip of 6,000 cycles, and the session changes on both
+// lines before the answer of three messages comes. The answer is dropped for its session, once
+// under replay OTHER_SESSION and each message under REPLAY_DROPS.
+task test_old_session_replay_drops();
+  u64_t first_gap, answer_cycle, other, drops;
+  rx_counts_t counts_before[3], counts_after[3];
+  recovery_counts_t recovery_before, recovery_after;
+  start(4'b0011, 6_000);
+  use_counter_model();
+  go_live();
+  wait_lines_idle();
+  wait_cycles(500);
+  read_counters(counts_before, recovery_before);
+
+  // Lose three messages on both lines and wait for their request
+  lose_three(first_gap);
+  for (int waited = 0; farm.log.size() == 0 && waited < 20_000; waited += 16) wait_cycles(16);
+  check(farm.log.size() == 1 && farm.log[0].first == first_gap && farm.log[0].count == 3,
+        $sformatf("one request, for %0d+3 (%0d requests)", first_gap, farm.log.size()));
+  answer_cycle = farm.log.size() != 0 ? farm.log[0].cycle + 6_000 : cycle;
+
+  // Change the session before the answer arrives
+  publisher.start_session(gfh_publisher::session_name(seed * 100 + 70));
+  feed(10, 4, 200);
+  check(cycle < answer_cycle && refmodel.sessions == 2, $sformatf(
+        "the new session was adopted before the answer (cycle %0d, answer at %0d)", cycle,
+        answer_cycle));
+  while (cycle < answer_cycle + 500) wait_cycles(16);
+  feed(5, 4, 200);
+  expect_complete(200_000);
+
+  // Counted once as a datagram and once for each of its messages
+  read_counters(counts_after, recovery_after);
+  other = counts_after[SRC_REPLAY][RX_OTHER_SESSION] - counts_before[SRC_REPLAY][RX_OTHER_SESSION];
+  drops = recovery_after[RC_REPLAY_DROPS] - recovery_before[RC_REPLAY_DROPS];
+  $display("[%0d] replay OTHER_SESSION up by %0d, REPLAY_DROPS up by %0d", cycle, other, drops);
+  check(other == 1, "replay OTHER_SESSION up by 1");
+  check(drops == 3, "REPLAY_DROPS up by 3");
+  check_replay_drop_counters("old-session answer");
+endtask
+
 // Server 0's first answer to a gap ends inside its datagram, and its second has a zero length
 // prefix. The first is dropped under replay DROP_LENGTH and the second fails under
 // FAIL_FRAMING, so neither releases a message, and the third fills the gap.

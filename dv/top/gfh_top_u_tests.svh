@@ -1639,6 +1639,7 @@ task run();
     "zero_length_prefix": test_zero_length_prefix();
     "frame_cut_short": test_frame_cut_short();
     "replay_outside_join_set": test_replay_outside_join_set();
+    "old_session_replay_drops": test_old_session_replay_drops();
     "replay_cut_short": test_replay_cut_short();
     default: check(1'b0, $sformatf("test %s exists", test_name));
   endcase
