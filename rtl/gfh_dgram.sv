@@ -169,6 +169,8 @@ module gfh_dgram
   logic                               closing;
   logic                               cut;
   logic                               discard;
+  logic                               emit_ready;
+  logic                               pop_ready;
   logic                               drop_rest_q;
   msg_len_t                           cut_length;
   logic                               beat_last;
@@ -198,7 +200,7 @@ module gfh_dgram
   // Step limit against each end of the arriving beat
   dgram_addr_t                        limit_offset;
   logic          [ LINE_KEEP_WIDTH:0] reached;
-  logic          [ LINE_KEEP_WIDTH:0] passed;
+  logic          [ LINE_KEEP_WIDTH:0] at_end;
   logic                               final_step;
 
   // Compare buffer addresses that may have wrapped
@@ -355,16 +357,16 @@ module gfh_dgram
   // compare off the paths from the beat to pop, the queue count and the late warning.
   assign limit_offset = limit - {write_beat_q, 3'b000};
 
+  // A step that is not the message's last and ends exactly where the frame ends waits a cycle,
+  // so that it leaves as the closing beat of the cut record rather than before an empty one
+  assign final_step = limit == head.limit;
+
   always_comb begin
     for (int lane = 0; lane <= LINE_KEEP_WIDTH; lane++) begin
       reached[lane] = !later(limit_offset, DGRAM_ADDR_WIDTH'(lane));
-      passed[lane]  = later(DGRAM_ADDR_WIDTH'(lane), limit_offset);
+      at_end[lane]  = final_step ? reached[lane] : later(DGRAM_ADDR_WIDTH'(lane), limit_offset);
     end
   end
-
-  // Hold a step that is not the message's last and ends exactly where the frame ends, so that it
-  // leaves a cycle later as the closing beat of the cut record rather than before an empty one
-  assign final_step = limit == head.limit;
 
   always_comb begin
     if (ended) begin
@@ -372,7 +374,7 @@ module gfh_dgram
     end else if (!beat_valid_i) begin
       ready = !later(limit, avail_q);
     end else if (beat_i.last) begin
-      ready = final_step ? reached[in_end_lane] : passed[in_end_lane];
+      ready = at_end[in_end_lane];
     end else begin
       ready = reached[LINE_KEEP_WIDTH];
     end
@@ -384,13 +386,19 @@ module gfh_dgram
   assign aborted = head.aborted || cut || overrun_q;
 
   // Drop a message none of which has left once its frame has ended before it, and one of no
-  // bytes, since a record holds at least one byte. The messages after one of no bytes are dropped
-  // as well, since its frame fails anyway.
+  // bytes, since a record holds at least one byte. A message of no bytes fails its datagram, and
+  // the messages after it are dropped as well.
   assign discard = try_beat && first_q && (cut || (head.len == '0) || drop_rest_q);
-  assign emit = try_beat && ready && window_ready && !discard;
-  assign pop = (emit && beat_last) || discard;
 
-  // Drop the rest of a datagram after a message of no bytes
+  // Let ready, which the arriving beat decides, enter last
+  assign emit_ready = try_beat && window_ready && !discard;
+  assign pop_ready = emit_ready && beat_last;
+  assign emit = ready && emit_ready;
+  assign pop = (ready && pop_ready) || discard;
+
+  // Drop the rest of a datagram after a message of no bytes, and fail the datagram
+  // The flag is set before the datagram's result is sent, since the result waits for every
+  // message of the datagram to leave the queue.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       drop_rest_q <= 1'b0;
@@ -631,7 +639,7 @@ module gfh_dgram
 
   // Register the outputs
   assign frame_failed = record_framing_q[current] || record_overflow_q[current] ||
-      record_length_q[current];
+      record_length_q[current] || drop_rest_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

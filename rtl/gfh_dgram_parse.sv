@@ -70,7 +70,6 @@ module gfh_dgram_parse
   logic        [             7:0] pending_byte_q;
   count_t                         remaining_q;
   logic                           overflow_q;
-  logic                           zero_q;
   dgram_addr_t                    end_q;
 
   // Beat view
@@ -107,7 +106,6 @@ module gfh_dgram_parse
   lanes_t                         over_at;
   msg_len_t                       cut_at               [             Lanes];
   lanes_t                         early_at;
-  lanes_t                         zero_at;
 
   // Chain through the beat
   logic                           chain_start;
@@ -123,7 +121,6 @@ module gfh_dgram_parse
   logic                           count_reached;
   logic                           at_end;
   logic                           overflow_now;
-  logic                           zero_now;
   logic        [             2:0] allowed;
 
   for (genvar lane = 0; lane < Lanes; lane++) begin : g_lane
@@ -220,7 +217,6 @@ module gfh_dgram_parse
       end
     end
     assign near[q] = |step_at[q];
-    assign zero_at[q] = length_at[q] == '0;
     assign skip_at[q] = SkipWidth'(q) + SkipWidth'(clamped_at[q]) - SkipWidth'(7);
     assign start_at[q] = beat_base + DGRAM_ADDR_WIDTH'(q + 1);
 
@@ -358,15 +354,6 @@ module gfh_dgram_parse
     end
   end
 
-  // Fail a datagram with a zero length prefix. The message is still pushed and the decoder drops
-  // it, which keeps this test off the push count.
-  always_comb begin
-    zero_now = 1'b0;
-    for (int k = 0; k < Chain; k++) begin
-      if (taken[k] && |(visit[k][Lanes-1:0] & zero_at)) zero_now = 1'b1;
-    end
-  end
-
   // Push only what the queue can take. A datagram that overflows pushes nothing more.
   assign allowed = (found > queue_room_i) ? queue_room_i : found;
   assign overflow_now = (overflow_q && !beat_i.first) || (allowed != found);
@@ -404,8 +391,7 @@ module gfh_dgram_parse
   assign close_record_o = record_now;
   assign close_slot_o = create ? record_slot_i : tag_q;
   assign close_end_o = beat_base + DGRAM_ADDR_WIDTH'(end_lane);
-  assign close_framing_o = !(count_reached && at_end) || zero_now ||
-      (zero_q && !beat_i.first);
+  assign close_framing_o = !(count_reached && at_end);
   assign close_overflow_o = overflow_now || (discard_q && !beat_i.first) ||
       (header_complete && !record_free_i);
 
@@ -428,7 +414,6 @@ module gfh_dgram_parse
       pending_byte_q <= '0;
       remaining_q    <= '0;
       overflow_q     <= 1'b0;
-      zero_q         <= 1'b0;
       end_q          <= '0;
     end else if (beat_valid_i) begin
       open_q <= !beat_i.last;
@@ -441,12 +426,10 @@ module gfh_dgram_parse
         header_done_q <= header_complete;
         discard_q     <= header_complete && !record_free_i;
         overflow_q    <= 1'b0;
-        zero_q        <= 1'b0;
       end else begin
         header_done_q <= header_done_q || header_complete;
         discard_q     <= discard_q || (header_complete && !record_free_i);
         overflow_q    <= overflow_now;
-        zero_q        <= zero_q || zero_now;
       end
       record_q <= record_now;
       if (create) begin
