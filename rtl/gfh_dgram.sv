@@ -3,8 +3,10 @@
 module gfh_dgram
   import gfh_pkg::*;
 #(
-    parameter source_e     SOURCE     = SRC_LINE_A,
-    parameter int unsigned WAIT_WIDTH = 4
+    parameter source_e     SOURCE         = SRC_LINE_A,
+    parameter int unsigned WAIT_WIDTH     = 4,
+    // The receiver counts a frame that ends before its UDP length under DROP_LENGTH
+    parameter bit          RX_LENGTH_DROP = 1'b0
 ) (
     input logic clk_i,
     // Assertions sample rst_ni in disable iff
@@ -689,10 +691,9 @@ module gfh_dgram
   end
 
   // Count each frame once, under its first failure
-  // The replay receiver counts a frame that ends before its UDP length under DROP_LENGTH, so its
-  // decoder counts no failure and no datagram for it.
-  assign length_dropped = (SOURCE == SRC_REPLAY) && record_length_q[current];
-  assign swallow_dropped = (SOURCE == SRC_REPLAY) && done_i.length_error;
+  // A frame that its receiver counts under DROP_LENGTH counts no failure and no datagram here
+  assign length_dropped = RX_LENGTH_DROP && record_length_q[current];
+  assign swallow_dropped = RX_LENGTH_DROP && done_i.length_error;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

@@ -169,7 +169,8 @@ module gfh_top_u
   );
 
   gfh_dgram #(
-      .SOURCE(SRC_REPLAY)
+      .SOURCE        (SRC_REPLAY),
+      .RX_LENGTH_DROP(1'b1)
   ) u_dgram_replay (
       .clk_i         (clk_i),
       .rst_ni        (replay_rst_n[1]),

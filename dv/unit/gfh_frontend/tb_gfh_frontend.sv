@@ -96,7 +96,8 @@ module tb_gfh_frontend;
     );
 
     gfh_dgram #(
-        .SOURCE(Source)
+        .SOURCE        (Source),
+        .RX_LENGTH_DROP(Source == SRC_REPLAY)
     ) u_dgram (
         .clk_i         (clk),
         .rst_ni        (rst_ni),

@@ -381,6 +381,13 @@ module tb_gfh_store;
         logic [191:0] junk;
         junk = {mix(tag * 3 + 1), mix(tag * 3 + 2), mix(tag * 3 + u64_t'(k) + 3)};
         b.desc = junk[$bits(msg_desc_t)-1:0];
+
+        // The closing beat carries flags.aborted, and the low length bits of a cut record give
+        // the bytes of that beat
+        if (k == n - 1) begin
+          b.desc.flags.aborted = n < beats_of(c.len);
+          b.desc.len = (n < beats_of(c.len)) ? msg_len_t'(16 * n) : msg_len_t'(c.len);
+        end
       end
       beats.push_back(b);
     end
