@@ -36,6 +36,7 @@ module gfh_core
     output logic           replay_ready_o,
     input  msg_beat_t      replay_i,
     input  logic           replay_refusing_i,
+    input  count_t         replay_drops_i,
     input  count_t         replay_refused_i,
     input  csr_rx_events_t replay_rx_events_i,
 
@@ -171,6 +172,7 @@ module gfh_core
       .rst_ni      (unit_rst_n[RST_RX_A]),
       .cfg_i       (cfg),
       .time_i      (time_i),
+      .servers_i   ('0),
       .s_tdata_i   (line_a_tdata_i),
       .s_tkeep_i   (line_a_tkeep_i),
       .s_tvalid_i  (line_a_tvalid_i),
@@ -192,6 +194,7 @@ module gfh_core
       .rst_ni      (unit_rst_n[RST_RX_B]),
       .cfg_i       (cfg),
       .time_i      (time_i),
+      .servers_i   ('0),
       .s_tdata_i   (line_b_tdata_i),
       .s_tkeep_i   (line_b_tkeep_i),
       .s_tvalid_i  (line_b_tvalid_i),
@@ -942,7 +945,8 @@ module gfh_core
     events.spill_loss_seq = spill_loss_seq;
     events.retract = record_sent && out_user.kind == REC_RETRACT;
     events.frames_failed = 2'(arb_events.frame_failed);
-    events.replay_drop = 2'(replay_drop_event) + 2'(arb_events.replay_drop);
+    events.replay_drop = count_t'(replay_drop_event) + count_t'(arb_events.replay_drop) +
+        replay_drops_i;
     events.replay_refusal = count_t'(replay_refuse_event) + replay_refused_i;
     events.dram_errors = 2'(dram_resp_error[0]) + 2'(dram_resp_error[1]);
     events.session_change = arb_events.session_change;

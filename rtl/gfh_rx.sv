@@ -13,6 +13,11 @@ module gfh_rx
     input gfh_cfg_t cfg_i,
     input time_t time_i,
 
+    // Servers of the last accepted join that are enabled, read by the replay receiver only
+    /* verilator lint_off UNUSEDSIGNAL */
+    input logic [SERVERS-1:0] servers_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+
     // Frames from the MAC
     input  logic [     LINE_WIDTH-1:0] s_tdata_i,
     input  logic [LINE_KEEP_WIDTH-1:0] s_tkeep_i,
@@ -127,6 +132,7 @@ module gfh_rx
   logic                              emit_last;
   logic        [LINE_KEEP_WIDTH-1:0] payload_keep;
   logic                              truncated;
+  logic                              cut_short;
 
   // Frame result pipeline
   logic                              result_valid_q;
@@ -334,12 +340,22 @@ module gfh_rx
 
   // Match addresses against the configuration
   if (Replay) begin : g_replay_filter
-    logic server_match;
+    logic [SERVERS-1:0] servers_q;
+    logic               server_match;
+
+    // Take the join set into a flop of this unit
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        servers_q <= '0;
+      end else begin
+        servers_q <= servers_i;
+      end
+    end
 
     always_comb begin
       server_match = 1'b0;
       for (int n = 0; n < SERVERS; n++) begin
-        if (cfg_i.server[n].enable && (cfg_i.server[n].ip == source_ip_q)) begin
+        if (servers_q[n] && cfg_i.server[n].enable && (cfg_i.server[n].ip == source_ip_q)) begin
           server_match = 1'b1;
         end
       end
@@ -397,6 +413,10 @@ module gfh_rx
   assign truncated = !decided_q || (in_beat_q < end_beat_q) ||
       ((in_beat_q == end_beat_q) && (last_lane < end_lane_q));
 
+  // A frame that passed its header checks and ends before its UDP length. The replay receiver
+  // counts it under DROP_LENGTH, and a line counts it with its datagram's framing.
+  assign cut_short = in_valid_q && in_last_q && truncated && ((decide && (cause == '0)) || pass_q);
+
   // Track the decision within the frame
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -439,6 +459,9 @@ module gfh_rx
       end
       frame_o <= in_valid_q && in_last_q;
       drop_o  <= decide ? cause : '0;
+      if (Replay && cut_short) begin
+        drop_o.length <= 1'b1;
+      end
     end
   end
 

@@ -139,8 +139,12 @@ module gfh_top_u
   msg_beat_t      replay;
   logic           replay_dropped;
   logic           replay_refusing;
+  count_t         replay_drops;
   count_t         replay_refused;
   csr_rx_events_t replay_rx_events;
+
+  // Servers enabled in the join set, for the source check of replay frames
+  logic [SERVERS-1:0] join_servers;
 
   gfh_rx #(
       .SOURCE(SRC_REPLAY)
@@ -149,6 +153,7 @@ module gfh_top_u
       .rst_ni      (replay_rst_n[0]),
       .cfg_i       (cfg),
       .time_i      (time_i),
+      .servers_i   (join_servers),
       .s_tdata_i   (rply_rx_tdata_i),
       .s_tkeep_i   (rply_rx_tkeep_i),
       .s_tvalid_i  (rply_rx_tvalid_i),
@@ -164,7 +169,8 @@ module gfh_top_u
   );
 
   gfh_dgram #(
-      .SOURCE(SRC_REPLAY)
+      .SOURCE        (SRC_REPLAY),
+      .RX_LENGTH_DROP(1'b1)
   ) u_dgram_replay (
       .clk_i         (clk_i),
       .rst_ni        (replay_rst_n[1]),
@@ -209,6 +215,7 @@ module gfh_top_u
       .replay_ready_i(replay_ready),
       .replay_o      (replay),
       .dropped_o     (replay_dropped),
+      .drops_o       (replay_drops),
       .refused_o     (replay_refused),
       .refusing_o    (replay_refusing)
   );
@@ -244,11 +251,12 @@ module gfh_top_u
       .replay_ready_o          (replay_ready),
       .replay_i                (replay),
       .replay_refusing_i       (replay_refusing),
+      .replay_drops_i          (replay_drops),
       .replay_refused_i        (replay_refused),
       .replay_rx_events_i      (replay_rx_events),
       .rply_active_o           (),
       .rply_session_known_o    (),
-      .rply_servers_o          (),
+      .rply_servers_o          (join_servers),
       .rply_server_o           (),
       .rply_server_i           ('0),
       .rply_tcp_state_i        (2'b00),

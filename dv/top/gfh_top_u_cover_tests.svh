@@ -218,3 +218,114 @@ task test_random_live();
   check(reached, "block back in LIVE after the faults");
   expect_complete(100_000);
 endtask
+
+// The join names servers 0 and 1, and server 3 is enabled as well. Server 3 answers a gap lost
+// on both lines before the block asks for it. The replay receiver drops the answer under
+// DROP_ADDRESS, since server 3 is outside the join set, and server 0 fills the gap.
+task test_replay_outside_join_set();
+  gfh_datagram lost;
+  gfh_frame answer;
+  logic [31:0] address_drops;
+  int from_answer = 0;
+  start(4'b1011);
+  use_counter_model();
+  go_live(4'b0011);
+  wait_lines_idle();
+  wait_cycles(500);
+
+  // Lose a datagram on both lines, carry the next, and let server 3 answer at once
+  lost = publisher.datagram_of('{100, 100, 100});
+  send_both(publisher.datagram(3), cycle);
+  wait_lines_idle();
+  wait_cycles(200);
+  answer = farm.response(farm.servers[3], lost, cycle);
+  answer.dropped = 1'b1;
+  answer.note = "from server 3, outside the join set";
+  rply_rx.schedule(answer);
+  $display("[%0d] lost %0d+3 on both lines, server 3 answers it", cycle, lost.seq);
+  while (!rply_rx.idle()) wait_cycles(8);
+  feed(3, 3, 200);
+  expect_complete(100_000);
+
+  // Dropped by its source, and the gap filled by the join set
+  read_rx_counter(SRC_REPLAY, RX_DROP_ADDRESS, address_drops);
+  check(address_drops == 1, $sformatf("replay DROP_ADDRESS reads 1 (%0d)", address_drops));
+  foreach (records[i])
+    if (records[i].user.kind == REC_MESSAGE && records[i].user.source == SRC_REPLAY
+        && records[i].user.ingress_time == answer.ingress_time)
+      from_answer++;
+  check(from_answer == 0, $sformatf("nothing delivered from server 3's answer (%0d)", from_answer));
+  check(requests_to(3) == 0, "no request to server 3");
+  check(refmodel.losses == 0, "no LOSS");
+  check_counters();
+endtask
+
+// A gap is asked of servers with a round trip of 6,000 cycles, and the session changes on both
+// lines before the answer of three messages comes. The answer is dropped for its session, once
+// under replay OTHER_SESSION and each message under REPLAY_DROPS.
+task test_old_session_replay_drops();
+  u64_t first_gap, answer_cycle, other, drops;
+  rx_counts_t counts_before[3], counts_after[3];
+  recovery_counts_t recovery_before, recovery_after;
+  start(4'b0011, 6_000);
+  use_counter_model();
+  go_live();
+  wait_lines_idle();
+  wait_cycles(500);
+  read_counters(counts_before, recovery_before);
+
+  // Lose three messages on both lines and wait for their request
+  lose_three(first_gap);
+  for (int waited = 0; farm.log.size() == 0 && waited < 20_000; waited += 16) wait_cycles(16);
+  check(farm.log.size() == 1 && farm.log[0].first == first_gap && farm.log[0].count == 3,
+        $sformatf("one request, for %0d+3 (%0d requests)", first_gap, farm.log.size()));
+  answer_cycle = farm.log.size() != 0 ? farm.log[0].cycle + 6_000 : cycle;
+
+  // Change the session before the answer arrives
+  publisher.start_session(gfh_publisher::session_name(seed * 100 + 70));
+  feed(10, 4, 200);
+  check(cycle < answer_cycle && refmodel.sessions == 2, $sformatf(
+        "the new session was adopted before the answer (cycle %0d, answer at %0d)", cycle,
+        answer_cycle));
+  while (cycle < answer_cycle + 500) wait_cycles(16);
+  feed(5, 4, 200);
+  expect_complete(200_000);
+
+  // Counted once as a datagram and once for each of its messages
+  read_counters(counts_after, recovery_after);
+  other = counts_after[SRC_REPLAY][RX_OTHER_SESSION] - counts_before[SRC_REPLAY][RX_OTHER_SESSION];
+  drops = recovery_after[RC_REPLAY_DROPS] - recovery_before[RC_REPLAY_DROPS];
+  $display("[%0d] replay OTHER_SESSION up by %0d, REPLAY_DROPS up by %0d", cycle, other, drops);
+  check(other == 1, "replay OTHER_SESSION up by 1");
+  check(drops == 3, "REPLAY_DROPS up by 3");
+  check_replay_drop_counters("old-session answer");
+endtask
+
+// Server 0's first answer to a gap ends inside its datagram, and its second has a zero length
+// prefix. The first is dropped under replay DROP_LENGTH and the second fails under
+// FAIL_FRAMING, so neither releases a message, and the third fills the gap.
+task test_replay_cut_short();
+  u64_t first_gap;
+  logic [31:0] length_drops, framing_failures;
+  gfh_request_t asked[$];
+  start(4'b0011);
+  use_counter_model();
+  go_live();
+  farm.servers[0].cut_next = 1;
+  lose_three(first_gap);
+  for (int waited = 0; farm.log.size() == 0 && waited < 20_000; waited += 16) wait_cycles(16);
+  farm.servers[0].empty_next = 1;
+  wait_next(first_gap + 3, 200_000);
+  check(refmodel.next_seq > first_gap + 2, $sformatf("gap at %0d filled", first_gap));
+  requests_for(first_gap, asked);
+  check(asked.size() == 3, $sformatf("the range was asked for three times (%0d)", asked.size()));
+  feed(5, 3, 200);
+  expect_complete(100_000);
+  read_rx_counter(SRC_REPLAY, RX_DROP_LENGTH, length_drops);
+  read_rx_counter(SRC_REPLAY, RX_FAIL_FRAMING, framing_failures);
+  check(length_drops == 1 && framing_failures == 1, $sformatf(
+        "replay DROP_LENGTH and FAIL_FRAMING read 1 each (%0d, %0d)", length_drops,
+        framing_failures));
+  check(refmodel.losses == 0, "no LOSS");
+  check_counters();
+endtask

@@ -1650,6 +1650,11 @@ task run();
     "counter_dram_errors": test_counter_dram_errors();
     "spill_loss_hold_in_run": test_spill_loss_hold_in_run();
     "fill_below_spilled": test_fill_below_spilled();
+    "zero_length_prefix": test_zero_length_prefix();
+    "frame_cut_short": test_frame_cut_short();
+    "replay_outside_join_set": test_replay_outside_join_set();
+    "old_session_replay_drops": test_old_session_replay_drops();
+    "replay_cut_short": test_replay_cut_short();
     default: check(1'b0, $sformatf("test %s exists", test_name));
   endcase
   end_test();
