@@ -18,6 +18,7 @@ class gfh_replay_server;
   logic [15:0] port;
   int          round_trip;
   int          jitter;
+  int          spread;
   int          drop_per_mille;
   int          duplicate_per_mille;
   bit          shuffle;
@@ -42,6 +43,7 @@ class gfh_replay_server;
     port = 16'd30000 + 16'(index);
     round_trip = 12_000;
     jitter = 0;
+    spread = 0;
     drop_per_mille = 0;
     duplicate_per_mille = 0;
     shuffle = 1'b0;
@@ -182,7 +184,11 @@ class gfh_replay_farm;
       end
       if (rng.chance_per_mille(server.drop_per_mille)) continue;
       if (rng.chance_per_mille(server.duplicate_per_mille)) copies = 2;
-      for (int c = 0; c < copies; c++) out.push_back(response(server, replies[i], at));
+      for (int c = 0; c < copies; c++) begin
+        // Delay each datagram on its own
+        u64_t delay = server.spread > 0 ? u64_t'(rng.range(0, server.spread)) : 0;
+        out.push_back(response(server, replies[i], at + delay));
+      end
       at += u64_t'(spacing);
     end
   endfunction

@@ -68,3 +68,29 @@ task test_refusal_in_flight();
   check(refusals != 0, $sformatf("hold refused replay fills (REPLAY_REFUSALS %0d)", refusals));
   check(refmodel.losses == 0, "no LOSS");
 endtask
+
+// Hold runs out of cells on answers above N while a gap at N is listed again after a refusal.
+// Messages of 600 to 1,400 bytes, a slow bucket and answers spread over 3,000 cycles in any
+// order bring every request entry to work that hold cells hold back. The gap at N needs no
+// cells, so it must still be requested, and every message must come out with no LOSS.
+task test_blocked_parts_gap_at_next();
+  start(4'b0011, 500);
+  publisher.min_length = 600;
+  publisher.max_length = 1_400;
+  write(REG_PACE_BURST, 200);
+  write(REG_PACE_RATE, 50);
+  write(REG_REQUEST_TIMEOUT, 20_000);
+  write(REG_BACKOFF, 1_000);
+  foreach (farm.servers[i]) begin
+    farm.servers[i].jitter = 1_000;
+    farm.servers[i].spread = 3_000;
+    farm.servers[i].shuffle = 1'b1;
+    farm.servers[i].duplicate_per_mille = 50;
+  end
+  prepublish(300);
+  join_session(1'b1, '0, 1, 4'b0011);
+  feed(200, 1, 600);
+  expect_complete(1_000_000);
+  $display("[%0d] %0d requests", cycle, farm.log.size());
+  check(refmodel.losses == 0, "no LOSS");
+endtask

@@ -1636,6 +1636,7 @@ task run();
     "leave_wait_live": test_leave_in(STATE_WAIT_LIVE);
     "leave_live": test_leave_in(STATE_LIVE);
     "reset_ready_first_cycle": test_reset_ready_first_cycle();
+    "blocked_parts_gap_at_next": test_blocked_parts_gap_at_next();
     default: check(1'b0, $sformatf("test %s exists", test_name));
   endcase
   end_test();

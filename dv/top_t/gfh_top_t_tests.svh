@@ -1114,6 +1114,7 @@ task run();
     "reset_ready_first_cycle": test_reset_ready_first_cycle();
     "random_first_answer_lost": test_random_first_answer_lost();
     "refusal_in_flight": test_refusal_in_flight();
+    "blocked_parts_gap_at_next": test_blocked_parts_gap_at_next();
     default: check(1'b0, $sformatf("test %s exists", test_name));
   endcase
   end_test();
