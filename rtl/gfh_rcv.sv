@@ -304,6 +304,7 @@ module gfh_rcv
   seq_t       [     ENTRIES-1:0]       merge_last;
   rcv_meta_t  [     ENTRIES-1:0]       merge_meta;
   logic       [     ENTRIES-1:0][15:0] age;
+  logic       [     ENTRIES-1:0]       backoff_running;
   logic                                split;
   logic       [    EntryWidth:0]       in_flight_count;
   logic       [    EntryWidth:0]       free_count;
@@ -337,12 +338,18 @@ module gfh_rcv
   logic                                lost_done;
   logic                                dirty_take;
   logic       [  EntryWidth-1:0]       dirty_slot;
+  logic                                scan;
+  seq_range_t                          scan_range;
+  logic                                scan_taken;
+  logic                                scan_end;
+  logic                                scan_valid;
 
   // Issue pipeline
   logic       [ReserveWidth-1:0]       admission;
   logic       [  EntryWidth-1:0]       write_slot;
   logic                                from_fresh;
   logic                                from_bottom;
+  logic                                borrow;
   seq_t                                write_first;
   rcv_meta_t                           write_meta;
   logic                                finish;
@@ -447,6 +454,7 @@ module gfh_rcv
       .write_slot_i     (write_slot),
       .from_fresh_i     (from_fresh),
       .from_bottom_i    (from_bottom),
+      .borrow_i         (borrow),
       .write_first_i    (write_first),
       .write_count_i    (count),
       .write_meta_i     (write_meta),
@@ -479,6 +487,7 @@ module gfh_rcv
       .merge_last_o     (merge_last),
       .merge_meta_o     (merge_meta),
       .age_o            (age),
+      .backoff_running_o(backoff_running),
       .split_o          (split),
       .in_flight_count_o(in_flight_count),
       .free_count_o     (free_count),
@@ -521,6 +530,11 @@ module gfh_rcv
       .low_last_i    (low_last),
       .expand_i      (expand),
       .expand_slot_i (hold_slot),
+      .scan_i        (scan),
+      .scan_range_i  (scan_range),
+      .scan_taken_o  (scan_taken),
+      .scan_end_o    (scan_end),
+      .scan_valid_o  (scan_valid),
       .query_valid_o (query_valid_o),
       .query_ready_i (query_ready_i),
       .query_o       (query_o),
@@ -573,6 +587,8 @@ module gfh_rcv
       .server_i          (current_server),
       .session_i         (session_q),
       .epoch_i           (epoch_q),
+      .gap_wait_i        (cfg_i.gap_wait),
+      .output_stalled_i  (output_stalled_i),
       .offer_valid_i     (offer_valid_i),
       .offer_ready_o     (offer_ready_o),
       .offer_i           (offer_i),
@@ -588,6 +604,8 @@ module gfh_rcv
       .merge_meta_i      (merge_meta),
       .low_first_i       (low_first),
       .age_i             (age),
+      .covers_next_i     (covers_next),
+      .backoff_running_i (backoff_running),
       .split_i           (split),
       .in_flight_count_i (in_flight_count),
       .free_count_i      (free_count),
@@ -599,6 +617,11 @@ module gfh_rcv
       .result_multi_i    (result_multi),
       .result_first_i    (result_first),
       .result_last_i     (result_last),
+      .scan_o            (scan),
+      .scan_range_o      (scan_range),
+      .scan_taken_i      (scan_taken),
+      .scan_end_i        (scan_end),
+      .scan_valid_i      (scan_valid),
       .req_valid_o       (req_valid_o),
       .req_ready_i       (req_ready_i),
       .req_o             (req_o),
@@ -606,6 +629,7 @@ module gfh_rcv
       .write_slot_o      (write_slot),
       .from_fresh_o      (from_fresh),
       .from_bottom_o     (from_bottom),
+      .borrow_o          (borrow),
       .write_first_o     (write_first),
       .count_o           (count),
       .write_meta_o      (write_meta),
@@ -676,7 +700,7 @@ module gfh_rcv
   logic unused_inputs;
   /* verilator lint_on UNUSEDSIGNAL */
   assign unused_inputs = ^{learn_i.ingress_time, learn_i.source, adopt_i.ingress_time,
-      adopt_i.source, cfg_i, tick_q, covers_next};
+      adopt_i.source, cfg_i, tick_q};
 
   // Assertions
   `GFH_ASSERT(InitOnlyJoined, init_valid_o |-> state_q == RCV_CATCHUP)

@@ -24,6 +24,8 @@ module gfh_rcv_issue
     input server_t                      server_i,
     input session_t                     session_i,
     input epoch_t                       epoch_i,
+    input logic     [             31:0] gap_wait_i,
+    input logic                         output_stalled_i,
 
     // Gap offers
     input  logic       offer_valid_i,
@@ -43,6 +45,8 @@ module gfh_rcv_issue
     input rcv_meta_t [    ENTRIES-1:0]       merge_meta_i,
     input seq_t      [    ENTRIES-1:0]       low_first_i,
     input logic      [    ENTRIES-1:0][15:0] age_i,
+    input logic      [    ENTRIES-1:0]       covers_next_i,
+    input logic      [    ENTRIES-1:0]       backoff_running_i,
     input logic                              split_i,
     input logic      [  ENTRY_WIDTH:0]       in_flight_count_i,
     input logic      [  ENTRY_WIDTH:0]       free_count_i,
@@ -57,6 +61,13 @@ module gfh_rcv_issue
     input  seq_range_t result_first_i,
     input  seq_range_t result_last_i,
 
+    // Listed parts from next
+    output logic       scan_o,
+    output seq_range_t scan_range_o,
+    input  logic       scan_taken_i,
+    input  logic       scan_end_i,
+    input  logic       scan_valid_i,
+
     // Requests
     output logic     req_valid_o,
     input  logic     req_ready_i,
@@ -67,6 +78,7 @@ module gfh_rcv_issue
     output logic       [ENTRY_WIDTH-1:0] write_slot_o,
     output logic                         from_fresh_o,
     output logic                         from_bottom_o,
+    output logic                         borrow_o,
     output seq_t                         write_first_o,
     output count_t                       count_o,
     output rcv_meta_t                    write_meta_o,
@@ -104,12 +116,22 @@ module gfh_rcv_issue
     ISSUE_HIGH     = 4'd10
   } issue_e;
 
-  // A retry range sends its lowest part from its own entry, and its highest part from a free one
+  // A retry range sends its lowest part from its own entry, and its highest part from a free one.
+  // The part at next found by a scan goes from a free entry or a borrowed slot.
   typedef enum logic [1:0] {
     SOURCE_FRESH  = 2'd0,
     SOURCE_BOTTOM = 2'd1,
-    SOURCE_TOP    = 2'd2
+    SOURCE_TOP    = 2'd2,
+    SOURCE_NEXT   = 2'd3
   } source_e;
+
+  typedef enum logic [2:0] {
+    LANE_WAIT   = 3'd0,
+    LANE_ASK    = 3'd1,
+    LANE_ANSWER = 3'd2,
+    LANE_CHECK  = 3'd3,
+    LANE_ARMED  = 3'd4
+  } lane_e;
 
   logic                     below_limit;
   logic   [    ENTRIES-1:0] bottom_ready;
@@ -126,16 +148,33 @@ module gfh_rcv_issue
   logic                     free_exists_q;
   logic                     free_spare_q;
   logic   [ENTRY_WIDTH-1:0] free_index_q;
+  logic                     borrow_exists_q;
+  logic   [ENTRY_WIDTH-1:0] borrow_index_q;
+  logic   [    ENTRIES-1:0] idle_slots;
+
+  // Slots with no request in flight
+  always_comb begin
+    for (int entry = 0; entry < ENTRIES; entry++) begin
+      idle_slots[entry] = valid_i[entry] && !in_flight_i[entry] && !lost_pending_i[entry] &&
+          !issue_owns[entry];
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      below_limit   <= 1'b0;
-      free_exists_q <= 1'b0;
-      free_spare_q  <= 1'b0;
-      free_index_q  <= '0;
-      bottom_ready  <= '0;
-      top_ready     <= '0;
+      below_limit     <= 1'b0;
+      free_exists_q   <= 1'b0;
+      free_spare_q    <= 1'b0;
+      free_index_q    <= '0;
+      borrow_exists_q <= 1'b0;
+      borrow_index_q  <= '0;
+      bottom_ready    <= '0;
+      top_ready       <= '0;
     end else begin
+      borrow_exists_q <= idle_slots != '0 && !allocate;
+      for (int entry = ENTRIES - 1; entry >= 0; entry--) begin
+        if (idle_slots[entry]) borrow_index_q <= ENTRY_WIDTH'(entry);
+      end
       below_limit   <= in_flight_count_i < (ENTRY_WIDTH + 1)'(pace_outstanding_i) && !allocate;
       free_exists_q <= free_exists_i && !allocate && !split_i && !park;
       free_spare_q  <= free_count_i > (ENTRY_WIDTH + 1)'(1) && !allocate && !split_i && !park;
@@ -194,9 +233,11 @@ module gfh_rcv_issue
   logic                         hold_pick_top;
   logic                         select_hold;
   logic                         select_fresh;
+  logic                         from_hold;
   count_t                       count_limit;
 
   assign fresh_available = fresh_valid_q || offer_valid_i;
+  assign from_hold = source_q == SOURCE_BOTTOM || source_q == SOURCE_TOP;
 
   // Sequence of each entry's retry work, as an offset from next. The offsets only order the
   // work, so they take next a cycle late rather than from the input.
@@ -264,6 +305,115 @@ module gfh_rcv_issue
     hold_pick_top  = !bottom_ready[hold_pick_slot];
   end
 
+  // Request at next. Parts that hold cells hold back can fill every entry and the offer path, so
+  // next is watched on its own. Once next has stood GAP_WAIT and 1,024 cycles with no request in
+  // flight over it and none in its backoff, the gap table is asked for the listed parts from next.
+  // A part at next found twice in a row, a wait apart, is due by its own sighting as well, and
+  // goes out from a free entry, or else from the slot of an entry with no request in flight.
+  lane_e                        lane_q;
+  logic                         lane_seen_q;
+  logic                         lane_stale_q;
+  seq_t                         lane_next_q;
+  logic                         lane_moved_q;
+  logic                         lane_covered_q;
+  logic                         lane_backing_q;
+  logic                         lane_stalled_q;
+  logic       [           32:0] lane_count_q;
+  logic       [           32:0] lane_limit_q;
+  logic                         lane_reached_q;
+  seq_range_t                   lane_part_q;
+  logic                         lane_any_q;
+  seq_range_t                   scan_range_q;
+  logic                         lane_restart;
+  logic                         select_next_open;
+  logic                         select_next;
+  logic                         borrow_q;
+
+  always_ff @(posedge clk_i) begin
+    lane_next_q <= next_i;
+    if (scan_valid_i) begin
+      lane_part_q <= result_first_i;
+      lane_any_q  <= result_any_i;
+    end
+    if (lane_q == LANE_WAIT) begin
+      scan_range_q.first <= lane_next_q;
+      scan_range_q.last  <= lane_next_q + seq_t'(WINDOW) - seq_t'(1);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      lane_moved_q   <= 1'b1;
+      lane_covered_q <= 1'b0;
+      lane_backing_q <= 1'b0;
+      lane_stalled_q <= 1'b0;
+      lane_limit_q   <= '1;
+      lane_reached_q <= 1'b0;
+    end else begin
+      lane_moved_q   <= next_i[31:0] != lane_next_q[31:0];
+      lane_covered_q <= (covers_next_i & in_flight_i) != '0;
+      lane_backing_q <= (covers_next_i & backoff_running_i) != '0;
+      lane_stalled_q <= output_stalled_i;
+      lane_limit_q   <= 33'(gap_wait_i) + 33'd1024;
+      lane_reached_q <= lane_count_q >= lane_limit_q;
+    end
+  end
+
+  assign lane_restart = cancel_i || !recovering_i || lane_moved_q || lane_covered_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      lane_q       <= LANE_WAIT;
+      lane_seen_q  <= 1'b0;
+      lane_stale_q <= 1'b0;
+      lane_count_q <= '0;
+    end else begin
+      unique case (lane_q)
+        LANE_WAIT: begin
+          if (lane_reached_q && lane_count_q != '0) begin
+            lane_q       <= LANE_ASK;
+            lane_count_q <= '0;
+          end else if (!lane_stalled_q && !lane_backing_q) begin
+            lane_count_q <= lane_count_q + 33'd1;
+          end
+        end
+        LANE_ASK: begin
+          if (scan_taken_i) begin
+            lane_q       <= LANE_ANSWER;
+            lane_stale_q <= lane_restart;
+          end
+        end
+        LANE_ANSWER: begin
+          if (lane_restart) lane_stale_q <= 1'b1;
+          if (scan_end_i) lane_q <= (scan_valid_i && !lane_stale_q) ? LANE_CHECK : LANE_WAIT;
+        end
+        LANE_CHECK: begin
+          // Arm on the second sighting
+          lane_seen_q <= lane_any_q && lane_part_q.first == lane_next_q;
+          lane_q <= (lane_any_q && lane_part_q.first == lane_next_q && lane_seen_q) ?
+              LANE_ARMED : LANE_WAIT;
+        end
+        LANE_ARMED: if (select_next_open) lane_q <= LANE_WAIT;
+        default: lane_q <= LANE_WAIT;
+      endcase
+
+      // Start again when next moves or is covered. A scan already taken runs to its end.
+      if (lane_restart) begin
+        lane_seen_q  <= 1'b0;
+        lane_count_q <= '0;
+        if (lane_q != LANE_ANSWER && !(lane_q == LANE_ASK && scan_taken_i)) lane_q <= LANE_WAIT;
+      end
+    end
+  end
+
+  assign scan_o = lane_q == LANE_ASK;
+  assign scan_range_o = scan_range_q;
+
+  // The part at next goes before every other
+  assign select_next_open = issue_q == ISSUE_IDLE && recovering_i && lane_q == LANE_ARMED &&
+      below_limit && (free_exists_q || borrow_exists_q);
+  assign select_next = select_next_open && !cancel_i;
+
   // Retry work goes before fresh parts. Work that found no count gives one turn to the fresh
   // part, which may lie at next and need no cells. The late learn input reaches the cancel, so
   // the pick loads the pipeline's fields without it, and the cancel returns the pipeline to idle,
@@ -271,10 +421,12 @@ module gfh_rcv_issue
   logic select_hold_open;
   logic select_fresh_open;
 
-  assign select_hold_open = issue_q == ISSUE_IDLE && recovering_i && !park_open && hold_pick &&
+  assign select_hold_open = issue_q == ISSUE_IDLE && recovering_i && !park_open &&
+      !select_next_open && hold_pick &&
       !(hold_blocked_q && fresh_available && free_exists_q && below_limit);
   assign select_fresh_open = issue_q == ISSUE_IDLE && recovering_i && !park_open &&
-      fresh_available && free_exists_q && below_limit && (!hold_pick || hold_blocked_q);
+      !select_next_open && fresh_available && free_exists_q && below_limit &&
+      (!hold_pick || hold_blocked_q);
   assign select_hold = select_hold_open && !cancel_i;
   assign select_fresh = select_fresh_open && !cancel_i;
 
@@ -282,7 +434,7 @@ module gfh_rcv_issue
   // the offer behind it is taken. That offer may be a gap listed again at next, which needs no
   // cells, and hold frees no cell before next moves. One free entry is kept for the offer.
   assign park_open = issue_q == ISSUE_IDLE && recovering_i && fresh_valid_q && fresh_blocked_q &&
-      offer_valid_i && free_spare_q;
+      offer_valid_i && free_spare_q && !select_next_open;
   assign park = park_open && !cancel_i;
   assign offer_ready_o = !fresh_valid_q && offer_valid_i && taking_offers_i;
 
@@ -307,6 +459,7 @@ module gfh_rcv_issue
       fresh_blocked_q <= 1'b0;
       turn_mode_q     <= 1'b0;
       issue_limit_q   <= '0;
+      borrow_q        <= 1'b0;
     end else begin
       if (offer_ready_o) begin
         fresh_valid_q   <= 1'b1;
@@ -317,7 +470,13 @@ module gfh_rcv_issue
       unique case (issue_q)
         ISSUE_IDLE: begin
           issue_limit_q <= (ENTRY_WIDTH + 1)'(pace_outstanding_i);
-          if (select_hold_open) begin
+          if (select_next_open) begin
+            issue_q      <= ISSUE_OFFSET;
+            source_q     <= SOURCE_NEXT;
+            hold_slot_q  <= free_exists_q ? free_index_q : borrow_index_q;
+            issue_slot_q <= free_exists_q ? free_index_q : borrow_index_q;
+            borrow_q     <= !free_exists_q;
+          end else if (select_hold_open) begin
             issue_q      <= ISSUE_QUERY;
             source_q     <= hold_pick_top ? SOURCE_TOP : SOURCE_BOTTOM;
             hold_slot_q  <= hold_pick_slot;
@@ -347,9 +506,9 @@ module gfh_rcv_issue
           if (count_zero_q) issue_q <= ISSUE_IDLE;
           else if (source_q == SOURCE_TOP) issue_q <= ISSUE_TOP_LOW;
           else issue_q <= ISSUE_SEND;
-          hold_blocked_q <= source_q != SOURCE_FRESH && count_zero_q;
+          hold_blocked_q <= from_hold && count_zero_q;
           if (source_q == SOURCE_FRESH) fresh_blocked_q <= count_zero_q && room_bind_q;
-          if (source_q != SOURCE_FRESH) turn_mode_q <= count_zero_q;
+          if (from_hold) turn_mode_q <= count_zero_q;
         end
         ISSUE_TOP_LOW: issue_q <= ISSUE_TOP_HIGH;
         ISSUE_TOP_HIGH: issue_q <= ISSUE_SEND;
@@ -377,7 +536,7 @@ module gfh_rcv_issue
 
     unique case (issue_q)
       ISSUE_IDLE: begin
-        part_q <= fresh_valid_q ? fresh_q : offer_i;
+        part_q <= select_next_open ? lane_part_q : (fresh_valid_q ? fresh_q : offer_i);
         part_single_q <= 1'b1;
         issue_meta_q <= select_hold_open ? meta_i[hold_pick_slot] : '{
             server: server_i,
@@ -528,6 +687,8 @@ module gfh_rcv_issue
       owns_q <= '0;
     end else if (select_hold) begin
       owns_q <= ENTRIES'(1) << hold_pick_slot;
+    end else if (select_next) begin
+      owns_q <= ENTRIES'(1) << (free_exists_q ? free_index_q : borrow_index_q);
     end else begin
       unique case (issue_q)
         ISSUE_QUERY: if (result_valid_i && !result_any_i) owns_q <= '0;
@@ -544,8 +705,9 @@ module gfh_rcv_issue
   // Writes to the request table
   assign allocate_o = allocate;
   assign write_slot_o = issue_slot_q;
-  assign from_fresh_o = source_q == SOURCE_FRESH;
+  assign from_fresh_o = source_q == SOURCE_FRESH || source_q == SOURCE_NEXT;
   assign from_bottom_o = source_q == SOURCE_BOTTOM;
+  assign borrow_o = source_q == SOURCE_NEXT && borrow_q;
   assign write_first_o = issue_first_q;
   assign count_o = count_q;
   assign write_meta_o = issue_meta_q;
@@ -580,7 +742,8 @@ module gfh_rcv_issue
   // Assertions
   `GFH_ASSERT(OutstandingRespected, allocate |-> in_flight_count_i < issue_limit_q)
   `GFH_ASSERT(RequestNonEmpty, req_valid_o |-> count_q != '0)
-  `GFH_ASSERT_ONEHOT0(OneSelect, {select_hold, select_fresh, park})
+  `GFH_ASSERT_ONEHOT0(OneSelect, {select_hold, select_fresh, park, select_next})
+  `GFH_ASSERT(LanePartAtNext, select_next |-> lane_part_q.first <= lane_next_q)
   `GFH_ASSERT(OfferNotCancelled, offer_ready_o |-> !cancel_i)
   `GFH_ASSERT(OwnsHeld, owns_q == ((issue_q != ISSUE_IDLE && source_q != SOURCE_FRESH) ?
                                     ENTRIES'(1) << hold_slot_q : '0))

@@ -23,6 +23,13 @@ module gfh_rcv_query
     input logic                   expand_i,
     input logic [ENTRY_WIDTH-1:0] expand_slot_i,
 
+    // Listed parts from next
+    input  logic       scan_i,
+    input  seq_range_t scan_range_i,
+    output logic       scan_taken_o,
+    output logic       scan_end_o,
+    output logic       scan_valid_o,
+
     // Listed parts of a range
     output logic       query_valid_o,
     input  logic       query_ready_i,
@@ -67,7 +74,8 @@ module gfh_rcv_query
   typedef enum logic [1:0] {
     ASK_DIRTY  = 2'd0,
     ASK_LOST   = 2'd1,
-    ASK_EXPAND = 2'd2
+    ASK_EXPAND = 2'd2,
+    ASK_SCAN   = 2'd3
   } ask_e;
 
   query_e                       query_q;
@@ -94,6 +102,9 @@ module gfh_rcv_query
   logic                         expand_asked_q;
   logic       [    ENTRIES-1:0] dirty_mask;
   logic                         clean_q;
+  logic                         scan_take;
+  logic                         scan_end_q;
+  logic                         scan_valid_q;
 
   // Losses, retry parts, retire checks
   always_comb begin
@@ -109,6 +120,10 @@ module gfh_rcv_query
     ask_dirty  = dirty_mask != '0;
   end
 
+  // A scan from next goes last
+  assign scan_take = query_q == QUERY_IDLE && !cancel_i && !lost_valid_q && !ask_lost &&
+      !ask_expand && !ask_dirty && scan_i;
+
   assign answer_ready_o = query_q == QUERY_ANSWER && !lost_valid_q;
   assign answer_take = answer_valid_i && answer_ready_o;
   assign query_done = answer_take && answer_end_i;
@@ -117,6 +132,8 @@ module gfh_rcv_query
     if (!rst_ni) begin
       query_q        <= QUERY_IDLE;
       ask_q          <= ASK_DIRTY;
+      scan_end_q     <= 1'b0;
+      scan_valid_q   <= 1'b0;
       query_slot_q   <= '0;
       query_tag_q    <= 1'b0;
       query_stale_q  <= 1'b0;
@@ -126,6 +143,8 @@ module gfh_rcv_query
       expand_asked_q <= 1'b0;
     end else begin
       result_valid_q <= 1'b0;
+      scan_end_q     <= 1'b0;
+      scan_valid_q   <= 1'b0;
       if (lost_valid_q && lost_ready_i) lost_valid_q <= 1'b0;
       if (!expand_i) expand_asked_q <= 1'b0;
 
@@ -134,7 +153,7 @@ module gfh_rcv_query
 
       unique case (query_q)
         QUERY_IDLE: begin
-          if (!cancel_i && !lost_valid_q && (ask_lost || ask_expand || ask_dirty)) begin
+          if (!cancel_i && !lost_valid_q && (ask_lost || ask_expand || ask_dirty || scan_i)) begin
             query_q       <= QUERY_SETUP;
             query_stale_q <= 1'b0;
             if (ask_lost) begin
@@ -144,10 +163,12 @@ module gfh_rcv_query
               ask_q          <= ASK_EXPAND;
               query_slot_q   <= expand_slot_i;
               expand_asked_q <= 1'b1;
-            end else begin
+            end else if (ask_dirty) begin
               ask_q        <= ASK_DIRTY;
               query_slot_q <= dirty_slot;
               query_tag_q  <= req_tag_i[dirty_slot];
+            end else begin
+              ask_q <= ASK_SCAN;
             end
           end
         end
@@ -166,6 +187,10 @@ module gfh_rcv_query
           if (query_done) begin
             query_q <= QUERY_IDLE;
             if (ask_q == ASK_EXPAND && !query_stale_q) result_valid_q <= 1'b1;
+            if (ask_q == ASK_SCAN) begin
+              scan_end_q   <= 1'b1;
+              scan_valid_q <= !query_stale_q;
+            end
           end
         end
         default:     query_q <= QUERY_IDLE;
@@ -177,6 +202,7 @@ module gfh_rcv_query
     if (query_q == QUERY_SETUP) begin
       unique case (ask_q)
         ASK_EXPAND: query_range_q <= '{low_first_i[query_slot_q], low_last_i[query_slot_q]};
+        ASK_SCAN:   query_range_q <= scan_range_i;
         default:    query_range_q <= '{req_first_i[query_slot_q], req_last_i[query_slot_q]};
       endcase
     end
@@ -219,10 +245,14 @@ module gfh_rcv_query
   assign dirty_take_o = query_q == QUERY_IDLE && !cancel_i && !lost_valid_q && !ask_lost &&
       !ask_expand && ask_dirty;
   assign dirty_slot_o = dirty_slot;
+  assign scan_taken_o = scan_take;
+  assign scan_end_o = scan_end_q;
+  assign scan_valid_o = scan_valid_q;
 
   // Assertions
   `GFH_ASSERT(LostHasEntry, lost_valid_o |-> ask_q == ASK_LOST)
   `GFH_ASSERT(CleanOnlyRetire, clean_q |-> ask_q == ASK_DIRTY)
+  `GFH_ASSERT(ScanEndOnly, scan_end_q |-> ask_q == ASK_SCAN)
   `GFH_ASSERT_HANDSHAKE(QueryStable, query_valid_o, query_ready_i, query_o)
   `GFH_ASSERT_HANDSHAKE(LostStable, lost_valid_o, lost_ready_i, lost_o)
 

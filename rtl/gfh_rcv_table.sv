@@ -36,6 +36,7 @@ module gfh_rcv_table
     input logic       [ENTRY_WIDTH-1:0] write_slot_i,
     input logic                         from_fresh_i,
     input logic                         from_bottom_i,
+    input logic                         borrow_i,
     input seq_t                         write_first_i,
     input count_t                       write_count_i,
     input rcv_meta_t                    write_meta_i,
@@ -70,6 +71,7 @@ module gfh_rcv_table
     output seq_t      [ENTRIES-1:0]       merge_last_o,
     output rcv_meta_t [ENTRIES-1:0]       merge_meta_o,
     output logic      [ENTRIES-1:0][15:0] age_o,
+    output logic      [ENTRIES-1:0]       backoff_running_o,
     output logic                          split_o,
 
     // Occupancy
@@ -107,6 +109,7 @@ module gfh_rcv_table
   rcv_meta_t [    ENTRIES-1:0]       merge_meta_q;
   logic      [    ENTRIES-1:0][31:0] backoff_q;
   logic      [    ENTRIES-1:0]       lost_pending_q;
+  logic      [    ENTRIES-1:0]       borrowed_q;
   logic      [    ENTRIES-1:0]       level_start;
   logic      [    ENTRIES-1:0]       req_end;
   logic                              split;
@@ -214,6 +217,7 @@ module gfh_rcv_table
       high_valid_q   <= '0;
       lost_pending_q <= '0;
       merge_valid_q  <= '0;
+      borrowed_q     <= '0;
       pending_q      <= '0;
       backoff_q      <= '0;
       backoff_zero_q <= '1;
@@ -230,8 +234,8 @@ module gfh_rcv_table
           dirty_q[entry]     <= 1'b0;
         end
 
-        // Next level or loss
-        if (timeout_i[entry]) begin
+        // Next level or loss. A request sent from a borrowed slot only ends.
+        if (timeout_i[entry] && !borrowed_q[entry]) begin
           if (timeout_lost_i[entry]) begin
             lost_pending_q[entry] <= 1'b1;
           end else begin
@@ -292,7 +296,8 @@ module gfh_rcv_table
         req_tag_q[write_slot_i]   <= !req_tag_q[write_slot_i];
         dirty_q[write_slot_i]     <= 1'b0;
         pending_q[write_slot_i]   <= write_count_i;
-        if (!from_bottom_i) begin
+        borrowed_q[write_slot_i]  <= borrow_i;
+        if (!from_bottom_i && !borrow_i) begin
           merge_valid_q[write_slot_i]  <= 1'b0;
           low_valid_q[write_slot_i]    <= 1'b0;
           high_valid_q[write_slot_i]   <= 1'b0;
@@ -317,7 +322,7 @@ module gfh_rcv_table
   // Ranges of each level
   always_ff @(posedge clk_i) begin
     for (int entry = 0; entry < ENTRIES; entry++) begin
-      if (timeout_i[entry] && !timeout_lost_i[entry]) begin
+      if (timeout_i[entry] && !timeout_lost_i[entry] && !borrowed_q[entry]) begin
         if (!high_valid_q[entry]) high_first_q[entry] <= req_first_q[entry];
         high_last_q[entry] <= req_last_q[entry];
         high_meta_q[entry] <= timeout_meta_i[entry];
@@ -346,7 +351,7 @@ module gfh_rcv_table
       req_first_q[write_slot_i] <= write_first_i;
       req_count_q[write_slot_i] <= write_count_i;
       req_meta_q[write_slot_i]  <= write_meta_i;
-      if (!from_bottom_i) meta_q[write_slot_i] <= write_meta_i;
+      if (!from_bottom_i && !borrow_i) meta_q[write_slot_i] <= write_meta_i;
     end
     if (finish_i) begin
       req_last_q[write_slot_i] <= finish_last_i;
@@ -393,7 +398,7 @@ module gfh_rcv_table
     for (int entry = 0; entry < ENTRIES; entry++) begin
       if (!due_i[entry]) due_age_q[entry] <= '0;
       else if (age_tick && due_age_q[entry] != '1) due_age_q[entry] <= due_age_q[entry] + 2'd1;
-      if (timeout_i[entry] && !high_valid_q[entry]) begin
+      if (timeout_i[entry] && !high_valid_q[entry] && !borrowed_q[entry]) begin
         high_age_q[entry] <= aged(16'(due_age_q[entry]), age_tick);
       end else begin
         high_age_q[entry] <= high_aged[entry];
@@ -426,10 +431,13 @@ module gfh_rcv_table
   assign merge_last_o   = merge_last_q;
   assign merge_meta_o   = merge_meta_q;
   assign split_o        = split;
+  assign backoff_running_o = high_valid_q & ~backoff_zero_q;
 
   // Assertions
   `GFH_ASSERT(InFlightHasEntry, (req_valid_q & ~valid_q) == '0)
-  `GFH_ASSERT(WriteFreeSlot, write_i && !from_bottom_i |-> !valid_q[write_slot_i])
+  `GFH_ASSERT(WriteFreeSlot, write_i && !from_bottom_i && !borrow_i |-> !valid_q[write_slot_i])
+  `GFH_ASSERT(WriteBorrowed,
+              write_i && borrow_i |-> valid_q[write_slot_i] && !req_valid_q[write_slot_i])
   `GFH_ASSERT(WriteInPlace,
               write_i && from_bottom_i |-> valid_q[write_slot_i] && !req_valid_q[write_slot_i])
   `GFH_ASSERT(OneOpening, !(split_open && park_i))
