@@ -304,7 +304,12 @@ module gfh_rcv
   seq_t       [     ENTRIES-1:0]       merge_last;
   rcv_meta_t  [     ENTRIES-1:0]       merge_meta;
   logic       [     ENTRIES-1:0][15:0] age;
-  logic       [     ENTRIES-1:0]       backoff_running;
+  logic                                next_held;
+  logic                                next_due;
+  server_t                             next_server;
+  logic       [  EntryWidth-1:0]       next_owner;
+  logic                                move;
+  logic       [  EntryWidth-1:0]       move_slot;
   logic                                split;
   logic       [    EntryWidth:0]       in_flight_count;
   logic       [    EntryWidth:0]       free_count;
@@ -433,6 +438,7 @@ module gfh_rcv
       .clk_i            (clk_i),
       .rst_ni           (rst_ni),
       .cancel_i         (cancel),
+      .next_i           (next_q),
       .fill_hit_i       (fill_hit),
       .due_i            (timeout_due),
       .passed_i         (passed),
@@ -466,6 +472,8 @@ module gfh_rcv
       .no_parts_i       (no_parts),
       .blocked_i        (blocked),
       .park_i           (park),
+      .move_i           (move),
+      .move_slot_i      (move_slot),
       .park_range_i     (park_range),
       .park_meta_i      (park_meta),
       .valid_o          (valid),
@@ -487,7 +495,10 @@ module gfh_rcv
       .merge_last_o     (merge_last),
       .merge_meta_o     (merge_meta),
       .age_o            (age),
-      .backoff_running_o(backoff_running),
+      .next_held_o      (next_held),
+      .next_due_o       (next_due),
+      .next_server_o    (next_server),
+      .next_owner_o     (next_owner),
       .split_o          (split),
       .in_flight_count_o(in_flight_count),
       .free_count_o     (free_count),
@@ -605,7 +616,10 @@ module gfh_rcv
       .low_first_i       (low_first),
       .age_i             (age),
       .covers_next_i     (covers_next),
-      .backoff_running_i (backoff_running),
+      .next_held_i       (next_held),
+      .next_due_i        (next_due),
+      .next_server_i     (next_server),
+      .next_owner_i      (next_owner),
       .split_i           (split),
       .in_flight_count_i (in_flight_count),
       .free_count_i      (free_count),
@@ -643,6 +657,8 @@ module gfh_rcv
       .park_o            (park),
       .park_range_o      (park_range),
       .park_meta_o       (park_meta),
+      .move_o            (move),
+      .move_slot_o       (move_slot),
       .owns_o            (issue_owns),
       .bottom_o          (issue_bottom),
       .hold_slot_o       (hold_slot),

@@ -46,7 +46,10 @@ module gfh_rcv_issue
     input seq_t      [    ENTRIES-1:0]       low_first_i,
     input logic      [    ENTRIES-1:0][15:0] age_i,
     input logic      [    ENTRIES-1:0]       covers_next_i,
-    input logic      [    ENTRIES-1:0]       backoff_running_i,
+    input logic                              next_held_i,
+    input logic                              next_due_i,
+    input server_t                           next_server_i,
+    input logic      [  ENTRY_WIDTH-1:0]     next_owner_i,
     input logic                              split_i,
     input logic      [  ENTRY_WIDTH:0]       in_flight_count_i,
     input logic      [  ENTRY_WIDTH:0]       free_count_i,
@@ -92,6 +95,8 @@ module gfh_rcv_issue
     output logic                         park_o,
     output seq_range_t                   park_range_o,
     output rcv_meta_t                    park_meta_o,
+    output logic                         move_o,
+    output logic       [ENTRY_WIDTH-1:0] move_slot_o,
     output logic       [    ENTRIES-1:0] owns_o,
     output logic                         bottom_o,
     output logic       [ENTRY_WIDTH-1:0] hold_slot_o,
@@ -130,7 +135,8 @@ module gfh_rcv_issue
     LANE_ASK    = 3'd1,
     LANE_ANSWER = 3'd2,
     LANE_CHECK  = 3'd3,
-    LANE_ARMED  = 3'd4
+    LANE_ARMED  = 3'd4,
+    LANE_MOVE   = 3'd5
   } lane_e;
 
   logic                     below_limit;
@@ -305,29 +311,36 @@ module gfh_rcv_issue
     hold_pick_top  = !bottom_ready[hold_pick_slot];
   end
 
-  // Request at next. Parts that hold cells hold back can fill every entry and the offer path, so
-  // next is watched on its own. Once next has stood GAP_WAIT and 1,024 cycles with no request in
-  // flight over it and none in its backoff, the gap table is asked for the listed parts from next.
-  // A part at next found twice in a row, a wait apart, is due by its own sighting as well, and
-  // goes out from a free entry, or else from the slot of an entry with no request in flight.
+  // Request at next. Parts that hold cells hold back can fill every entry and the offer path, and
+  // a next level at next can wait behind the rest of its entry, so next is watched on its own.
+  // Once next has stood GAP_WAIT and 1,024 cycles with no request in flight over it, no retry
+  // range over it and no next level over it in its backoff, a next level over it whose backoff
+  // is spent moves to a free entry, where it is retried at once. With no such level the gap
+  // table is asked for the listed parts from next. A part at next found twice in a row, a wait
+  // apart, is due by its own sighting as well, and no entry holds it. It goes out from a free
+  // entry, or else from the slot of an entry with no request in flight, and owns nothing, so its
+  // timeout only ends it.
   lane_e                        lane_q;
   logic                         lane_seen_q;
   logic                         lane_stale_q;
   seq_t                         lane_next_q;
   logic                         lane_moved_q;
   logic                         lane_covered_q;
-  logic                         lane_backing_q;
+  logic                         lane_held_q;
   logic                         lane_stalled_q;
   logic       [           32:0] lane_count_q;
   logic       [           32:0] lane_limit_q;
   logic                         lane_reached_q;
   seq_range_t                   lane_part_q;
   logic                         lane_any_q;
+  server_t                      lane_server_q;
   seq_range_t                   scan_range_q;
   logic                         lane_restart;
   logic                         select_next_open;
   logic                         select_next;
-  logic                         borrow_q;
+  logic                         lane_move_open;
+  logic                         lane_go;
+  logic       [ENTRY_WIDTH-1:0] lane_owner_q;
 
   always_ff @(posedge clk_i) begin
     lane_next_q <= next_i;
@@ -335,6 +348,9 @@ module gfh_rcv_issue
       lane_part_q <= result_first_i;
       lane_any_q  <= result_any_i;
     end
+
+    // Send to the server of a next level at next, else to the current one
+    if (lane_q == LANE_CHECK) lane_server_q <= next_due_i ? next_server_i : server_i;
     if (lane_q == LANE_WAIT) begin
       scan_range_q.first <= lane_next_q;
       scan_range_q.last  <= lane_next_q + seq_t'(WINDOW) - seq_t'(1);
@@ -345,14 +361,14 @@ module gfh_rcv_issue
     if (!rst_ni) begin
       lane_moved_q   <= 1'b1;
       lane_covered_q <= 1'b0;
-      lane_backing_q <= 1'b0;
+      lane_held_q <= 1'b0;
       lane_stalled_q <= 1'b0;
       lane_limit_q   <= '1;
       lane_reached_q <= 1'b0;
     end else begin
       lane_moved_q   <= next_i[31:0] != lane_next_q[31:0];
       lane_covered_q <= (covers_next_i & in_flight_i) != '0;
-      lane_backing_q <= (covers_next_i & backoff_running_i) != '0;
+      lane_held_q <= next_held_i;
       lane_stalled_q <= output_stalled_i;
       lane_limit_q   <= 33'(gap_wait_i) + 33'd1024;
       lane_reached_q <= lane_count_q >= lane_limit_q;
@@ -367,13 +383,15 @@ module gfh_rcv_issue
       lane_seen_q  <= 1'b0;
       lane_stale_q <= 1'b0;
       lane_count_q <= '0;
+      lane_owner_q <= '0;
     end else begin
       unique case (lane_q)
         LANE_WAIT: begin
           if (lane_reached_q && lane_count_q != '0) begin
-            lane_q       <= LANE_ASK;
+            lane_q       <= next_due_i ? LANE_MOVE : LANE_ASK;
+            lane_owner_q <= next_owner_i;
             lane_count_q <= '0;
-          end else if (!lane_stalled_q && !lane_backing_q) begin
+          end else if (!lane_stalled_q && !lane_held_q) begin
             lane_count_q <= lane_count_q + 33'd1;
           end
         end
@@ -389,11 +407,12 @@ module gfh_rcv_issue
         end
         LANE_CHECK: begin
           // Arm on the second sighting
-          lane_seen_q <= lane_any_q && lane_part_q.first == lane_next_q;
-          lane_q <= (lane_any_q && lane_part_q.first == lane_next_q && lane_seen_q) ?
-              LANE_ARMED : LANE_WAIT;
+          lane_seen_q <= lane_any_q && lane_part_q.first == lane_next_q && !lane_held_q;
+          lane_q <= (lane_any_q && lane_part_q.first == lane_next_q && !lane_held_q &&
+                     lane_seen_q) ? LANE_ARMED : LANE_WAIT;
         end
         LANE_ARMED: if (select_next_open) lane_q <= LANE_WAIT;
+        LANE_MOVE: if (lane_move_open || !next_due_i) lane_q <= LANE_WAIT;
         default: lane_q <= LANE_WAIT;
       endcase
 
@@ -414,6 +433,11 @@ module gfh_rcv_issue
       below_limit && (free_exists_q || borrow_exists_q);
   assign select_next = select_next_open && !cancel_i;
 
+  // The table opens the moved level whatever the cancel, which clears the entry after it
+  assign lane_move_open = issue_q == ISSUE_IDLE && recovering_i && lane_q == LANE_MOVE &&
+      free_exists_q;
+  assign lane_go = select_next_open || lane_move_open;
+
   // Retry work goes before fresh parts. Work that found no count gives one turn to the fresh
   // part, which may lie at next and need no cells. The late learn input reaches the cancel, so
   // the pick loads the pipeline's fields without it, and the cancel returns the pipeline to idle,
@@ -422,10 +446,10 @@ module gfh_rcv_issue
   logic select_fresh_open;
 
   assign select_hold_open = issue_q == ISSUE_IDLE && recovering_i && !park_open &&
-      !select_next_open && hold_pick &&
+      !lane_go && hold_pick &&
       !(hold_blocked_q && fresh_available && free_exists_q && below_limit);
   assign select_fresh_open = issue_q == ISSUE_IDLE && recovering_i && !park_open &&
-      !select_next_open && fresh_available && free_exists_q && below_limit &&
+      !lane_go && fresh_available && free_exists_q && below_limit &&
       (!hold_pick || hold_blocked_q);
   assign select_hold = select_hold_open && !cancel_i;
   assign select_fresh = select_fresh_open && !cancel_i;
@@ -434,7 +458,7 @@ module gfh_rcv_issue
   // the offer behind it is taken. That offer may be a gap listed again at next, which needs no
   // cells, and hold frees no cell before next moves. One free entry is kept for the offer.
   assign park_open = issue_q == ISSUE_IDLE && recovering_i && fresh_valid_q && fresh_blocked_q &&
-      offer_valid_i && free_spare_q && !select_next_open;
+      offer_valid_i && free_spare_q && !lane_go;
   assign park = park_open && !cancel_i;
   assign offer_ready_o = !fresh_valid_q && offer_valid_i && taking_offers_i;
 
@@ -459,7 +483,6 @@ module gfh_rcv_issue
       fresh_blocked_q <= 1'b0;
       turn_mode_q     <= 1'b0;
       issue_limit_q   <= '0;
-      borrow_q        <= 1'b0;
     end else begin
       if (offer_ready_o) begin
         fresh_valid_q   <= 1'b1;
@@ -475,7 +498,6 @@ module gfh_rcv_issue
             source_q     <= SOURCE_NEXT;
             hold_slot_q  <= free_exists_q ? free_index_q : borrow_index_q;
             issue_slot_q <= free_exists_q ? free_index_q : borrow_index_q;
-            borrow_q     <= !free_exists_q;
           end else if (select_hold_open) begin
             issue_q      <= ISSUE_QUERY;
             source_q     <= hold_pick_top ? SOURCE_TOP : SOURCE_BOTTOM;
@@ -538,11 +560,21 @@ module gfh_rcv_issue
       ISSUE_IDLE: begin
         part_q <= select_next_open ? lane_part_q : (fresh_valid_q ? fresh_q : offer_i);
         part_single_q <= 1'b1;
-        issue_meta_q <= select_hold_open ? meta_i[hold_pick_slot] : '{
-            server: server_i,
-            attempts: AttemptWidth'(1),
-            tried: SERVERS'(1) << server_i
-        };
+        if (select_hold_open) begin
+          issue_meta_q <= meta_i[hold_pick_slot];
+        end else if (select_next_open) begin
+          issue_meta_q <= '{
+              server: lane_server_q,
+              attempts: AttemptWidth'(1),
+              tried: SERVERS'(1) << lane_server_q
+          };
+        end else begin
+          issue_meta_q <= '{
+              server: server_i,
+              attempts: AttemptWidth'(1),
+              tried: SERVERS'(1) << server_i
+          };
+        end
         issue_next_q <= next_i;
       end
       ISSUE_QUERY: begin
@@ -707,7 +739,7 @@ module gfh_rcv_issue
   assign write_slot_o = issue_slot_q;
   assign from_fresh_o = source_q == SOURCE_FRESH || source_q == SOURCE_NEXT;
   assign from_bottom_o = source_q == SOURCE_BOTTOM;
-  assign borrow_o = source_q == SOURCE_NEXT && borrow_q;
+  assign borrow_o = source_q == SOURCE_NEXT;
   assign write_first_o = issue_first_q;
   assign count_o = count_q;
   assign write_meta_o = issue_meta_q;
@@ -734,6 +766,8 @@ module gfh_rcv_issue
           tried: SERVERS'(1) << server_i
       };
   assign owns_o = issue_owns;
+  assign move_o = lane_move_open;
+  assign move_slot_o = lane_owner_q;
   assign bottom_o = issue_q != ISSUE_IDLE && source_q == SOURCE_BOTTOM;
   assign hold_slot_o = hold_slot_q;
   assign expand_o = issue_q == ISSUE_QUERY;
@@ -742,7 +776,7 @@ module gfh_rcv_issue
   // Assertions
   `GFH_ASSERT(OutstandingRespected, allocate |-> in_flight_count_i < issue_limit_q)
   `GFH_ASSERT(RequestNonEmpty, req_valid_o |-> count_q != '0)
-  `GFH_ASSERT_ONEHOT0(OneSelect, {select_hold, select_fresh, park, select_next})
+  `GFH_ASSERT_ONEHOT0(OneSelect, {select_hold, select_fresh, park, select_next, lane_move_open})
   `GFH_ASSERT(LanePartAtNext, select_next |-> lane_part_q.first <= lane_next_q)
   `GFH_ASSERT(OfferNotCancelled, offer_ready_o |-> !cancel_i)
   `GFH_ASSERT(OwnsHeld, owns_q == ((issue_q != ISSUE_IDLE && source_q != SOURCE_FRESH) ?

@@ -9,6 +9,7 @@ module gfh_rcv_table
     input logic clk_i,
     input logic rst_ni,
     input logic cancel_i,
+    input seq_t next_i,
 
     // Deadlines and timeouts
     input logic      [ENTRIES-1:0]       fill_hit_i,
@@ -48,6 +49,8 @@ module gfh_rcv_table
     input logic                         no_parts_i,
     input logic                         blocked_i,
     input logic                         park_i,
+    input logic                         move_i,
+    input logic       [ENTRY_WIDTH-1:0] move_slot_i,
     input seq_range_t                   park_range_i,
     input rcv_meta_t                    park_meta_i,
 
@@ -71,7 +74,10 @@ module gfh_rcv_table
     output seq_t      [ENTRIES-1:0]       merge_last_o,
     output rcv_meta_t [ENTRIES-1:0]       merge_meta_o,
     output logic      [ENTRIES-1:0][15:0] age_o,
-    output logic      [ENTRIES-1:0]       backoff_running_o,
+    output logic                          next_held_o,
+    output logic                          next_due_o,
+    output server_t                       next_server_o,
+    output logic      [ENTRY_WIDTH-1:0]   next_owner_o,
     output logic                          split_o,
 
     // Occupancy
@@ -161,20 +167,26 @@ module gfh_rcv_table
   // Move the next level of an entry whose current level full hold holds back into a free entry,
   // so its lowest part, which may lie at next and need no cells, can go. Only a table with no
   // free entry lets such parts join the next level instead. The move waits for the issue pipeline
-  // to hold an in-place part, so no free entry is claimed. The lowest such entry moves.
+  // to hold an in-place part, so no free entry is claimed. The lowest such entry moves. The issue
+  // stage also moves, while idle, a next level over next whose backoff is spent and whose entry
+  // is busy with other work.
   logic [ENTRIES-1:0] split_ready;
   logic [ENTRIES-1:0] split_pick;
+  logic [ENTRIES-1:0] move_ready;
   logic               split_open;
 
   always_comb begin
     split_ready = level_ready & low_valid_q & low_blocked_q;
     for (int entry = 0; entry < ENTRIES; entry++) begin
-      split_pick[entry] = split_ready[entry];
+      move_ready[entry] = move_i && move_slot_i == ENTRY_WIDTH'(entry) && valid_q[entry] &&
+          high_valid_q[entry] && backoff_zero_q[entry] && !lost_pending_q[entry] &&
+          !issue_owns_i[entry];
+      split_pick[entry] = move_i ? move_ready[entry] : split_ready[entry];
       for (int lower = 0; lower < entry; lower++) begin
-        if (split_ready[lower]) split_pick[entry] = 1'b0;
+        if (split_ready[lower] && !move_i) split_pick[entry] = 1'b0;
       end
     end
-    split_open = split_ready != '0 && free_exists_o && issue_bottom_i;
+    split_open = free_exists_o && (move_i ? move_ready != '0 : split_ready != '0 && issue_bottom_i);
     split = split_open && !cancel_i;
   end
 
@@ -234,7 +246,7 @@ module gfh_rcv_table
           dirty_q[entry]     <= 1'b0;
         end
 
-        // Next level or loss. A request sent from a borrowed slot only ends.
+        // Next level or loss. A request at next from a borrowed slot only ends.
         if (timeout_i[entry] && !borrowed_q[entry]) begin
           if (timeout_lost_i[entry]) begin
             lost_pending_q[entry] <= 1'b1;
@@ -431,16 +443,126 @@ module gfh_rcv_table
   assign merge_last_o   = merge_last_q;
   assign merge_meta_o   = merge_meta_q;
   assign split_o        = split;
-  assign backoff_running_o = high_valid_q & ~backoff_zero_q;
+
+  // Owner of next, one entry a cycle. Next is held while a retry range or a next level in its
+  // backoff holds it, or while a range that holds it is declared lost. A next level with its
+  // backoff spent that holds it gives its server to the request at next.
+  logic      [ENTRY_WIDTH-1:0] owner_entry_q;
+  logic      [ENTRY_WIDTH-1:0] owner_index_q;
+  logic      [ENTRY_WIDTH-1:0] found_index_q;
+  logic      [ENTRY_WIDTH-1:0] seen_owner_q;
+  logic      [ENTRY_WIDTH-1:0] next_owner_q;
+  logic                        owner_last_q;
+  logic                        owner_low_q;
+  logic                        owner_high_q;
+  logic                        owner_spent_q;
+  logic                        owner_lost_q;
+  seq_t                        owner_next_q;
+  seq_range_t                  owner_low_range_q;
+  seq_range_t                  owner_high_range_q;
+  seq_range_t                  owner_lost_range_q;
+  server_t                     owner_server_q;
+  logic                        found_last_q;
+  logic                        found_low_q;
+  logic                        found_wait_q;
+  logic                        found_due_q;
+  logic                        found_lost_q;
+  server_t                     found_server_q;
+  logic                        seen_held_q;
+  logic                        seen_due_q;
+  server_t                     seen_server_q;
+  logic                        next_held_q;
+  logic                        next_due_q;
+  server_t                     next_server_q;
+  logic                        found_held;
+
+  assign found_held = found_low_q || found_wait_q || found_lost_q;
+
+  function automatic logic range_holds(seq_t value, seq_range_t range);
+    return value >= range.first && value <= range.last;
+  endfunction
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      owner_entry_q <= '0;
+      owner_last_q  <= 1'b0;
+      owner_low_q   <= 1'b0;
+      owner_high_q  <= 1'b0;
+      owner_spent_q <= 1'b0;
+      owner_lost_q  <= 1'b0;
+      found_last_q  <= 1'b0;
+      found_low_q   <= 1'b0;
+      found_wait_q  <= 1'b0;
+      found_due_q   <= 1'b0;
+      found_lost_q  <= 1'b0;
+      seen_held_q   <= 1'b0;
+      seen_due_q    <= 1'b0;
+      next_held_q   <= 1'b1;
+      next_due_q    <= 1'b0;
+      next_server_q <= '0;
+      next_owner_q  <= '0;
+    end else begin
+      // Read one entry
+      owner_entry_q <= (owner_entry_q == ENTRY_WIDTH'(ENTRIES - 1)) ? '0 :
+          owner_entry_q + 1'b1;
+      owner_last_q  <= owner_entry_q == ENTRY_WIDTH'(ENTRIES - 1);
+      owner_low_q   <= valid_q[owner_entry_q] && low_valid_q[owner_entry_q];
+      owner_high_q  <= valid_q[owner_entry_q] && high_valid_q[owner_entry_q];
+      owner_spent_q <= backoff_zero_q[owner_entry_q];
+      owner_lost_q  <= valid_q[owner_entry_q] && lost_pending_q[owner_entry_q];
+
+      // Compare with next
+      found_last_q  <= owner_last_q;
+      found_low_q   <= owner_low_q && range_holds(owner_next_q, owner_low_range_q);
+      found_wait_q  <= owner_high_q && !owner_spent_q && range_holds(owner_next_q, owner_high_range_q);
+      found_due_q   <= owner_high_q && owner_spent_q && range_holds(owner_next_q, owner_high_range_q);
+      found_lost_q  <= owner_lost_q && range_holds(owner_next_q, owner_lost_range_q);
+
+      // Gather a sweep of every entry
+      seen_held_q <= !found_last_q && (seen_held_q || found_held);
+      seen_due_q  <= !found_last_q && (seen_due_q || found_due_q);
+      if (found_last_q) begin
+        next_held_q   <= seen_held_q || found_held;
+        next_due_q    <= seen_due_q || found_due_q;
+        next_server_q <= found_due_q ? found_server_q : seen_server_q;
+        next_owner_q  <= found_due_q ? found_index_q : seen_owner_q;
+      end
+
+      if (cancel_i) begin
+        seen_held_q <= 1'b1;
+        next_held_q <= 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    owner_next_q       <= next_i;
+    owner_low_range_q  <= '{low_first_q[owner_entry_q], low_last_q[owner_entry_q]};
+    owner_high_range_q <= '{high_first_q[owner_entry_q], high_last_q[owner_entry_q]};
+    owner_lost_range_q <= '{req_first_q[owner_entry_q], req_last_q[owner_entry_q]};
+    owner_server_q     <= high_meta_q[owner_entry_q].server;
+    owner_index_q      <= owner_entry_q;
+    found_server_q     <= owner_server_q;
+    found_index_q      <= owner_index_q;
+    if (found_due_q) begin
+      seen_server_q <= found_server_q;
+      seen_owner_q  <= found_index_q;
+    end
+  end
+
+  assign next_held_o   = next_held_q;
+  assign next_due_o    = next_due_q;
+  assign next_server_o = next_server_q;
+  assign next_owner_o  = next_owner_q;
 
   // Assertions
   `GFH_ASSERT(InFlightHasEntry, (req_valid_q & ~valid_q) == '0)
   `GFH_ASSERT(WriteFreeSlot, write_i && !from_bottom_i && !borrow_i |-> !valid_q[write_slot_i])
-  `GFH_ASSERT(WriteBorrowed,
-              write_i && borrow_i |-> valid_q[write_slot_i] && !req_valid_q[write_slot_i])
+  `GFH_ASSERT(WriteBorrowed, write_i && borrow_i |-> !req_valid_q[write_slot_i])
   `GFH_ASSERT(WriteInPlace,
               write_i && from_bottom_i |-> valid_q[write_slot_i] && !req_valid_q[write_slot_i])
   `GFH_ASSERT(OneOpening, !(split_open && park_i))
+  `GFH_ASSERT(MoveWhileIdle, !(move_i && issue_bottom_i))
   `GFH_ASSERT(TimeoutInFlight, (timeout_i & ~in_flight) == '0)
   `GFH_ASSERT_ONEHOT0(OneSplitPick, split_pick)
 
