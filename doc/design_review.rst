@@ -168,7 +168,7 @@ The plan was reviewed before any design work by reviewers who had only the requi
      - high
      - None yet. gfh_rcv holds back a part that starts inside a request in flight. A separate entry for the relisted range and one owner for each range in gfh_rcv were written and taken back with F5.
      - Top-level check of re-asks before REQUEST_TIMEOUT in every run, and top test ``refusal_in_flight`` of both builds.
-     - re-ask check passes; ``top_u.refusal_in_flight`` fails on F8
+     - re-ask check passes
    * - F7
      - An offer waits behind a join backlog while a reordered line frame fills its gap. The request is sent for a range the table no longer lists and times out.
      - medium
@@ -178,9 +178,9 @@ The plan was reviewed before any design work by reviewers who had only the requi
    * - F8
      - Hold is out of cells and the request issue holds a fresh part above N that cells block. It is parked only while two entries are free, so the offer holding N is never taken, and once a next level takes the last free entry no request is sent again.
      - high
-     - None yet. A blocked fresh part that gives way to a lower offer fixed the hang but made a failover appear in ``r5_first_response_lost``.
-     - Top test ``refusal_in_flight`` of build U.
-     - fails (hang), listed in ``dv/known_failures.txt``
+     - gfh_rcv requests the part at N through a lane of its own once N has waited with no request over it. A next level over N whose backoff is spent moves to a free entry, and a part at N that no entry holds is sent from a free or idle slot.
+     - Top tests ``refusal_in_flight`` and ``blocked_parts_gap_at_next`` of build U.
+     - passes (``refusal_in_flight``, ``blocked_parts_gap_at_next``, ``gfh_rcv``)
    * - F9
      - The first datagram of a new session reaches line B a cycle before line A and both wait for the adoption. Each line's view of the other still shows the old session, so line A delivers sequence 1 and line B the rest.
      - low

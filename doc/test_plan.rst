@@ -153,6 +153,8 @@ Directed tests
      - As ``r5_first_response_lost``, with the live lines started one or two cycles later after the JOIN, every server answering one or two cycles later, or the first beat of every request taken one or two cycles late, so that the requests and answers fall on other cycles. Every message is delivered with no LOSS and no failover.
    * - ``refusal_in_flight``
      - A late join of 512-byte messages, which take 8 hold cells each, with requests of 64 messages and the first answer datagram lost. Hold fills with the answers above N and refuses a replay fill inside the range of a request in flight (REPLAY_REFUSALS is not zero). No request asks again for that range before the request's REQUEST_TIMEOUT, and every message is delivered with no LOSS. Build T has the same test.
+   * - ``blocked_parts_gap_at_next``
+     - A join from 1 with the head at 301, messages of 600 to 1,400 bytes, PACE_BURST 200, PACE_RATE 50, REQUEST_TIMEOUT 20,000 and BACKOFF 1,000. The servers answer after 500 to 1,500 cycles, each datagram a further 0 to 3,000 cycles later, in any order and now and then twice. Hold runs out of cells on answers above N while a gap at N waits. Every message is delivered with no LOSS. Build T has the same test.
    * - ``full_table_spilled_copies``
      - During a slow catch-up line A loses every fourth datagram of the live feed and line B carries all of them 4,000 cycles later, so the gap table fills to its 32 entries and merges gaps over sequences whose line A copies went to the spill ring. Line B's copies of those sequences then arrive. Every sequence is delivered once with no LOSS, and every counter follows the counter model.
    * - ``spill_full_session_change``
@@ -394,7 +396,7 @@ The testbench of build T (``dv/top_t``) shares the models, the reference model a
      - A server message whose length does not fit its type fails the connection, which is closed at once without Logout. Data between Login and Login accepted is skipped and the connection stays up.
    * - ``random``, ``random_reset``, ``random_all``
      - Random traffic over a session split at random bytes, with the faults of the build U random tests.
-   * - ``random_first_answer_lost``, ``refusal_in_flight``
+   * - ``random_first_answer_lost``, ``refusal_in_flight``, ``blocked_parts_gap_at_next``
      - As in build U, with the answers over the replay session.
    * - ``end_repeat_same_line``, ``end_repeat_other_line``, ``leave_register_states``, ``leave_wait_live``, ``leave_live``, ``session_change_mid_drain``, ``session_late_first``, ``equal_stamp_framings``, ``reset_ready_first_cycle``
      - As in build U.
