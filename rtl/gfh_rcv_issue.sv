@@ -361,14 +361,14 @@ module gfh_rcv_issue
     if (!rst_ni) begin
       lane_moved_q   <= 1'b1;
       lane_covered_q <= 1'b0;
-      lane_held_q <= 1'b0;
+      lane_held_q    <= 1'b0;
       lane_stalled_q <= 1'b0;
       lane_limit_q   <= '1;
       lane_reached_q <= 1'b0;
     end else begin
       lane_moved_q   <= next_i[31:0] != lane_next_q[31:0];
       lane_covered_q <= (covers_next_i & in_flight_i) != '0;
-      lane_held_q <= next_held_i;
+      lane_held_q    <= next_held_i;
       lane_stalled_q <= output_stalled_i;
       lane_limit_q   <= 33'(gap_wait_i) + 33'd1024;
       lane_reached_q <= lane_count_q >= lane_limit_q;
