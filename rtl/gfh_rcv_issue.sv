@@ -375,7 +375,15 @@ module gfh_rcv_issue
     end
   end
 
-  assign lane_restart = cancel_i || !recovering_i || lane_moved_q || lane_covered_q;
+  // Take the cancel a cycle late, which keeps the late learn input off the wait count
+  logic lane_cancel_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) lane_cancel_q <= 1'b0;
+    else lane_cancel_q <= cancel_i;
+  end
+
+  assign lane_restart = lane_cancel_q || !recovering_i || lane_moved_q || lane_covered_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -502,7 +510,7 @@ module gfh_rcv_issue
             issue_q      <= ISSUE_QUERY;
             source_q     <= hold_pick_top ? SOURCE_TOP : SOURCE_BOTTOM;
             hold_slot_q  <= hold_pick_slot;
-            if (!cancel_i) rotate_q <= hold_pick_slot;
+            rotate_q     <= hold_pick_slot;
             issue_slot_q <= hold_pick_top ? free_index_q : hold_pick_slot;
           end else if (select_fresh_open) begin
             issue_q      <= ISSUE_OFFSET;
@@ -560,21 +568,11 @@ module gfh_rcv_issue
       ISSUE_IDLE: begin
         part_q <= select_next_open ? lane_part_q : (fresh_valid_q ? fresh_q : offer_i);
         part_single_q <= 1'b1;
-        if (select_hold_open) begin
-          issue_meta_q <= meta_i[hold_pick_slot];
-        end else if (select_next_open) begin
-          issue_meta_q <= '{
-              server: lane_server_q,
-              attempts: AttemptWidth'(1),
-              tried: SERVERS'(1) << lane_server_q
-          };
-        end else begin
-          issue_meta_q <= '{
-              server: server_i,
-              attempts: AttemptWidth'(1),
-              tried: SERVERS'(1) << server_i
-          };
-        end
+        issue_meta_q <= select_hold_open ? meta_i[hold_pick_slot] : '{
+            server: server_i,
+            attempts: AttemptWidth'(1),
+            tried: SERVERS'(1) << server_i
+        };
         issue_next_q <= next_i;
       end
       ISSUE_QUERY: begin
@@ -583,6 +581,14 @@ module gfh_rcv_issue
         issue_next_q  <= next_i;
       end
       ISSUE_OFFSET: begin
+        // Server of the part at next
+        if (source_q == SOURCE_NEXT) begin
+          issue_meta_q <= '{
+              server: lane_server_q,
+              attempts: AttemptWidth'(1),
+              tried: SERVERS'(1) << lane_server_q
+          };
+        end
         first_offset_q <= part_q.first[31:0] - issue_next_q[31:0];
         last_offset_q  <= part_q.last[31:0] - issue_next_q[31:0];
         merge_offset_q <= merge_last_i[hold_slot_q][31:0] - issue_next_q[31:0];
