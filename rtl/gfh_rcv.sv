@@ -304,6 +304,12 @@ module gfh_rcv
   seq_t       [     ENTRIES-1:0]       merge_last;
   rcv_meta_t  [     ENTRIES-1:0]       merge_meta;
   logic       [     ENTRIES-1:0][15:0] age;
+  logic                                next_held;
+  logic                                next_due;
+  server_t                             next_server;
+  logic       [  EntryWidth-1:0]       next_owner;
+  logic                                move;
+  logic       [  EntryWidth-1:0]       move_slot;
   logic                                split;
   logic       [    EntryWidth:0]       in_flight_count;
   logic       [    EntryWidth:0]       free_count;
@@ -338,12 +344,18 @@ module gfh_rcv
   logic                                lost_done;
   logic                                dirty_take;
   logic       [  EntryWidth-1:0]       dirty_slot;
+  logic                                scan;
+  seq_range_t                          scan_range;
+  logic                                scan_taken;
+  logic                                scan_end;
+  logic                                scan_valid;
 
   // Issue pipeline
   logic       [ReserveWidth-1:0]       admission;
   logic       [  EntryWidth-1:0]       write_slot;
   logic                                from_fresh;
   logic                                from_bottom;
+  logic                                borrow;
   seq_t                                write_first;
   rcv_meta_t                           write_meta;
   logic                                finish;
@@ -429,6 +441,7 @@ module gfh_rcv
       .clk_i            (clk_i),
       .rst_ni           (rst_ni),
       .cancel_i         (cancel),
+      .next_i           (next_q),
       .fill_hit_i       (fill_hit),
       .due_i            (timeout_due),
       .passed_i         (passed),
@@ -450,6 +463,7 @@ module gfh_rcv
       .write_slot_i     (write_slot),
       .from_fresh_i     (from_fresh),
       .from_bottom_i    (from_bottom),
+      .borrow_i         (borrow),
       .write_first_i    (write_first),
       .write_count_i    (count),
       .write_meta_i     (write_meta),
@@ -461,6 +475,8 @@ module gfh_rcv
       .no_parts_i       (no_parts),
       .blocked_i        (blocked),
       .park_i           (park),
+      .move_i           (move),
+      .move_slot_i      (move_slot),
       .park_range_i     (park_range),
       .park_meta_i      (park_meta),
       .valid_o          (valid),
@@ -482,6 +498,10 @@ module gfh_rcv
       .merge_last_o     (merge_last),
       .merge_meta_o     (merge_meta),
       .age_o            (age),
+      .next_held_o      (next_held),
+      .next_due_o       (next_due),
+      .next_server_o    (next_server),
+      .next_owner_o     (next_owner),
       .split_o          (split),
       .in_flight_count_o(in_flight_count),
       .free_count_o     (free_count),
@@ -524,6 +544,11 @@ module gfh_rcv
       .low_last_i    (low_last),
       .expand_i      (expand),
       .expand_slot_i (hold_slot),
+      .scan_i        (scan),
+      .scan_range_i  (scan_range),
+      .scan_taken_o  (scan_taken),
+      .scan_end_o    (scan_end),
+      .scan_valid_o  (scan_valid),
       .query_valid_o (query_valid_o),
       .query_ready_i (query_ready_i),
       .query_o       (query_o),
@@ -576,6 +601,8 @@ module gfh_rcv
       .server_i          (current_server),
       .session_i         (session_q),
       .epoch_i           (epoch_q),
+      .gap_wait_i        (cfg_i.gap_wait),
+      .output_stalled_i  (output_stalled_i),
       .offer_valid_i     (offer_valid_i),
       .offer_ready_o     (offer_ready_o),
       .offer_i           (offer_i),
@@ -591,6 +618,11 @@ module gfh_rcv
       .merge_meta_i      (merge_meta),
       .low_first_i       (low_first),
       .age_i             (age),
+      .covers_next_i     (covers_next),
+      .next_held_i       (next_held),
+      .next_due_i        (next_due),
+      .next_server_i     (next_server),
+      .next_owner_i      (next_owner),
       .split_i           (split),
       .in_flight_count_i (in_flight_count),
       .free_count_i      (free_count),
@@ -602,6 +634,11 @@ module gfh_rcv
       .result_multi_i    (result_multi),
       .result_first_i    (result_first),
       .result_last_i     (result_last),
+      .scan_o            (scan),
+      .scan_range_o      (scan_range),
+      .scan_taken_i      (scan_taken),
+      .scan_end_i        (scan_end),
+      .scan_valid_i      (scan_valid),
       .req_valid_o       (req_valid_o),
       .req_ready_i       (req_ready_i),
       .req_o             (req_o),
@@ -609,6 +646,7 @@ module gfh_rcv
       .write_slot_o      (write_slot),
       .from_fresh_o      (from_fresh),
       .from_bottom_o     (from_bottom),
+      .borrow_o          (borrow),
       .write_first_o     (write_first),
       .count_o           (count),
       .write_meta_o      (write_meta),
@@ -622,6 +660,8 @@ module gfh_rcv
       .park_o            (park),
       .park_range_o      (park_range),
       .park_meta_o       (park_meta),
+      .move_o            (move),
+      .move_slot_o       (move_slot),
       .owns_o            (issue_owns),
       .bottom_o          (issue_bottom),
       .hold_slot_o       (hold_slot),
@@ -679,7 +719,7 @@ module gfh_rcv
   logic unused_inputs;
   /* verilator lint_on UNUSEDSIGNAL */
   assign unused_inputs = ^{learn_i.ingress_time, learn_i.source, adopt_i.ingress_time,
-      adopt_i.source, cfg_i, tick_q, covers_next};
+      adopt_i.source, cfg_i, tick_q};
 
   // Assertions
   `GFH_ASSERT(InitOnlyJoined, init_valid_o |-> state_q == RCV_CATCHUP)

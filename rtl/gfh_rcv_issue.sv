@@ -24,6 +24,8 @@ module gfh_rcv_issue
     input server_t                      server_i,
     input session_t                     session_i,
     input epoch_t                       epoch_i,
+    input logic     [             31:0] gap_wait_i,
+    input logic                         output_stalled_i,
 
     // Gap offers
     input  logic       offer_valid_i,
@@ -43,6 +45,11 @@ module gfh_rcv_issue
     input rcv_meta_t [    ENTRIES-1:0]       merge_meta_i,
     input seq_t      [    ENTRIES-1:0]       low_first_i,
     input logic      [    ENTRIES-1:0][15:0] age_i,
+    input logic      [    ENTRIES-1:0]       covers_next_i,
+    input logic                              next_held_i,
+    input logic                              next_due_i,
+    input server_t                           next_server_i,
+    input logic      [  ENTRY_WIDTH-1:0]     next_owner_i,
     input logic                              split_i,
     input logic      [  ENTRY_WIDTH:0]       in_flight_count_i,
     input logic      [  ENTRY_WIDTH:0]       free_count_i,
@@ -57,6 +64,13 @@ module gfh_rcv_issue
     input  seq_range_t result_first_i,
     input  seq_range_t result_last_i,
 
+    // Listed parts from next
+    output logic       scan_o,
+    output seq_range_t scan_range_o,
+    input  logic       scan_taken_i,
+    input  logic       scan_end_i,
+    input  logic       scan_valid_i,
+
     // Requests
     output logic     req_valid_o,
     input  logic     req_ready_i,
@@ -67,6 +81,7 @@ module gfh_rcv_issue
     output logic       [ENTRY_WIDTH-1:0] write_slot_o,
     output logic                         from_fresh_o,
     output logic                         from_bottom_o,
+    output logic                         borrow_o,
     output seq_t                         write_first_o,
     output count_t                       count_o,
     output rcv_meta_t                    write_meta_o,
@@ -80,6 +95,8 @@ module gfh_rcv_issue
     output logic                         park_o,
     output seq_range_t                   park_range_o,
     output rcv_meta_t                    park_meta_o,
+    output logic                         move_o,
+    output logic       [ENTRY_WIDTH-1:0] move_slot_o,
     output logic       [    ENTRIES-1:0] owns_o,
     output logic                         bottom_o,
     output logic       [ENTRY_WIDTH-1:0] hold_slot_o,
@@ -104,12 +121,23 @@ module gfh_rcv_issue
     ISSUE_HIGH     = 4'd10
   } issue_e;
 
-  // A retry range sends its lowest part from its own entry, and its highest part from a free one
+  // A retry range sends its lowest part from its own entry, and its highest part from a free one.
+  // The part at next found by a scan goes from a free entry or a borrowed slot.
   typedef enum logic [1:0] {
     SOURCE_FRESH  = 2'd0,
     SOURCE_BOTTOM = 2'd1,
-    SOURCE_TOP    = 2'd2
+    SOURCE_TOP    = 2'd2,
+    SOURCE_NEXT   = 2'd3
   } source_e;
+
+  typedef enum logic [2:0] {
+    LANE_WAIT   = 3'd0,
+    LANE_ASK    = 3'd1,
+    LANE_ANSWER = 3'd2,
+    LANE_CHECK  = 3'd3,
+    LANE_ARMED  = 3'd4,
+    LANE_MOVE   = 3'd5
+  } lane_e;
 
   logic                     below_limit;
   logic   [    ENTRIES-1:0] bottom_ready;
@@ -126,16 +154,33 @@ module gfh_rcv_issue
   logic                     free_exists_q;
   logic                     free_spare_q;
   logic   [ENTRY_WIDTH-1:0] free_index_q;
+  logic                     borrow_exists_q;
+  logic   [ENTRY_WIDTH-1:0] borrow_index_q;
+  logic   [    ENTRIES-1:0] idle_slots;
+
+  // Slots with no request in flight
+  always_comb begin
+    for (int entry = 0; entry < ENTRIES; entry++) begin
+      idle_slots[entry] = valid_i[entry] && !in_flight_i[entry] && !lost_pending_i[entry] &&
+          !issue_owns[entry];
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      below_limit   <= 1'b0;
-      free_exists_q <= 1'b0;
-      free_spare_q  <= 1'b0;
-      free_index_q  <= '0;
-      bottom_ready  <= '0;
-      top_ready     <= '0;
+      below_limit     <= 1'b0;
+      free_exists_q   <= 1'b0;
+      free_spare_q    <= 1'b0;
+      free_index_q    <= '0;
+      borrow_exists_q <= 1'b0;
+      borrow_index_q  <= '0;
+      bottom_ready    <= '0;
+      top_ready       <= '0;
     end else begin
+      borrow_exists_q <= idle_slots != '0 && !allocate;
+      for (int entry = ENTRIES - 1; entry >= 0; entry--) begin
+        if (idle_slots[entry]) borrow_index_q <= ENTRY_WIDTH'(entry);
+      end
       below_limit   <= in_flight_count_i < (ENTRY_WIDTH + 1)'(pace_outstanding_i) && !allocate;
       free_exists_q <= free_exists_i && !allocate && !split_i && !park;
       free_spare_q  <= free_count_i > (ENTRY_WIDTH + 1)'(1) && !allocate && !split_i && !park;
@@ -194,9 +239,11 @@ module gfh_rcv_issue
   logic                         hold_pick_top;
   logic                         select_hold;
   logic                         select_fresh;
+  logic                         from_hold;
   count_t                       count_limit;
 
   assign fresh_available = fresh_valid_q || offer_valid_i;
+  assign from_hold = source_q == SOURCE_BOTTOM || source_q == SOURCE_TOP;
 
   // Sequence of each entry's retry work, as an offset from next. The offsets only order the
   // work, so they take next a cycle late rather than from the input.
@@ -264,6 +311,141 @@ module gfh_rcv_issue
     hold_pick_top  = !bottom_ready[hold_pick_slot];
   end
 
+  // Request at next. Parts that hold cells hold back can fill every entry and the offer path, and
+  // a next level at next can wait behind the rest of its entry, so next is watched on its own.
+  // Once next has stood GAP_WAIT and 1,024 cycles with no request in flight over it, no retry
+  // range over it and no next level over it in its backoff, a next level over it whose backoff
+  // is spent moves to a free entry, where it is retried at once. With no such level the gap
+  // table is asked for the listed parts from next. A part at next found twice in a row, a wait
+  // apart, is due by its own sighting as well, and no entry holds it. It goes out from a free
+  // entry, or else from the slot of an entry with no request in flight, and owns nothing, so its
+  // timeout only ends it.
+  lane_e                        lane_q;
+  logic                         lane_seen_q;
+  logic                         lane_stale_q;
+  seq_t                         lane_next_q;
+  logic                         lane_moved_q;
+  logic                         lane_covered_q;
+  logic                         lane_held_q;
+  logic                         lane_stalled_q;
+  logic       [           32:0] lane_count_q;
+  logic       [           32:0] lane_limit_q;
+  logic                         lane_reached_q;
+  seq_range_t                   lane_part_q;
+  logic                         lane_any_q;
+  server_t                      lane_server_q;
+  seq_range_t                   scan_range_q;
+  logic                         lane_restart;
+  logic                         select_next_open;
+  logic                         select_next;
+  logic                         lane_move_open;
+  logic                         lane_go;
+  logic       [ENTRY_WIDTH-1:0] lane_owner_q;
+
+  always_ff @(posedge clk_i) begin
+    lane_next_q <= next_i;
+    if (scan_valid_i) begin
+      lane_part_q <= result_first_i;
+      lane_any_q  <= result_any_i;
+    end
+
+    // Send to the server of a next level at next, else to the current one
+    if (lane_q == LANE_CHECK) lane_server_q <= next_due_i ? next_server_i : server_i;
+    if (lane_q == LANE_WAIT) begin
+      scan_range_q.first <= lane_next_q;
+      scan_range_q.last  <= lane_next_q + seq_t'(WINDOW) - seq_t'(1);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      lane_moved_q   <= 1'b1;
+      lane_covered_q <= 1'b0;
+      lane_held_q    <= 1'b0;
+      lane_stalled_q <= 1'b0;
+      lane_limit_q   <= '1;
+      lane_reached_q <= 1'b0;
+    end else begin
+      lane_moved_q   <= next_i[31:0] != lane_next_q[31:0];
+      lane_covered_q <= (covers_next_i & in_flight_i) != '0;
+      lane_held_q    <= next_held_i;
+      lane_stalled_q <= output_stalled_i;
+      lane_limit_q   <= 33'(gap_wait_i) + 33'd1024;
+      lane_reached_q <= lane_count_q >= lane_limit_q;
+    end
+  end
+
+  // Take the cancel a cycle late, which keeps the late learn input off the wait count
+  logic lane_cancel_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) lane_cancel_q <= 1'b0;
+    else lane_cancel_q <= cancel_i;
+  end
+
+  assign lane_restart = lane_cancel_q || !recovering_i || lane_moved_q || lane_covered_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      lane_q       <= LANE_WAIT;
+      lane_seen_q  <= 1'b0;
+      lane_stale_q <= 1'b0;
+      lane_count_q <= '0;
+      lane_owner_q <= '0;
+    end else begin
+      unique case (lane_q)
+        LANE_WAIT: begin
+          if (lane_reached_q && lane_count_q != '0) begin
+            lane_q       <= next_due_i ? LANE_MOVE : LANE_ASK;
+            lane_owner_q <= next_owner_i;
+            lane_count_q <= '0;
+          end else if (!lane_stalled_q && !lane_held_q) begin
+            lane_count_q <= lane_count_q + 33'd1;
+          end
+        end
+        LANE_ASK: begin
+          if (scan_taken_i) begin
+            lane_q       <= LANE_ANSWER;
+            lane_stale_q <= lane_restart;
+          end
+        end
+        LANE_ANSWER: begin
+          if (lane_restart) lane_stale_q <= 1'b1;
+          if (scan_end_i) lane_q <= (scan_valid_i && !lane_stale_q) ? LANE_CHECK : LANE_WAIT;
+        end
+        LANE_CHECK: begin
+          // Arm on the second sighting
+          lane_seen_q <= lane_any_q && lane_part_q.first == lane_next_q && !lane_held_q;
+          lane_q <= (lane_any_q && lane_part_q.first == lane_next_q && !lane_held_q &&
+                     lane_seen_q) ? LANE_ARMED : LANE_WAIT;
+        end
+        LANE_ARMED: if (select_next_open) lane_q <= LANE_WAIT;
+        LANE_MOVE: if (lane_move_open || !next_due_i) lane_q <= LANE_WAIT;
+        default: lane_q <= LANE_WAIT;
+      endcase
+
+      // Start again when next moves or is covered. A scan already taken runs to its end.
+      if (lane_restart) begin
+        lane_seen_q  <= 1'b0;
+        lane_count_q <= '0;
+        if (lane_q != LANE_ANSWER && !(lane_q == LANE_ASK && scan_taken_i)) lane_q <= LANE_WAIT;
+      end
+    end
+  end
+
+  assign scan_o = lane_q == LANE_ASK;
+  assign scan_range_o = scan_range_q;
+
+  // The part at next goes before every other
+  assign select_next_open = issue_q == ISSUE_IDLE && recovering_i && lane_q == LANE_ARMED &&
+      below_limit && (free_exists_q || borrow_exists_q);
+  assign select_next = select_next_open && !cancel_i;
+
+  // The table opens the moved level whatever the cancel, which clears the entry after it
+  assign lane_move_open = issue_q == ISSUE_IDLE && recovering_i && lane_q == LANE_MOVE &&
+      free_exists_q;
+  assign lane_go = select_next_open || lane_move_open;
+
   // Retry work goes before fresh parts. Work that found no count gives one turn to the fresh
   // part, which may lie at next and need no cells. The late learn input reaches the cancel, so
   // the pick loads the pipeline's fields without it, and the cancel returns the pipeline to idle,
@@ -271,10 +453,12 @@ module gfh_rcv_issue
   logic select_hold_open;
   logic select_fresh_open;
 
-  assign select_hold_open = issue_q == ISSUE_IDLE && recovering_i && !park_open && hold_pick &&
+  assign select_hold_open = issue_q == ISSUE_IDLE && recovering_i && !park_open &&
+      !lane_go && hold_pick &&
       !(hold_blocked_q && fresh_available && free_exists_q && below_limit);
   assign select_fresh_open = issue_q == ISSUE_IDLE && recovering_i && !park_open &&
-      fresh_available && free_exists_q && below_limit && (!hold_pick || hold_blocked_q);
+      !lane_go && fresh_available && free_exists_q && below_limit &&
+      (!hold_pick || hold_blocked_q);
   assign select_hold = select_hold_open && !cancel_i;
   assign select_fresh = select_fresh_open && !cancel_i;
 
@@ -282,7 +466,7 @@ module gfh_rcv_issue
   // the offer behind it is taken. That offer may be a gap listed again at next, which needs no
   // cells, and hold frees no cell before next moves. One free entry is kept for the offer.
   assign park_open = issue_q == ISSUE_IDLE && recovering_i && fresh_valid_q && fresh_blocked_q &&
-      offer_valid_i && free_spare_q;
+      offer_valid_i && free_spare_q && !lane_go;
   assign park = park_open && !cancel_i;
   assign offer_ready_o = !fresh_valid_q && offer_valid_i && taking_offers_i;
 
@@ -317,11 +501,16 @@ module gfh_rcv_issue
       unique case (issue_q)
         ISSUE_IDLE: begin
           issue_limit_q <= (ENTRY_WIDTH + 1)'(pace_outstanding_i);
-          if (select_hold_open) begin
+          if (select_next_open) begin
+            issue_q      <= ISSUE_OFFSET;
+            source_q     <= SOURCE_NEXT;
+            hold_slot_q  <= free_exists_q ? free_index_q : borrow_index_q;
+            issue_slot_q <= free_exists_q ? free_index_q : borrow_index_q;
+          end else if (select_hold_open) begin
             issue_q      <= ISSUE_QUERY;
             source_q     <= hold_pick_top ? SOURCE_TOP : SOURCE_BOTTOM;
             hold_slot_q  <= hold_pick_slot;
-            if (!cancel_i) rotate_q <= hold_pick_slot;
+            rotate_q     <= hold_pick_slot;
             issue_slot_q <= hold_pick_top ? free_index_q : hold_pick_slot;
           end else if (select_fresh_open) begin
             issue_q      <= ISSUE_OFFSET;
@@ -347,9 +536,9 @@ module gfh_rcv_issue
           if (count_zero_q) issue_q <= ISSUE_IDLE;
           else if (source_q == SOURCE_TOP) issue_q <= ISSUE_TOP_LOW;
           else issue_q <= ISSUE_SEND;
-          hold_blocked_q <= source_q != SOURCE_FRESH && count_zero_q;
+          hold_blocked_q <= from_hold && count_zero_q;
           if (source_q == SOURCE_FRESH) fresh_blocked_q <= count_zero_q && room_bind_q;
-          if (source_q != SOURCE_FRESH) turn_mode_q <= count_zero_q;
+          if (from_hold) turn_mode_q <= count_zero_q;
         end
         ISSUE_TOP_LOW: issue_q <= ISSUE_TOP_HIGH;
         ISSUE_TOP_HIGH: issue_q <= ISSUE_SEND;
@@ -377,7 +566,7 @@ module gfh_rcv_issue
 
     unique case (issue_q)
       ISSUE_IDLE: begin
-        part_q <= fresh_valid_q ? fresh_q : offer_i;
+        part_q <= select_next_open ? lane_part_q : (fresh_valid_q ? fresh_q : offer_i);
         part_single_q <= 1'b1;
         issue_meta_q <= select_hold_open ? meta_i[hold_pick_slot] : '{
             server: server_i,
@@ -392,6 +581,14 @@ module gfh_rcv_issue
         issue_next_q  <= next_i;
       end
       ISSUE_OFFSET: begin
+        // Server of the part at next
+        if (source_q == SOURCE_NEXT) begin
+          issue_meta_q <= '{
+              server: lane_server_q,
+              attempts: AttemptWidth'(1),
+              tried: SERVERS'(1) << lane_server_q
+          };
+        end
         first_offset_q <= part_q.first[31:0] - issue_next_q[31:0];
         last_offset_q  <= part_q.last[31:0] - issue_next_q[31:0];
         merge_offset_q <= merge_last_i[hold_slot_q][31:0] - issue_next_q[31:0];
@@ -528,6 +725,8 @@ module gfh_rcv_issue
       owns_q <= '0;
     end else if (select_hold) begin
       owns_q <= ENTRIES'(1) << hold_pick_slot;
+    end else if (select_next) begin
+      owns_q <= ENTRIES'(1) << (free_exists_q ? free_index_q : borrow_index_q);
     end else begin
       unique case (issue_q)
         ISSUE_QUERY: if (result_valid_i && !result_any_i) owns_q <= '0;
@@ -544,8 +743,9 @@ module gfh_rcv_issue
   // Writes to the request table
   assign allocate_o = allocate;
   assign write_slot_o = issue_slot_q;
-  assign from_fresh_o = source_q == SOURCE_FRESH;
+  assign from_fresh_o = source_q == SOURCE_FRESH || source_q == SOURCE_NEXT;
   assign from_bottom_o = source_q == SOURCE_BOTTOM;
+  assign borrow_o = source_q == SOURCE_NEXT;
   assign write_first_o = issue_first_q;
   assign count_o = count_q;
   assign write_meta_o = issue_meta_q;
@@ -572,6 +772,8 @@ module gfh_rcv_issue
           tried: SERVERS'(1) << server_i
       };
   assign owns_o = issue_owns;
+  assign move_o = lane_move_open;
+  assign move_slot_o = lane_owner_q;
   assign bottom_o = issue_q != ISSUE_IDLE && source_q == SOURCE_BOTTOM;
   assign hold_slot_o = hold_slot_q;
   assign expand_o = issue_q == ISSUE_QUERY;
@@ -580,7 +782,8 @@ module gfh_rcv_issue
   // Assertions
   `GFH_ASSERT(OutstandingRespected, allocate |-> in_flight_count_i < issue_limit_q)
   `GFH_ASSERT(RequestNonEmpty, req_valid_o |-> count_q != '0)
-  `GFH_ASSERT_ONEHOT0(OneSelect, {select_hold, select_fresh, park})
+  `GFH_ASSERT_ONEHOT0(OneSelect, {select_hold, select_fresh, park, select_next, lane_move_open})
+  `GFH_ASSERT(LanePartAtNext, select_next |-> lane_part_q.first <= lane_next_q)
   `GFH_ASSERT(OfferNotCancelled, offer_ready_o |-> !cancel_i)
   `GFH_ASSERT(OwnsHeld, owns_q == ((issue_q != ISSUE_IDLE && source_q != SOURCE_FRESH) ?
                                     ENTRIES'(1) << hold_slot_q : '0))

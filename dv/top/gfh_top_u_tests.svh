@@ -1655,6 +1655,7 @@ task run();
     "replay_outside_join_set": test_replay_outside_join_set();
     "old_session_replay_drops": test_old_session_replay_drops();
     "replay_cut_short": test_replay_cut_short();
+    "blocked_parts_gap_at_next": test_blocked_parts_gap_at_next();
     default: check(1'b0, $sformatf("test %s exists", test_name));
   endcase
   end_test();

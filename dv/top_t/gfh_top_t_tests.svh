@@ -1128,6 +1128,7 @@ task run();
     "spill_loss_hold_in_run": test_spill_loss_hold_in_run();
     "zero_length_prefix": test_zero_length_prefix();
     "frame_cut_short": test_frame_cut_short();
+    "blocked_parts_gap_at_next": test_blocked_parts_gap_at_next();
     default: check(1'b0, $sformatf("test %s exists", test_name));
   endcase
   end_test();

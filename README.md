@@ -91,6 +91,8 @@ Synthesis figures are from the OpenROAD flow at the slow corner after synthesis.
 | gfh_arb | unit, `make synth DESIGN_NAME=gfh_arb UNIT_FILES="rtl/gfh_arb_slots.sv rtl/gfh_arb_intake.sv rtl/gfh_arb_buffer.sv rtl/gfh_arb_claims.sv rtl/gfh_arb_release.sv rtl/gfh_arb_beats.sv rtl/gfh_arb_skew.sv rtl/gfh_arb_line.sv rtl/gfh_arb_replay.sv rtl/gfh_arb.sv" SYNTH_CORES=1 SYNTH_LIMIT=3600` | -20.4 ps after sizing, with the late-session fix | 253 to 272 s a run. With each line showing the other its oldest unanswered entry and the lines held four cycles past an adoption, the worst path after sizing runs into the learned session (`learn_o`), and the view of the intake is now compared with the sessions before it is chosen. Just before the late-session fix the unit gave -430.5 ps raw and +1.3 ps after sizing, with 145,987 cells, 54,929 um2 and 128 macros in 261 s, with the order stamps of the lines compared from registers on their low 18 bits, so that the entry pushed in a cycle only picks among results made ahead. The decoder's entry of the cycle is chosen by the kind of its step, the output queue counts its room without the merge's ready of the cycle, the learned session is matched before the choice of the stored view, and a started message reaches the line's progress a cycle late. After sizing the worst paths run from the output queue's head (`out_head_q`) to `live_o`, 6 cells deep, within the 350 ps share of the period that the timing section of the specification gives that port. The raw worst paths are the entry address counters of the intake, which sizing repairs. The design before gave -422.3 ps after sizing and 143,098 cells, with its worst path from line A's message input (`line_a_msg_i`) through the order stamp of the pushed entry and its full-width compare with the other line's oldest waiting entry into line A's next-entry pointer (34 cells deep). With the compare from registers alone it gave -237.7 ps, from `live_ready_i` into line B's progress, once the port splits of the specification applied. A run of the same design with the pushed entry's order chosen before its compares, and without the late progress, gave -40.0 ps from the tracker's answer (`result_i`) into line B's progress, 28 cells deep, so the margin of this figure is small |
 | gfh_rcv | unit, `make synth DESIGN_NAME=gfh_rcv UNIT_FILES="rtl/gfh_rcv_tokens.sv rtl/gfh_rcv_deadline.sv rtl/gfh_rcv_timeout.sv rtl/gfh_rcv_table.sv rtl/gfh_rcv_reserve.sv rtl/gfh_rcv_query.sv rtl/gfh_rcv_issue.sv rtl/gfh_rcv.sv"` | +4.0 ps | 62,631 cells, 8,528 um2, no failing endpoint, 267 s to the netlist. The level start reads the spent backoff and the held entry from flops of their own and leaves out the timeout, which lands only on an entry in flight. The lowest timeout and the entry to split are picked without a carry chain, and the next level is aged before the split pick. An opening of a split or parked entry and the load of the pipeline's fields at a pick leave out the cancel, and the offer handshake leaves out the learn, so the learn input ends at the pipeline's state. The worst paths now run from the retry order offsets through the pick of the oldest retry work into the pipeline's source, slot and attempts. Two runs of the same day on earlier steps gave -163.0 ps (from `learn_valid_i` through the cancel into the openings of the table) and -8.9 ps (from `learn_valid_i` into the pipeline's fields). The last netlist before these changes gave -153.4 ps from `next_i` into the retry order offsets and -138 ps from the issue pipeline's held entry through the table's level start, in OpenSTA with the unit SDC |
 | gfh_dgram | unit, `make synth DESIGN_NAME=gfh_dgram UNIT_FILES="rtl/gfh_dgram_parse.sv rtl/gfh_dgram_queue.sv rtl/gfh_dgram_buffer.sv rtl/gfh_dgram.sv" SYNTH_CORES=1 SYNTH_LIMIT=2400` | +38.2 ps, +134.8 ps internal | 34,536 cells, 7,579 um2, 12 macros, no failing endpoint, 103 s, with the message queue of 520 places, the buffer of 512 beats and 32 datagram records. The decoder takes ready, which the arriving beat decides, last into its emit and pop, and fails a datagram with an empty message when the message reaches the head of the queue, which keeps that check out of the parser's prefix walk. The queue keeps its oldest two messages in flops of their own, loaded from the entries that come first in the next cycle, and adds the pushes of a cycle to its pointers and counts in the next one, so the late push count and pop only select. The decoder loads the start of a first step from the head of the next cycle, the beat buffer forms the bank addresses of each fetch candidate before the late pick, and the header to send is chosen from registers. The worst path runs from the tkeep of the arriving beat (`beat_i`) into the front entries of the queue, 26 cells deep, and the worst internal path from the beat number into the start of the next step. The head registers alone gave +17.6 ps, the design before them -75.1 ps, from the queue's front read pointer 37 cells deep into its total and front counts, and the decoder before the queue and buffer +90.2 ps |
+| gfh_rcv | unit, `make synth DESIGN_NAME=gfh_rcv UNIT_FILES="rtl/gfh_rcv_tokens.sv rtl/gfh_rcv_deadline.sv rtl/gfh_rcv_timeout.sv rtl/gfh_rcv_table.sv rtl/gfh_rcv_reserve.sv rtl/gfh_rcv_query.sv rtl/gfh_rcv_issue.sv rtl/gfh_rcv.sv" SYNTH_CORES=1` | -3.2 ps, +49.8 ps internal | 72,530 cells, 9,653 um2, one failing endpoint, 131 s to the netlist, with the request at `next` and the sweep of the request table for the owner of `next`. The worst path runs from `learn_valid_i` through the cancel into a retire-check flag of the table, 13 cells deep, and the worst internal path from the retry order offsets into the pipeline's slot. The lane takes the cancel a cycle late and the turn pointer moves at a pick whatever the cancel, since the cancel into the wait count gave -461.0 ps and into the turn pointer -47.7 ps. The run before the lane gave +4.0 ps with 62,631 cells, 8,528 um2 and 267 s to the netlist. The level start reads the spent backoff and the held entry from flops of their own and leaves out the timeout, which lands only on an entry in flight. The lowest timeout and the entry to split are picked without a carry chain, and the next level is aged before the split pick. An opening of a split or parked entry and the load of the pipeline's fields at a pick leave out the cancel, and the offer handshake leaves out the learn, so the learn input ends at the pipeline's state. The worst paths now run from the retry order offsets through the pick of the oldest retry work into the pipeline's source, slot and attempts. Two runs of the same day on earlier steps gave -163.0 ps (from `learn_valid_i` through the cancel into the openings of the table) and -8.9 ps (from `learn_valid_i` into the pipeline's fields). The last netlist before these changes gave -153.4 ps from `next_i` into the retry order offsets and -138 ps from the issue pipeline's held entry through the table's level start, in OpenSTA with the unit SDC |
+| gfh_dgram | unit, `make synth DESIGN_NAME=gfh_dgram UNIT_FILES="rtl/gfh_dgram_parse.sv rtl/gfh_dgram_queue.sv rtl/gfh_dgram_buffer.sv rtl/gfh_dgram.sv" SYNTH_CORES=1 SYNTH_LIMIT=2400` | +21.2 ps, +61.2 ps internal | 34,210 cells, 7,574 um2, 12 macros, no failing endpoint, 127 s, with the message queue of 520 places, the buffer of 512 beats and 32 datagram records. The queue keeps its oldest two messages in flops of their own, loaded from the entries that come first in the next cycle, and adds the pushes of a cycle to its pointers and counts in the next one, so the late push count and pop only select. The decoder loads the start of a first step from the head of the next cycle, the beat buffer forms the bank addresses of each fetch candidate before the late pick, and the header to send is chosen from registers. The worst path runs from a length byte of the arriving beat (`beat_i`) through the parser's message entries into the front entries of the queue, 25 cells deep, and the worst internal path from the beat number into the same entries. The head registers alone gave +17.6 ps, the design before them -75.1 ps, from the queue's front read pointer 37 cells deep into its total and front counts, and the decoder before the queue and buffer +90.2 ps |
 | gfh_rply_t | unit | +325 ps | with gfh_dgram and the shared release, before the late first-beat mark |
 | gfh_spill with gfh_axi | unit, `make synth DESIGN_NAME=gfh_spill UNIT_FILES="rtl/gfh_axi.sv rtl/gfh_spill_entry.sv rtl/gfh_spill_front.sv rtl/gfh_spill_pack.sv rtl/gfh_spill_span.sv rtl/gfh_spill_read.sv rtl/gfh_spill_unpack.sv rtl/gfh_spill_write.sv rtl/gfh_spill.sv" SYNTH_CORES=1 SYNTH_LIMIT=2400` | +55.3 ps | 101,919 cells, 22,498 um2, 29 macros, no failing endpoint, 284 s, with a run of drops started at the first drop of each new epoch. The worst paths run 28 and 29 cells deep from the writer's published count (`published_o`), the worst through a chain of 13 fanout buffers, into the index ring count (`index_low_q`) and the frame checkpoint of the front. The same run on the design before that change gave +44.8 ps with 101,285 cells, from the same start into the front's last message registers |
 | gfh_csr | unit | +460 ps | |
@@ -167,9 +169,11 @@ gfh_hold carries 64 macros at full size (8 of `fakeram7_256x256` and 56 of `fake
 ## Known issues
 
 The tests that fail on the design as it stands are listed in `dv/known_failures.txt` with their reasons. One of them, `top_u.refusal_in_flight`, is a hang, so the block is not ready for a release. The others read a counter that differs from the counter model, pick the other line's copy, miss the live latency bound while both lines carry the feed, or stop at a concurrent checker, and the items below give the causes that are known.
+The tests that fail on the design as it stands are listed in `dv/known_failures.txt` with their reasons. Most read a counter that differs from the counter model or pick the other line's copy. `top_t.blocked_parts_gap_at_next` recovers too slowly to finish within its limit. The items below give the causes.
 
 - `top_u.random_all.7` reads TIMEOUTS 67 against the model's bound of 66. A reordered line A frame filled 937 to 945 at cycle 1,243, after the gap table had marked them for an offer. That offer waited behind the join backlog until cycle 131,418, so gfh_rcv asked for 937+6 and 943+3 when the table no longer listed them. Nothing filled them and `next` did not pass them, so both requests timed out. The specification retires a request whose range is not listed, so the design is wrong. A check of each new part against the gap table once it is sent removes the fault, but it was written together with a change of gfh_rcv that keeps one owner for each range, which ends both `random.3` runs in a LOSS and misses 600 MHz by 112 ps in the gfh_rcv unit run, so neither is in the design.
-- `top_u.refusal_in_flight` (a late join of 1,024 messages of 512 bytes, requests of 64 and the first answer lost) stops at sequence 257 with hold out of cells. The store refused 257 and it was listed again, but the request issue of gfh_rcv holds a fresh part above `next` that hold cells block, and such a part is parked only while two request entries are free, so the offer behind it, which holds 257, is never taken. Once a blocked entry's next level takes the last free entry, every entry holds a part that hold cells block and none is in flight. Letting a blocked fresh part give way to a waiting offer lower than it made this test pass but made `r5_first_response_lost` fail over, so it is not in the design. Build T passes the same test.
+- With hold out of cells, parts that cells block can fill every request entry and the fresh part of the issue stage, so an offer behind them that holds a gap listed again at `next` is never taken, and a next level over `next` can wait behind the rest of its own entry, each part of which times out. gfh_rcv therefore requests the part at `next` through a lane of its own. Once `next` has stood GAP_WAIT and 1,024 cycles with no request in flight over it, the request table, which checks one entry a cycle, tells whether a retry range, a next level in its backoff or a range being declared lost holds `next`. A next level over `next` whose backoff is spent is moved into a free entry and retried there at once. Otherwise the lane asks the gap table for the listed parts from `next`, and a part at `next` found twice, a wait apart, is sent from a free entry, or from the slot of an entry with no request in flight. That request owns nothing, so its timeout only ends it. It counts no attempt and its range is asked again by the lane after the same wait rather than after BACKOFF, which the specification does not describe. With a full table the move of a next level waits for a free entry. `top_u.refusal_in_flight` and `blocked_parts_gap_at_next` (build U) pass with it. On seeds 2 and 3, which the suite does not run, `blocked_parts_gap_at_next` still stops or crawls: on seed 2 the output waits at sequence 69, which the gap table does not list again after a refusal, and on seed 3 it reaches 238 of 501 within the limit.
+- `top_t.blocked_parts_gap_at_next` reaches sequence 185 of 501 within its 1,000,000 cycles, as it did before the lane. Hold fills with answers far above `next`, and an answer whose message after `next` arrives first loses that message to a refusal, so the request at `next` waits out its REQUEST_TIMEOUT of 20,000 cycles before the sequence is asked again.
 - In `random.3` of both builds the gap table is full during the catch-up, and a line fill that would split an entry is stored (in the spill ring) while its sequence stays listed. A later copy of such a sequence is classified as a fill again and refused by hold for want of a cell, and it counts in no counter, so line B DUPLICATES reads 1,162 against the model's 1,265 to 1,299 in build U and 1,176 against 1,181 to 1,204 in build T. `top_u.full_table_spilled_copies` shows the same fault directly (line B DUPLICATES 384 against 480). Refusing the line fill instead, with its sequence left listed and counted under GAP_SPLITS_REFUSED, and keeping a relisted range next to a requested entry in an entry of its own, removed the miscount but made the request table of gfh_rcv fill as in the item above, so `r5_first_response_lost` and `rv2_lost_replay_512` hung at sequence 249. Those changes are not in the design.
 - The claim-once proof of property 2 (`make formal`, on gfh_seq) assumes two rules of the neighbours that nothing in the merge or the arbiter enforces. A retract must reach the sequencer within 4 cycles of the failure, before the gap table trims below `next` again. Every top-level run keeps that bound (3 cycles) and `NextBack` in `gfh_sva_once` checks it. A line that asks without the speculative mark while its frame is open must then commit that frame, which holds because such a message belongs to the open frame after it passed. `PassedFrameCommits` in `gfh_sva_once` checks it.
 - The gap request check of property 4 on gfh_seq is a bounded check of 11 cycles from reset, not a proof for every state. It counts the cycles in which the watched gap is due, no offer waits for gfh_rcv and no lower gap is due, since gaps are requested lowest first, and fails at 8. A merge into a due gap no longer renews its age or the offer's verdict on it, which was the counterexample of the earlier induction (relists every four cycles into the due gap), and a gfh_seq unit case relists into a due gap every few cycles and checks the offer. The check starts at sequence 0 without a join, where a relist from 0 inserts a second, overlapping entry, which the block never does because sequences start at 1. Two attempts at k-induction failed. PDR (`abc pdr`) on the check was stopped undecided after about four minutes. k-induction at depth 12, on a copy of the check that joins at sequence 1 in its first cycle and adds the table invariants of property 2, passed its base case to depth 12 and failed its induction step in 467 s. The counterexample starts with the count at 7 while an offer waits for gfh_rcv and a relist keeps the table busy, and counts the cycle after gfh_rcv takes the offer, before the offer unit has marked the due entry, so the induction needs an invariant that ties the count to the offer unit's state, which is not written. It leaves out joins and failed frames, whose waits the concurrent checker of the offer still reports at the end of every top-level run.
@@ -185,6 +189,8 @@ The tests that fail on the design as it stands are listed in `dv/known_failures.
 - gfh_hold looks up the slot at `next` for the following cycle, where `next` stays and one further on, and registers the result, so `hold_has_next_i` enters gfh_merge from a flop and is no path between units. After a load of `next` (a join, a rejoin, a retract or the jump over a LOSS range) it reads as held for one cycle, which only delays the start that follows. The live message, the hold drain, the readies and the step and load of `next` stay listed in the timing section of the specification with their split of the period. The gfh_arb and gfh_hold unit runs in the synthesis table predate those splits, which give `live_o` and `drain_o` 350 ps and `live_ready_i`, `frame_ready_i`, `drain_ready_i`, `step_i` and `load_i` 500 ps, and the gfh_hold run also predates the registered lookup.
 - A spill-loss run is parked once `next` has passed every sequence sent to the spill ring, and restarts at the next message sent there, because within a session the ring reports one run until it stores a message again. A message that hold delivers inside a run does not end it. Inside a run, a gap of the lines that lies below the last sequence sent to the ring is still stepped over as part of the run, with no request, if a later message waits.
 - Timing at 600 MHz is not met. In their unit runs gfh_arb misses it by 20.4 ps after sizing since the late-session fix (it met it by 1.3 ps just before), gfh_dgram meets it by 38.2 ps, gfh_rcv by 4.0 ps, gfh_spill with gfh_axi by 55.3 ps and gfh_merge by 59.6 ps, and gfh_seq misses by 769.0 ps (-550.1 ps internal) on the full-width compares of its gap table, whose change to window offsets is not made. The whole-block run of the RTL as it stands misses by 632.6 ps, in gfh_merge on a path from gfh_hold that the timing section does not list, in gfh_seq and its offer unit (-607.0 ps), gfh_arb (-445.7 ps, from gfh_seq's `next` through the tracker's answer), gfh_hold (-286.9 ps), gfh_rcv (-16.3 ps) and gfh_dgram (-1.9 ps), as the synthesis table gives. The gfh_hold unit run predates the registered lookup. Registering the arbiter's queries cost a cycle of live latency, which is now 10 cycles worst against the target of 10.
+- A spill-loss run is parked once `next` has passed every sequence sent to the spill ring, and restarts at the next message sent there, because within a session the ring reports one run until it stores a message again. Inside a run, a gap of the lines that lies below the last sequence sent to the ring is still stepped over as part of the run, with no request, if a later message waits.
+- Timing at 600 MHz is not met. In their unit runs gfh_arb misses it by 20.4 ps after sizing since the late-session fix (it met it by 1.3 ps just before), gfh_dgram meets it by 21.2 ps, gfh_rcv misses it by 3.2 ps on one endpoint, gfh_spill with gfh_axi by 55.3 ps and gfh_merge by 59.6 ps, and gfh_seq misses by 769.0 ps (-550.1 ps internal) on the full-width compares of its gap table, whose change to window offsets is not made. The whole-block run of the RTL as it stands misses by 632.6 ps, in gfh_merge on a path from gfh_hold that the timing section does not list, in gfh_seq and its offer unit (-607.0 ps), gfh_arb (-445.7 ps, from gfh_seq's `next` through the tracker's answer), gfh_hold (-286.9 ps), gfh_rcv (-16.3 ps) and gfh_dgram (-1.9 ps), as the synthesis table gives. The gfh_hold unit run predates the registered lookup. Registering the arbiter's queries cost a cycle of live latency, which is now 10 cycles worst against the target of 10.
 - `gfh_merge.sv` (about 1,030 lines, 370 of them logic statements and the rest ports, declarations and instance connections), `gfh_rcv.sv` (685 lines, about 300 of them instance connections) and `gfh_arb_line.sv` (669 lines, 100 of them ports) stay past the house size although each has been split into units of one job.
 - Layout (`make pnr`) has passed on two units only, gfh_out and gfh_rx. gfh_csr missed twice, and gfh_rply_release and gfh_spill ran past their time limit once each on a loaded host (see Layout). gfh_seq and gfh_arb, which miss 600 MHz in synthesis, and gfh_dgram, gfh_merge, gfh_rcv and gfh_hold have not been laid out. `make gate_top` is built and checked on unit netlists but has not run on a whole-block netlist.
 - `top_u.refused_time_no_attempt` and `top_t.refused_time_no_attempt` (a late join in which no server sends sequence 5, so hold fills and refuses the answers above it) end with a LOSS of sequences that the servers sent, after the LOSS of 5 (28 to 31 in build U, 161 in build T). A deadline that runs while hold has no cell and no request in flight covers N is no longer counted as an attempt, which moved build T's first wrong LOSS from 134 later, but the cause of the remaining one is not found.
