@@ -129,6 +129,8 @@ task test_leave_clears_gaps();
   wait_cycles(5_000);
   read(REG_RECOVERY, recovery);
   check(recovery[5:0] == 0, $sformatf("RECOVERY.GAPS stays 0 in IDLE (%0d)", recovery[5:0]));
+endtask
+
 // Hold runs out of cells on answers above N while a gap at N is listed again after a refusal.
 // Messages of 600 to 1,400 bytes, a slow bucket and answers spread over 3,000 cycles in any
 // order bring every request entry to work that hold cells hold back. The gap at N needs no
