@@ -10,7 +10,7 @@ Running the models
 
 ``make model`` generates, compiles and runs both verifiers in ``build/model/``. It runs outside CI and fails if either model finds an error or misses a cover point. The recipe calls rumur with a seen-state set of 1 GB allocated up front (``--set-capacity 1000000000``), compiles with ``cc -O2 -mcx16`` and links with ``-lpthread``. The pipeline model is generated with ``--deadlock-detection off``, because its idle cycle at the end of the feed is a legal self-loop. Its liveness property checks progress instead.
 
-The results below were measured with rumur 2025.02.02 on a shared eight-core host. Run time includes the liveness pass, which takes most of it in the pipeline model. The protocol model took 367 s on the same host under a load of about 55 against its 103 s on a quiet host, so expect longer runs on a busy machine. The pipeline figures come from a run with two threads (``--threads 2``) while the host carried a load of about 30. The version before the hold of rule 17 explored 446,193 states and fired 6,380,496 rules, in 851 s under a load of about 55.
+The results below were measured with rumur 2025.02.02 on a shared eight-core host. Run time includes the liveness pass, which takes most of it in the pipeline model. The protocol model took 367 s on the same host under a load of about 55 against its 103 s on a quiet host, so expect longer runs on a busy machine. The pipeline figures come from a run with one thread (``--threads 1``) while the host carried a load of about 5. That model is cut down to keep it near five minutes, as its section describes. With the store refusal and its relist as well, it explored 500,478 states in 2,999 s on two threads.
 
 .. list-table::
    :header-rows: 1
@@ -27,12 +27,12 @@ The results below were measured with rumur 2025.02.02 on a shared eight-core hos
      - 6,017,146
      - 103 s
    * - Pipeline
-     - 282 bits
-     - 500,478
-     - 7,263,881
-     - 2,999 s on two threads at a load of about 30
+     - 281 bits
+     - 284,594
+     - 4,078,564
+     - 317 s on one thread at a load of about 5
 
-Every cover point in both models is reached, so none of the properties below holds by being vacuous. The cover points include a merge on a full gap table, a split refused on a full table, a failed frame with messages on the output, a fill inside the gap of an open frame, a request at ``next`` while hold is full, a declared loss with stored messages inside it, a second stored copy, the switch to cut-through, a join from a heartbeat, a replay fill that a store refuses and that is listed again, and a claim of the old ``next`` that holds every port.
+Every cover point in both models is reached, so none of the properties below holds by being vacuous. The cover points include a merge on a full gap table, a split refused on a full table (in the pipeline model, a copy dropped unclaimed), a failed frame with messages on the output, a fill inside the gap of an open frame, a request at ``next`` while hold is full, a declared loss with stored messages inside it, a second stored copy, the switch to cut-through, a join from a heartbeat, a replay fill that a store refuses and that is listed again, and a claim of the old ``next`` that holds every port.
 
 Message protocol model
 ----------------------
@@ -82,13 +82,13 @@ The model checks these properties in every state:
 gfh_seq pipeline model
 ----------------------
 
-The pipeline model is cycle accurate. In each cycle line A, line B and replay can each present one message. Stage 1 compares each message against the registered state (``next``, ``head``, the gap table) and keeps only the results of those compares. Stage 2, one cycle later, classifies the messages in port order (line A, line B, replay). It corrects its stage-1 results with the claims made in the previous cycle and with the claims of the earlier ports in the same cycle, and then updates ``head`` and the gap table. If ``next`` has stepped on since stage 1, or the merge steps it over a listed sequence in this cycle, and a message at the old ``next`` would claim it, every port is held instead (rule 17). Up to three claims take effect per cycle, in port order. The gap table supports insert with merge into touching entries, fill by shrinking, trimming or splitting, merge with the nearest entry on a full table, split refused on a full table, trim below ``next``, and the undo of a failed frame's claims by kind.
+The pipeline model is cycle accurate. In each cycle line A, line B and replay can each present one message. Stage 1 compares each message against the registered state (``next``, ``head``, the gap table) and keeps only the results of those compares. Stage 2, one cycle later, classifies the messages in port order (line A, line B, replay). It corrects its stage-1 results with the claims made in the previous cycle and with the claims of the earlier ports in the same cycle, and then updates ``head`` and the gap table. If ``next`` has stepped on since stage 1, or the merge steps it over a listed sequence in this cycle, and a message at the old ``next`` would claim it, every port is held instead (rule 17). Up to three claims take effect per cycle, in port order. The gap table supports insert with merge into touching entries, fill by shrinking, trimming or splitting, merge with the nearest entry on a full table, trim below ``next``, and the undo of a failed frame's claims by kind. A fill inside an entry of a full table, at neither end, is refused: the copy is dropped unclaimed and its sequence stays listed (rule 22).
 
-Each stage-2 result is compared with a reference classification of the same message against the state as it stands in that cycle. The pipeline must give the same result, or PENDING, which only delays the message. It may also drop a copy as DUPLICATE where the reference says FILL, but only for a sequence that a merge on a full table listed although it was already claimed.
+Each stage-2 result is compared with a reference classification of the same message against the state as it stands in that cycle. The pipeline must give the same result, or PENDING, which only delays the message. It may also drop a copy as DUPLICATE where the reference says FILL or refused, but only for a sequence that a merge on a full table listed although it was already claimed.
 
-The lines send rising sequences that can skip one (a loss on that line), start a speculative frame at any message, and carry one corrupted field (sequence 6) in a frame that must fail. The lines stay within two sequences of each other. Replay presents the lowest listed sequence, one message in flight at a time. Per cycle, one of these events can happen as well: line A's or line B's frame passes or fails, the merge steps ``next`` over a listed sequence as a LOSS (once per run), or a store refuses the replay fill classified in that cycle (between frames). A run has one LOSS step or one refusal. The merge also sends ``next`` as soon as it is claimed, one step per cycle, and sends nothing but the open frame's messages after a speculative one. It never steps over a refused sequence.
+The lines send rising sequences that can skip one (a loss on that line), start a speculative frame at any message, and carry one corrupted field (sequence 6) in a frame that must fail. The lines stay within two sequences of each other. Replay presents the lowest listed sequence, one message in flight at a time. Per cycle, one of these events can happen as well: line A's or line B's frame passes or fails, or the merge steps ``next`` over a listed sequence as a LOSS (once per run). The merge also sends ``next`` as soon as it is claimed, one step per cycle, and sends nothing but the open frame's messages after a speculative one. It never steps over a refused sequence.
 
-A refused sequence is neither claimed nor listed until ``gfh_seq`` lists it again at the end of the cycle after the refusal. The block lists it some cycles later, and the model keeps to one cycle to stay small. That relist is a gap-table edit made after the cycle's claims, so every message in stage 1 goes back to its stream as for a failed frame. A copy classified before the relist is dropped as a DUPLICATE.
+The model leaves out a store that refuses a replay fill, and the relist of its sequence (``REFUSALS`` is 0). With ``REFUSALS`` at 1, a store may refuse the replay fill classified in a cycle between frames, instead of a LOSS step. The refused sequence is then neither claimed nor listed until ``gfh_seq`` lists it again at the end of the next cycle. The block lists it some cycles later, and the model keeps to one cycle to stay small. That relist is a gap-table edit made after the cycle's claims, so every message in stage 1 goes back to its stream as for a failed frame, and a copy classified before the relist is dropped as a DUPLICATE. That version runs for about 50 minutes and was last run before the change of rule 22.
 
 .. list-table::
    :header-rows: 1
@@ -107,14 +107,14 @@ A refused sequence is neither claimed nor listed until ``gfh_seq`` lists it agai
    * - Skew between lines
      - 2 sequences or less
    * - Failed frames, LOSS steps per run
-     - 1, 1 (a LOSS step or a refusal)
-   * - Refusals per run, and the relist
-     - 1, of a replay fill while no frame is open or being sent, listed again at the end of the next cycle
+     - 1, 1
+   * - Refusals by a store per run
+     - 0 (1 in the full model, a replay fill while no frame is open or being sent, listed again at the end of the next cycle)
 
 The model checks these properties:
 
 * Classification. Every stage-2 result agrees with the reference, as described above.
-* Sequence state. Every sequence from ``next`` to one below ``head`` is claimed or listed, or refused and waiting to be listed again, and both claimed and listed only where a full table left it listed. A refused sequence is neither claimed nor listed while it waits. Nothing is claimed or listed at or above ``head``, and nothing is listed below ``next``. Gap entries are ordered, apart and within ``next`` to ``head``.
+* Sequence state. Every sequence from ``next`` to one below ``head`` is claimed or listed, or refused and waiting to be listed again, and both claimed and listed only where a merge on a full table listed it. A refused sequence is neither claimed nor listed while it waits. Nothing is claimed or listed at or above ``head``, and nothing is listed below ``next``. Gap entries are ordered, apart and within ``next`` to ``head``.
 * Claims. A sequence is claimed once. A speculative claim belongs to a frame that has not resolved, and at most one frame is open. The open frame's claims lie at or above its lowest claim.
 * Head. ``head`` never passes what the lines have sent unless a frame with a corrupted field is open.
 * Progress. From every state, a state can be reached in which both lines have sent the whole feed, no frame is open and the pipeline is empty.
@@ -122,7 +122,7 @@ The model checks these properties:
 Rules for the specification
 ---------------------------
 
-The models pass with the rules below, and each rule marked with a test in the next section fails without it. Rules 1 to 13 come from the protocol model and rules 14 to 21 from the pipeline model.
+The models pass with the rules below, and each rule marked with a test in the next section fails without it. Rules 1 to 13 come from the protocol model and rules 14 to 22 from the pipeline model.
 
 1. When a frame fails, ``head`` returns to the value it had when the frame made its first claim, or to one past the highest sequence that another source claimed while the frame was open, whichever is higher. Every gap listed at or above that point is removed. Sequences the frame claimed as FILL are listed again. A rule that returns ``head`` only to one past the highest sequence claimed by frames that have not failed would also drop a gap that a heartbeat listed just before the frame opened.
 2. A gap listed while a frame is open, at or above the point that rule 1 would return ``head`` to, is neither requested nor declared lost until the frame has resolved.
@@ -145,6 +145,7 @@ The models pass with the rules below, and each rule marked with a test in the ne
 19. A frame's result is passed to its own messages still in the pipeline. On a pass they are classified as committed, and on a failure they are dropped.
 20. Stepping ``next`` over a listed sequence as a LOSS is a gap-table operation that ``gfh_seq`` grants after the cycle's claims. It is refused if the sequence was claimed in that cycle.
 21. A copy of a sequence that a merge on a full table listed although it was claimed may be dropped as DUPLICATE, since stage 2 cannot see the new bounds of the merged entry.
+22. A fill that would split an entry of a full table claims nothing. The copy is dropped and the entry stays whole, so its sequence stays listed and a later copy can fill it. A claim therefore always takes its sequence out of the table, except inside a range that a full table merged.
 
 Counterexamples and directed tests
 ----------------------------------

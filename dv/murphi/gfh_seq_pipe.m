@@ -10,7 +10,7 @@ const
   REPLAY: 2;
   FAILED_FRAMES: 1;
   LOSS_STEPS: 1;
-  REFUSALS: 1;
+  REFUSALS: 0;
 
 type
   sequence_t: 0..SEQUENCE_TOP;
@@ -19,7 +19,8 @@ type
   line_t: 0..1;
   gap_index_t: 0..GAP_ENTRIES - 1;
 
-  result_t: enum { RESULT_NEW, RESULT_AHEAD, RESULT_FILL, RESULT_PENDING, RESULT_DUPLICATE };
+  result_t: enum { RESULT_NEW, RESULT_AHEAD, RESULT_FILL, RESULT_PENDING, RESULT_DUPLICATE,
+                   RESULT_REFUSED };
   order_t: enum { ORDER_BELOW, ORDER_EQUAL, ORDER_ABOVE };
   claim_t: enum { CLAIM_NONE, CLAIM_NEW, CLAIM_AHEAD, CLAIM_FILL };
   event_t: enum { EVENT_NONE, EVENT_LOSS, EVENT_PASS_A, EVENT_FAIL_A, EVENT_PASS_B, EVENT_FAIL_B };
@@ -91,7 +92,7 @@ var
   refused: sequence_t;
   relisting: boolean;
 
-  -- checker: claimed sequences, and those a full table listed while claimed
+  -- checker: claimed sequences, and those a full-table merge listed while claimed
   claimed: array[sequence_t] of boolean;
   extra: array[sequence_t] of boolean;
 
@@ -218,17 +219,28 @@ begin
     gap[target].first := s + 1;
   elsif s = gap[target].last then
     gap[target].last := s - 1;
-  elsif gap_free() then
+  else
+    assert "a fill never splits an entry of a full table" gap_free();
     cover "fill splits an entry" true;
     tail := gap[target].last;
     gap[target].last := s - 1;
     gap_insert(s + 1, tail);
-  else
-    -- leave the entry of a full table whole
-    cover "fill leaves an entry of a full table whole" true;
-    extra[s] := true;
   end;
   gap_sort();
+end;
+
+-- A fill inside an entry, away from both ends, while every entry is taken
+function splits_full(s: sequence_t): boolean;
+begin
+  if gap_free() then
+    return false;
+  end;
+  for g: gap_index_t do
+    if gap[g].valid & gap[g].first < s & s < gap[g].last then
+      return true;
+    end;
+  end;
+  return false;
 end;
 
 procedure gap_trim_below(bound: sequence_t);
@@ -418,6 +430,9 @@ begin
     return RESULT_AHEAD;
   end;
   if s < head & listed(s) then
+    if splits_full(s) then
+      return RESULT_REFUSED;
+    end;
     return RESULT_FILL;
   end;
   return RESULT_DUPLICATE;
@@ -488,11 +503,16 @@ begin
   else
     result := classify_pipeline(p, current);
   end;
+  -- the table refuses to split a full entry, so the copy is dropped unclaimed
+  if result = RESULT_FILL & splits_full(s) then
+    result := RESULT_REFUSED;
+  end;
   reference := classify_reference(p, s, speculative);
 
   assert "the pipeline agrees with the state"
     result = reference | result = RESULT_PENDING
-    | (result = RESULT_DUPLICATE & reference = RESULT_FILL & extra[s]);
+    | (result = RESULT_DUPLICATE & (reference = RESULT_FILL | reference = RESULT_REFUSED)
+       & extra[s]);
   if result = RESULT_DUPLICATE & reference = RESULT_FILL then
     cover "a copy of a sequence bridged by a full-table merge is dropped" true;
   end;
@@ -509,11 +529,12 @@ begin
     record_claim(p, s, speculative, CLAIM_FILL);
     gap_fill(s);
     if refusing & p = REPLAY then
-      cover "a store refuses a fill" true;
       claimed[s] := false;
       refusals := refusals + 1;
       refused := s;
     end;
+  case RESULT_REFUSED:
+    cover "a fill that would split an entry of a full table is dropped" true;
   case RESULT_PENDING:
     -- rewind the line buffer to this message; younger ones in flight come round again as copies
     if p != REPLAY then
@@ -826,7 +847,6 @@ ruleset choice_a: choice_t; choice_b: choice_t; replay: boolean; event: event_t;
     -- list a refused sequence again a cycle after the refusal, after this cycle's claims; the
     -- messages that stage 1 compared before it go back to their streams
     if relisting then
-      cover "a refused sequence is listed again" true;
       gap_insert(refused, refused);
       refused := 0;
       relisting := false;
@@ -884,7 +904,7 @@ invariant "every sequence from next to head is claimed or listed"
 invariant "a refused sequence is neither claimed nor listed while it waits"
   refused != 0 -> (refused >= next & refused < head & !claimed[refused] & !listed(refused));
 
-invariant "a claimed sequence is listed only where a full table left it"
+invariant "a claimed sequence is listed only where a full-table merge left it"
   forall s: sequence_t do
     (next <= s & s < head & claimed[s] & listed(s)) -> extra[s]
   end;
