@@ -1109,7 +1109,9 @@ A gap is listed whole whatever its size, so a join backlog, a gap that a heartbe
 Full gap table
 ~~~~~~~~~~~~~~
 
-An insert into a full gap table merges the new range with its nearest entry (GAP_MERGES). A merged entry may cover stored sequences, so a request may ask for messages that the block already holds, and their copies are then dropped. A fill that would split an entry of a full table leaves the entry whole (GAP_SPLITS_REFUSED), and the filled message stays stored. A later copy of a sequence that such an entry lists although it is claimed may be dropped as a copy. Inside a merged range a sequence can be stored twice, once in hold and once in the spill ring, and whichever store drains it second discards it as below N. A LOSS still covers only sequences stored nowhere.
+An insert into a full gap table merges the new range with its nearest entry (GAP_MERGES). A merged entry may cover stored sequences, so a request may ask for messages that the block already holds, and their copies are then dropped. Inside a merged range a sequence can be stored twice, once in hold and once in the spill ring, and whichever store drains it second discards it as below N. A LOSS still covers only sequences stored nowhere.
+
+A copy whose sequence lies inside an entry of a full table, at neither end, would split that entry. The copy is dropped instead, whether it comes from a line or from replay, and counted under GAP_SPLITS_REFUSED. Its sequence stays listed, so a later copy fills it once the table has room, or it is requested like any listed sequence. Neither a store nor the output therefore takes a copy whose sequence stays listed, apart from the merged ranges above. Such a drop does not push the deadline of the request that covers the sequence.
 
 Concurrent events
 -----------------
@@ -1991,7 +1993,7 @@ Each receiver has a block of counters, line A at 0x400, line B at 0x440 and the 
 
 Replayed messages enter the block through the release buffer of 256 beats of 16 bytes. A replay datagram (in build T, a Data message) that has passed every check but that the release buffer cannot take is dropped whole. This happens in build U when the buffer lacks room as the datagram arrives, since the replay receiver never stalls, and in either build when its messages need more than 256 beats. Such a datagram counts under DATAGRAMS, each of its messages counts once under REPLAY_REFUSALS, and none of them counts under DUPLICATES or REPLAY_DROPS, because none was classified.
 
-Every other message of a replay data datagram that passed every check is delivered, or counted once under REPLAY_DROPS or once under REPLAY_REFUSALS. A message dropped because another copy of its sequence was accepted first also counts under replay DUPLICATES. When a full gap table refuses to split an entry for a fill, the entry stays whole and still lists the filled sequence although hold contains it. A later copy of that sequence is classified as a fill again, and hold drops it because it already contains the sequence. Such a copy counts under DUPLICATES of its receiver and, from replay, under REPLAY_DROPS, never under REPLAY_REFUSALS.
+Every other message of a replay data datagram that passed every check is delivered, or counted once under REPLAY_DROPS or once under REPLAY_REFUSALS. A message dropped because another copy of its sequence was accepted first also counts under replay DUPLICATES. A copy dropped because it would split an entry of a full gap table counts under GAP_SPLITS_REFUSED and, from replay, under REPLAY_DROPS. It never counts under DUPLICATES, because no copy of its sequence was accepted.
 
 .. list-table::
    :header-rows: 1
@@ -2063,7 +2065,7 @@ The recovery counters sit at 0x500.
      - Inserts into a full gap table that merged with the nearest entry.
    * - 0x508
      - GAP_SPLITS_REFUSED
-     - Fills that would have split an entry of a full table and left it whole.
+     - Copies dropped because they would have split an entry of a full gap table.
    * - 0x50C
      - REQUESTS
      - Requests sent.

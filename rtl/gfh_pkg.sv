@@ -86,7 +86,9 @@ package gfh_pkg;
     CLS_PENDING   = 3'd4,
     CLS_DUPLICATE = 3'd5,
     // Replay at or above the head, dropped without a claim
-    CLS_ABOVE     = 3'd6
+    CLS_ABOVE     = 3'd6,
+    // Fill that a full gap table cannot split, dropped without a claim
+    CLS_REFUSED   = 3'd7
   } class_e;
 
   typedef struct packed {

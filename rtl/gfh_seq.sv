@@ -96,6 +96,7 @@ module gfh_seq
   // Gap table
   seq_gap_t      [          Entries-1:0] table_gaps;
   logic          [    GAP_INDEX_WIDTH:0] table_count;
+  logic                                  table_full;
   logic                                  table_busy;
   logic                                  table_grows;
   logic                                  table_changed;
@@ -179,7 +180,7 @@ module gfh_seq
       .minus_i      (minus),
       .top_listed_i (top_listed),
       .state_i      (state),
-      .table_count_i(table_count),
+      .table_full_i (table_full),
       .table_busy_i (table_busy),
       .table_grows_i(table_grows),
       .outcome_o    (outcome)
@@ -348,6 +349,7 @@ module gfh_seq
       .answer_end_o    (answer_end_o),
       .gaps_o          (table_gaps),
       .count_o         (table_count),
+      .full_o          (table_full),
       .edit_o          (table_edit),
       .moved_down_o    (moved_down_o),
       .moved_up_o      (moved_up_o),

@@ -20,7 +20,7 @@ module gfh_seq_decide
 
     // State and gap table
     input seq_state_t                     state_i,
-    input logic       [GAP_INDEX_WIDTH:0] table_count_i,
+    input logic                           table_full_i,
     input logic                           table_busy_i,
     input logic                           table_grows_i,
 
@@ -32,7 +32,6 @@ module gfh_seq_decide
 
   localparam int unsigned Ports = SEQ_PORTS;
   localparam int unsigned Replay = SEQ_REPLAY;
-  localparam int unsigned Entries = GAP_ENTRIES;
 
   seq_view_t [Ports-1:0] views;
 
@@ -103,7 +102,7 @@ module gfh_seq_decide
           head_less = older_less;
           head_more = older_more;
         end
-        // A fill that a full table refused leaves its sequence listed, so a copy fills again
+        // A refused fill leaves its sequence listed, so a later copy may fill it
         copy = after_older && older_same && state_i.last_kind != CHANGE_BEAT &&
             state_i.last_table != TABLE_FILL_REFUSED;
 
@@ -195,6 +194,7 @@ module gfh_seq_decide
     logic          extend_here;
     logic          start_here;
     logic          above;
+    logic          refused;
     class_e        cls;
 
     query                 = query_i[port];
@@ -216,6 +216,7 @@ module gfh_seq_decide
     extend_here           = 1'b0;
     start_here            = 1'b0;
     above                 = 1'b0;
+    refused               = 1'b0;
     cls                   = CLS_NONE;
 
     if (view.active) begin
@@ -260,12 +261,15 @@ module gfh_seq_decide
         end
       end
 
+      // A full table cannot split an entry, so the fill is refused and its sequence stays listed
+      refused = cls == CLS_FILL && !view.at_first && !view.at_last && table_full_i;
+
       // Replay at or above the head finds no copy to duplicate
       above = !line && query.op == SEQ_OP_MESSAGE && cls == CLS_DUPLICATE && !view.below_next &&
           !copy && !view.head_less;
 
       // Flag a claim of the sequence at next, which a step of next makes a copy
-      decision.claims_next = view.at_next && query.op == SEQ_OP_MESSAGE &&
+      decision.claims_next = view.at_next && query.op == SEQ_OP_MESSAGE && !refused &&
           (cls == CLS_NEW || cls == CLS_AHEAD || cls == CLS_FILL);
 
       wants_change = cls == CLS_NEW || cls == CLS_AHEAD || cls == CLS_FILL ||
@@ -273,7 +277,7 @@ module gfh_seq_decide
            state_i.open_line == port[0] && line);
 
       // Keep fills of an open frame as a few runs, and hold one more until the frame resolves
-      if (cls == CLS_FILL && query.speculative && line) begin
+      if (cls == CLS_FILL && !refused && query.speculative && line) begin
         if (state_i.run_count != '0 && (state_i.last_run ?
                                         compare.older_plus[state_i.last_port] :
                                         compare.run_next_equal)) begin
@@ -296,6 +300,9 @@ module gfh_seq_decide
         if (above) begin
           decision.result.cls = CLS_ABOVE;
         end
+        if (refused) begin
+          decision.result.cls = CLS_REFUSED;
+        end
         decision.result.committed = cls == CLS_DUPLICATE && view.committed && !earlier.changed;
         decision.stop = cls == CLS_PENDING;
         if (wants_change) begin
@@ -317,8 +324,10 @@ module gfh_seq_decide
               end
             end
             default: begin
-              if (query.speculative && line && !state_i.open_valid) decision.opened = 1'b1;
-              if (!(query.speculative && line) && state_i.open_valid) begin
+              if (query.speculative && line && !state_i.open_valid && !refused) begin
+                decision.opened = 1'b1;
+              end
+              if (!(query.speculative && line) && state_i.open_valid && !refused) begin
                 decision.raised = state_i.last_opened ? !less(compare.head) :
                     (state_i.last_raised ? view.older_more : !less(compare.open_head));
               end
@@ -352,7 +361,7 @@ module gfh_seq_decide
                   decision.change.op = TABLE_FILL_FIRST;
                 end else if (view.at_last) begin
                   decision.change.op = TABLE_FILL_LAST;
-                end else if (table_count_i == (GAP_INDEX_WIDTH + 1)'(Entries)) begin
+                end else if (refused) begin
                   decision.change.op = TABLE_FILL_REFUSED;
                 end else begin
                   decision.change.op = TABLE_FILL_SPLIT;
@@ -421,6 +430,11 @@ module gfh_seq_decide
   for (genvar port = 0; port < Ports; port++) begin : g_check
     `GFH_ASSERT(retry_unclassified,
                 outcome_o.results[port].retry |-> outcome_o.results[port].cls == CLS_NONE)
+    `GFH_ASSERT(refused_on_full, outcome_o.results[port].cls == CLS_REFUSED |-> table_full_i)
   end
+  `GFH_ASSERT(refused_claims_nothing,
+              outcome_o.chosen.change.op == TABLE_FILL_REFUSED |->
+              !outcome_o.chosen.opened && !outcome_o.chosen.raised &&
+              !outcome_o.chosen.run_extend && !outcome_o.chosen.run_start)
 
 endmodule

@@ -51,6 +51,7 @@ module gfh_seq_table
 
     output seq_gap_t    [  GAP_ENTRIES-1:0] gaps_o,
     output logic        [GAP_INDEX_WIDTH:0] count_o,
+    output logic                            full_o,
     output logic                            edit_o,
     output logic        [  GAP_ENTRIES-1:0] moved_down_o,
     output logic        [  GAP_ENTRIES-1:0] moved_up_o,
@@ -71,6 +72,7 @@ module gfh_seq_table
   logic        [Entries-1:0] speculative;
   logic        [Entries-1:0] immediate;
   count_t                    count;
+  logic                      full;
   logic                      touch_q;
   logic                      touch_d;
   logic                      edit_prev_q;
@@ -134,7 +136,7 @@ module gfh_seq_table
           core_edit.modify_last        = 1'b1;
           core_edit.modify_entry.last  = change_i.last;
           core_edit.modify_speculative = change_i.speculative;
-        end else if (count == count_t'(Entries)) begin
+        end else if (full) begin
           // Merge into the top entry when full
           core_events.merged           = 1'b1;
           core_edit.modify             = 1'b1;
@@ -174,7 +176,7 @@ module gfh_seq_table
         core_touch                  = touch_q && count_t'(change_i.index) != count - 1'b1;
       end
       TABLE_FILL_SPLIT: begin
-        if (count == count_t'(Entries)) begin
+        if (full) begin
           core_events.split_refused = 1'b1;
         end else begin
           core_edit.modify             = 1'b1;
@@ -213,7 +215,7 @@ module gfh_seq_table
   always_comb begin
     unique case (change_i.op)
       TABLE_APPEND, TABLE_FILL_REMOVE, TABLE_FILL_FIRST, TABLE_FILL_LAST: core_edits = 1'b1;
-      TABLE_FILL_SPLIT: core_edits = count != count_t'(Entries);
+      TABLE_FILL_SPLIT: core_edits = !full;
       default: core_edits = 1'b0;
     endcase
   end
@@ -285,7 +287,8 @@ module gfh_seq_table
       .entry_o      (entry),
       .speculative_o(speculative),
       .immediate_o  (immediate),
-      .count_o      (count)
+      .count_o      (count),
+      .full_o       (full)
   );
 
   gfh_seq_table_compare u_compare (
@@ -394,9 +397,10 @@ module gfh_seq_table
   end
 
   assign count_o = count;
+  assign full_o = full;
   assign edit_o = edits;
   assign mark_taken_o = mark;
-  assign grows_o = (touch_q && count != '0) || count == count_t'(Entries);
+  assign grows_o = (touch_q && count != '0) || full;
   assign changed_o = step_change;
 
   always_comb begin

@@ -17,7 +17,8 @@ module gfh_seq_table_entries
     output gap_t [  GAP_ENTRIES-1:0] entry_o,
     output logic [  GAP_ENTRIES-1:0] speculative_o,
     output logic [  GAP_ENTRIES-1:0] immediate_o,
-    output logic [GAP_INDEX_WIDTH:0] count_o
+    output logic [GAP_INDEX_WIDTH:0] count_o,
+    output logic                     full_o
 );
 
   `include "gfh_assert.svh"
@@ -30,6 +31,7 @@ module gfh_seq_table_entries
   logic   [Entries-1:0] speculative_q;
   logic   [Entries-1:0] immediate_q;
   count_t               count_q;
+  logic                 full_q;
   gap_t   [Entries-1:0] entry_d;
   logic   [Entries-1:0] speculative_d;
   logic   [Entries-1:0] immediate_d;
@@ -108,10 +110,12 @@ module gfh_seq_table_entries
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       count_q       <= '0;
+      full_q        <= 1'b0;
       speculative_q <= '0;
       immediate_q   <= '0;
     end else begin
       count_q       <= count_d;
+      full_q        <= count_d == count_t'(Entries);
       speculative_q <= speculative_d;
       immediate_q   <= immediate_d;
     end
@@ -125,9 +129,11 @@ module gfh_seq_table_entries
   assign speculative_o = speculative_q;
   assign immediate_o   = immediate_q;
   assign count_o       = count_q;
+  assign full_o        = full_q;
 
   // Checks
   `GFH_ASSERT(count_in_range, count_q <= count_t'(Entries))
+  `GFH_ASSERT(full_matches_count, full_q == (count_q == count_t'(Entries)))
   `GFH_ASSERT(no_insert_and_remove, !(edit_i.insert && edit_i.remove))
   `GFH_ASSERT(insert_not_full, edit_i.insert && !edit_i.remove |-> count_q != count_t'(Entries))
   `GFH_ASSERT(remove_listed, edit_i.remove |-> count_t'(edit_i.remove_index) < count_q)

@@ -122,7 +122,7 @@ task automatic compare_counters(const ref rx_counts_t rx[3], const ref recovery_
     if (bound_failed_duplicates) begin
       duplicates_low[r] -= counters.failed_duplicates(source_e'(r)) +
           counters.refused_duplicates(source_e'(r));
-      $display("counter %s DUPLICATES: %0d, model %0d to %0d, a message of a failed line frame counts only if it was classified before its frame ended, and a replay answer that found the release buffer full counts none",
+      $display("counter %s DUPLICATES: %0d, model %0d to %0d, a message of a failed line frame counts only if it was classified before its frame ended, a replay answer that found the release buffer full counts none, and a copy after one that a full gap table refused counts none",
                receiver_names[r], rx[r][RX_DUPLICATES], duplicates_low[r],
                expected_rx[r][RX_DUPLICATES]);
     end

@@ -282,25 +282,40 @@ class gfh_counter_model;
     return may_find_full[frame];
   endfunction
 
-  // Replay duplicates in answers that may have been refused whole for want of room
+  // Duplicates predicted after an earlier copy that may have been refused: a replay answer
+  // refused whole for want of room, or an earlier copy that was not delivered, which a full gap
+  // table may have dropped because it would split an entry
   function u64_t refused_duplicates(source_e source);
     u64_t count = 0;
-    if (source != SRC_REPLAY) return 0;
     foreach (model.frames[i]) begin
       gfh_frame frame = model.frames[i];
-      if (frame.source != SRC_REPLAY || !frame.ended() || frame.dgram == null
-          || frame.dgram.kind != DG_DATA || classify(frame) != RX_PASSED || never_fits(frame)
-          || !release_full(frame))
+      bit whole;
+      if (frame.source != source || !frame.ended() || frame.dgram == null
+          || frame.dgram.kind != DG_DATA || classify(frame) != RX_PASSED || never_fits(frame))
         continue;
+      if (frame.source != SRC_REPLAY && other_session(frame)) continue;
+      whole = frame.source == SRC_REPLAY && release_full(frame);
       foreach (frame.dgram.messages[m]) begin
         u64_t seq = frame.wire_seq + u64_t'(m);
         session_t id = frame.dgram.session;
         if (model.delivered.exists(id) && model.delivered[id].exists(seq)
-            && model.delivered[id][seq].frame != frame && claimed_before(frame, m))
+            && model.delivered[id][seq].frame != frame && claimed_before(frame, m)
+            && (whole || (!accepted_before(frame, m)
+            && !overtaken(frame, model.delivered[id][seq]))))
           count++;
       end
     end
     return count;
+  endfunction
+
+  // Whether the delivered copy of a message claimed it before this copy
+  function bit accepted_before(gfh_frame frame, int index);
+    u64_t seq = frame.wire_seq + u64_t'(index);
+    u64_t claim = claim_cycle(frame);
+    session_t id = frame.dgram.session;
+    gfh_copy winner = model.delivered[id][seq];
+    return winner.frame != frame && (claim_cycle(winner.frame) < claim
+        || (claim_cycle(winner.frame) == claim && winner.frame.source < frame.source));
   endfunction
 
   // Messages of passed frames of a source that were refused whole
@@ -581,7 +596,9 @@ class gfh_counter_model;
     reason[RC_GAP_MERGES] = "the gap table fills when answers come back out of order or partly lost, which the model does not follow";
     high[RC_GAP_MERGES] = high[RC_GAPS_OPENED];
 
-    reason[RC_GAP_SPLITS_REFUSED] = reason[RC_GAP_MERGES];
+    reason[RC_GAP_SPLITS_REFUSED] = {
+      reason[RC_GAP_MERGES], ", and every line or replay copy inside an entry of a full table is refused"
+    };
     high[RC_GAP_SPLITS_REFUSED] = fills;
 
     reason[RC_RETRIES] = "a sequence listed again after a refusal is asked for again without a timeout";

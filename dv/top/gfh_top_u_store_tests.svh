@@ -38,6 +38,8 @@ task test_full_table_spilled_copies();
   $display("[%0d] %0d datagrams lost on line A, GAP_MERGES %0d, GAP_SPLITS_REFUSED %0d", cycle,
            lost_on_a, merges, splits);
   check(merges != 0, $sformatf("the gap table filled and merged gaps (GAP_MERGES %0d)", merges));
+  check(splits != 0, $sformatf("the full gap table refused splits (GAP_SPLITS_REFUSED %0d)",
+                               splits));
 
   // Finish the catch-up at a higher rate
   write(REG_PACE_RATE, 200);

@@ -192,7 +192,12 @@ class gfh_seq_model;
     gaps[best].requested = 0;
   endfunction
 
-  // Remove one filled sequence from its entry; a full table keeps an entry whole
+  // Whether a fill falls inside an entry of a full table, away from both ends
+  function bit splits_full(int index, seq_u seq);
+    return gaps.size() == capacity && gaps[index].first != seq && gaps[index].last != seq;
+  endfunction
+
+  // Remove one filled sequence from its entry
   function void fill(int index, seq_u seq);
     gap_s upper;
     if (gaps[index].first == seq && gaps[index].last == seq) begin
@@ -201,8 +206,6 @@ class gfh_seq_model;
       gaps[index].first = seq + 1;
     end else if (gaps[index].last == seq) begin
       gaps[index].last = seq - 1;
-    end else if (gaps.size() == capacity) begin
-      refused++;
     end else begin
       upper = gaps[index];
       upper.first = seq + 1;
@@ -250,6 +253,11 @@ class gfh_seq_model;
     end
     if (seq >= head) return CLS_ABOVE;
     if (seq < head && in_window(seq) && listed(seq, index)) begin
+      // Drop the copy unclaimed, so the sequence stays listed
+      if (splits_full(index, seq)) begin
+        refused++;
+        return CLS_REFUSED;
+      end
       fill(index, seq);
       claim(port, seq, speculative && port != 2, 0, frame, head_before);
       return CLS_FILL;
