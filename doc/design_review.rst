@@ -160,9 +160,9 @@ The plan was reviewed before any design work by reviewers who had only the requi
    * - F5
      - A full gap table refuses to split an entry, yet a line copy of the filled sequence goes to the spill ring while the sequence stays listed. A later copy is classified as a fill, refused by hold and counted nowhere.
      - medium
-     - None yet. Refusing the line fill left the request table of gfh_rcv full of blocked parts (F8) and was taken back.
+     - Such a copy is classified CLS_REFUSED, claims nothing and leaves its sequence listed, and the request lane at ``next`` in gfh_rcv keeps the request table from filling with blocked parts.
      - Top tests ``full_table_spilled_copies`` and ``random.3`` of both builds.
-     - fails, listed in ``dv/known_failures.txt``
+     - passes in build U. ``top_t.random.3`` still fails on line B DUPLICATES with no refused split in the run.
    * - F6
      - A range listed again after a refused fill merges with a touching requested entry and is asked for again within a few cycles, and gfh_rcv can then hold one range in two retry entries, one of which may declare it lost.
      - high

@@ -154,7 +154,7 @@ Directed tests
    * - ``refusal_in_flight``
      - A late join of 512-byte messages, which take 8 hold cells each, with requests of 64 messages and the first answer datagram lost. Hold fills with the answers above N and refuses a replay fill inside the range of a request in flight (REPLAY_REFUSALS is not zero). No request asks again for that range before the request's REQUEST_TIMEOUT, and every message is delivered with no LOSS. Build T has the same test.
    * - ``full_table_spilled_copies``
-     - During a slow catch-up line A loses every fourth datagram of the live feed and line B carries all of them 4,000 cycles later, so the gap table fills to its 32 entries and merges gaps over sequences whose line A copies went to the spill ring. Line B's copies of those sequences then arrive. Every sequence is delivered once with no LOSS, and every counter follows the counter model.
+     - During a slow catch-up line A loses every fourth datagram of the live feed and line B carries all of them 4,000 cycles later, so the gap table fills to its 32 entries, merges gaps and refuses the line A copies that would split an entry. Line B's copies of those sequences then arrive. GAP_MERGES and GAP_SPLITS_REFUSED are not zero, every sequence is delivered once with no LOSS, and every counter follows the counter model.
    * - ``spill_full_session_change``
      - The spill ring is full and the output is held off when the session changes, so the new session's first live messages are dropped. The output goes on from the new SESSION record with a LOSS from the new session's first dropped sequence and delivers the rest.
    * - ``late_first_message_stamp``
