@@ -156,7 +156,7 @@ Directed tests
    * - ``blocked_parts_gap_at_next``
      - A join from 1 with the head at 301, messages of 600 to 1,400 bytes, PACE_BURST 200, PACE_RATE 50, REQUEST_TIMEOUT 20,000 and BACKOFF 1,000. The servers answer after 500 to 1,500 cycles, each datagram a further 0 to 3,000 cycles later, in any order and now and then twice. Hold runs out of cells on answers above N while a gap at N waits. Every message is delivered with no LOSS. Build T has the same test.
    * - ``full_table_spilled_copies``
-     - During a slow catch-up line A loses every fourth datagram of the live feed and line B carries all of them 4,000 cycles later, so the gap table fills to its 32 entries and merges gaps over sequences whose line A copies went to the spill ring. Line B's copies of those sequences then arrive. Every sequence is delivered once with no LOSS, and every counter follows the counter model.
+     - During a slow catch-up line A loses every fourth datagram of the live feed and line B carries all of them 4,000 cycles later, so the gap table fills to its 32 entries, merges gaps and refuses the line A copies that would split an entry. Line B's copies of those sequences then arrive. GAP_MERGES and GAP_SPLITS_REFUSED are not zero, every sequence is delivered once with no LOSS, and every counter follows the counter model.
    * - ``spill_full_session_change``
      - The spill ring is full and the output is held off when the session changes, so the new session's first live messages are dropped. The output goes on from the new SESSION record with a LOSS from the new session's first dropped sequence and delivers the rest.
    * - ``late_first_message_stamp``
