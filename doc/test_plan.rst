@@ -159,6 +159,10 @@ Directed tests
      - The spill ring is full and the output is held off when the session changes, so the new session's first live messages are dropped. The output goes on from the new SESSION record with a LOSS from the new session's first dropped sequence and delivers the rest.
    * - ``late_first_message_stamp``
      - In LIVE, line A sends a datagram of 150 messages of 1 to 3 bytes and right behind it a datagram whose first message therefore leaves the decoder many cycles after its line beat. Line B carries only the second datagram, with the beat completing the first 16 bytes of its first message from 3 cycles before to 4 cycles after line A's. The winner follows the stamps of the line beats, line A on equal stamps, by the exact winners of the reference model.
+   * - ``latency_lagging_copies``
+     - Both lines carry 40 datagrams of 1 to 4 messages of 8 to 512 bytes back to back at full rate, with line B 2, 7, 23, 96, 410 and 1,500 cycles behind in turn and the output ready. Line B's copies of datagrams that line A has delivered arrive beside line A's next datagram, and every message meets the live latency target of 10 cycles, with line A's copies the exact winners. Build T has the same test.
+   * - ``late_stamp_short_burst``
+     - As ``late_first_message_stamp``, with 12, 20, 28 and 36 one-byte messages ahead, so that the first message of the second datagram waits up to 12 cycles in line A's decoder, and line B's beats from one cycle before to three cycles after line A's. Line A wins from equal stamps on, by the exact winners of the reference model. Build T has the same test.
 
 Corner cases of the requirements
 --------------------------------

@@ -2,7 +2,9 @@
 
 module gfh_arb
   import gfh_pkg::*;
-(
+#(
+    parameter int unsigned WAIT_WIDTH = 4
+) (
     input logic     clk_i,
     // Assertions sample rst_ni in disable iff
     /* verilator lint_off SYNCASYNCNET */
@@ -26,10 +28,11 @@ module gfh_arb
     input logic          line_b_done_valid_i,
     input frame_done_t   line_b_done_i,
 
-    // First beats that left their decoder a cycle late, by line, and such a beat of line A due
-    // next cycle
-    input logic [1:0] msg_late_i,
-    input logic       line_a_late_next_i,
+    // First beats that left their decoder late, by line, with the cycles each waited there, and
+    // such a beat of line A due a cycle late next cycle
+    input logic [1:0]                 msg_late_i,
+    input logic [1:0][WAIT_WIDTH-1:0] msg_wait_i,
+    input logic                       line_a_late_next_i,
 
     // Replay datagrams that passed every check
     input  logic          replay_valid_i,
@@ -89,6 +92,7 @@ module gfh_arb
   localparam int unsigned Lines = 2;
   localparam int unsigned ProbeTimeout = 65535;
   localparam int unsigned SettleCycles = 4;
+  localparam int unsigned FloorReach = 2 ** WAIT_WIDTH - 2;
 
   function automatic logic ticket_before(ticket_t early, ticket_t late);
     ticket_t distance;
@@ -127,6 +131,11 @@ module gfh_arb
   logic          [Lines-1:0]                       line_wait;
   stamp_t        [Lines-1:0]                       wait_stamp;
   seq_half_t     [Lines-1:0]                       wait_seq;
+  logic          [Lines-1:0]                       wait_passed;
+  seq_half_t     [Lines-1:0]                       wait_last;
+  logic          [Lines-1:0]                       floor_valid_q;
+  stamp_t        [Lines-1:0]                       floor_q;
+  seq_half_t     [Lines-1:0]                       floor_seq_q;
   // Only line A's open frame holds the other line's first beats
   /* verilator lint_off UNUSEDSIGNAL */
   logic          [Lines-1:0]                       line_open;
@@ -304,15 +313,52 @@ module gfh_arb
   assign start_late[0] = 1'b1;
   assign start_late[1] = msg_late_i[0];
 
+  // Follow the backlog of each decoder
+  // A first beat that waited two cycles or more shows a decoder behind its line. Until the
+  // decoder idles, a first message still in it may carry a stamp before the entries that the
+  // other line holds, so the floor bounds the stamps still to come: no earlier than the last
+  // first beat, and no more than the saturated wait before the next cycle.
+  for (genvar line = 0; line < Lines; line++) begin : g_floor
+    logic                    step;
+    logic                    first;
+    stamp_t                  floor_age;
+    logic   [WAIT_WIDTH-1:0] first_age;
+
+    assign step = msg_valid[line] || header_valid[line] || done_valid[line];
+    assign first = msg_valid[line] && msg[line].first;
+    assign floor_age = stamp_q - floor_q[line];
+    assign first_age = msg_wait_i[line] > WAIT_WIDTH'(FloorReach) ? WAIT_WIDTH'(FloorReach) :
+        msg_wait_i[line];
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        floor_valid_q[line] <= 1'b0;
+        floor_q[line]       <= '0;
+        floor_seq_q[line]   <= '0;
+      end else begin
+        floor_valid_q[line] <= step && (floor_valid_q[line] ||
+            (first && msg_wait_i[line] >= WAIT_WIDTH'(2)));
+        if (first) begin
+          floor_q[line]     <= stamp_q - stamp_t'(first_age);
+          floor_seq_q[line] <= msg[line].desc.seq[SEQ_HALF-1:0];
+        end else if (floor_age > stamp_t'(FloorReach)) begin
+          floor_q[line] <= stamp_q - stamp_t'(FloorReach);
+        end
+      end
+    end
+  end
+
   for (genvar line = 0; line < Lines; line++) begin : g_line
     gfh_arb_line #(
-        .SOURCE(line == 0 ? SRC_LINE_A : SRC_LINE_B)
+        .SOURCE    (line == 0 ? SRC_LINE_A : SRC_LINE_B),
+        .WAIT_WIDTH(WAIT_WIDTH)
     ) u_line (
         .clk_i             (clk_i),
         .rst_ni            (rst_ni),
         .msg_valid_i       (msg_valid[line]),
         .msg_i             (msg[line]),
         .msg_late_i        (msg_late_i[line]),
+        .msg_wait_i        (msg_wait_i[line]),
         .header_valid_i    (header_valid[line]),
         .header_i          (header[line]),
         .done_valid_i      (done_valid[line]),
@@ -334,9 +380,16 @@ module gfh_arb
         .other_wait_i      (line_wait[1-line]),
         .other_wait_stamp_i(wait_stamp[1-line]),
         .other_wait_seq_i  (wait_seq[1-line]),
+        .other_passed_i    (wait_passed[1-line]),
+        .other_last_i      (wait_last[1-line]),
+        .other_floor_i     (floor_valid_q[1-line]),
+        .other_floor_at_i  (floor_q[1-line]),
+        .other_floor_seq_i (floor_seq_q[1-line]),
         .wait_o            (line_wait[line]),
         .wait_stamp_o      (wait_stamp[line]),
         .wait_seq_o        (wait_seq[line]),
+        .passed_o          (wait_passed[line]),
+        .last_o            (wait_last[line]),
         .open_o            (line_open[line]),
         .other_start_i     (start[line]),
         .other_start_late_i(start_late[line]),

@@ -5,7 +5,8 @@ module gfh_arb_buffer
 #(
     parameter source_e     SOURCE       = SRC_LINE_A,
     parameter int unsigned HIGH_WATER   = 896,
-    parameter int unsigned MESSAGE_ROOM = 128
+    parameter int unsigned MESSAGE_ROOM = 128,
+    parameter int unsigned WAIT_WIDTH   = 4
 ) (
     input logic clk_i,
     // Assertions sample rst_ni in disable iff
@@ -14,20 +15,19 @@ module gfh_arb_buffer
     /* verilator lint_on SYNCASYNCNET */
 
     // Datagram decoder
-    input logic          msg_valid_i,
-    input msg_beat_t     msg_i,
-    input logic          msg_late_i,
-    input logic          header_valid_i,
-    input dgram_header_t header_i,
-    input logic          done_valid_i,
+    input logic                           msg_valid_i,
+    input msg_beat_t                      msg_i,
+    input logic          [WAIT_WIDTH-1:0] msg_wait_i,
+    input logic                           header_valid_i,
+    input dgram_header_t                  header_i,
+    input logic                           done_valid_i,
     // Only ok and the frame are read here
     /* verilator lint_off UNUSEDSIGNAL */
-    input frame_done_t   done_i,
+    input frame_done_t                    done_i,
     /* verilator lint_on UNUSEDSIGNAL */
 
     // Block state
     input stamp_t                       stamp_i,
-    input stamp_t                       stamp_previous_i,
     input logic                         enable_i,
     input logic                         session_known_i,
     input session_t                     session_i,
@@ -83,6 +83,12 @@ module gfh_arb_buffer
     output beat_addr_t                     write_addr_o,
     output logic       [LINE_ADDR_WIDTH:0] beats_used_o,
     output logic                           high_water_o,
+
+    // Newest datagram taken, with its last sequence
+    output logic        header_take_o,
+    output logic        newest_data_o,
+    output frame_slot_t newest_slot_o,
+    output seq_half_t   newest_last_o,
 
     // Oldest holders of beats
     input logic       claim_held_i,
@@ -192,7 +198,7 @@ module gfh_arb_buffer
     message_entry.len          = msg_i.desc.len;
     message_entry.frame        = msg_i.desc.frame;
     message_entry.ingress_time = msg_i.desc.ingress_time;
-    message_entry.stamp        = msg_late_i ? stamp_previous_i : stamp_i;
+    message_entry.stamp        = stamp_i - stamp_t'(msg_wait_i);
     message_entry.start        = write_ptr_q[LINE_ADDR_WIDTH-1:0];
 
     header_entry               = '0;
@@ -233,6 +239,21 @@ module gfh_arb_buffer
           entry_id_t'(header_take);
     end
   end
+
+  // Remember the newest datagram taken
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      newest_data_o <= 1'b0;
+      newest_slot_o <= '0;
+      newest_last_o <= '0;
+    end else if (header_take) begin
+      newest_data_o <= header_kind == ENTRY_DATA && header_i.count != '0;
+      newest_slot_o <= slot_write;
+      newest_last_o <= header_i.seq[SEQ_HALF-1:0] + SEQ_HALF'(header_i.count) - 1'b1;
+    end
+  end
+
+  assign header_take_o = header_take;
 
   assign overflow_now = message_start && frame_open_q && !message_keep;
   assign overflow_o = overflow_now || (header_valid_i && enable_i && !header_take);

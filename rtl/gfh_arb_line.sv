@@ -5,7 +5,8 @@ module gfh_arb_line
 #(
     parameter source_e     SOURCE       = SRC_LINE_A,
     parameter int unsigned HIGH_WATER   = 896,
-    parameter int unsigned MESSAGE_ROOM = 128
+    parameter int unsigned MESSAGE_ROOM = 128,
+    parameter int unsigned WAIT_WIDTH   = 4
 ) (
     input logic clk_i,
     // Assertions sample rst_ni in disable iff
@@ -14,20 +15,24 @@ module gfh_arb_line
     /* verilator lint_on SYNCASYNCNET */
 
     // Datagram decoder
-    input logic          msg_valid_i,
-    input msg_beat_t     msg_i,
-    input logic          msg_late_i,
-    input logic          header_valid_i,
-    input dgram_header_t header_i,
-    input logic          done_valid_i,
+    input logic                           msg_valid_i,
+    input msg_beat_t                      msg_i,
+    input logic                           msg_late_i,
+    input logic          [WAIT_WIDTH-1:0] msg_wait_i,
+    input logic                           header_valid_i,
+    input dgram_header_t                  header_i,
+    input logic                           done_valid_i,
     // Only ok and the frame are read here
     /* verilator lint_off UNUSEDSIGNAL */
-    input frame_done_t   done_i,
+    input frame_done_t                    done_i,
     /* verilator lint_on UNUSEDSIGNAL */
 
     // Block state
     input stamp_t                       stamp_i,
+    // Orders are weighed on the low bits of the previous stamp
+    /* verilator lint_off UNUSEDSIGNAL */
     input stamp_t                       stamp_previous_i,
+    /* verilator lint_on UNUSEDSIGNAL */
     input logic                         enable_i,
     input logic                         hold_i,
     input epoch_t                       epoch_i,
@@ -51,6 +56,22 @@ module gfh_arb_line
     output stamp_t    wait_stamp_o,
     output seq_half_t wait_seq_o,
     output logic      open_o,
+
+    // Whether each line's oldest entry belongs to its newest datagram and that datagram ends at or
+    // below the other line's progress, with the datagram's last sequence
+    input  logic      other_passed_i,
+    input  seq_half_t other_last_i,
+    output logic      passed_o,
+    output seq_half_t last_o,
+
+    // Lowest stamp that a first message still in the other line's decoder may carry, while that
+    // decoder is behind its line, and the sequence of its last first message
+    input logic      other_floor_i,
+    // Only the low bits of the floor are weighed
+    /* verilator lint_off UNUSEDSIGNAL */
+    input stamp_t    other_floor_at_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input seq_half_t other_floor_seq_i,
 
     // First beat of the other line arriving now that may reach the tracker before this line, and
     // whether it carries the stamp of the previous cycle
@@ -190,6 +211,10 @@ module gfh_arb_line
   beat_addr_t                    write_addr;
   beat_ptr_t                     beats_used;
   logic                          high_water;
+  logic                          header_take;
+  logic                          newest_data;
+  frame_slot_t                   newest_slot;
+  seq_half_t                     newest_last;
 
   // Stamp of the first message of the datagram being pushed
   logic                          datagram_fresh_q;
@@ -216,19 +241,19 @@ module gfh_arb_line
   gfh_arb_buffer #(
       .SOURCE      (SOURCE),
       .HIGH_WATER  (HIGH_WATER),
-      .MESSAGE_ROOM(MESSAGE_ROOM)
+      .MESSAGE_ROOM(MESSAGE_ROOM),
+      .WAIT_WIDTH  (WAIT_WIDTH)
   ) u_buffer (
       .clk_i            (clk_i),
       .rst_ni           (rst_ni),
       .msg_valid_i      (msg_valid_i),
       .msg_i            (msg_i),
-      .msg_late_i       (msg_late_i),
+      .msg_wait_i       (msg_wait_i),
       .header_valid_i   (header_valid_i),
       .header_i         (header_i),
       .done_valid_i     (done_valid_i),
       .done_i           (done_i),
       .stamp_i          (stamp_i),
-      .stamp_previous_i (stamp_previous_i),
       .enable_i         (enable_i),
       .session_known_i  (session_known_i),
       .session_i        (session_i),
@@ -276,6 +301,10 @@ module gfh_arb_line
       .write_addr_o     (write_addr),
       .beats_used_o     (beats_used),
       .high_water_o     (high_water),
+      .header_take_o    (header_take),
+      .newest_data_o    (newest_data),
+      .newest_slot_o    (newest_slot),
+      .newest_last_o    (newest_last),
       .claim_held_i     (claim_count != '0),
       .claim_start_i    (claim_oldest_start),
       .queue_held_i     (queue_count != '0),
@@ -439,14 +468,22 @@ module gfh_arb_line
         order_after(order, order_t'(stamp_i));
   endfunction
 
+  function automatic logic after_floor(order_t order);
+    return order_after(order, order_t'(other_floor_at_i));
+  endfunction
+
   // Yield to an earlier copy of the other line, unless the entry belongs to the open frame
   // The other line's copies at or above the open frame's lowest claim wait for it anyway, and
-  // waiting here as well would hold both.
+  // waiting here as well would hold both. A waiting copy whose datagram is the newest of its line
+  // and ends below the entry's sequence, at or below what this line has passed, holds nothing
+  // the entry could lose to, so the entry goes on.
   function automatic logic yields(frame_slot_t slot, logic wait_later, logic start_later,
-                                  seq_half_t seq);
+                                  logic floor_later, seq_half_t seq);
     return !(open_valid_q && open_slot_q == slot) &&
-        ((other_wait_i && wait_later && seq_not_below(seq, other_wait_seq_i)) ||
-         (other_start_i && start_later && seq_not_below(seq, other_start_seq_i)));
+        ((other_wait_i && wait_later && seq_not_below(seq, other_wait_seq_i) &&
+          !(other_passed_i && !seq_not_below(other_last_i, seq))) ||
+         (other_start_i && start_later && seq_not_below(seq, other_start_seq_i)) ||
+         (other_floor_i && floor_later && seq_not_below(seq, other_floor_seq_i)));
   endfunction
 
   assign present_droppable = entry_dead(present_entry);
@@ -463,6 +500,9 @@ module gfh_arb_line
         after_start(
             order_t'(queue_q[index].order)
         ),
+        after_floor(
+            order_t'(queue_q[index].order)
+        ),
         queue_q[index].entry.seq[SEQ_HALF-1:0]
     );
   end
@@ -471,12 +511,16 @@ module gfh_arb_line
 
   // Judge the pushed entry for each place it may come from, then pick
   // A message that continues its datagram takes the datagram's stamp, and a fresh first message
-  // the stamp of this cycle or, when it left its decoder late, of the cycle before.
+  // the stamp of this cycle or, when it left its decoder late, of the cycle before. A first
+  // message that waited longer is judged a little late here, so it may wait one cycle more,
+  // and is judged by its own stamp once queued.
   order_t held_order;
   logic   held_wait_later;
   logic   held_start_later;
+  logic   held_floor_later;
   logic   fresh_wait_later;
   logic   fresh_start_later;
+  logic   fresh_floor_later;
   logic   yield_held;
   logic   yield_message;
   logic   yield_header;
@@ -485,6 +529,7 @@ module gfh_arb_line
       order_t'(datagram_stamp_q) : order_t'(held.stamp);
   assign held_wait_later = after_wait(held_order);
   assign held_start_later = after_start(held_order);
+  assign held_floor_later = after_floor(held_order);
   assign fresh_wait_later = !datagram_fresh_q ? after_wait(
       order_t'(datagram_stamp_q)
   ) : (msg_late_i ? after_wait(
@@ -499,12 +544,23 @@ module gfh_arb_line
   ) : after_start(
       order_t'(stamp_i)
   ));
+  assign fresh_floor_later = !datagram_fresh_q ? after_floor(
+      order_t'(datagram_stamp_q)
+  ) : (msg_late_i ? after_floor(
+      order_t'(stamp_previous_i)
+  ) : after_floor(
+      order_t'(stamp_i)
+  ));
 
   assign yield_held = yields(
-      intake.slot, held_wait_later, held_start_later, held.seq[SEQ_HALF-1:0]
+      intake.slot, held_wait_later, held_start_later, held_floor_later, held.seq[SEQ_HALF-1:0]
   );
   assign yield_message = yields(
-      intake.slot, fresh_wait_later, fresh_start_later, msg_i.desc.seq[SEQ_HALF-1:0]
+      intake.slot,
+      fresh_wait_later,
+      fresh_start_later,
+      fresh_floor_later,
+      msg_i.desc.seq[SEQ_HALF-1:0]
   );
   assign yield_header = yields(
       intake.slot,
@@ -512,6 +568,9 @@ module gfh_arb_line
           order_t'(stamp_i)
       ),
       after_start(
+          order_t'(stamp_i)
+      ),
+      after_floor(
           order_t'(stamp_i)
       ),
       header_i.seq[SEQ_HALF-1:0]
@@ -535,15 +594,22 @@ module gfh_arb_line
   // registers and from the raw first beats of their decoders, and no path runs from one line's
   // intake into the other's choice. A marker that waits for its session verdict is not shown,
   // since the other line may have to finish the old session first.
-  logic      shown_from_queue;
-  stamp_t    shown_order;
-  seq_half_t shown_seq;
+  logic        shown_from_queue;
+  stamp_t      shown_order;
+  seq_half_t   shown_seq;
+  frame_slot_t shown_slot;
+  frame_slot_t wait_slot_q;
+  frame_slot_t passed_slot;
+  logic        passed_q;
+  seq_half_t   last_q;
 
   assign candidate_live = present_valid && !present_droppable;
   assign shown_from_queue = queue_count != '0 && !entry_dead(queue_head);
   assign shown_order = shown_from_queue ? queue_head.order : present_entry.order;
   assign shown_seq = shown_from_queue ? queue_head.entry.seq[SEQ_HALF-1:0] :
       present_entry.entry.seq[SEQ_HALF-1:0];
+  assign shown_slot = shown_from_queue ? queue_head.entry.slot : present_entry.entry.slot;
+  assign passed_slot = candidate_live || shown_from_queue ? shown_slot : wait_slot_q;
   assign wait_d = candidate_live || port_q == PORT_ENTRY ||
       (backlog && (!intake_valid || intake_take));
 
@@ -552,18 +618,29 @@ module gfh_arb_line
       wait_q       <= 1'b0;
       wait_stamp_q <= '0;
       wait_seq_q   <= '0;
+      wait_slot_q  <= '0;
+      passed_q     <= 1'b0;
+      last_q       <= '0;
     end else begin
       wait_q <= wait_d;
       if (candidate_live || shown_from_queue) begin
         wait_stamp_q <= shown_order;
         wait_seq_q   <= shown_seq;
+        wait_slot_q  <= shown_slot;
       end
+      // Mark the shown entry passed while no later datagram has come in behind it
+      passed_q <= newest_data && !header_take && passed_slot == newest_slot && seq_not_below(
+          other_progress_i[SEQ_HALF-1:0], newest_last
+      );
+      last_q <= newest_last;
     end
   end
 
   assign wait_o = wait_q;
   assign wait_stamp_o = wait_stamp_q;
   assign wait_seq_o = wait_seq_q;
+  assign passed_o = passed_q;
+  assign last_o = last_q;
   assign open_o = open_valid_q;
 
   // The queue head is dropped only while nothing of the line is in flight

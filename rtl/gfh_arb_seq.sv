@@ -2,7 +2,9 @@
 
 module gfh_arb_seq
   import gfh_pkg::*;
-(
+#(
+    parameter int unsigned WAIT_WIDTH = 4
+) (
     input logic     clk_i,
     input logic     rst_ni,
     input gfh_cfg_t cfg_i,
@@ -23,9 +25,10 @@ module gfh_arb_seq
     input logic          line_b_done_valid_i,
     input frame_done_t   line_b_done_i,
 
-    // Late first beats of each line
-    input logic [1:0] msg_late_i,
-    input logic       line_a_late_next_i,
+    // Late first beats of each line, and the cycles each waited in its decoder
+    input logic [1:0]                 msg_late_i,
+    input logic [1:0][WAIT_WIDTH-1:0] msg_wait_i,
+    input logic                       line_a_late_next_i,
 
     // Replay datagrams that passed every check
     input  logic          replay_valid_i,
@@ -134,7 +137,9 @@ module gfh_arb_seq
 
   assign line_up_o = line_up;
 
-  gfh_arb u_arb (
+  gfh_arb #(
+      .WAIT_WIDTH(WAIT_WIDTH)
+  ) u_arb (
       .clk_i                (clk_i),
       .rst_ni               (rst_ni),
       .cfg_i                (cfg_i),
@@ -151,6 +156,7 @@ module gfh_arb_seq
       .line_b_done_valid_i  (line_b_done_valid_i),
       .line_b_done_i        (line_b_done_i),
       .msg_late_i           (msg_late_i),
+      .msg_wait_i           (msg_wait_i),
       .line_a_late_next_i   (line_a_late_next_i),
       .replay_valid_i       (replay_valid_i),
       .replay_ready_o       (replay_ready_o),

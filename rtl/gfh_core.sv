@@ -148,6 +148,8 @@ module gfh_core
   );
 
   // Line front ends
+  localparam int unsigned DecoderWaitWidth = 4;
+
   logic          [1:0] rx_beat_valid;
   rx_beat_t      [1:0] rx_beat;
   logic          [1:0] rx_done_valid;
@@ -158,6 +160,7 @@ module gfh_core
   msg_beat_t     [1:0] msg;
   logic          [1:0] msg_late;
   logic          [1:0] late_next;
+  logic          [1:0][DecoderWaitWidth-1:0] msg_wait;
   logic          [1:0] header_valid;
   dgram_header_t [1:0] header;
   logic          [1:0] done_valid;
@@ -207,7 +210,8 @@ module gfh_core
   );
 
   gfh_dgram #(
-      .SOURCE(SRC_LINE_A)
+      .SOURCE    (SRC_LINE_A),
+      .WAIT_WIDTH(DecoderWaitWidth)
   ) u_dgram_a (
       .clk_i         (clk_i),
       .rst_ni        (unit_rst_n[RST_DGRAM_A]),
@@ -219,7 +223,7 @@ module gfh_core
       .msg_o         (msg[0]),
       .msg_late_o    (msg_late[0]),
       .late_next_o   (late_next[0]),
-      .msg_wait_o    (),
+      .msg_wait_o    (msg_wait[0]),
       .header_valid_o(header_valid[0]),
       .header_o      (header[0]),
       .done_valid_o  (done_valid[0]),
@@ -228,7 +232,8 @@ module gfh_core
   );
 
   gfh_dgram #(
-      .SOURCE(SRC_LINE_B)
+      .SOURCE    (SRC_LINE_B),
+      .WAIT_WIDTH(DecoderWaitWidth)
   ) u_dgram_b (
       .clk_i         (clk_i),
       .rst_ni        (unit_rst_n[RST_DGRAM_B]),
@@ -240,7 +245,7 @@ module gfh_core
       .msg_o         (msg[1]),
       .msg_late_o    (msg_late[1]),
       .late_next_o   (late_next[1]),
-      .msg_wait_o    (),
+      .msg_wait_o    (msg_wait[1]),
       .header_valid_o(header_valid[1]),
       .header_o      (header[1]),
       .done_valid_o  (done_valid[1]),
@@ -333,7 +338,9 @@ module gfh_core
     replay_header.session = session;
   end
 
-  gfh_arb_seq u_arb_seq (
+  gfh_arb_seq #(
+      .WAIT_WIDTH(DecoderWaitWidth)
+  ) u_arb_seq (
       .clk_i                (clk_i),
       .rst_ni               (unit_rst_n[RST_ARB_SEQ]),
       .cfg_i                (cfg),
@@ -350,6 +357,7 @@ module gfh_core
       .line_b_done_valid_i  (done_valid[1]),
       .line_b_done_i        (done[1]),
       .msg_late_i           (msg_late),
+      .msg_wait_i           (msg_wait),
       .line_a_late_next_i   (late_next[0]),
       .replay_valid_i       (replay_valid_i),
       .replay_ready_o       (replay_ready_o),

@@ -194,3 +194,104 @@ task test_first_copy_by_stamp();
   check(refmodel.losses == 0, "no LOSS");
   check_random_counters(build.tcp_replay);
 endtask
+
+// Both lines carry every datagram back to back, line B from 2 to 1,500 cycles behind. Line B's
+// copies of a datagram that line A has delivered arrive while line A's next datagram does, and
+// must not hold it back, so every message meets the live latency target with the output ready.
+task test_latency_lagging_copies();
+  int skews[$] = '{2, 7, 23, 96, 410, 1_500};
+  int worst = 0;
+  start();
+  refmodel.strict_source = 1'b1;
+  line_a.duty_percent = 100;
+  line_b.duty_percent = 100;
+  go_live();
+  foreach (skews[k]) begin
+    wait_lines_idle();
+    wait_cycles(200);
+    model_b.skew = skews[k];
+    refmodel.measure_latency = 1'b1;
+    for (int i = 0; i < 40; i++) begin
+      int lengths[$];
+      int total = 0;
+      int count = rng.range(1, 4);
+      for (int m = 0; m < count; m++) begin
+        int length = rng.range(8, 512);
+        if (total + length + 2 > publisher.payload_limit() - DGRAM_HEADER_BYTES) break;
+        total += length + 2;
+        lengths.push_back(length);
+      end
+      send_both(publisher.datagram_of(lengths), cycle);
+    end
+    wait_lines_idle();
+    wait_cycles(100);
+    refmodel.measure_latency = 1'b0;
+    $display("[%0d] line B %0d cycles behind: latency max %0d over %0d messages", cycle,
+             skews[k], refmodel.latency_max, refmodel.latency_count);
+    if (refmodel.latency_max > worst) worst = refmodel.latency_max;
+  end
+  check(refmodel.latency_count > 300, "latency measured at every skew");
+  check(refmodel.latency_over == 0, $sformatf("live latency within 10 cycles (max %0d)", worst));
+  expect_complete(100_000);
+  check(refmodel.losses == 0, "no LOSS");
+endtask
+
+// Line A sends a datagram of one-byte messages and right behind it a datagram that line B also
+// carries, with line B's beats from one cycle before to three cycles after line A's. The first
+// message of that datagram waits a few cycles in line A's decoder behind the short ones, and the
+// winner follows the stamps of the line beats, line A on equal stamps, which the model checks
+// with exact sources.
+task test_late_stamp_short_burst();
+  int rounds = 0, level_or_behind = 0;
+  start();
+  refmodel.strict_source = 1'b1;
+  line_a.duty_percent = 100;
+  line_b.duty_percent = 100;
+  go_live();
+  // Up to 36 short messages keep the wait within the 15 cycles that the decoder counts
+  for (int shorts = 12; shorts <= 36; shorts += 8)
+    for (int delta = -1; delta <= 3; delta++) begin
+      gfh_datagram short_run, behind;
+      gfh_frame short_a, behind_a, behind_b;
+      int lengths[$];
+      u64_t predicted;
+      int difference;
+      wait_lines_idle();
+      wait_cycles(200);
+
+      // Line B carries the short messages well ahead, so line A's copies are duplicates
+      for (int m = 0; m < shorts; m++) lengths.push_back(1);
+      short_run = publisher.datagram_of(lengths);
+      behind = publisher.datagram_of('{rng.range(16, 60), 16, 8});
+      line_b.schedule(model_b.frame(short_run, cycle));
+      wait_lines_idle();
+      wait_cycles(400);
+
+      // Line A sends both back to back, and line B the second one beside it
+      short_a  = model_a.frame(short_run, cycle);
+      behind_a = model_a.frame(behind, cycle);
+      behind_b = model_b.frame(behind, cycle);
+      line_a.schedule(short_a);
+      line_a.schedule(behind_a);
+      while (short_a.beat_cycles.size() < 2) @(posedge clk);
+      predicted = short_a.beat_cycles[0] + u64_t'(short_a.beats())
+          + u64_t'(IDLE_CYCLES_BETWEEN_FRAMES) - 1;
+      behind_b.not_before = u64_t'(longint'(predicted) + longint'(delta)
+          + longint'(behind_a.stamp_beat(0)) - longint'(behind_b.stamp_beat(0)));
+      line_b.schedule(behind_b);
+      wait_lines_idle();
+      wait_cycles(300);
+      difference = int'(longint'(behind_b.message_stamp_cycle(0)) -
+                        longint'(behind_a.message_stamp_cycle(0)));
+      rounds++;
+      if (difference >= 0) level_or_behind++;
+      $display("[%0d] %0d short messages: line B's first stamp %0d cycles after line A's line beat",
+               cycle, shorts, difference);
+    end
+  feed_heartbeat();
+  expect_complete(100_000);
+  check(level_or_behind >= rounds / 2, $sformatf(
+        "line B level with or behind line A's line beat in %0d of %0d rounds", level_or_behind,
+        rounds));
+  check(refmodel.losses == 0, "no LOSS");
+endtask

@@ -1636,6 +1636,8 @@ task run();
     "leave_wait_live": test_leave_in(STATE_WAIT_LIVE);
     "leave_live": test_leave_in(STATE_LIVE);
     "reset_ready_first_cycle": test_reset_ready_first_cycle();
+    "latency_lagging_copies": test_latency_lagging_copies();
+    "late_stamp_short_burst": test_late_stamp_short_burst();
     default: check(1'b0, $sformatf("test %s exists", test_name));
   endcase
   end_test();

@@ -1114,6 +1114,8 @@ task run();
     "reset_ready_first_cycle": test_reset_ready_first_cycle();
     "random_first_answer_lost": test_random_first_answer_lost();
     "refusal_in_flight": test_refusal_in_flight();
+    "latency_lagging_copies": test_latency_lagging_copies();
+    "late_stamp_short_burst": test_late_stamp_short_burst();
     default: check(1'b0, $sformatf("test %s exists", test_name));
   endcase
   end_test();

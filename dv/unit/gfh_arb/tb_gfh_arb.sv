@@ -86,6 +86,7 @@ module tb_gfh_arb;
       .line_b_done_valid_i  (done_valid[1]),
       .line_b_done_i        (done[1]),
       .msg_late_i           (2'b00),
+      .msg_wait_i           ('0),
       .line_a_late_next_i   (1'b0),
       .replay_valid_i       (replay_valid),
       .replay_ready_o       (replay_ready),

@@ -25,7 +25,7 @@ Every unit of both builds is written and wired into `gfh_top_u` and `gfh_top_t`,
 
 - Ethernet, 802.1Q, IPv4 (with options) and UDP parsing on both lines, with group, port and VLAN filters and the IPv4 header checksum checked before any payload passes.
 - House datagram decoding into 128-bit message-aligned beats, heartbeats and end of session. A message whose length prefix overruns its datagram leaves with the bytes that are there and the aborted flag on every beat. Each decoder queues up to 520 parsed messages and the 512 line beats behind them in RAM, and keeps 32 datagram records, so a full-size datagram of one-byte messages is taken whole.
-- First-copy-wins arbitration with 16 KiB line buffers, the skew window, PENDING copies, duplicate drop and whole-frame skip. The line whose copy of a datagram's first message came first delivers the whole datagram, also when its copies wait behind a held message or for room to leave while the other line's later copies arrive. Line A wins on equal arrival stamps whatever the framing of the two lines, because a first message that leaves its decoder a cycle late is stamped with the cycle of its line beat.
+- First-copy-wins arbitration with 16 KiB line buffers, the skew window, PENDING copies, duplicate drop and whole-frame skip. The line whose copy of a datagram's first message came first delivers the whole datagram, also when its copies wait behind a held message or for room to leave while the other line's later copies arrive. Line A wins on equal arrival stamps whatever the framing of the two lines, because a first message that waits in its decoder is stamped with the cycle of its line beat, and the other line's copies wait for it while that decoder is behind. The other line's copies of a datagram already delivered never hold a live message back.
 - Speculative release before a frame ends, with COMMIT and RETRACT records and refill from the other line when a frame fails its FCS or UDP checksum, or carries a corrupted sequence.
 - Gap recovery. Copies are looked up in the gap table inside a sequence window of two aligned 4,096-sequence blocks around `next`, and a copy outside it is classified against `next` and the head alone. The gap table offers each gap once it is due, answers retries with the parts still listed, relists what the stores refuse and what a DRAM error loses, and hands every lost range to the merge. The merge delivers what hold or spill has, waits for a fill that a line holds claimed anywhere in its buffer, and sends LOSS for the rest.
 - Late join from any sequence, with the live feed spilled to DRAM, paced replay, the drain of the spill and the switch to cut-through at the live head.
@@ -176,7 +176,8 @@ The tests that fail on the design as it stands are listed in `dv/known_failures.
 - `top_u.r5_first_response_lost` once ended in a LOSS of 111 to 120 when the request stream moved by one cycle. The store never holds the replay stream back for hold cells. A replay message above `next` that hold has no cell for is dropped, counted under REPLAY_REFUSALS and listed again, so the answer at `next` never waits behind it, and the store testbench checks this with hold out of cells. Variants of the test with the live lines, the server answers or the requests moved by one and two cycles pass, and so does a random run with the first answer of each burst lost in both builds. The learned session stays combinational from gfh_arb into gfh_rcv, as a path kept between units with its split of the period in the timing section of the specification.
 - The Counters section counts each message of a replay datagram that the release buffer cannot take, and each replay copy that arrives after a refused copy of its sequence and before the sequence is listed again, under REPLAY_REFUSALS, and the counter model follows both. A Data message that a close cuts short counts in no counter, and build T takes whole Data messages until the close that follows a Logout.
 - A refused fill is listed again some cycles after the refusal, and touching gap entries are separate parts of a retry, as the specification and the protocol model now say. A request can therefore retire before its refused sequence is listed again, and the sequence is then requested as a new gap. The pipeline model with the relist took 851 s on a loaded machine, and 2,999 s on two threads with the hold of rule 17 as well, past the five-minute limit both times, and was not run on a quiet one.
-- The arbiter corrects the stamp of a first message that leaves its decoder late by one cycle only. gfh_dgram gives the whole wait, up to 15 cycles, on `msg_wait_o`, which the arbiter does not read yet, so a first message that waits longer behind earlier small messages is stamped one cycle before it leaves, later than its line beat. No test shows a different winner from it.
+- A first message that waits more than 15 cycles in its decoder is stamped later than its line beat by the cycles beyond 15, as the specification states, since gfh_dgram counts the wait up to 15 cycles. The reference model stamps every message by its line beat. In `top_u.late_first_message_stamp` the first message of the datagram waits about 50 cycles behind 150 messages of 1 to 3 bytes, so the model expects line A's copy where the block delivers line B's by the specification, and the test stays a known failure. `late_stamp_short_burst` keeps the wait within 15 cycles (up to 36 one-byte messages ahead) and passes in both builds.
+- While a decoder is behind its line, the other line's copies wait up to 15 cycles for the first messages still in it whenever their sequence is not below the last first message it sent, also when that decoder only carries copies of sequences already delivered. A live message can therefore miss the latency target while the other line's decoder is behind on a run of messages shorter than 6 bytes. The latency tests do not cover that case.
 - The block remembers the three sessions adopted before the current one in a join. A late datagram of a session adopted four or more changes earlier starts a session change again, as the specification states.
 - The block never sends a COMMIT riding on a message record; every commit is a record of its own, which the specification allows. The cover point of a riding commit is an ignore bin for that reason.
 - gfh_hold looks up the slot at `next` for the following cycle, where `next` stays and one further on, and registers the result, so `hold_has_next_i` enters gfh_merge from a flop and is no path between units. After a load of `next` (a join, a rejoin, a retract or the jump over a LOSS range) it reads as held for one cycle, which only delays the start that follows. The live message, the hold drain, the readies and the step and load of `next` stay listed in the timing section of the specification with their split of the period. The gfh_arb and gfh_hold unit runs in the synthesis table predate those splits, which give `live_o` and `drain_o` 350 ps and `live_ready_i`, `frame_ready_i`, `drain_ready_i`, `step_i` and `load_i` 500 ps, and the gfh_hold run also predates the registered lookup.
