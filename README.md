@@ -46,6 +46,7 @@ Each figure below comes from `make test`, which fails when a target is missed, u
 | Live latency, line A, 8 to 512-byte messages over every payload offset | 10 cycles | 10 cycles worst, 7 mean, 1,366 messages | `top_u.latency_line_a` |
 | Live latency, line B | 10 cycles | 10 cycles worst, 7 mean, 1,366 messages | `top_u.latency_line_b` |
 | Live latency with line B 10 cycles behind and a frame lost on line A | 10 cycles | 9 cycles worst, 5,600 messages | `top_u.r10_skew_loss_latency` |
+| Live latency with both lines carrying the feed back to back, line B 2 to 1,500 cycles behind | 10 cycles | 9 cycles worst, 593 messages, in both builds | `top_u.latency_lagging_copies` |
 | Live latency after an output stall, full-size frames | 10 cycles | 7 cycles worst | `top_u.r1_stall_full_frames` |
 | Front end (gfh_rx and gfh_dgram), line beat to message beat | 4 cycles of the budget | 4 cycles worst | `gfh_frontend` |
 | Gap request, message lost on both lines, both lines past the gap | gap wait + 16 = 1,216 cycles | 34 cycles | `top_u.gap_request` |
