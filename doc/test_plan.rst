@@ -163,6 +163,8 @@ Directed tests
      - Both lines carry 40 datagrams of 1 to 4 messages of 8 to 512 bytes back to back at full rate, with line B 2, 7, 23, 96, 410 and 1,500 cycles behind in turn and the output ready. Line B's copies of datagrams that line A has delivered arrive beside line A's next datagram, and every message meets the live latency target of 10 cycles, with line A's copies the exact winners. Build T has the same test.
    * - ``late_stamp_short_burst``
      - As ``late_first_message_stamp``, with 12, 20, 28 and 36 one-byte messages ahead, so that the first message of the second datagram waits up to 12 cycles in line A's decoder, and line B's beats from one cycle before to three cycles after line A's. Line A wins from equal stamps on, by the exact winners of the reference model. Build T has the same test.
+   * - ``retract_both_checksum``
+     - In LIVE, both copies of a datagram of one message of 200 to 480 bytes fail their UDP checksum, line B 18 cycles behind line A, in eight rounds. Line B's copy refills the sequence after line A's RETRACT and is still leaving when its own frame fails. Every retract moves ``next`` back within the 4 cycles that ``NextBack`` allows, the message is recovered from replay with no LOSS, and the block is back in LIVE before each round.
 
 Corner cases of the requirements
 --------------------------------

@@ -134,6 +134,7 @@ module gfh_arb
   logic          [Lines-1:0]                       wait_passed;
   seq_half_t     [Lines-1:0]                       wait_last;
   logic          [Lines-1:0]                       floor_valid_q;
+  logic                                            output_empty;
   stamp_t        [Lines-1:0]                       floor_q;
   seq_half_t     [Lines-1:0]                       floor_seq_q;
   // Only line A's open frame holds the other line's first beats
@@ -411,6 +412,7 @@ module gfh_arb
         .beat_ticket_o     (beat_ticket[line]),
         .beat_owner_o      (beat_owner[line]),
         .grant_i           (grant[line]),
+        .output_empty_i    (output_empty),
         .top_valid_o       (top_valid[line]),
         .top_ticket_o      (top_ticket[line]),
         .fill_queued_o     (fill_queued[line]),
@@ -491,10 +493,11 @@ module gfh_arb
   logic                  prefer_b_q;
   msg_beat_t             granted_beat;
 
-  assign out_pop  = live_valid_o && live_ready_i;
+  assign out_pop = live_valid_o && live_ready_i;
   // Count no room from a pop of this cycle, to keep the merge's ready off the grant. The queue
   // then refills a cycle after it was full, which costs neither rate nor latency.
   assign out_room = out_count_q != 2'd2;
+  assign output_empty = out_count_q == '0;
 
   // A message may start when no other message is under way, the output belongs to no other
   // frame, and no older claim above it waits on the other line. The frame that owns the output

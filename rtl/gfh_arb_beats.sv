@@ -49,7 +49,8 @@ module gfh_arb_beats
     output logic      beat_owner_o,
     input  logic      grant_i,
     output logic      start_taken_o,
-    output logic      spec_mark_o
+    output logic      spec_mark_o,
+    output logic      streaming_o
 );
 
   `include "gfh_assert.svh"
@@ -266,6 +267,7 @@ module gfh_arb_beats
 
   assign claim_pop_o   = claim_pop;
   assign spec_mark_o   = spec_mark;
+  assign streaming_o   = streaming_q;
   assign start_taken_o = beat_take && beat_start_o;
   assign beat_read_o   = beat_read;
   assign beat_raddr_o  = fetch_raddr_q;

@@ -98,7 +98,7 @@ module gfh_arb_line
     output logic        claim_top_o,
     input  ticket_t     ticket_i,
 
-    // Beats towards the merge
+    // Beats towards the merge, and whether the output queue is empty
     output logic      beat_valid_o,
     output msg_beat_t beat_o,
     output logic      beat_start_o,
@@ -106,6 +106,7 @@ module gfh_arb_line
     output ticket_t   beat_ticket_o,
     output logic      beat_owner_o,
     input  logic      grant_i,
+    input  logic      output_empty_i,
     output logic      top_valid_o,
     output ticket_t   top_ticket_o,
     output logic      fill_queued_o,
@@ -362,6 +363,7 @@ module gfh_arb_line
   logic              open_valid_q;
   frame_slot_t       open_slot_q;
   logic              resolve_due;
+  logic              streaming;
   queued_t           queue_present;
   queued_t           present_entry;
   logic              present_from_push;
@@ -415,7 +417,11 @@ module gfh_arb_line
   assign queue_pop = (answer_entry && !rewind) || (head_droppable && !answer_entry);
 
   // A frame with open claims resolves before any later entry of the line is classified
-  assign resolve_due = open_valid_q && slot_resolved[open_slot_q];
+  // A failed frame that sent a message resolves only once no message of the line is under way
+  // and the output queue is empty, so that the merge retracts the frame right after the tracker
+  // reopens its claims, before the gap table trims below next again.
+  assign resolve_due = open_valid_q && slot_resolved[open_slot_q] && (slot_ok[open_slot_q] ||
+      !slot_spec_sent[open_slot_q] || (!streaming && output_empty_i));
 
   // Next entry to present
   assign queue_next_after = rewind ? queue_head_q : queue_next_q;
@@ -875,7 +881,8 @@ module gfh_arb_line
       .beat_owner_o      (beat_owner_o),
       .grant_i           (grant_i),
       .start_taken_o     (start_taken),
-      .spec_mark_o       (spec_mark)
+      .spec_mark_o       (spec_mark),
+      .streaming_o       (streaming)
   );
 
   // Frame retirement

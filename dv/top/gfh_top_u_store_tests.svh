@@ -147,3 +147,36 @@ task test_late_first_message_stamp();
   check(differences.exists(-1) && differences.exists(0), "line B one cycle ahead and level");
   check(refmodel.losses == 0, "no LOSS");
 endtask
+
+// Both copies of a datagram of one message of 200 to 480 bytes fail their UDP checksum, line B 18
+// cycles behind line A, in LIVE. Line B's copy refills the sequence after line A's frame fails
+// and is still leaving when its own frame fails. The message is recovered from replay, and every
+// retract moves next back within the bound of the claim-once checker.
+task test_retract_both_checksum();
+  start();
+  full_duty();
+  go_live();
+  for (int round = 0; round < 8; round++) begin
+    gfh_datagram dgram;
+    u64_t at;
+    bit reached;
+    wait_lines_idle();
+    wait_state(STATE_LIVE, 20_000, reached);
+    check(reached, $sformatf("block back in LIVE before round %0d", round));
+    wait_cycles(200);
+    dgram = publisher.datagram_of('{200 + round * 40});
+    at = cycle + 20;
+    line_a.schedule(model_a.frame(dgram, at, 0, 1));
+    line_b.schedule(model_b.frame(dgram, at + 18, 0, 1));
+    wait_lines_idle();
+
+    // Let the request fill the sequence, then send live messages to switch back to cut-through
+    feed(3, 4, 150);
+    wait_cycles(4_000);
+    feed(2, 4, 150);
+  end
+  wait_cycles(3_000);
+  feed(5, 4, 150);
+  expect_complete(200_000);
+  check(refmodel.losses == 0, "no LOSS");
+endtask

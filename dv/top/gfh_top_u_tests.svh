@@ -1638,6 +1638,7 @@ task run();
     "reset_ready_first_cycle": test_reset_ready_first_cycle();
     "latency_lagging_copies": test_latency_lagging_copies();
     "late_stamp_short_burst": test_late_stamp_short_burst();
+    "retract_both_checksum": test_retract_both_checksum();
     default: check(1'b0, $sformatf("test %s exists", test_name));
   endcase
   end_test();

@@ -170,7 +170,7 @@ The tests that fail on the design as it stands are listed in `dv/known_failures.
 - `top_u.random_all.7` reads TIMEOUTS 67 against the model's bound of 66. A reordered line A frame filled 937 to 945 at cycle 1,243, after the gap table had marked them for an offer. That offer waited behind the join backlog until cycle 131,418, so gfh_rcv asked for 937+6 and 943+3 when the table no longer listed them. Nothing filled them and `next` did not pass them, so both requests timed out. The specification retires a request whose range is not listed, so the design is wrong. A check of each new part against the gap table once it is sent removes the fault, but it was written together with a change of gfh_rcv that keeps one owner for each range, which ends both `random.3` runs in a LOSS and misses 600 MHz by 112 ps in the gfh_rcv unit run, so neither is in the design.
 - `top_u.refusal_in_flight` (a late join of 1,024 messages of 512 bytes, requests of 64 and the first answer lost) stops at sequence 257 with hold out of cells. The store refused 257 and it was listed again, but the request issue of gfh_rcv holds a fresh part above `next` that hold cells block, and such a part is parked only while two request entries are free, so the offer behind it, which holds 257, is never taken. Once a blocked entry's next level takes the last free entry, every entry holds a part that hold cells block and none is in flight. Letting a blocked fresh part give way to a waiting offer lower than it made this test pass but made `r5_first_response_lost` fail over, so it is not in the design. Build T passes the same test.
 - In `random.3` of both builds the gap table is full during the catch-up, and a line fill that would split an entry is stored (in the spill ring) while its sequence stays listed. A later copy of such a sequence is classified as a fill again and refused by hold for want of a cell, and it counts in no counter, so line B DUPLICATES reads 1,162 against the model's 1,265 to 1,299 in build U and 1,176 against 1,181 to 1,204 in build T. `top_u.full_table_spilled_copies` shows the same fault directly (line B DUPLICATES 384 against 480). Refusing the line fill instead, with its sequence left listed and counted under GAP_SPLITS_REFUSED, and keeping a relisted range next to a requested entry in an entry of its own, removed the miscount but made the request table of gfh_rcv fill as in the item above, so `r5_first_response_lost` and `rv2_lost_replay_512` hung at sequence 249. Those changes are not in the design.
-- The claim-once proof of property 2 (`make formal`, on gfh_seq) assumes two rules of the neighbours that nothing in the merge or the arbiter enforces. A retract must reach the sequencer within 4 cycles of the failure, before the gap table trims below `next` again. Every top-level run keeps that bound (3 cycles) and `NextBack` in `gfh_sva_once` checks it. A line that asks without the speculative mark while its frame is open must then commit that frame, which holds because such a message belongs to the open frame after it passed. `PassedFrameCommits` in `gfh_sva_once` checks it.
+- The claim-once proof of property 2 (`make formal`, on gfh_seq) assumes two rules of the neighbours that nothing in the merge or the arbiter enforces. A retract must reach the sequencer within 4 cycles of the failure, before the gap table trims below `next` again. A line tells the sequencer of its failed frame only once no message of the line is under way and the arbiter's output queue is empty, so the merge's RETRACT follows within 3 cycles even when the frame fails while a refill from the other line is still leaving (`top_u.retract_both_checksum`), and `NextBack` in `gfh_sva_once` checks the bound in every top-level run. A datagram that overflows its decoder also fails while its messages leave, and has no test, since the reference model does not model the decoder's queue. A line that asks without the speculative mark while its frame is open must then commit that frame, which holds because such a message belongs to the open frame after it passed. `PassedFrameCommits` in `gfh_sva_once` checks it.
 - The gap request check of property 4 on gfh_seq is a bounded check of 11 cycles from reset, not a proof for every state. It counts the cycles in which the watched gap is due, no offer waits for gfh_rcv and no lower gap is due, since gaps are requested lowest first, and fails at 8. A merge into a due gap no longer renews its age or the offer's verdict on it, which was the counterexample of the earlier induction (relists every four cycles into the due gap), and a gfh_seq unit case relists into a due gap every few cycles and checks the offer. The check starts at sequence 0 without a join, where a relist from 0 inserts a second, overlapping entry, which the block never does because sequences start at 1. Two attempts at k-induction failed. PDR (`abc pdr`) on the check was stopped undecided after about four minutes. k-induction at depth 12, on a copy of the check that joins at sequence 1 in its first cycle and adds the table invariants of property 2, passed its base case to depth 12 and failed its induction step in 467 s. The counterexample starts with the count at 7 while an offer waits for gfh_rcv and a relist keeps the table busy, and counts the cycle after gfh_rcv takes the offer, before the offer unit has marked the due entry, so the induction needs an invariant that ties the count to the offer unit's state, which is not written. It leaves out joins and failed frames, whose waits the concurrent checker of the offer still reports at the end of every top-level run.
 - The gap table of gfh_seq merges a range listed again after a refused fill with a touching entry that is already requested, clears the merged entry's requested mark and keeps the touching entry's immediate mark, so it offers the merged range again at once. In the build U random test on seed 3 (REQUEST_TIMEOUT 6,000, GAP_WAIT 1,200) a refusal of 246 brought back 246 to 1,328 while 247+6 was in flight, and the range was asked again within a few cycles (246+4, then 246+3). The specification allows neither the re-ask nor the missed GAP_WAIT. gfh_rcv therefore holds back a part that starts inside a request in flight until that request has ended, and ends any other part below the next request in flight. Both top-level testbenches now fail a request that asks again for a sequence of which no copy has arrived while an earlier request covering it is still within its REQUEST_TIMEOUT, in build T only while that request's connection stays up. A merged range is still asked again once the earlier request's deadline has passed, while that request's own retry asks for it too, and the merge itself is left to gfh_seq. Keeping a relisted range that only touches a requested entry in an entry of its own while the table has room removes the re-ask in that case, and the sequencer testbench passes with its model following it, but it is not in the design. In the build U random test on seed 3 the run then takes another course into a full table, where relisted ranges are still merged and offered again whole, and ends in a LOSS of 629 to 710 that the reference model rejects (see the next item).
 - gfh_rcv can hold one range as retry work in two entries, when the gap table offers a merged range again whole while an entry still retries it. Each entry counts its own attempts, so one can use up every server and declare the range lost while the other still asks for it. It was seen only with the separate entry of the item above, in `top_u.random.3` at 633 us. One entry had used up its attempts on both servers on the range from 583 to 710 and declared 629 to 710 lost, while the other had just asked for 629+82.
