@@ -88,7 +88,7 @@ Synthesis figures are from the OpenROAD flow at the slow corner after synthesis.
 | gfh_seq | unit, `make synth DESIGN_NAME=gfh_seq UNIT_FILES="rtl/gfh_seq_pkg.sv rtl/gfh_seq_table_entries.sv rtl/gfh_seq_table_compare.sv rtl/gfh_seq_table_steps.sv rtl/gfh_seq_table_query.sv rtl/gfh_seq_table.sv rtl/gfh_seq_compare.sv rtl/gfh_seq_decide.sv rtl/gfh_seq.sv"` | -769.0 ps, -550.1 ps internal | 186,598 cells, 22,124 um2, 5,452 failing endpoints, 1,996 s, with the decision reading `next` only as the compare stage registered it and `next_i` of the cycle only holding the ports and cancelling the cycle's writes. The worst paths run from the kind of the last decision (`last_kind_q`) 44 cells deep out on the mark range to the offer (`mark_range_o`), and internally 50 cells deep into the gap table entries. Two earlier runs of this design stopped at their limits (1,800 s and 5,400 s) on a loaded host. The design before it gave -512.9 ps (-231.8 ps internal) with 176,277 cells, with every one of its ten worst paths from `next_i` through a 64-bit equality into the gap table's edit |
 | gfh_seq_table | unit | +103.4 ps, +138.1 ps internal | 110,316 cells, 13,216 um2, after the split and the shorter edit paths. The same run on the table before gave -145.2 ps and 107,442 cells. The 128 full-width compares of the entries remain, because a query needs both bounds of its lowest hit in the cycle that finds it |
 | gfh_merge | unit, `make synth DESIGN_NAME=gfh_merge UNIT_FILES="rtl/gfh_merge_drain.sv rtl/gfh_merge_lane.sv rtl/gfh_merge_next.sv rtl/gfh_merge_output.sv rtl/gfh_merge_record.sv rtl/gfh_merge_steer.sv rtl/gfh_merge_store.sv rtl/gfh_merge.sv" SYNTH_LIMIT=1800` | +59.6 ps, +174.4 ps internal | 36,872 cells, 4,970 um2, no failing endpoints, 558 s. The worst path runs from `frame_valid_i` to `hold_load_o`. The start, the record, the skip and the drain test the arrival of a frame event without its frame compare, which only matters while a resolve is pending, and they wait for that anyway. The run before that change missed by 84.9 ps (+140.2 ps internal, 83 failing endpoints) from bit 6 of `frame_i`, the upper bit of its source, through the frame event take and the drain's rejoin into the start and out on `hold_step_o`. Earlier, the start was weighed against the records without the candidates, the loss jump was left out of the live, hold and replay starts, the room of a message was tested against its length, the steering took the one-hot start, and the credit of each possible start was worked out in gfh_merge and only picked in the output unit (-595.0 ps before those changes) |
-| gfh_arb | unit, `make synth DESIGN_NAME=gfh_arb UNIT_FILES="rtl/gfh_arb_slots.sv rtl/gfh_arb_intake.sv rtl/gfh_arb_buffer.sv rtl/gfh_arb_claims.sv rtl/gfh_arb_release.sv rtl/gfh_arb_beats.sv rtl/gfh_arb_skew.sv rtl/gfh_arb_line.sv rtl/gfh_arb_replay.sv rtl/gfh_arb.sv" SYNTH_CORES=1 SYNTH_LIMIT=3600` | -41.1 ps after sizing, with the decoder wait stamps | 153,670 cells, 55,832 um2, 128 macros, 296 s. The worst path after sizing runs from the tracker's answer (`result_i`) into line B's `head_spec_sent`, 31 cells deep, and the raw failing endpoints are the learned session, the speculative marks of the slots and the entry address counters of the intake, none of them in the decoder floors or the test of the other line's passed datagram. The RTL before that change, synthesized on the same day, gave -141.0 ps after sizing (146,481 cells) into the entry RAM of line A's intake, so runs of this unit differ by about 100 ps. The earlier figure, -20.4 ps after sizing with the late-session fix, took 253 to 272 s a run. With each line showing the other its oldest unanswered entry and the lines held four cycles past an adoption, the worst path after sizing runs into the learned session (`learn_o`), and the view of the intake is now compared with the sessions before it is chosen. Just before the late-session fix the unit gave -430.5 ps raw and +1.3 ps after sizing, with 145,987 cells, 54,929 um2 and 128 macros in 261 s, with the order stamps of the lines compared from registers on their low 18 bits, so that the entry pushed in a cycle only picks among results made ahead. The decoder's entry of the cycle is chosen by the kind of its step, the output queue counts its room without the merge's ready of the cycle, the learned session is matched before the choice of the stored view, and a started message reaches the line's progress a cycle late. After sizing the worst paths run from the output queue's head (`out_head_q`) to `live_o`, 6 cells deep, within the 350 ps share of the period that the timing section of the specification gives that port. The raw worst paths are the entry address counters of the intake, which sizing repairs. The design before gave -422.3 ps after sizing and 143,098 cells, with its worst path from line A's message input (`line_a_msg_i`) through the order stamp of the pushed entry and its full-width compare with the other line's oldest waiting entry into line A's next-entry pointer (34 cells deep). With the compare from registers alone it gave -237.7 ps, from `live_ready_i` into line B's progress, once the port splits of the specification applied. A run of the same design with the pushed entry's order chosen before its compares, and without the late progress, gave -40.0 ps from the tracker's answer (`result_i`) into line B's progress, 28 cells deep, so the margin of this figure is small |
+| gfh_arb | unit, `make synth DESIGN_NAME=gfh_arb UNIT_FILES="rtl/gfh_arb_slots.sv rtl/gfh_arb_intake.sv rtl/gfh_arb_buffer.sv rtl/gfh_arb_claims.sv rtl/gfh_arb_release.sv rtl/gfh_arb_beats.sv rtl/gfh_arb_skew.sv rtl/gfh_arb_line.sv rtl/gfh_arb_replay.sv rtl/gfh_arb.sv" SYNTH_CORES=1 SYNTH_LIMIT=3600` | -18.7 ps after sizing, with the decoder wait stamps and the late resolution of a failed frame | 153,525 cells, 55,800 um2, 128 macros, 306 s. The worst path after sizing runs from line A's intake into the learned session (`learn_o`), 21 cells deep, and the raw failing endpoints are the learned session and the entry address counters of the intakes, none of them in the decoder floors, the test of the other line's passed datagram or the resolution. Runs of this unit differ by about 100 ps: the RTL without the failed-frame change gave -41.1 ps and -48.1 ps, and the RTL before both changes gave -141.0 ps on the same day (146,481 cells, into the entry RAM of line A's intake), where an earlier run had given -20.4 ps with the late-session fix in 253 to 272 s. With each line showing the other its oldest unanswered entry and the lines held four cycles past an adoption, the worst path after sizing runs into the learned session (`learn_o`), and the view of the intake is now compared with the sessions before it is chosen. Just before the late-session fix the unit gave -430.5 ps raw and +1.3 ps after sizing, with 145,987 cells, 54,929 um2 and 128 macros in 261 s, with the order stamps of the lines compared from registers on their low 18 bits, so that the entry pushed in a cycle only picks among results made ahead. The decoder's entry of the cycle is chosen by the kind of its step, the output queue counts its room without the merge's ready of the cycle, the learned session is matched before the choice of the stored view, and a started message reaches the line's progress a cycle late. After sizing the worst paths run from the output queue's head (`out_head_q`) to `live_o`, 6 cells deep, within the 350 ps share of the period that the timing section of the specification gives that port. The raw worst paths are the entry address counters of the intake, which sizing repairs. The design before gave -422.3 ps after sizing and 143,098 cells, with its worst path from line A's message input (`line_a_msg_i`) through the order stamp of the pushed entry and its full-width compare with the other line's oldest waiting entry into line A's next-entry pointer (34 cells deep). With the compare from registers alone it gave -237.7 ps, from `live_ready_i` into line B's progress, once the port splits of the specification applied. A run of the same design with the pushed entry's order chosen before its compares, and without the late progress, gave -40.0 ps from the tracker's answer (`result_i`) into line B's progress, 28 cells deep, so the margin of this figure is small |
 | gfh_rcv | unit, `make synth DESIGN_NAME=gfh_rcv UNIT_FILES="rtl/gfh_rcv_tokens.sv rtl/gfh_rcv_deadline.sv rtl/gfh_rcv_timeout.sv rtl/gfh_rcv_table.sv rtl/gfh_rcv_reserve.sv rtl/gfh_rcv_query.sv rtl/gfh_rcv_issue.sv rtl/gfh_rcv.sv"` | +4.0 ps | 62,631 cells, 8,528 um2, no failing endpoint, 267 s to the netlist. The level start reads the spent backoff and the held entry from flops of their own and leaves out the timeout, which lands only on an entry in flight. The lowest timeout and the entry to split are picked without a carry chain, and the next level is aged before the split pick. An opening of a split or parked entry and the load of the pipeline's fields at a pick leave out the cancel, and the offer handshake leaves out the learn, so the learn input ends at the pipeline's state. The worst paths now run from the retry order offsets through the pick of the oldest retry work into the pipeline's source, slot and attempts. Two runs of the same day on earlier steps gave -163.0 ps (from `learn_valid_i` through the cancel into the openings of the table) and -8.9 ps (from `learn_valid_i` into the pipeline's fields). The last netlist before these changes gave -153.4 ps from `next_i` into the retry order offsets and -138 ps from the issue pipeline's held entry through the table's level start, in OpenSTA with the unit SDC |
 | gfh_dgram | unit, `make synth DESIGN_NAME=gfh_dgram UNIT_FILES="rtl/gfh_dgram_parse.sv rtl/gfh_dgram_queue.sv rtl/gfh_dgram_buffer.sv rtl/gfh_dgram.sv" SYNTH_CORES=1 SYNTH_LIMIT=2400` | +21.2 ps, +61.2 ps internal | 34,210 cells, 7,574 um2, 12 macros, no failing endpoint, 127 s, with the message queue of 520 places, the buffer of 512 beats and 32 datagram records. The queue keeps its oldest two messages in flops of their own, loaded from the entries that come first in the next cycle, and adds the pushes of a cycle to its pointers and counts in the next one, so the late push count and pop only select. The decoder loads the start of a first step from the head of the next cycle, the beat buffer forms the bank addresses of each fetch candidate before the late pick, and the header to send is chosen from registers. The worst path runs from a length byte of the arriving beat (`beat_i`) through the parser's message entries into the front entries of the queue, 25 cells deep, and the worst internal path from the beat number into the same entries. The head registers alone gave +17.6 ps, the design before them -75.1 ps, from the queue's front read pointer 37 cells deep into its total and front counts, and the decoder before the queue and buffer +90.2 ps |
 | gfh_rply_t | unit | +325 ps | with gfh_dgram and the shared release, before the late first-beat mark |
@@ -183,7 +183,7 @@ The tests that fail on the design as it stands are listed in `dv/known_failures.
 - The block never sends a COMMIT riding on a message record; every commit is a record of its own, which the specification allows. The cover point of a riding commit is an ignore bin for that reason.
 - gfh_hold looks up the slot at `next` for the following cycle, where `next` stays and one further on, and registers the result, so `hold_has_next_i` enters gfh_merge from a flop and is no path between units. After a load of `next` (a join, a rejoin, a retract or the jump over a LOSS range) it reads as held for one cycle, which only delays the start that follows. The live message, the hold drain, the readies and the step and load of `next` stay listed in the timing section of the specification with their split of the period. The gfh_arb and gfh_hold unit runs in the synthesis table predate those splits, which give `live_o` and `drain_o` 350 ps and `live_ready_i`, `frame_ready_i`, `drain_ready_i`, `step_i` and `load_i` 500 ps, and the gfh_hold run also predates the registered lookup.
 - A spill-loss run is parked once `next` has passed every sequence sent to the spill ring, and restarts at the next message sent there, because within a session the ring reports one run until it stores a message again. Inside a run, a gap of the lines that lies below the last sequence sent to the ring is still stepped over as part of the run, with no request, if a later message waits.
-- Timing at 600 MHz is not met. In their unit runs gfh_arb misses it by 41.1 ps after sizing with the decoder wait stamps (the RTL before them gave -141.0 ps on the same day and -20.4 ps in an earlier run), gfh_dgram meets it by 21.2 ps, gfh_rcv by 4.0 ps, gfh_spill with gfh_axi by 55.3 ps and gfh_merge by 59.6 ps, and gfh_seq misses by 769.0 ps (-550.1 ps internal) on the full-width compares of its gap table, whose change to window offsets is not made. The whole-block run of the RTL as it stands misses by 632.6 ps, in gfh_merge on a path from gfh_hold that the timing section does not list, in gfh_seq and its offer unit (-607.0 ps), gfh_arb (-445.7 ps, from gfh_seq's `next` through the tracker's answer), gfh_hold (-286.9 ps), gfh_rcv (-16.3 ps) and gfh_dgram (-1.9 ps), as the synthesis table gives. The gfh_hold unit run predates the registered lookup. Registering the arbiter's queries cost a cycle of live latency, which is now 10 cycles worst against the target of 10.
+- Timing at 600 MHz is not met. In their unit runs gfh_arb misses it by 18.7 ps after sizing with the decoder wait stamps (runs of this unit differ by about 100 ps, see the synthesis table), gfh_dgram meets it by 21.2 ps, gfh_rcv by 4.0 ps, gfh_spill with gfh_axi by 55.3 ps and gfh_merge by 59.6 ps, and gfh_seq misses by 769.0 ps (-550.1 ps internal) on the full-width compares of its gap table, whose change to window offsets is not made. The whole-block run of the RTL as it stands misses by 632.6 ps, in gfh_merge on a path from gfh_hold that the timing section does not list, in gfh_seq and its offer unit (-607.0 ps), gfh_arb (-445.7 ps, from gfh_seq's `next` through the tracker's answer), gfh_hold (-286.9 ps), gfh_rcv (-16.3 ps) and gfh_dgram (-1.9 ps), as the synthesis table gives. The gfh_hold unit run predates the registered lookup. Registering the arbiter's queries cost a cycle of live latency, which is now 10 cycles worst against the target of 10.
 - `gfh_merge.sv` (about 1,030 lines, 370 of them logic statements and the rest ports, declarations and instance connections), `gfh_rcv.sv` (685 lines, about 300 of them instance connections) and `gfh_arb_line.sv` (669 lines, 100 of them ports) stay past the house size although each has been split into units of one job.
 - Layout (`make pnr`) has passed on two units only, gfh_out and gfh_rx. gfh_csr missed twice, and gfh_rply_release and gfh_spill ran past their time limit once each on a loaded host (see Layout). gfh_seq and gfh_arb, which miss 600 MHz in synthesis, and gfh_dgram, gfh_merge, gfh_rcv and gfh_hold have not been laid out. `make gate_top` is built and checked on unit netlists but has not run on a whole-block netlist.
 
