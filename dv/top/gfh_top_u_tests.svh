@@ -1642,6 +1642,9 @@ task run();
     "retract_both_lines_late": test_retract_both_lines_late();
     "decoder_overflow_run": test_decoder_overflow_run();
     "outstanding_lowered": test_outstanding_lowered();
+    "latency_lagging_copies": test_latency_lagging_copies();
+    "late_stamp_short_burst": test_late_stamp_short_burst();
+    "retract_both_checksum": test_retract_both_checksum();
     default: check(1'b0, $sformatf("test %s exists", test_name));
   endcase
   end_test();
