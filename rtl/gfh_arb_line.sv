@@ -363,6 +363,7 @@ module gfh_arb_line
   logic              open_valid_q;
   frame_slot_t       open_slot_q;
   logic              resolve_due;
+  logic              open_drained_q;
   logic              streaming;
   queued_t           queue_present;
   queued_t           present_entry;
@@ -417,11 +418,13 @@ module gfh_arb_line
   assign queue_pop = (answer_entry && !rewind) || (head_droppable && !answer_entry);
 
   // A frame with open claims resolves before any later entry of the line is classified
-  // A failed frame that sent a message resolves only once no message of the line is under way
-  // and the output queue is empty, so that the merge retracts the frame right after the tracker
-  // reopens its claims, before the gap table trims below next again.
+  // A failed frame that sent a message resolves only once no message of the line is under way,
+  // the output queue is empty and the frame holds no claim or queued entry, so that its frame
+  // event follows at once and the merge retracts the frame right after the tracker reopens its
+  // claims, before the gap table trims below next again.
   assign resolve_due = open_valid_q && slot_resolved[open_slot_q] && (slot_ok[open_slot_q] ||
-      !slot_spec_sent[open_slot_q] || (!streaming && output_empty_i));
+      !slot_spec_sent[open_slot_q] || (!streaming && output_empty_i && open_drained_q &&
+      !read_claimed));
 
   // Next entry to present
   assign queue_next_after = rewind ? queue_head_q : queue_next_q;
@@ -899,6 +902,18 @@ module gfh_arb_line
   assign intake_past_end = id_reached(intake_next_id, head_end_id);
   assign oldest_past_end = queue_tail_q != queue_head_q ? queued_past_end[2'(queue_head_q)] :
       intake_past_end;
+
+  // Note when every entry of the open frame has left the queue
+  // The flag is taken from a register to keep the queue compare off the choice of the port. A
+  // claim answered in the same cycle clears it.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      open_drained_q <= 1'b0;
+    end else begin
+      open_drained_q <= open_valid_q && open_slot_q == slot_read && oldest_past_end &&
+          !answer_claim;
+    end
+  end
 
   assign frame_valid_o = slot_any && head_resolved && oldest_past_end && !read_claimed &&
       head_spec_sent && !(open_valid_q && open_slot_q == slot_read);
