@@ -364,6 +364,7 @@ module gfh_arb_line
   frame_slot_t       open_slot_q;
   logic              resolve_due;
   logic              open_drained_q;
+  logic              read_claimed;
   logic              streaming;
   queued_t           queue_present;
   queued_t           present_entry;
@@ -797,7 +798,6 @@ module gfh_arb_line
   beat_addr_t claim_next_start;
   logic       ahead_released;
   logic       start_taken;
-  logic       read_claimed;
 
   always_comb begin
     claim_push_entry              = '0;
