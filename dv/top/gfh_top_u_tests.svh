@@ -1656,6 +1656,9 @@ task run();
     "old_session_replay_drops": test_old_session_replay_drops();
     "replay_cut_short": test_replay_cut_short();
     "blocked_parts_gap_at_next": test_blocked_parts_gap_at_next();
+    "latency_lagging_copies": test_latency_lagging_copies();
+    "late_stamp_short_burst": test_late_stamp_short_burst();
+    "retract_both_checksum": test_retract_both_checksum();
     default: check(1'b0, $sformatf("test %s exists", test_name));
   endcase
   end_test();

@@ -1129,6 +1129,8 @@ task run();
     "zero_length_prefix": test_zero_length_prefix();
     "frame_cut_short": test_frame_cut_short();
     "blocked_parts_gap_at_next": test_blocked_parts_gap_at_next();
+    "latency_lagging_copies": test_latency_lagging_copies();
+    "late_stamp_short_burst": test_late_stamp_short_burst();
     default: check(1'b0, $sformatf("test %s exists", test_name));
   endcase
   end_test();
