@@ -284,7 +284,7 @@ task test_retract_both_lines_late();
           && refmodel.delivered[publisher.current.id][seq].frame.source == SRC_REPLAY)
         replayed++;
     end
-    $display("[%0d] datagram at %0d failed on both lines: %0d RETRACT of line A, %0d of %0d %s",
+    $display("[%0d] datagram at %0d fails on both lines: %0d RETRACT of line A, %0d of %0d %s",
              cycle, failed[k].seq, retracts, replayed, failed[k].messages.size(),
              "replayed");
     check(retracts == 1, $sformatf("one RETRACT of line A's run at %0d", failed[k].seq));
