@@ -1,7 +1,7 @@
 Design review
 =============
 
-The plan was reviewed before any design work by reviewers who had only the requirements and the plan. They worked concrete cases through it and reported only faults that they could show, each with its failing case. Rows R1 to R14 are their findings, and rows S1 to S6 are six further cases found by a later reading of the plan. Rows F1 to F9 are faults that tests, proofs and synthesis runs found in the design later, each reduced to its failing case in the same way. Every fix below is in the architecture or the interface specification. The status column gives the result of the covering test in ``make test`` as it stands.
+The plan was reviewed before any design work by reviewers who had only the requirements and the plan. They worked concrete cases through it and reported only faults that they could show, each with its failing case. Rows R1 to R14 are their findings, and rows S1 to S6 are six further cases found by a later reading of the plan. Rows F1 to F20 are faults that tests, proofs and synthesis runs found in the design later, each reduced to its failing case in the same way. Every fix below is in the architecture or the interface specification. The status column gives the result of the covering test in ``make test`` as it stands.
 
 .. list-table::
    :header-rows: 1
@@ -162,7 +162,7 @@ The plan was reviewed before any design work by reviewers who had only the requi
      - medium
      - Such a copy is classified CLS_REFUSED, claims nothing and leaves its sequence listed, and the request lane at ``next`` in gfh_rcv keeps the request table from filling with blocked parts.
      - Top tests ``full_table_spilled_copies`` and ``random.3`` of both builds.
-     - passes in build U. ``top_t.random.3`` still fails on line B DUPLICATES with no refused split in the run.
+     - ``full_table_spilled_copies`` passes. ``top_u.random.3`` fails on a LOSS with this change, F8 and F14 together, and ``top_t.random.3`` on line B DUPLICATES with no refused split in the run.
    * - F6
      - A range listed again after a refused fill merges with a touching requested entry and is asked for again within a few cycles, and gfh_rcv can then hold one range in two retry entries, one of which may declare it lost.
      - high
@@ -174,7 +174,7 @@ The plan was reviewed before any design work by reviewers who had only the requi
      - medium
      - None yet. A check of each new part against the gap table once it is sent was written with F6 and taken back.
      - Top test ``random_all.7``.
-     - fails, listed in ``dv/known_failures.txt``
+     - passes on its seed, with the fault not removed
    * - F8
      - Hold is out of cells and the request issue holds a fresh part above N that cells block. It is parked only while two entries are free, so the offer holding N is never taken, and once a next level takes the last free entry no request is sent again.
      - high
@@ -187,3 +187,69 @@ The plan was reviewed before any design work by reviewers who had only the requi
      - Each line shows the other its oldest unanswered entry, and the lines are held for a few cycles past an adoption.
      - Top test ``session_late_first`` of both builds, and gfh_arb unit cases with the new session one cycle apart on the lines.
      - passes (``session_late_first``, ``gfh_arb``, ``make test``)
+   * - F10
+     - A spill run of drops ends at a message from hold delivered at N, while the merge still counts later drops as sent to the ring, so the output waits at the next dropped sequence for good.
+     - high
+     - A run ends only at a message the spill ring stored again.
+     - Top test ``spill_loss_hold_in_run`` of both builds.
+     - passes
+   * - F11
+     - Messages spilled without speculation do not move the mark that a RETRACT returns to, so after a failed frame a fill is spilled below messages already in the ring and the output waits at it for good.
+     - high
+     - The return mark also moves with every message spilled above it without speculation.
+     - Top test ``fill_below_spilled``.
+     - passes
+   * - F12
+     - Messages discarded inside gfh_spill after a DRAM error stay in the merge's count of spilled messages, so the block never returns to cut-through.
+     - high
+     - gfh_spill reports each discarded message and the merge counts it out.
+     - Top tests ``dram_write_error_switchover`` and ``dram_read_error_switchover`` of both builds.
+     - passes
+   * - F13
+     - The eight-slot lost-range store fills with ranges above N and never takes the range at N, so the output waits for good.
+     - high
+     - Lost sequences are kept as bits over twice the request window, with no limit on the number of ranges.
+     - Top test ``many_lost_ranges``.
+     - passes
+   * - F14
+     - Deadlines above N that run while hold has no cell count as attempts, so data the servers sent is declared lost.
+     - high
+     - Such a timeout is re-sent to the same server after its backoff and counts no attempt.
+     - Top test ``refused_time_no_attempt`` of both builds.
+     - fails, listed in ``dv/known_failures.txt``
+   * - F15
+     - A zero length prefix is accepted and committed as an empty record, and the other line's copy is then dropped.
+     - medium
+     - A zero length fails the datagram's framing.
+     - Top test ``zero_length_prefix`` of both builds and ``replay_cut_short``.
+     - passes
+   * - F16
+     - A frame cut before its UDP length releases bytes it never carried, with flags.aborted clear.
+     - medium
+     - The closing beat carries flags.aborted and only the bytes received, and a cut message none of which has left is dropped.
+     - Top test ``frame_cut_short`` of both builds.
+     - passes
+   * - F17
+     - With both lines carrying the feed, line A's message waits behind line B's copies of datagrams already delivered, up to 78 cycles.
+     - high
+     - Each line shows the other the last sequence of its newest datagram, and copies of delivered datagrams no longer hold a live message.
+     - Top tests ``latency_two_lines`` and ``latency_lagging_copies`` of both builds.
+     - ``latency_lagging_copies`` passes; ``latency_two_lines`` fails with line B 2 cycles behind
+   * - F18
+     - A retract reaches gfh_seq later than the 4 cycles that the claim-once proof assumes, when both lines' copies fail or a decoder overflows.
+     - medium
+     - A line reports a failed frame that sent messages only once its queued entries and claims have left it.
+     - Top tests ``retract_both_lines_late``, ``retract_both_checksum`` and ``decoder_overflow_run``, checked by NextBack.
+     - passes
+   * - F19
+     - A first message that waits in its decoder is stamped when it leaves, so the other line's later copy wins.
+     - medium
+     - The arbiter stamps it by its line beat from the decoder's wait and holds the other line's copies behind the decoder's floor.
+     - Top tests ``late_stamp_winner`` and ``late_stamp_short_burst`` of both builds.
+     - passes
+   * - F20
+     - Build U takes replay from an enabled server outside the join set, a LEAVE keeps the gap table, DRAM_ERRORS counts error ranges, and an old session's replay counts no REPLAY_DROPS.
+     - low
+     - The replay receiver checks the join set, a LEAVE clears the table, every error response is counted and raises DRAM_ERROR, and an old session's replay counts each message.
+     - Top tests ``replay_outside_join_set``, ``leave_clears_gaps``, ``counter_dram_errors`` and ``old_session_replay_drops``.
+     - passes
