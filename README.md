@@ -192,6 +192,7 @@ The tests that fail on the design as it stands are listed in `dv/known_failures.
 - Timing at 600 MHz is not met. gfh_hold misses by 243.6 ps after sizing and gfh_merge by 369.1 ps under the current constraints, both on the hold-write round trip between them, which needs a change at their ports (a refusal answered a cycle later, or the sequence of the next hold write given a cycle ahead). Under the earlier constraints gfh_arb misses by 18.7 ps, gfh_rcv by 3.2 ps on one endpoint and gfh_seq by 769.0 ps (-550.1 ps internal) on the full-width compares of its gap table, whose change to window offsets is not made. gfh_seq_lost now keeps every lost sequence as a bit in 64 words of 32 bits and was not synthesized. The whole-block runs of the RTL before these changes miss by 632.6 ps (build U) and 573.5 ps (build T), and both took longer than the 30 minutes budgeted for `make synth` to reach the netlist (1,920 s and 1,912 s).
 - Layout (`make pnr`) has passed on two units only, gfh_out and gfh_rx, both under the earlier constraints, so both need it again. gfh_csr missed twice, and gfh_rply_release and gfh_spill ran past their time limit once each on a loaded host (see Layout). gfh_seq, gfh_arb, gfh_dgram, gfh_merge, gfh_rcv and gfh_hold have not been laid out. `make gate_top` is built and checked on unit netlists but has not run on a whole-block netlist.
 - `top_u.random_all.7` passes, but the fault it showed earlier (a request for a range that a line filled after the offer was made) has no check of the new part against the gap table, so it may return on another seed.
+- A timeout is spared as no attempt when any cycle of its deadline ran while hold had no cell and no request in flight covered N, not only when that time made it expire. A dead server is then asked again without limit for as long as hold stays full in that way, which no test shows ending.
 - Build T has no test of REPLAY_DROPS for an old session's replay, which build U's `old_session_replay_drops` covers.
 
 ## Running the checks
