@@ -64,9 +64,9 @@ Line and branch coverage of the RTL over the runs of `make test`, as `make cover
 
 | scope | lines | branches |
 |---|---|---|
-| build U, every top-level run | 95.5 percent (1,199 of 1,256) | 96.9 percent (2,257 of 2,330) |
-| build T, every top-level run | 94.5 percent (1,248 of 1,321) | 94.7 percent (2,336 of 2,468) |
-| total, with the unit testbenches | 96.4 percent (1,295 of 1,344) | 97.8 percent (2,434 of 2,490) |
+| build U, every top-level run | 96.5 percent (1,281 of 1,327) | 96.9 percent (2,406 of 2,482) |
+| build T, every top-level run | 94.5 percent (1,314 of 1,391) | 94.8 percent (2,482 of 2,618) |
+| total, with the unit testbenches | 97.0 percent (1,373 of 1,415) | 97.7 percent (2,581 of 2,642) |
 
 No line or branch is excluded. Every cover point of the test plan is hit except the bin of a commit riding on a message, which is an ignore bin because the block never sends one. A run of a listed known failure leaves no coverage data and is not counted.
 
@@ -222,7 +222,7 @@ A test that fails on the design as it stands is listed in `dv/known_failures.txt
 
 The mutants are deliberate test bugs, each planted alone in a copy of the tree. Every row is killed by the test named in it or proved equivalent to the design, the six rows of the top-level tests (M01, M02, M11, M16, M25 and M30) each by its own top-level test. M07, M19 and M23 are proved by SymbiYosys proofs that the changed reset value is never read before a write, and M08 and M24 by eqy, each with its proof in `dv/mutants/equiv/`. M05 is waived with its reason in `dv/mutants/waived.txt`.
 
-The tools are Verilator 5.052, slang, Yosys with `read_slang`, eqy and SymbiYosys, Icarus Verilog, gcc for the register header check, the OpenROAD flow and Verible for formatting. `.ci/run` installs tshark (Debian package `tshark`) for the request decode and ccache, which shares compiled testbench objects between `make test` and `make mutants`. It then runs the test command, `make coverage` and `make formal`, with `make mutants` beside them, and fails if any of the four fails. In a clean clone with an empty HOME on 8 cores, `.ci/run` took 1,098 s, within its half-hour aim, while a whole-block synthesis ran beside it on up to two cores (a load of 8 to 9). `make lint test elab` ended after about 11 minutes of it. `make model` uses rumur (Debian package `rumur`).
+The tools are Verilator 5.052, slang, Yosys with `read_slang`, eqy and SymbiYosys, Icarus Verilog, gcc for the register header check, the OpenROAD flow and Verible for formatting. `.ci/run` installs tshark (Debian package `tshark`) for the request decode and ccache, which shares compiled testbench objects between `make test` and `make mutants`. It then runs the test command, `make coverage` and `make formal`, with `make mutants` beside them, and fails if any of the four fails. In a clean clone with an empty HOME on 8 cores, `.ci/run` took 1,073 s, within its half-hour aim, on a host shared with other builds (a load of 4 to 9), with 217 tests passed, 6 listed known failures run, every proof passed and 30 mutant rows killed, proved equivalent or waived. `make model` uses rumur (Debian package `rumur`).
 
 ## Repository
 
