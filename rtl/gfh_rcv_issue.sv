@@ -366,7 +366,7 @@ module gfh_rcv_issue
       lane_limit_q   <= '1;
       lane_reached_q <= 1'b0;
     end else begin
-      lane_moved_q   <= next_i[31:0] != lane_next_q[31:0];
+      lane_moved_q   <= next_i[SEQ_HALF-1:0] != lane_next_q[SEQ_HALF-1:0];
       lane_covered_q <= (covers_next_i & in_flight_i) != '0;
       lane_held_q    <= next_held_i;
       lane_stalled_q <= output_stalled_i;

@@ -152,6 +152,13 @@ module gfh_seq_lost
 
   assign lost_ready_o = step_q == LOST_IDLE && !hit_q && !init_i;
 
+  // Hand a run to the output register
+  logic        loss_valid_q;
+  loss_range_t loss_q;
+  logic        hand;
+
+  assign hand = step_q == LOST_HAND && (!loss_valid_q || loss_ready_i) && !init_i;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       used_q   <= '0;
@@ -224,7 +231,7 @@ module gfh_seq_lost
         end
 
         LOST_HAND: begin
-          if (!loss_valid_o || loss_ready_i) step_q <= LOST_IDLE;
+          if (hand) step_q <= LOST_IDLE;
         end
 
         default: step_q <= LOST_IDLE;
@@ -244,12 +251,6 @@ module gfh_seq_lost
   end
 
   // Output register
-  logic        loss_valid_q;
-  loss_range_t loss_q;
-  logic        hand;
-
-  assign hand = step_q == LOST_HAND && (!loss_valid_q || loss_ready_i) && !init_i;
-
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       loss_valid_q <= 1'b0;
