@@ -29,6 +29,11 @@ module gfh_out
   logic                       out_valid_q;
   logic                       out_free;
   logic                       bypass;
+  out_beat_t                  stage_q;
+  logic                       stage_valid_q;
+  logic                       stage_load;
+  logic                       stage_out;
+  logic                       fifo_empty;
   logic                       fifo_push;
   logic                       fifo_ready;
   logic                       fifo_valid;
@@ -67,11 +72,31 @@ module gfh_out
     endcase
   end
 
-  // Pass straight to the output register while the FIFO is empty
-  assign out_free  = !out_valid_q || out_tready_i;
-  assign bypass    = in_valid_i && (fifo_count == '0) && out_free;
-  assign fifo_push = in_valid_i && !bypass;
-  assign fifo_pop  = fifo_valid && out_free;
+  // Pass straight to the output register while nothing waits
+  assign out_free   = !out_valid_q || out_tready_i;
+  assign fifo_empty = fifo_count == '0;
+  assign stage_out  = stage_valid_q && fifo_empty && out_free;
+  assign bypass     = in_valid_i && fifo_empty && !stage_valid_q && out_free;
+  assign stage_load = in_valid_i && !bypass;
+  assign fifo_push  = stage_valid_q && !stage_out;
+  assign fifo_pop   = fifo_valid && out_free;
+
+  // Stage a beat bound for the FIFO
+  // The RAM write comes from this register because the macro's 50 ps data
+  // hold cannot be met from the input ports behind the clock tree.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      stage_valid_q <= 1'b0;
+    end else begin
+      stage_valid_q <= stage_load;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (stage_load) begin
+      stage_q <= beat;
+    end
+  end
 
   gfh_fifo #(
       .WIDTH(OUT_BEAT_WIDTH),
@@ -81,24 +106,31 @@ module gfh_out
       .rst_ni     (rst_ni),
       .in_valid_i (fifo_push),
       .in_ready_o (fifo_ready),
-      .in_data_i  (beat),
+      .in_data_i  (stage_q),
       .out_valid_o(fifo_valid),
       .out_ready_i(fifo_pop),
       .out_data_o (fifo_beat),
       .count_o    (fifo_count)
   );
 
+  // Load the output register, oldest beat first
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       out_valid_q <= 1'b0;
     end else if (out_free) begin
-      out_valid_q <= fifo_valid || bypass;
+      out_valid_q <= fifo_valid || stage_out || bypass;
     end
   end
 
   always_ff @(posedge clk_i) begin
     if (out_free) begin
-      out_q <= fifo_valid ? fifo_beat : beat;
+      if (fifo_valid) begin
+        out_q <= fifo_beat;
+      end else if (stage_out) begin
+        out_q <= stage_q;
+      end else begin
+        out_q <= beat;
+      end
     end
   end
 
@@ -111,7 +143,8 @@ module gfh_out
 
   // Checks
   `GFH_ASSERT(no_overflow, fifo_push |-> fifo_ready)
-  `GFH_ASSERT(order_kept, bypass |-> !fifo_valid)
+  `GFH_ASSERT(order_kept, bypass |-> !fifo_valid && !stage_valid_q)
+  `GFH_ASSERT(stage_order, stage_out |-> !fifo_valid)
   `GFH_ASSERT_HANDSHAKE(out_stable, out_tvalid_o, out_tready_i, {out_tdata_o, out_tkeep_o,
                                                                  out_tlast_o, out_tuser_o})
   `GFH_ASSERT_KNOWN(valid_known, out_tvalid_o)
