@@ -10,26 +10,33 @@ create_clock -name clk -period $clk_period [get_ports clk_i]
 # skew variation between launch and capture, since jitter moves both edges of
 # a hold check alike.
 set_clock_uncertainty -setup 50 [get_clocks clk]
-set_clock_uncertainty -hold 20 [get_clocks clk]
+set hold_uncertainty 20
+set_clock_uncertainty -hold $hold_uncertainty [get_clocks clk]
 
 # Whole block or one unit
 set whole_block [expr {[lsearch -exact {gfh_top_u gfh_top_t} $::env(DESIGN_NAME)] >= 0}]
 
 # Port budgets
-# Logic outside a port takes at most 30% of the period (500 ps).
-# The minimum is one budget for both sides of a boundary. An output must not
-# change before 100 ps after the clock edge, and an input is credited with the
-# same earliest arrival, so hold between two units is met when each unit meets
-# it in its own run. The value stays small because an output with a 350 ps
-# share of the period has to meet both bounds, and a delay at the fast corner
-# about doubles at the slow one.
+# Logic outside a port takes at most 30% of the period (500 ps). In a unit run
+# every budget counts from the clock as it reaches the unit's registers, which
+# one register's clock pin stands for, because the units hang off one balanced
+# tree and an input comes from a register clocked as late as this unit's own.
+# An output must not change before the hold uncertainty has passed, and an
+# input is credited with that earliest arrival, so hold between two units is
+# met when each unit meets it in its own run.
 set io_max [expr {round(0.3 * $clk_period)}]
-set io_min 100
+set io_min $hold_uncertainty
+proc io_reference {} {
+  if {[lsearch -exact {gfh_top_u gfh_top_t} $::env(DESIGN_NAME)] >= 0} {
+    return {}
+  }
+  return [list -reference_pin [lindex [all_registers -clock_pins] 0]]
+}
 set data_inputs [all_inputs -no_clocks]
-set_input_delay -max $io_max -clock clk $data_inputs
-set_input_delay -min $io_min -clock clk $data_inputs
-set_output_delay -max $io_max -clock clk [all_outputs]
-set_output_delay -min [expr {-$io_min}] -clock clk [all_outputs]
+set_input_delay -max $io_max -clock clk {*}[io_reference] $data_inputs
+set_input_delay -min $io_min -clock clk {*}[io_reference] $data_inputs
+set_output_delay -max $io_max -clock clk {*}[io_reference] [all_outputs]
+set_output_delay -min 0 -clock clk {*}[io_reference] [all_outputs]
 
 # Reset
 # The whole block releases rst_ni through the gfh_rst_sync synchronizers, so
@@ -64,7 +71,7 @@ proc unit_ports {unit names} {
 proc driver_ports {unit names taker_share} {
   set ports [unit_ports $unit $names]
   if {[llength $ports] > 0} {
-    set_output_delay -max $taker_share -clock clk $ports
+    set_output_delay -max $taker_share -clock clk {*}[io_reference] $ports
   }
 }
 
@@ -72,7 +79,7 @@ proc driver_ports {unit names taker_share} {
 proc taker_ports {unit names driver_share} {
   set ports [unit_ports $unit $names]
   if {[llength $ports] > 0} {
-    set_input_delay -max $driver_share -clock clk $ports
+    set_input_delay -max $driver_share -clock clk {*}[io_reference] $ports
   }
 }
 
