@@ -2143,7 +2143,7 @@ The block meets these four targets under the conditions given. ``make test`` mea
 Timing between units
 --------------------
 
-The block is built from units that are synthesized and timed on their own. A signal between two units leaves a flop in the unit that drives it or enters a flop in the unit that takes it, except on the paths in the table below. Such a path runs through logic in both units, so the 1,667 ps period is split between them. Each share is counted from the clock edge, and a unit run gives the port on each side of the path the other side's share as its external delay. For hold, every output of a unit changes no earlier than 100 ps after the clock edge, and every input of a unit may rely on that.
+The block is built from units that are synthesized and timed on their own. A signal between two units leaves a flop in the unit that drives it or enters a flop in the unit that takes it, except on the paths in the table below. Such a path runs through logic in both units, so the 1,667 ps period is split between them. Each share is counted from the clock edge as it reaches the registers of the unit, because every unit hangs off one balanced clock tree, and a unit run gives the port on each side of the path the other side's share as its external delay. For hold, every output of a unit changes no earlier than the 20 ps hold uncertainty of the clock after that edge, and every input of a unit may rely on that.
 
 .. list-table::
    :header-rows: 1
