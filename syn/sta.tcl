@@ -18,8 +18,12 @@ set sta_recovery_removal_checks_enabled 0
 set units {gfh_rx gfh_dgram gfh_arb gfh_seq gfh_hold gfh_spill gfh_axi gfh_rcv
   gfh_rply_u gfh_rply_t gfh_merge gfh_out gfh_csr}
 set module_of [dict create]
+set children 0
 set stream [open [file join $::env(RESULTS_DIR) 1_1_yosys_canonicalize.rtlil] r]
 while { [gets $stream line] >= 0 } {
+  if { [regexp {^module \\gfh_} $line] && $line ne "module \\$design" } {
+    incr children
+  }
   if { [regexp {^module \\([A-Za-z0-9_]+)\$([^ ]+)$} $line -> module path] } {
     set prefix "$design."
     if { [string first $prefix $path] == 0 } {
@@ -28,7 +32,9 @@ while { [gets $stream line] >= 0 } {
   }
 }
 close $stream
-if { [dict size $module_of] == 0 && [lsearch -exact $units $design] < 0 } {
+
+# Fail only where submodules exist, since a flat unit has no module paths
+if { [dict size $module_of] == 0 && $children > 0 } {
   puts "sta: no module paths found in the canonical RTLIL"
   exit 1
 }
