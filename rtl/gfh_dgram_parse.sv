@@ -93,6 +93,7 @@ module gfh_dgram_parse
 
   // Prefix ending in lane q, begun in lane q-1 or in the held byte
   logic        [            15:0] length_at            [             Lanes];
+  lanes_t                         long_at;
   msg_len_t                       clamped_at           [             Lanes];
   lanes_t                         near;
   positions_t                     step_at              [             Lanes];
@@ -110,6 +111,7 @@ module gfh_dgram_parse
   // Chain through the beat
   logic                           chain_start;
   positions_t                     below_end;
+  positions_t                     walk                 [           Chain+1];
   positions_t                     visit                [           Chain+1];
   links_t                         taken;
   positions_t                     found_set;
@@ -208,7 +210,8 @@ module gfh_dgram_parse
       assign high_byte = lane_byte[q-1];
     end
     assign length_at[q]  = {high_byte, lane_byte[q]};
-    assign clamped_at[q] = (length_at[q] > MaxLength) ? '1 : msg_len_t'(length_at[q]);
+    assign long_at[q]    = length_at[q][15:MSG_LEN_WIDTH] != '0;
+    assign clamped_at[q] = long_at[q] ? '1 : msg_len_t'(length_at[q]);
     for (genvar r = 0; r <= Lanes; r++) begin : g_step
       if (r >= q + 2) begin : g_reach
         assign step_at[q][r] = length_at[q] == 16'(r - q - 2);
@@ -223,10 +226,15 @@ module gfh_dgram_parse
     // Cut a message that runs past the UDP length to the bytes the datagram holds
     // The room to the datagram end depends only on registers, so the compare runs beside the
     // length-byte compares of the prefix walk rather than after them.
+    // The clamp of a long prefix only selects between results formed from the low length bits
+    // and from the largest length, which keeps the test of the high byte off the compare and add.
     assign room_at[q] = end_q - start_at[q];
-    assign over_at[q] = DGRAM_ADDR_WIDTH'(clamped_at[q]) > room_at[q];
+    assign over_at[q] = long_at[q] ? DGRAM_ADDR_WIDTH'(MaxLength) > room_at[q] :
+        DGRAM_ADDR_WIDTH'(length_at[q][MSG_LEN_WIDTH-1:0]) > room_at[q];
     assign cut_at[q] = over_at[q] ? msg_len_t'(room_at[q]) : clamped_at[q];
-    assign limit_at[q] = over_at[q] ? end_q : start_at[q] + DGRAM_ADDR_WIDTH'(clamped_at[q]);
+    assign limit_at[q] = over_at[q] ? end_q : long_at[q] ?
+        start_at[q] + DGRAM_ADDR_WIDTH'(MaxLength) :
+        start_at[q] + DGRAM_ADDR_WIDTH'(length_at[q][MSG_LEN_WIDTH-1:0]);
 
     // Form the first limit from the shortest of the length, the room and 16 bytes
     // The room compare with 16 uses registers only, and below 16 bytes only the low four bits of
@@ -277,24 +285,28 @@ module gfh_dgram_parse
     end
   end
 
-  // Visit the prefix positions
+  // Walk the prefix positions from the cursor
   // Positions are one-hot sets, and position Lanes is the first lane of the next beat. Walking
   // the paired steps keeps the fourth prefix two lookups deep rather than four, which is what
   // lets the parse and the queue write fit one cycle.
   always_comb begin
-    visit[0] = '0;
-    if (chain_start) begin
-      visit[0] = pending_q ? positions_t'(1) : positions_t'(2) << skip_q[2:0];
-    end
+    walk[0] = pending_q ? positions_t'(1) : positions_t'(2) << skip_q[2:0];
     for (int k = 1; k <= Chain; k++) begin
-      visit[k] = '0;
+      walk[k] = '0;
       for (int q = 0; q < Lanes; q++) begin
         if (k == 1) begin
-          if (visit[0][q]) visit[k] = visit[k] | step_at[q];
+          if (walk[0][q]) walk[k] = walk[k] | step_at[q];
         end else begin
-          if (visit[k-2][q]) visit[k] = visit[k] | jump_at[q];
+          if (walk[k-2][q]) walk[k] = walk[k] | jump_at[q];
         end
       end
+    end
+  end
+
+  // Visit the walked positions once the chain has started
+  always_comb begin
+    for (int k = 0; k <= Chain; k++) begin
+      visit[k] = chain_start ? walk[k] : '0;
     end
   end
 
@@ -365,6 +377,9 @@ module gfh_dgram_parse
   assign push_early_o = taken[0] && !(overflow_q && !beat_i.first) && (queue_room_i != '0) &&
       |(visit[0][Lanes-1:0] & early_at);
 
+  // Pick the pushed fields from the walk alone
+  // The chain start waits for tkeep through the header check, so it is left to the push count,
+  // and the fields of a slot past the count are written but never taken.
   always_comb begin
     for (int k = 0; k < Chain; k++) begin
       push_start_o[k] = '0;
@@ -373,7 +388,7 @@ module gfh_dgram_parse
       push_len_o[k] = '0;
       push_aborted_o[k] = 1'b0;
       for (int q = 0; q < Lanes; q++) begin
-        if (visit[k][q]) begin
+        if (walk[k][q]) begin
           push_start_o[k]       = push_start_o[k] | start_at[q];
           push_limit_o[k]       = push_limit_o[k] | limit_at[q];
           push_first_limit_o[k] = push_first_limit_o[k] | first_limit_at[q];
