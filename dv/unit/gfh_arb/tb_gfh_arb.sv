@@ -26,6 +26,9 @@ module tb_gfh_arb;
   dgram_header_t [1:0] header;
   logic          [1:0] done_valid;
   frame_done_t   [1:0] done;
+  logic          [1:0] msg_late;
+  logic     [1:0][3:0] msg_wait;
+  logic                late_next_a;
   logic                replay_valid;
   logic                replay_ready;
   msg_beat_t           replay_beat;
@@ -85,9 +88,9 @@ module tb_gfh_arb;
       .line_b_header_i      (header[1]),
       .line_b_done_valid_i  (done_valid[1]),
       .line_b_done_i        (done[1]),
-      .msg_late_i           (2'b00),
-      .msg_wait_i           ('0),
-      .line_a_late_next_i   (1'b0),
+      .msg_late_i           (msg_late),
+      .msg_wait_i           (msg_wait),
+      .line_a_late_next_i   (late_next_a),
       .replay_valid_i       (replay_valid),
       .replay_ready_o       (replay_ready),
       .replay_i             (replay_beat),
@@ -274,6 +277,15 @@ module tb_gfh_arb;
   longint        cycle = 0;
   longint        line_end  [2];
 
+  // Decoder waits of first beats, and the stamp and arrival of each datagram's first message
+  localparam int WaitLimit = 15;
+  int            wait_at   [2] [longint];
+  longint        first_stamp [2] [int];
+  longint        first_at  [2] [int];
+  int            first_wait [2] [int];
+  // Idle cycles a line leaves before each datagram
+  int            gap_before [2] [int];
+
   function automatic longint arrival(longint start, int byte_index);
     return start + (longint'(byte_index) * 3) / 16;
   endfunction
@@ -298,6 +310,7 @@ module tb_gfh_arb;
       frame_done_t   result;
       longint        when;
       foreach (dgram.lens[k]) payload_bytes += 2 + dgram.lens[k];
+      if (gap_before[line].exists(f)) time0 += longint'(gap_before[line][f]);
       if (!fault.lose && !(line == 1 && b_down)) begin
         head = '0;
         head.session = fault.corrupt_session ? OtherSession : dgram.session;
@@ -315,6 +328,8 @@ module tb_gfh_arb;
           int len = dgram.lens[k];
           for (int b = 0; b * 16 < len; b++) begin
             msg_beat_t beat;
+            longint natural;
+            int waited;
             int last_byte = (b * 16 + 15 < len - 1) ? b * 16 + 15 : len - 1;
             beat = '0;
             beat.first = b == 0;
@@ -325,10 +340,22 @@ module tb_gfh_arb;
             beat.desc.source = line == 0 ? SRC_LINE_A : SRC_LINE_B;
             beat.desc.len = msg_len_t'(len);
             beat.desc.frame = frame_id_t'(frame_id);
-            when = arrival(time0, 42 + offset + 2 + last_byte) + 2;
-            if (when <= floor) when = floor + 1;
+            natural = arrival(time0, 42 + offset + 2 + last_byte) + 2;
+            when = natural <= floor ? floor + 1 : natural;
             place_beat(line, when, beat);
             floor = when;
+
+            // Report the wait of a first beat behind the decoder's earlier steps, which stamps
+            // it with its line beat, or later by the wait beyond the limit
+            if (b == 0) begin
+              waited = int'(when - natural);
+              if (waited != 0) wait_at[line][when] = waited > WaitLimit ? WaitLimit : waited;
+              if (k == 0) begin
+                first_stamp[line][f] = when - longint'(waited > WaitLimit ? WaitLimit : waited);
+                first_at[line][f] = when;
+                first_wait[line][f] = waited;
+              end
+            end
           end
           offset += 2 + len;
         end
@@ -360,7 +387,13 @@ module tb_gfh_arb;
       header[line]       = header_valid[line] ? header_at[line][cycle] : '0;
       done_valid[line]   = done_at[line].exists(cycle);
       done[line]         = done_valid[line] ? done_at[line][cycle] : '0;
+      msg_wait[line]     = msg_valid[line] && wait_at[line].exists(cycle) ?
+          4'(wait_at[line][cycle]) : '0;
+      msg_late[line]     = msg_wait[line] != '0;
     end
+    // Warn of line A's first beat a cycle late next cycle
+    late_next_a = beat_at[0].exists(cycle + 1) && wait_at[0].exists(cycle + 1) &&
+        wait_at[0][cycle+1] == 1;
   end
 
   // ---------------------------------------------------------------------------------------------
@@ -757,6 +790,11 @@ module tb_gfh_arb;
       done_at[line].delete();
       last_in[line].delete();
       line_end[line] = 0;
+      wait_at[line].delete();
+      first_stamp[line].delete();
+      first_at[line].delete();
+      first_wait[line].delete();
+      gap_before[line].delete();
     end
     first_copy_delay.delete();
     show_late = $test$plusargs("show_late");
@@ -1185,11 +1223,79 @@ module tb_gfh_arb;
     check(gap_count() == 0, $sformatf("%s: every gap refilled", name));
   endtask
 
+  // Both lines carry every datagram with runs of one to five-byte messages, so each decoder falls
+  // behind its line, and each line idles a random while before each datagram. The first message
+  // of a datagram is stamped with its line beat, later by its wait beyond 15 cycles, and the line
+  // with the earlier stamp delivers the whole datagram, line A on equal stamps. A datagram whose
+  // stamps lie within two cycles is not judged, since a wait that has not yet shown may still
+  // reorder the copies there.
+  int late_rounds;
+  int floor_rounds;
+
+  task automatic test_decoder_waits(int seed);
+    string name = $sformatf("decoder waits %0d", seed);
+    int judged = 0, lost = 0;
+    int offset, previous = 0, idle;
+    u64 first_lost = 0;
+    void'($urandom(seed));
+    clear_test();
+    start_test();
+    for (int f = 0; f < 40; f++) begin
+      unique case ($urandom_range(3))
+        0: add_datagrams(1, 10, 60, 1, 5);
+        1: add_datagrams(1, 1, 6, 8, 200);
+        2: add_datagrams(1, 4, 20, 1, 24);
+        default: add_datagrams(1, 20, 80, 1, 2);
+      endcase
+      // Move line B's offset from line A by a few cycles at each datagram
+      offset = int'($urandom_range(16)) - 8;
+      idle = $urandom_range(3) == 0 ? int'($urandom_range(30)) : 0;
+      gap_before[0][f] = idle + (offset < previous ? previous - offset : 0);
+      gap_before[1][f] = idle + (offset > previous ? offset - previous : 0);
+      previous = offset;
+    end
+    run_traffic(name);
+    check_delivery(name);
+    check(!order_broken, $sformatf("%s: live output in sequence order", name));
+    foreach (plan[f]) begin
+      source_e winner;
+      longint  difference;
+      if (!first_stamp[0].exists(f) || !first_stamp[1].exists(f)) continue;
+      difference = first_stamp[1][f] - first_stamp[0][f];
+      if (difference >= -2 && difference <= 2) continue;
+      winner = difference > 0 ? SRC_LINE_A : SRC_LINE_B;
+      judged++;
+      // Count the rounds where the winner's first message reached the arbiter last
+      if ((winner == SRC_LINE_A) == (first_at[0][f] > first_at[1][f])) begin
+        late_rounds++;
+        if (first_wait[winner == SRC_LINE_A ? 0 : 1][f] >= 2) floor_rounds++;
+      end
+      for (int k = 0; k < plan[f].count; k++) begin
+        u64 seq = plan[f].seq + u64'(k);
+        if (delivered_from.exists(seq) && delivered_from[seq] != winner) begin
+          if (lost == 0) first_lost = seq;
+          lost++;
+        end
+      end
+    end
+    $display("  %s: %0d datagrams judged by their stamps", name, judged);
+    check(judged != 0, $sformatf("%s: datagrams judged", name));
+    check(lost == 0, $sformatf(
+          "%s: %0d messages came from the line with the later stamp, the first %0d", name, lost,
+          first_lost));
+  endtask
+
   initial begin
     rst_n = 1'b0;
     clear_test();
     test_clean();
     if ($test$plusargs("only_clean")) $finish;
+    if ($value$plusargs("only_waits=%d", only_random)) begin
+      test_decoder_waits(only_random);
+      $display("decoder waits: %0d late, %0d floor", late_rounds, floor_rounds);
+      $display("gfh_arb: %0d passed, %0d failed", passed, failed);
+      $finish;
+    end
     if ($value$plusargs("only_random=%d", only_random)) begin
       test_random(only_random);
       $display("gfh_arb: %0d passed, %0d failed", passed, failed);
@@ -1221,6 +1327,11 @@ module tb_gfh_arb;
     test_session_skew(1);
     test_reset_midway();
     for (int seed = 1; seed <= 40; seed++) test_random(seed);
+    for (int seed = 1; seed <= 12; seed++) test_decoder_waits(seed);
+    $display("decoder waits: %0d datagrams won by a first message that arrived last, %0d of them after a wait of two cycles or more",
+             late_rounds, floor_rounds);
+    check(late_rounds != 0 && floor_rounds != 0,
+          "decoder waits: the late stamps and the decoder floor decided datagrams");
     $display("gfh_arb: %0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "gfh_arb failed");
     $finish;
