@@ -124,7 +124,12 @@ module gfh_arb_intake
   logic                               jump_q;
   logic                               jump_ahead;
   entry_ptr_t                         jump_distance;
-  entry_ptr_t                         entries_gone;
+  logic                               store_taken;
+  logic                               store_kept;
+  logic                               read_taken;
+  logic                               read_kept;
+  entry_ptr_t                         used_taken;
+  entry_ptr_t                         used_kept;
 
   assign entries_used = entries_used_q;
 
@@ -285,8 +290,12 @@ module gfh_arb_intake
   assign marker_o = marker;
 
   // Store the staged head unless the intake takes it now
-  assign entry_store = stage_valid_i && !(intake_bypass && intake_take) &&
+  // Both outcomes of the intake's take are worked out ahead and picked last, since the take waits
+  // for the session verdict and the queue.
+  assign store_taken = stage_valid_i && !intake_bypass &&
       entries_used != entry_ptr_t'(LINE_ENTRIES);
+  assign store_kept = stage_valid_i && entries_used != entry_ptr_t'(LINE_ENTRIES);
+  assign entry_store = intake_take ? store_taken : store_kept;
   assign stage_pop_o = (intake_bypass && intake_take) || entry_store;
   // Write the staged head into the free word on every cycle with room, and advance only on a
   // store. This keeps the decoder inputs and the intake choice off the RAM write enable.
@@ -304,7 +313,14 @@ module gfh_arb_intake
   // the RAM read port. Entries of the frame read in between are taken as skipped at the intake.
   assign jump_distance = skip_end_index_i - entry_read_q;
   assign jump_ahead = jump_q && jump_distance != '0 && jump_distance <= entries_used;
-  assign entries_gone = jump_ahead ? jump_distance : entry_ptr_t'(entry_ram_read);
+
+  // Count the entries held for either outcome of the take
+  assign read_taken = entries_used != '0 && !jump_ahead;
+  assign read_kept = entries_used != '0 && !entry_rdata_valid_q && !jump_ahead;
+  assign used_taken = entries_used_q + entry_ptr_t'(store_taken) -
+      (jump_ahead ? jump_distance : entry_ptr_t'(read_taken));
+  assign used_kept = entries_used_q + entry_ptr_t'(store_kept) -
+      (jump_ahead ? jump_distance : entry_ptr_t'(read_kept));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -327,7 +343,7 @@ module gfh_arb_intake
         entry_after_q <= entry_after_q + 1'b1;
         entry_waddr_q <= entry_waddr_q + 1'b1;
       end
-      entries_used_q <= entries_used_q + entry_ptr_t'(entry_store) - entries_gone;
+      entries_used_q <= intake_take ? used_taken : used_kept;
       jump_q         <= skip_start_i && slot_resolved_i[skip_slot_i];
       if (jump_ahead) begin
         entry_read_q        <= skip_end_index_i;
