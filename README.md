@@ -80,7 +80,7 @@ The proofs of `make formal`, at an 8-bit sequence with the formal sizes of the p
 | 4, gap requested within GAP_WAIT + 16 cycles | `seq_request` | gfh_seq_offer, and gfh_seq with it | the offer bound of 4 quiet cycles proved, and on gfh_seq a due gap offered within 8 cycles whatever the table edits, checked for 11 cycles from reset |
 | 5, switch to cut-through | `merge_switch` | gfh_merge | proved, 9 s |
 
-Synthesis figures are from the OpenROAD flow at the slow corner after synthesis. Unit runs use `make synth DESIGN_NAME=<unit> UNIT_FILES=...`, and an input or output path of a unit run carries 30 percent of the period as external delay. A port on a path kept between units carries instead the other unit's share of the period, as the timing section of the specification gives it. Unit runs made on this machine while it was heavily loaded took far longer than their cell counts suggest, so their run times are not comparable. The constraints now add 50 ps of setup uncertainty, give every unit output a minimum delay of 100 ps that every input is credited with, time `rst_ni` of a unit run as a synchronous input, and split the hold-write round trip between gfh_merge and gfh_hold. Only the gfh_hold row and the second gfh_merge figure were measured under them. The other unit rows are of the earlier constraints, and each would lose about 50 ps under the current ones.
+Synthesis figures are from the OpenROAD flow at the slow corner after synthesis. Unit runs use `make synth DESIGN_NAME=<unit> UNIT_FILES=...`, and an input or output path of a unit run carries 30 percent of the period as external delay. A port on a path kept between units carries instead the other unit's share of the period, as the timing section of the specification gives it. Unit runs made on this machine while it was heavily loaded took far longer than their cell counts suggest, so their run times are not comparable. The constraints now add 50 ps of setup uncertainty, give every unit output a minimum delay of 100 ps that every input is credited with, time `rst_ni` of a unit run as a synchronous input, and split the hold-write round trip between gfh_merge and gfh_hold. Only the gfh_hold and gfh_arb rows and the second gfh_merge figure were measured under them. The other unit rows are of the earlier constraints, and each would lose about 50 ps under the current ones.
 
 | unit or block | run | worst setup slack | notes |
 |---|---|---|---|
@@ -90,7 +90,7 @@ Synthesis figures are from the OpenROAD flow at the slow corner after synthesis.
 | gfh_seq | unit, `make synth DESIGN_NAME=gfh_seq UNIT_FILES="rtl/gfh_seq_pkg.sv rtl/gfh_seq_table_entries.sv rtl/gfh_seq_table_compare.sv rtl/gfh_seq_table_steps.sv rtl/gfh_seq_table_query.sv rtl/gfh_seq_table.sv rtl/gfh_seq_compare.sv rtl/gfh_seq_decide.sv rtl/gfh_seq.sv"` | -769.0 ps, -550.1 ps internal | 186,598 cells, 22,124 um2, 5,452 failing endpoints, 1,996 s, with the decision reading `next` only as the compare stage registered it and `next_i` of the cycle only holding the ports and cancelling the cycle's writes. The worst paths run from the kind of the last decision (`last_kind_q`) 44 cells deep out on the mark range to the offer (`mark_range_o`), and internally 50 cells deep into the gap table entries. Two earlier runs of this design stopped at their limits (1,800 s and 5,400 s) on a loaded host. The design before it gave -512.9 ps (-231.8 ps internal) with 176,277 cells, with every one of its ten worst paths from `next_i` through a 64-bit equality into the gap table's edit |
 | gfh_seq_table | unit | +103.4 ps, +138.1 ps internal | 110,316 cells, 13,216 um2, after the split and the shorter edit paths. The same run on the table before gave -145.2 ps and 107,442 cells. The 128 full-width compares of the entries remain, because a query needs both bounds of its lowest hit in the cycle that finds it |
 | gfh_merge | unit, `make synth DESIGN_NAME=gfh_merge UNIT_FILES="rtl/gfh_merge_drain.sv rtl/gfh_merge_lane.sv rtl/gfh_merge_next.sv rtl/gfh_merge_output.sv rtl/gfh_merge_record.sv rtl/gfh_merge_steer.sv rtl/gfh_merge_store.sv rtl/gfh_merge.sv" SYNTH_LIMIT=1800` | +34.2 ps, +35.0 ps internal under the earlier constraints, -369.1 ps under the current ones | 37,894 cells, 5,080 um2, no failing endpoint under the constraints before the clock uncertainty and the hold-write round trip, with the spill count taking the messages that a DRAM error discards one a cycle. Its worst path then ran from `hold_busy_i` into the step of `next`. Under the current constraints (the hold-write answer taken in the last 667 ps, 50 ps setup uncertainty) the run of the RTL before that change gave -369.1 ps, 311 failing endpoints, from `spill_low_water_i` to `hold_live_valid_o`, and -315.8 ps from `hold_live_refuse_i` into `spill_held_q`. Earlier: 36,872 cells, 4,970 um2, no failing endpoints, 558 s. The worst path runs from `frame_valid_i` to `hold_load_o`. The start, the record, the skip and the drain test the arrival of a frame event without its frame compare, which only matters while a resolve is pending, and they wait for that anyway. The run before that change missed by 84.9 ps (+140.2 ps internal, 83 failing endpoints) from bit 6 of `frame_i`, the upper bit of its source, through the frame event take and the drain's rejoin into the start and out on `hold_step_o`. Earlier, the start was weighed against the records without the candidates, the loss jump was left out of the live, hold and replay starts, the room of a message was tested against its length, the steering took the one-hot start, and the credit of each possible start was worked out in gfh_merge and only picked in the output unit (-595.0 ps before those changes) |
-| gfh_arb | unit, `make synth DESIGN_NAME=gfh_arb UNIT_FILES="rtl/gfh_arb_slots.sv rtl/gfh_arb_intake.sv rtl/gfh_arb_buffer.sv rtl/gfh_arb_claims.sv rtl/gfh_arb_release.sv rtl/gfh_arb_beats.sv rtl/gfh_arb_skew.sv rtl/gfh_arb_line.sv rtl/gfh_arb_replay.sv rtl/gfh_arb.sv" SYNTH_CORES=1 SYNTH_LIMIT=3600` | -18.7 ps after sizing, with the delivered-datagram view, the decoder-wait stamps and the late resolution of a failed frame | The worst path after sizing runs from line A's intake into `learn_o`, 21 cells deep. Runs of this unit on the same RTL differ by about 100 ps, and the same flow on the RTL before these changes gave -141.0 ps that day. The last change, which resolves a failed frame that sent messages only once its queued entries and claims have left the line, was not synthesized. Earlier: 253 to 272 s a run. With each line showing the other its oldest unanswered entry and the lines held four cycles past an adoption, the worst path after sizing runs into the learned session (`learn_o`), and the view of the intake is now compared with the sessions before it is chosen. Just before the late-session fix the unit gave -430.5 ps raw and +1.3 ps after sizing, with 145,987 cells, 54,929 um2 and 128 macros in 261 s, with the order stamps of the lines compared from registers on their low 18 bits, so that the entry pushed in a cycle only picks among results made ahead. The decoder's entry of the cycle is chosen by the kind of its step, the output queue counts its room without the merge's ready of the cycle, the learned session is matched before the choice of the stored view, and a started message reaches the line's progress a cycle late. After sizing the worst paths run from the output queue's head (`out_head_q`) to `live_o`, 6 cells deep, within the 350 ps share of the period that the timing section of the specification gives that port. The raw worst paths are the entry address counters of the intake, which sizing repairs. The design before gave -422.3 ps after sizing and 143,098 cells, with its worst path from line A's message input (`line_a_msg_i`) through the order stamp of the pushed entry and its full-width compare with the other line's oldest waiting entry into line A's next-entry pointer (34 cells deep). With the compare from registers alone it gave -237.7 ps, from `live_ready_i` into line B's progress, once the port splits of the specification applied. A run of the same design with the pushed entry's order chosen before its compares, and without the late progress, gave -40.0 ps from the tracker's answer (`result_i`) into line B's progress, 28 cells deep, so the margin of this figure is small |
+| gfh_arb | unit, `make synth DESIGN_NAME=gfh_arb UNIT_FILES="rtl/gfh_arb_slots.sv rtl/gfh_arb_intake.sv rtl/gfh_arb_buffer.sv rtl/gfh_arb_claims.sv rtl/gfh_arb_release.sv rtl/gfh_arb_beats.sv rtl/gfh_arb_skew.sv rtl/gfh_arb_line.sv rtl/gfh_arb_replay.sv rtl/gfh_arb.sv" SYNTH_CORES=1 SYNTH_LIMIT=3600` | -113.5 ps after sizing under the current constraints, -275.6 ps raw | 153,548 cells, 55,790 um2 and 128 macros in 295 s, with the entry count of each line's intake worked out for both outcomes of the intake's take and picked by it. The worst path after sizing runs from line A's `intake_stored_o` through the intake's take and the choice of the entry to present into `queue_next_q`, 35 cells deep, and the next from the same start into the intake's entry pointers. The run before that change gave -179.6 ps after sizing, from line B's `intake_stored_o` through the take into the entry count, 34 cells deep. Under the earlier constraints the unit gave -18.7 ps after sizing, with the delivered-datagram view, the decoder-wait stamps and the late resolution of a failed frame, and its worst path ran from line A's intake into `learn_o`, 21 cells deep. Runs of this unit on the same RTL differ by about 100 ps, and the same flow on the RTL before these changes gave -141.0 ps that day. The last change, which resolves a failed frame that sent messages only once its queued entries and claims have left the line, was not synthesized. Earlier: 253 to 272 s a run. With each line showing the other its oldest unanswered entry and the lines held four cycles past an adoption, the worst path after sizing runs into the learned session (`learn_o`), and the view of the intake is now compared with the sessions before it is chosen. Just before the late-session fix the unit gave -430.5 ps raw and +1.3 ps after sizing, with 145,987 cells, 54,929 um2 and 128 macros in 261 s, with the order stamps of the lines compared from registers on their low 18 bits, so that the entry pushed in a cycle only picks among results made ahead. The decoder's entry of the cycle is chosen by the kind of its step, the output queue counts its room without the merge's ready of the cycle, the learned session is matched before the choice of the stored view, and a started message reaches the line's progress a cycle late. After sizing the worst paths run from the output queue's head (`out_head_q`) to `live_o`, 6 cells deep, within the 350 ps share of the period that the timing section of the specification gives that port. The raw worst paths are the entry address counters of the intake, which sizing repairs. The design before gave -422.3 ps after sizing and 143,098 cells, with its worst path from line A's message input (`line_a_msg_i`) through the order stamp of the pushed entry and its full-width compare with the other line's oldest waiting entry into line A's next-entry pointer (34 cells deep). With the compare from registers alone it gave -237.7 ps, from `live_ready_i` into line B's progress, once the port splits of the specification applied. A run of the same design with the pushed entry's order chosen before its compares, and without the late progress, gave -40.0 ps from the tracker's answer (`result_i`) into line B's progress, 28 cells deep, so the margin of this figure is small |
 | gfh_dgram | unit, `make synth DESIGN_NAME=gfh_dgram UNIT_FILES="rtl/gfh_dgram_parse.sv rtl/gfh_dgram_queue.sv rtl/gfh_dgram_buffer.sv rtl/gfh_dgram.sv" SYNTH_CORES=1 SYNTH_LIMIT=2400` | +38.2 ps, +134.8 ps internal | 34,536 cells, 7,579 um2, 12 macros, no failing endpoint, 103 s, with the message queue of 520 places, the buffer of 512 beats and 32 datagram records. The decoder takes ready, which the arriving beat decides, last into its emit and pop, and fails a datagram with an empty message when the message reaches the head of the queue, which keeps that check out of the parser's prefix walk. The queue keeps its oldest two messages in flops of their own, loaded from the entries that come first in the next cycle, and adds the pushes of a cycle to its pointers and counts in the next one, so the late push count and pop only select. The decoder loads the start of a first step from the head of the next cycle, the beat buffer forms the bank addresses of each fetch candidate before the late pick, and the header to send is chosen from registers. The worst path runs from the tkeep of the arriving beat (`beat_i`) into the front entries of the queue, 26 cells deep, and the worst internal path from the beat number into the start of the next step. The head registers alone gave +17.6 ps, the design before them -75.1 ps, from the queue's front read pointer 37 cells deep into its total and front counts, and the decoder before the queue and buffer +90.2 ps |
 | gfh_rcv | unit, `make synth DESIGN_NAME=gfh_rcv UNIT_FILES="rtl/gfh_rcv_tokens.sv rtl/gfh_rcv_deadline.sv rtl/gfh_rcv_timeout.sv rtl/gfh_rcv_table.sv rtl/gfh_rcv_reserve.sv rtl/gfh_rcv_query.sv rtl/gfh_rcv_issue.sv rtl/gfh_rcv.sv" SYNTH_CORES=1` | -3.2 ps, +49.8 ps internal | 72,530 cells, 9,653 um2, one failing endpoint, 131 s to the netlist, with the request at `next` and the sweep of the request table for the owner of `next`. The worst path runs from `learn_valid_i` through the cancel into a retire-check flag of the table, 13 cells deep, and the worst internal path from the retry order offsets into the pipeline's slot. The lane takes the cancel a cycle late and the turn pointer moves at a pick whatever the cancel, since the cancel into the wait count gave -461.0 ps and into the turn pointer -47.7 ps. The run before the lane gave +4.0 ps with 62,631 cells, 8,528 um2 and 267 s to the netlist. The level start reads the spent backoff and the held entry from flops of their own and leaves out the timeout, which lands only on an entry in flight. The lowest timeout and the entry to split are picked without a carry chain, and the next level is aged before the split pick. An opening of a split or parked entry and the load of the pipeline's fields at a pick leave out the cancel, and the offer handshake leaves out the learn, so the learn input ends at the pipeline's state. The worst paths now run from the retry order offsets through the pick of the oldest retry work into the pipeline's source, slot and attempts. Two runs of the same day on earlier steps gave -163.0 ps (from `learn_valid_i` through the cancel into the openings of the table) and -8.9 ps (from `learn_valid_i` into the pipeline's fields). The last netlist before these changes gave -153.4 ps from `next_i` into the retry order offsets and -138 ps from the issue pipeline's held entry through the table's level start, in OpenSTA with the unit SDC |
 | gfh_rply_t | unit | +325 ps | with gfh_dgram and the shared release, before the late first-beat mark |
@@ -172,9 +172,9 @@ The tests that fail on the design as it stands are listed in `dv/known_failures.
 
 - `top_u.random.3` ends in a LOSS of 928 to 952 that the reference model rejects. The three changes it meets (the refusal of a fill that would split an entry of a full gap table, the request lane at `next`, and the rule that time in which hold has no cell counts no attempt) each pass the run alone, and the cause of the LOSS with all three is not traced. `top_u.full_table_spilled_copies` shows the full-table rule itself: a copy whose fill would split an entry of a full table claims nothing, counts under GAP_SPLITS_REFUSED and leaves its sequence listed, and a refused replay copy does not push the deadline of the request that covers it.
 - `refused_time_no_attempt` of both builds (a late join in which no server sends sequence 5, so hold fills and refuses the answers above it) ends with a LOSS of sequences that the servers sent, after the LOSS of 5 (28 to 31 in build U, 161 in build T). A deadline that runs while hold has no cell and no request in flight covers N is re-sent to the same server after its backoff and counts no attempt, but an entry that carried the used-up servers of the range 1 to 40 still declares part of it lost, for a cause not found.
-- `top_t.random.3` reads line B DUPLICATES 1,174 against the counter model's 1,178 to 1,202. The gap table neither merges nor refuses a split in that run, and the cause is not found.
-- `latency_two_lines` of both builds meets the live latency target with line B 5 to 1,500 cycles behind, where line B's copies of delivered datagrams no longer hold line A's messages back, but with line B 2 cycles behind 13 of 751 messages of 17 bytes take 11 to 22 cycles. Line A's entries after a datagram that line B won by one cycle are not presented to classification until line B's frame has committed. Where that happens is not traced. While a decoder is behind on messages of under 6 bytes, the other line's live messages can also wait up to 15 cycles behind its floor, which no latency test covers.
-- The arbiter stamps a first message that waited in its decoder with the cycle of its line beat from `msg_wait_o`, counted up to 15 cycles as the Arbitration section states. The gfh_arb unit testbench ties `msg_wait_i` to 0, so the stamps and the decoder floor are covered by the top-level tests only (`late_stamp_winner`, `late_stamp_short_burst`, `late_first_message_stamp`).
+- `top_t.random.3` reads line B DUPLICATES 1,174 against the counter model's 1,178 to 1,202. Line B's copies of 1698 to 1702, 1751 to 1755 and 1756 to 1760 arrive while the merge takes no live message for hundreds of cycles, so line B's buffer holds 906 of its 1,024 beats and refuses their messages. The arbiter then treats each of the three frames as failed and drops its entries unclassified, so the 15 copies count under no counter, although line A's copies were accepted first and the model counts them as duplicates. The Counters section counts under DUPLICATES only copies dropped because another copy was accepted first and says nothing of a copy lost to a full line buffer, so the block follows it, and the model cannot tell which frames found the buffer full. The shortfall against the low bound is 4 because the failed frames of that run leave 11 of their 24 copies of slack.
+- `latency_two_lines` of both builds meets the live latency target with line B 5 to 1,500 cycles behind, but with line B 2 cycles behind 13 of 751 messages of 17 bytes take 11 to 22 cycles. In that round line B's copy of the datagram 262 to 265 (four messages of 246 to 487 bytes) is stamped a cycle before line A's and wins it, but line B sends it more slowly and its frame ends 12 cycles after line A's. Line A's next datagram (266 on, 54 messages of 17 bytes) is open, so the tracker answers its copies PENDING until line B's frame resolves, as Speculation and failed frames requires, and the merge takes no message of line A before line B's COMMIT. Line B's frame result reaches the arbiter 3 cycles after its tlast, the tracker commits the frame 3 cycles later, line A then drops its four copies of 262 to 265 one a cycle and presents 266 six cycles after the commit, and 266 leaves 14 cycles after line B's result. The reference model allows 6 cycles for the resolution only to the first message after the other line's frame, so it times 267, whose last byte arrived 3 cycles after line B's tlast, from its own arrival. That bound would need 266 and 267 on the output within 13 cycles of line B's tlast, before the tracker has committed line B's frame, so it cannot be met while an open frame holds the other line's speculative copies. While a decoder is behind on messages of under 6 bytes, the other line's live messages can also wait up to 15 cycles behind its floor, which no latency test covers.
+- The arbiter stamps a first message that waited in its decoder with the cycle of its line beat from `msg_wait_o`, counted up to 15 cycles as the Arbitration section states. The gfh_arb unit testbench reports the wait of every first beat behind the decoder's earlier steps, and its decoder-wait test checks that the line with the earlier first-message stamp delivers each datagram, so the late stamps and the decoder floor are covered there and by the top-level tests (`late_stamp_winner`, `late_stamp_short_burst`, `late_first_message_stamp`).
 - The claim-once proof of property 2 (`make formal`, on gfh_seq) assumes two rules of the neighbours that nothing in the merge or the arbiter enforces. A retract must reach the sequencer within 4 cycles of the failure, before the gap table trims below `next` again. A line reports a failed frame that sent messages only once its queued entries and claims have left it, so the retract follows in 2 to 3 cycles, and `NextBack` in `gfh_sva_once` checks the bound in every top-level run (`retract_both_lines_late`, `retract_both_checksum` and `decoder_overflow_run` reach it). A line that asks without the speculative mark while its frame is open must then commit that frame, which holds because such a message belongs to the open frame after it passed. `PassedFrameCommits` in `gfh_sva_once` checks it.
 - The gap request check of property 4 on gfh_seq is a bounded check of 11 cycles from reset, not a proof for every state. It counts the cycles in which the watched gap is due, no offer waits for gfh_rcv and no lower gap is due, since gaps are requested lowest first, and fails at 8. A merge into a due gap no longer renews its age or the offer's verdict on it, which was the counterexample of the earlier induction (relists every four cycles into the due gap), and a gfh_seq unit case relists into a due gap every few cycles and checks the offer. The check starts at sequence 0 without a join, where a relist from 0 inserts a second, overlapping entry, which the block never does because sequences start at 1. Two attempts at k-induction failed. PDR (`abc pdr`) on the check was stopped undecided after about four minutes. k-induction at depth 12, on a copy of the check that joins at sequence 1 in its first cycle and adds the table invariants of property 2, passed its base case to depth 12 and failed its induction step in 467 s. The counterexample starts with the count at 7 while an offer waits for gfh_rcv and a relist keeps the table busy, and counts the cycle after gfh_rcv takes the offer, before the offer unit has marked the due entry, so the induction needs an invariant that ties the count to the offer unit's state, which is not written. It leaves out joins and failed frames, whose waits the concurrent checker of the offer still reports at the end of every top-level run.
 - The gap table of gfh_seq merges a range listed again after a refused fill with a touching entry that is already requested, clears the merged entry's requested mark and keeps the touching entry's immediate mark, so it offers the merged range again at once. In the build U random test on seed 3 (REQUEST_TIMEOUT 6,000, GAP_WAIT 1,200) a refusal of 246 brought back 246 to 1,328 while 247+6 was in flight, and the range was asked again within a few cycles (246+4, then 246+3). The specification allows neither the re-ask nor the missed GAP_WAIT. gfh_rcv therefore holds back a part that starts inside a request in flight until that request has ended, and ends any other part below the next request in flight. Both top-level testbenches now fail a request that asks again for a sequence of which no copy has arrived while an earlier request covering it is still within its REQUEST_TIMEOUT, in build T only while that request's connection stays up. A merged range is still asked again once the earlier request's deadline has passed, while that request's own retry asks for it too, and the merge itself is left to gfh_seq. Keeping a relisted range that only touches a requested entry in an entry of its own while the table has room removes the re-ask in that case, and the sequencer testbench passes with its model following it, but it is not in the design. In the build U random test on seed 3 the run then takes another course into a full table, where relisted ranges are still merged and offered again whole, and ends in a LOSS of 629 to 710 that the reference model rejects (see the next item).
@@ -189,7 +189,7 @@ The tests that fail on the design as it stands are listed in `dv/known_failures.
 - `gfh_merge.sv` (about 1,030 lines, 370 of them logic statements and the rest ports, declarations and instance connections), `gfh_rcv.sv` (685 lines, about 300 of them instance connections) and `gfh_arb_line.sv` (669 lines, 100 of them ports) stay past the house size although each has been split into units of one job.
 - A run of sequences stored nowhere can still get two LOSS records. When the bucket cuts a request short, the parts of one lost datagram are requested and declared lost separately, and if the output reaches the first part before the second is declared, the merge sends its LOSS and then waits. The reference model reports it as a second LOSS record for one run. `top_u.many_lost_ranges` therefore loses datagrams of one message each, and with lost datagrams of 3 to 6 messages at the default pacing the model stops at the first such pair.
 - With hold out of cells, parts that cells block can fill every request entry and the fresh part of the issue stage, so an offer behind them that holds a gap listed again at `next` is never taken, and a next level over `next` can wait behind the rest of its own entry, each part of which times out. gfh_rcv therefore requests the part at `next` through a lane of its own. Once `next` has stood GAP_WAIT and 1,024 cycles with no request in flight over it, the request table, which checks one entry a cycle, tells whether a retry range, a next level in its backoff or a range being declared lost holds `next`. A next level over `next` whose backoff is spent is moved into a free entry and retried there at once. Otherwise the lane asks the gap table for the listed parts from `next`, and a part at `next` found twice, a wait apart, is sent from a free entry, or from the slot of an entry with no request in flight. That request owns nothing, so its timeout only ends it. It counts no attempt and its range is asked again by the lane after the same wait rather than after BACKOFF, as the Gaps and requests section states. With a full table the move of a next level waits for a free entry. `top_u.refusal_in_flight` and `blocked_parts_gap_at_next` (build U) pass with it. On seeds 2 and 3, which the suite does not run, `blocked_parts_gap_at_next` still stops or crawls: on seed 2 the output waits at sequence 69, which the gap table does not list again after a refusal, and on seed 3 it reaches 238 of 501 within the limit.
-- Timing at 600 MHz is not met. gfh_hold misses by 243.6 ps after sizing and gfh_merge by 369.1 ps under the current constraints, both on the hold-write round trip between them, which needs a change at their ports (a refusal answered a cycle later, or the sequence of the next hold write given a cycle ahead). Under the earlier constraints gfh_arb misses by 18.7 ps, gfh_rcv by 3.2 ps on one endpoint and gfh_seq by 769.0 ps (-550.1 ps internal) on the full-width compares of its gap table, whose change to window offsets is not made. gfh_seq_lost now keeps every lost sequence as a bit in 64 words of 32 bits and was not synthesized. The whole-block runs of the RTL before these changes miss by 632.6 ps (build U) and 573.5 ps (build T), and both took longer than the 30 minutes budgeted for `make synth` to reach the netlist (1,920 s and 1,912 s).
+- Timing at 600 MHz is not met. gfh_hold misses by 243.6 ps after sizing and gfh_merge by 369.1 ps under the current constraints, both on the hold-write round trip between them, which needs a change at their ports (a refusal answered a cycle later, or the sequence of the next hold write given a cycle ahead). gfh_arb misses by 113.5 ps after sizing under the current constraints, from the intake's take of a line into the choice of the entry to present. Under the earlier constraints gfh_rcv misses by 3.2 ps on one endpoint and gfh_seq by 769.0 ps (-550.1 ps internal) on the full-width compares of its gap table, whose change to window offsets is not made. gfh_seq_lost now keeps every lost sequence as a bit in 64 words of 32 bits and was not synthesized. The whole-block runs of the RTL before these changes miss by 632.6 ps (build U) and 573.5 ps (build T), and both took longer than the 30 minutes budgeted for `make synth` to reach the netlist (1,920 s and 1,912 s).
 - Layout (`make pnr`) has passed on two units only, gfh_out and gfh_rx, both under the earlier constraints, so both need it again. gfh_csr missed twice, and gfh_rply_release and gfh_spill ran past their time limit once each on a loaded host (see Layout). gfh_seq, gfh_arb, gfh_dgram, gfh_merge, gfh_rcv and gfh_hold have not been laid out. `make gate_top` is built and checked on unit netlists but has not run on a whole-block netlist.
 - `top_u.random_all.7` passes, but the fault it showed earlier (a request for a range that a line filled after the offer was made) has no check of the new part against the gap table, so it may return on another seed.
 - A timeout is spared as no attempt when any cycle of its deadline ran while hold had no cell and no request in flight covered N, not only when that time made it expire. A dead server is then asked again without limit for as long as hold stays full in that way, which no test shows ending.
