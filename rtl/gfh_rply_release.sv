@@ -79,6 +79,10 @@ module gfh_rply_release
   datagram_info_t                      info_q;
   logic                                write_beat;
   stored_beat_t                        write_data;
+  logic                                ram_write_q;
+  logic           [  PointerWidth-1:0] ram_waddr_q;
+  stored_beat_t                        ram_wdata_q;
+  logic                                read_behind_write;
   logic                                commit;
   logic                                info_ready;
   logic                                info_valid;
@@ -177,14 +181,32 @@ module gfh_rply_release
     end
   end
 
+  // Stage the buffer write
+  // The RAM is written from these registers because the macro's 50 ps data hold cannot be met
+  // from the input ports behind the clock tree.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ram_write_q <= 1'b0;
+    end else begin
+      ram_write_q <= write_beat;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (write_beat) begin
+      ram_waddr_q <= write_q[PointerWidth-1:0];
+      ram_wdata_q <= write_data;
+    end
+  end
+
   gfh_ram_1r1w #(
       .WIDTH(StoredWidth),
       .DEPTH(BUFFER_BEATS)
   ) u_buffer (
       .clk_i  (clk_i),
-      .we_i   (write_beat),
-      .waddr_i(write_q[PointerWidth-1:0]),
-      .wdata_i(write_data),
+      .we_i   (ram_write_q),
+      .waddr_i(ram_waddr_q),
+      .wdata_i(ram_wdata_q),
       .re_i   (read_issue),
       .raddr_i(read_q[PointerWidth-1:0]),
       .rdata_o(read_data)
@@ -223,7 +245,11 @@ module gfh_rply_release
   assign seq_after = seq_q + seq_t'(1);
 
   // Read committed beats, at most two ahead of the consumer
-  assign read_issue = read_q != commit_q && (32'(staged_count) + 32'(read_valid_q)) < 2;
+  // A last beat committed in the cycle it arrived is still in the write stage in the next cycle,
+  // so its read waits that one cycle.
+  assign read_behind_write = ram_write_q && ram_waddr_q == read_q[PointerWidth-1:0];
+  assign read_issue = read_q != commit_q && !read_behind_write &&
+      (32'(staged_count) + 32'(read_valid_q)) < 2;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
