@@ -1014,7 +1014,7 @@ A decoder is behind its line from the cycle a first message leaves it two or mor
 
 Each line shows the other the order of its oldest entry still to be classified, from a register, and the lines compare two orders by the distance of their low 18 bits, whose sign gives the order. The compare is exact while the two orders lie less than 2\ :sup:`17` (131,072) cycles apart. An entry waits behind a held AHEAD message of its line for at most SKEW_WINDOW cycles (at most 65,535) from that message's stamp, and once it goes on, the 1,024 beats of the line buffer leave within 2,048 cycles even when the other line takes every other output cycle. A later message of a datagram carries the order of its first message, which is at most one datagram's length (about 600 cycles) older. The oldest waiting order of each line is therefore less than 70,000 cycles old, provided the merge takes the live stream, and gfh_arb checks the bound with an assertion on every order compare whose result it uses.
 
-An AHEAD message is held, with the rest of its line behind it, until one of these happens: the other line fills the gap below it, SKEW_WINDOW cycles pass from its stamp, its line buffer holds 768 or more of its 1,024 beats, the other line is down, or the other line has delivered a sequence beyond the gap. While it waits, the other line's copies that fill the gap pass it, so a loss on one line never leaves cut-through. When it goes on with the gap still open, the merge leaves cut-through and the gap waits for its request. Because copies are classified in stamp order, the held message is forwarded before any message of the other line above it is classified.
+An AHEAD message is held, with the rest of its line behind it, until one of these happens: the other line fills the gap below it, SKEW_WINDOW cycles pass from its stamp, its line buffer holds 768 or more of its 1,024 beats or of its 1,024 message entries, or 28 or more of its 32 frame slots, the other line is down, or the other line has delivered a sequence beyond the gap. While it waits, the other line's copies that fill the gap pass it, so a loss on one line never leaves cut-through. When it goes on with the gap still open, the merge leaves cut-through and the gap waits for its request. Because copies are classified in stamp order, the held message is forwarded before any message of the other line above it is classified.
 
 A line is up from the cycle a datagram or heartbeat on it passes every check, whatever its session, and it goes down after LINE_DOWN_TIMEOUT cycles without one. Both lines are down after reset. When a line goes down, LINE_A_DOWN or LINE_B_DOWN is raised and the line drops out of every wait, so messages no longer wait for it in the skew window, gaps become requestable at once, and a new session is not held for it.
 
