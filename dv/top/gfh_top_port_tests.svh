@@ -417,3 +417,272 @@ task test_outstanding_lowered();
   check(after >= 3, $sformatf("%0d requests sent after the limit was lowered", after));
   check(wrong == 0, $sformatf("no request sent at the lowered limit (%0d were)", wrong));
 endtask
+
+// Decoder steps of one line by the Short messages section: one step a cycle in order, the
+// datagram header, each 16-byte beat of a message and the datagram result, each no earlier than
+// the line beat that completes it. Each message gets the cycle its last step is sent, and the
+// decoder is behind from a first message sent two or more cycles after its line beat until a
+// cycle in which it sends nothing. Given any_step, any step sent a cycle or more late starts it.
+function automatic void decode_line(source_e line, int from_frame, bit any_step,
+                                    ref u64_t sent_last[int][int], ref u64_t behind_from[$],
+                                    ref u64_t behind_to[$]);
+  u64_t next = 0;
+  bit busy[u64_t];
+  u64_t starts[$];
+  for (int f = from_frame; f < refmodel.frames.size(); f++) begin
+    gfh_frame frame = refmodel.frames[f];
+    u64_t ready, issue;
+    if (frame.source != line || !frame.releases_messages() || !frame.ended()) continue;
+    ready = frame.byte_cycle(frame.payload_offset + DGRAM_HEADER_BYTES - 1);
+    if (ready == '1) continue;
+    issue = ready > next ? ready : next;
+    busy[issue] = 1'b1;
+    next = issue + 1;
+    foreach (frame.dgram.messages[m]) begin
+      int length = frame.dgram.messages[m].data.size();
+      int start = frame.payload_offset + frame.dgram.message_offset[m];
+      int steps = length == 0 ? 1 : (length - 1) / 16 + 1;
+      for (int k = 0; k < steps; k++) begin
+        int covered = 16 * (k + 1) < length ? 16 * (k + 1) : length;
+        ready = frame.byte_cycle(start + covered - 1);
+        if (ready == '1) ready = frame.last_cycle;
+        issue = ready > next ? ready : next;
+        busy[issue] = 1'b1;
+        next = issue + 1;
+        if (any_step ? issue >= ready + 1 : m == 0 && k == 0 && issue >= ready + 2)
+          starts.push_back(issue);
+      end
+      sent_last[frame.id][m] = issue;
+    end
+    issue = frame.last_cycle > next ? frame.last_cycle : next;
+    busy[issue] = 1'b1;
+    next = issue + 1;
+  end
+  foreach (starts[i]) begin
+    u64_t last = starts[i];
+    while (busy.exists(last + 1)) last++;
+    behind_from.push_back(starts[i]);
+    behind_to.push_back(last + 1);
+  end
+endfunction
+
+// Latest cycle at which the other line's decoder sends a copy that a copy must wait for: one of
+// an earlier datagram order (line A first on equal orders) and a lower sequence, which waits in
+// that line's buffer from then until it is classified
+function automatic u64_t other_copies_sent(const ref gfh_frame others[$],
+                                           const ref u64_t sent[int][int], input gfh_copy copy);
+  u64_t latest = 0;
+  u64_t order = copy.frame.message_stamp_cycle(0);
+  foreach (others[g]) begin
+    gfh_frame frame = others[g];
+    u64_t other_order = frame.message_stamp_cycle(0);
+    longint below;
+    int last;
+    if (other_order > order || (other_order == order && copy.frame.source == SRC_LINE_A)) continue;
+    if (other_order + 4_000 < order) continue;
+    below = longint'(copy.seq) - longint'(frame.wire_seq);
+    if (below <= 0 || !sent.exists(frame.id)) continue;
+    last = below > frame.dgram.messages.size() ? frame.dgram.messages.size() - 1 : int'(below) - 1;
+    if (sent[frame.id].exists(last) && sent[frame.id][last] > latest) latest = sent[frame.id][last];
+  end
+  return latest;
+endfunction
+
+function automatic bit behind_within(const ref u64_t behind_from[$], const ref u64_t behind_to[$],
+                                     input u64_t low, input u64_t high);
+  foreach (behind_from[i]) if (behind_from[i] <= high && behind_to[i] >= low) return 1'b1;
+  return 1'b0;
+endfunction
+
+// Line A carries runs of 1 to 5-byte messages, some datagrams closed by longer messages and some
+// of long messages alone, and line B the same datagrams 1 to 40 cycles behind, with the output
+// ready, so that each decoder falls behind on the runs. Every message delivered from a line is
+// counted as the Live latency target counts it, from the line beat of its last byte or the
+// arrival of its predecessor's delivered copy. A message of 8 to 512 bytes must be valid within
+// 10 cycles (Live latency of the Performance targets), later only by these waits:
+// - W, to the cycle its own decoder sends its last step by the schedule of the Short messages
+//   section, since only a message that no waiting message holds leaves within the budget,
+// - O, to the cycle the other line's decoder sends the last copy of an earlier datagram order and
+//   a lower sequence, behind which the Arbitration section makes it wait, plus its further beats,
+// - F, 16 cycles while the other line's decoder is behind around its datagram's first stamp, since
+//   the Arbitration section lets it wait while its stamp is not below that decoder's floor, which
+//   is never earlier than 15 cycles before the current cycle (on line B also on equal stamps).
+// The bound is 10 + max(W, O) + F. Messages under 8 bytes have no figure of their own, so their
+// margins against the same bound are reported but not checked.
+task test_latency_short_runs();
+  int lags[$] = '{1, 2, 3, 5, 8, 13, 21, 40};
+  u64_t last_b = 0, measure_from;
+  u64_t sent_a[int][int], sent_b[int][int];
+  u64_t behind_a_from[$], behind_a_to[$], behind_b_from[$], behind_b_to[$];
+  u64_t late_a_from[$], late_a_to[$], late_b_from[$], late_b_to[$];
+  gfh_frame frames_a[$], frames_b[$];
+  u64_t previous_in = 0;
+  gfh_frame previous_frame = null;
+  int first_frame, first_record;
+  int measured = 0, plain = 0, floor_waits = 0, worst_plain = 0;
+  int over = 0, over_late = 0, over_short = 0, worst_excess = -1_000, worst_short = -1_000;
+  session_t id;
+  start();
+  refmodel.strict_source = 1'b1;
+  line_a.duty_percent = 100;
+  line_b.duty_percent = 100;
+  go_live();
+  wait_lines_idle();
+  wait_cycles(300);
+  first_frame = refmodel.frames.size();
+  first_record = records.size();
+  measure_from = cycle;
+  refmodel.measure_latency = 1'b1;
+  foreach (lags[phase]) begin
+    for (int i = 0; i < 16; i++) begin
+      int lengths[$];
+      int steps = 2, deficit;
+      gfh_datagram dgram;
+      gfh_frame frame_a;
+      u64_t at_b;
+
+      // A run of short messages, then longer ones, or long ones alone
+      if (i % 2 == 1) begin
+        repeat (rng.range(2, 4)) lengths.push_back(rng.range(8, 200));
+      end else begin
+        repeat (rng.range(8, 90)) lengths.push_back(rng.range(1, 5));
+        if (rng.chance(50)) repeat (rng.range(1, 3)) lengths.push_back(rng.range(8, 120));
+      end
+      foreach (lengths[m]) steps += (lengths[m] - 1) / 16 + 1;
+      dgram   = publisher.datagram_of(lengths);
+      frame_a = model_a.frame(dgram, cycle);
+      line_a.schedule(frame_a);
+      at_b = cycle + u64_t'(lags[phase]);
+      if (at_b <= last_b) at_b = last_b + 1;
+      last_b = at_b;
+      line_b.schedule(model_b.frame(dgram, at_b));
+      while (!frame_a.sent) @(posedge clk);
+
+      // Leave the decoder up to 30 cycles behind as the next datagram starts, or let it catch up
+      deficit = steps - frame_a.beats();
+      if (i % 4 == 0) deficit -= rng.range(0, 30);
+      else deficit += 20;
+      wait_cycles(deficit > 1 ? deficit : rng.range(1, 6));
+    end
+  end
+  wait_lines_idle();
+  wait_cycles(300);
+  refmodel.measure_latency = 1'b0;
+
+  // Decoder schedules of both lines, by the definition of behind and by any late step
+  decode_line(SRC_LINE_A, first_frame, 1'b0, sent_a, behind_a_from, behind_a_to);
+  decode_line(SRC_LINE_B, first_frame, 1'b0, sent_b, behind_b_from, behind_b_to);
+  decode_line(SRC_LINE_A, first_frame, 1'b1, sent_a, late_a_from, late_a_to);
+  decode_line(SRC_LINE_B, first_frame, 1'b1, sent_b, late_b_from, late_b_to);
+  for (int f = first_frame; f < refmodel.frames.size(); f++) begin
+    gfh_frame frame = refmodel.frames[f];
+    if (!frame.releases_messages() || !frame.ended()) continue;
+    if (frame.source == SRC_LINE_A) frames_a.push_back(frame);
+    else if (frame.source == SRC_LINE_B) frames_b.push_back(frame);
+    if ($test$plusargs("latency_log"))
+      $display("latency log: %s beats %0d to %0d", frame.describe(), frame.first_cycle,
+               frame.last_cycle);
+  end
+
+  // Every message delivered from a line against its bound
+  id = publisher.current.id;
+  for (int r = first_record; r < records.size(); r++) begin
+    gfh_record record = records[r];
+    gfh_copy copy;
+    u64_t in_cycle, begin_cycle, valid, sent, other_sent, limit, first_stamp;
+    int latency, wait_decoder, bound, length;
+    bit floor_wait, late_wait;
+    if (record.user.kind != REC_MESSAGE || !refmodel.delivered.exists(id)
+        || !refmodel.delivered[id].exists(record.user.seq))
+      continue;
+    copy = refmodel.delivered[id][record.user.seq];
+
+    // Start of the count
+    in_cycle = copy.last_cycle();
+    begin_cycle = in_cycle > previous_in ? in_cycle : previous_in;
+    if (previous_frame != null && previous_frame.source != copy.frame.source
+        && previous_frame.last_cycle + 6 > begin_cycle)
+      begin_cycle = previous_frame.last_cycle + 6;
+    previous_in = in_cycle;
+    previous_frame = copy.frame;
+    if (copy.frame.source == SRC_REPLAY || copy.frame.first_cycle < measure_from) continue;
+
+    // Own decoder, the other line's copies and its floor
+    first_stamp = copy.frame.message_stamp_cycle(0);
+    if (copy.frame.source == SRC_LINE_A) begin
+      if (!sent_a.exists(copy.frame.id) || !sent_a[copy.frame.id].exists(copy.index)) continue;
+      sent = sent_a[copy.frame.id][copy.index];
+    end else begin
+      if (!sent_b.exists(copy.frame.id) || !sent_b[copy.frame.id].exists(copy.index)) continue;
+      sent = sent_b[copy.frame.id][copy.index];
+    end
+    wait_decoder = sent > begin_cycle ? int'(sent - begin_cycle) : 0;
+    limit = begin_cycle + u64_t'(10 + wait_decoder);
+    if (copy.frame.source == SRC_LINE_A) begin
+      other_sent = other_copies_sent(frames_b, sent_b, copy);
+      floor_wait = behind_within(behind_b_from, behind_b_to, first_stamp - 16, limit);
+      late_wait = behind_within(late_b_from, late_b_to, first_stamp - 16, limit);
+    end else begin
+      other_sent = other_copies_sent(frames_a, sent_a, copy);
+      floor_wait = behind_within(behind_a_from, behind_a_to, first_stamp - 16, limit);
+      late_wait = behind_within(late_a_from, late_a_to, first_stamp - 16, limit);
+    end
+    length = record.bytes().size();
+    if (other_sent != 0 && other_sent + u64_t'(10 + (length - 1) / 16) > limit)
+      limit = other_sent + u64_t'(10 + (length - 1) / 16);
+    valid = record.valid_cycles[record.beats()-1];
+    latency = int'(valid - begin_cycle);
+    bound = int'(limit - begin_cycle) + (floor_wait ? 16 : 0);
+    if ($test$plusargs("latency_log"))
+      $display(
+          "latency log: seq %0d line %s length %0d stamp %0d last byte %0d count from %0d sent %0d other %0d floor %0d valid %0d latency %0d bound %0d",
+          record.user.seq, copy.frame.source == SRC_LINE_A ? "A" : "B", length, copy.stamp(),
+          in_cycle, begin_cycle, sent, other_sent, floor_wait, valid, latency, bound);
+    measured++;
+
+    // Messages under 8 bytes are reported only
+    if (length < 8) begin
+      if (latency > bound) over_short++;
+      if (latency - bound > worst_short) worst_short = latency - bound;
+      continue;
+    end
+    if (floor_wait) floor_waits++;
+    if (latency - bound > worst_excess) worst_excess = latency - bound;
+    if (bound == 10) begin
+      plain++;
+      if (latency > worst_plain) worst_plain = latency;
+    end
+    if (latency > bound) begin
+      over++;
+      if (latency > bound + (late_wait && !floor_wait ? 16 : 0)) begin
+        over_late++;
+        if (over_late <= 4)
+          $display("[%0d] over even with any late step of the other decoder: %s", cycle,
+                   record.describe());
+      end
+      if (over <= 8)
+        $display("[%0d] latency %0d cycles over the bound %0d for %s from %s, %s %0d, %s %0d, %s %0d, %s %0d, floor %0d, valid at %0d",
+                 cycle, latency, bound, record.describe(), copy.frame.describe(), "last byte at",
+                 in_cycle, "count from", begin_cycle, "its decoder sends it at", sent,
+                 "the other line's earlier copies at", other_sent, floor_wait, valid);
+    end
+  end
+  $display("[%0d] %0d messages measured, %0d of 8 bytes or more at the plain 10 cycles (max %0d), %0d with a floor wait",
+           cycle, measured, plain, worst_plain, floor_waits);
+  $display("[%0d] 8 bytes or more: %0d over the bound, worst by %0d, %0d still over if any late step of the other decoder allowed the floor wait",
+           cycle, over, worst_excess, over_late);
+  $display("[%0d] under 8 bytes, not checked: %0d over the same bound, worst by %0d", cycle,
+           over_short, worst_short);
+  $display("[%0d] decoder behind: line A %0d times, line B %0d times", cycle, behind_a_from.size(),
+           behind_b_from.size());
+  check(measured > 2_000 && plain > 100, $sformatf(
+        "latency measured over every lag (%0d messages, %0d at 10 cycles)", measured, plain));
+  check(behind_a_from.size() != 0 && floor_waits != 0, $sformatf(
+        "the decoders fell behind and long messages met the other line's floor (%0d)", floor_waits
+        ));
+  check(over == 0, $sformatf(
+        "every message of 8 bytes or more within its latency bound (%0d over, worst by %0d)", over,
+        worst_excess));
+  expect_complete(200_000);
+  check(refmodel.losses == 0, "no LOSS");
+endtask

@@ -156,3 +156,210 @@ task test_blocked_parts_gap_at_next();
   $display("[%0d] %0d requests", cycle, farm.log.size());
   check(refmodel.losses == 0, "no LOSS");
 endtask
+
+// Requests against the wait of a range listed again after a refused fill. A sequence asked for
+// after a replay copy of it arrived, while no accepted copy of it had arrived, was dropped and
+// listed again some cycles after that copy. It is then due as a new gap once it has waited
+// GAP_WAIT, or through the retry of its request, whose deadline the fill pushed to
+// REQUEST_TIMEOUT cycles after it. A request for it sooner is counted, unless it is the retry of
+// an earlier request whose own deadline may have passed before it.
+function automatic int relist_asked_early(int unsigned gap_wait, int unsigned timeout,
+                                          output int relisted, output int beside,
+                                          output u64_t shortest);
+  int early = 0;
+  bit counted[u64_t];
+  session_t id = publisher.current.id;
+  int unsigned bound = gap_wait < timeout ? gap_wait : timeout;
+  relisted = 0;
+  beside = 0;
+  shortest = '1;
+  foreach (farm.log[q]) begin
+    gfh_request_t asked = farm.log[q];
+    if (!asked.valid || asked.session != id || asked.cycle <= cancel_cycle) continue;
+    for (u64_t seq = asked.first; seq < asked.first + asked.count; seq++) begin
+      u64_t dropped_at = 0;
+      bit accepted = 1'b0, retry = 1'b0;
+      if (!refmodel.copies.exists(id) || !refmodel.copies[id].exists(seq)) continue;
+      if (refmodel.delivered.exists(id) && refmodel.delivered[id].exists(seq)
+          && refmodel.delivered[id][seq].frame.ended()
+          && refmodel.delivered[id][seq].frame.last_cycle < asked.cycle)
+        accepted = 1'b1;
+      foreach (refmodel.copies[id][seq][k]) begin
+        gfh_frame frame = refmodel.copies[id][seq][k].frame;
+        if (frame.source != SRC_REPLAY || !frame.good() || !frame.ended()) continue;
+        if (frame.last_cycle < asked.cycle && frame.last_cycle > dropped_at)
+          dropped_at = frame.last_cycle;
+      end
+      if (accepted || dropped_at == 0) continue;
+      if (!counted.exists(seq)) begin
+        counted[seq] = 1'b1;
+        relisted++;
+        if (in_flight_at(seq - 1, dropped_at, timeout) || in_flight_at(seq + 1, dropped_at, timeout))
+          beside++;
+      end
+      if (asked.cycle - dropped_at < shortest) shortest = asked.cycle - dropped_at;
+      if (asked.cycle >= dropped_at + u64_t'(bound)) continue;
+      foreach (farm.log[p])
+      if (p < q && farm.log[p].valid && farm.log[p].session == id
+            && farm.log[p].cycle < dropped_at && farm.log[p].first <= seq
+            && seq < farm.log[p].first + farm.log[p].count
+            && farm.log[p].cycle + u64_t'(timeout) <= asked.cycle + u64_t'(AskLag))
+        retry = 1'b1;
+      if (retry) continue;
+      early++;
+      if (early <= 5)
+        $display("harness: request for %0d+%0d at %0d asks for %0d, dropped at %0d, %0d cycles later",
+                 asked.first, asked.count, asked.cycle, seq, dropped_at, asked.cycle - dropped_at);
+    end
+  end
+  return early;
+endfunction
+
+// Whether a request in flight at a cycle covered a sequence that no copy had reached by then. A
+// fill inside its range pushes its deadline to REQUEST_TIMEOUT cycles after the fill.
+function automatic bit in_flight_at(u64_t seq, u64_t at, int unsigned timeout);
+  session_t id = publisher.current.id;
+  foreach (farm.log[p]) begin
+    gfh_request_t entry = farm.log[p];
+    u64_t deadline;
+    bit arrived = 1'b0;
+    if (!entry.valid || entry.session != id || entry.cycle >= at || seq < entry.first
+        || seq >= entry.first + entry.count)
+      continue;
+    deadline = entry.cycle + u64_t'(timeout);
+    for (u64_t filled = entry.first; filled < entry.first + entry.count; filled++)
+    if (refmodel.copies.exists(id) && refmodel.copies[id].exists(filled))
+      foreach (refmodel.copies[id][filled][k]) begin
+        gfh_frame frame = refmodel.copies[id][filled][k].frame;
+        if (frame.source == SRC_REPLAY && frame.ended() && frame.last_cycle < at
+            && frame.last_cycle + u64_t'(timeout) > deadline)
+          deadline = frame.last_cycle + u64_t'(timeout);
+        if (filled == seq && frame.first_cycle < at) arrived = 1'b1;
+      end
+    if (!arrived && at < deadline) return 1'b1;
+  end
+  return 1'b0;
+endfunction
+
+// A late join of 512-byte messages in which server 0 loses its first answer, so hold fills with
+// answers above N and refuses fills inside ranges next to requests in flight. With a full table
+// the lines also lose every third live datagram, which lists more gaps beyond the request window
+// than the 32 entries hold. No request may ask again for a sequence while an earlier request
+// covering it is within its REQUEST_TIMEOUT (the harness checks each request), a range listed
+// again after a refused fill waits GAP_WAIT, and no data the servers sent may be lost.
+task test_relist_beside_flight(bit full_table);
+  localparam int unsigned GapWait = 2_000;
+  localparam int unsigned Timeout = 15_000;
+  logic [31:0] refusals, merges, splits;
+  int early, relisted, beside, both_lost = 0;
+  u64_t shortest;
+  start(4'b0011, 3_000);
+  publisher.min_length = 512;
+  publisher.max_length = 512;
+  write(REG_PACE_RATE, 200);
+  write(REG_PACE_BURST, 64);
+  write(REG_PACE_OUTSTANDING, 8);
+  write(REG_GAP_WAIT, GapWait);
+  write(REG_REQUEST_TIMEOUT, Timeout);
+  farm.servers[0].skip_next = 1;
+  foreach (farm.servers[i]) farm.servers[i].jitter = 200;
+  prepublish(1_024);
+  join_session(1'b1, '0, 1, 4'b0011);
+
+  // Live feed, each third datagram lost on both lines for a full table
+  for (int i = 0; i < 150; i++) begin
+    gfh_datagram dgram = publisher.datagram(1);
+    if (full_table && i % 3 == 1) both_lost++;
+    else send_both(dgram, cycle);
+    wait_cycles(600);
+  end
+  expect_complete(2_000_000);
+
+  // The table state that the run reached
+  counter_read(REG_RECOVERY_COUNTERS + 12'(4 * RC_REPLAY_REFUSALS), refusals);
+  counter_read(REG_RECOVERY_COUNTERS + 12'(4 * RC_GAP_MERGES), merges);
+  counter_read(REG_RECOVERY_COUNTERS + 12'(4 * RC_GAP_SPLITS_REFUSED), splits);
+  early = relist_asked_early(GapWait, Timeout, relisted, beside, shortest);
+  $display("[%0d] %0d requests, %0d datagrams lost on both lines, REPLAY_REFUSALS %0d, GAP_MERGES %0d, GAP_SPLITS_REFUSED %0d",
+           cycle, farm.log.size(), both_lost, refusals, merges, splits);
+  $display("[%0d] %0d sequences asked again after a dropped replay copy, %0d beside a request in flight, %0d asked before GAP_WAIT, the soonest %0d cycles after its copy",
+           cycle, relisted, beside, early, shortest);
+  check(refusals != 0, $sformatf("hold refused replay fills (REPLAY_REFUSALS %0d)", refusals));
+  check(beside != 0, $sformatf("a refused fill was listed again beside a request in flight (%0d)",
+                               beside));
+  if (full_table) check(merges != 0, $sformatf("the gap table was full (GAP_MERGES %0d)", merges));
+  else
+    check(merges == 0 && splits == 0, $sformatf(
+          "the gap table had room (GAP_MERGES %0d, GAP_SPLITS_REFUSED %0d)", merges, splits));
+  check(early == 0, $sformatf("ranges listed again waited GAP_WAIT before their request (%0d not)",
+                              early));
+  check(refmodel.losses == 0, "no LOSS");
+endtask
+
+// A late join of 1,400-byte messages with server 0 answering no request and server 1 alive. The
+// live feed fills hold, so replay above N is refused while server 0 is asked. Time in which hold
+// has no cell and no request covers N counts no attempt, but the request that covers N times out
+// on its own deadline, so the range at N fails over to server 1 after ATTEMPTS timeouts and
+// their backoff, and every message is delivered with no LOSS.
+task test_dead_server_hold_full();
+  localparam int unsigned Timeout = 12_000;
+  localparam int unsigned Backoff = 1_000;
+  localparam int unsigned Attempts = 2;
+  localparam int unsigned RoundTrip = 300;
+  logic [31:0] refusals, status;
+  u64_t spill_cycle = 0, first_asked = 0, moved = 0, bound;
+  int asked_dead = 0, dead_when_full = 0;
+  start(4'b0011, RoundTrip);
+  publisher.min_length = 1_400;
+  publisher.max_length = 1_400;
+  write(REG_PACE_BURST, 40);
+  write(REG_PACE_RATE, 60);
+  write(REG_REQUEST_TIMEOUT, Timeout);
+  write(REG_BACKOFF, Backoff);
+  write(REG_ATTEMPTS, Attempts);
+  write(REG_GAP_WAIT, 0);
+  farm.servers[0].drop_per_mille = 1_000;
+  farm.servers[1].jitter = 300;
+  prepublish(120);
+  join_session(1'b1, '0, 1, 4'b0011);
+  fork
+    begin
+      while (dram.writes_accepted == 0) @(posedge clk);
+      spill_cycle = cycle;
+    end
+  join_none
+
+  // Back-to-back live datagrams fill hold, then a slower feed
+  feed(80, 1, 200);
+  feed(60, 1, 600);
+  expect_complete(1_500_000);
+
+  // The range at N, from sequence 1, on server 0 and then on server 1
+  foreach (farm.log[i]) begin
+    gfh_request_t entry = farm.log[i];
+    if (!entry.valid) continue;
+    if (entry.server == 0 && spill_cycle != 0 && entry.cycle > spill_cycle) dead_when_full++;
+    if (entry.first > 1 || entry.first + entry.count <= 1) continue;
+    if (entry.server == 0 && moved == 0) begin
+      asked_dead++;
+      if (first_asked == 0) first_asked = entry.cycle;
+    end
+    if (entry.server == 1 && moved == 0) moved = entry.cycle;
+  end
+  bound = first_asked + u64_t'(Attempts * Timeout + Backoff * ((1 << (Attempts - 1)) - 1))
+      + u64_t'(4 * RoundTrip + 1_024 + 2_000);
+  counter_read(REG_RECOVERY_COUNTERS + 12'(4 * RC_REPLAY_REFUSALS), refusals);
+  $display("[%0d] first spill write at %0d, %0d requests to server 0 after it, REPLAY_REFUSALS %0d",
+           cycle, spill_cycle, dead_when_full, refusals);
+  $display("[%0d] sequence 1 asked of server 0 %0d times from %0d, of server 1 first at %0d (bound %0d)",
+           cycle, asked_dead, first_asked, moved, bound);
+  check(spill_cycle != 0 && refusals != 0, "hold filled: live messages spilled and replay refused");
+  check(dead_when_full != 0, "server 0 was asked while hold was full");
+  check(asked_dead >= 1 && asked_dead <= int'(Attempts), $sformatf(
+        "sequence 1 asked of server 0 at most ATTEMPTS times (%0d)", asked_dead));
+  check(moved != 0 && moved <= bound, $sformatf(
+        "the range at N failed over on its counted time (at %0d, bound %0d)", moved, bound));
+  read(REG_IRQ_STATUS, status);
+  check(status[IRQ_FAILOVER], "FAILOVER raised");
+  check(refmodel.losses == 0, "no LOSS");
+endtask

@@ -1659,6 +1659,10 @@ task run();
     "latency_lagging_copies": test_latency_lagging_copies();
     "late_stamp_short_burst": test_late_stamp_short_burst();
     "retract_both_checksum": test_retract_both_checksum();
+    "relist_beside_flight_room": test_relist_beside_flight(1'b0);
+    "relist_beside_flight_full": test_relist_beside_flight(1'b1);
+    "latency_short_runs": test_latency_short_runs();
+    "dead_server_hold_full": test_dead_server_hold_full();
     default: check(1'b0, $sformatf("test %s exists", test_name));
   endcase
   end_test();

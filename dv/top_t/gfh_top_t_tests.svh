@@ -1131,7 +1131,77 @@ task run();
     "blocked_parts_gap_at_next": test_blocked_parts_gap_at_next();
     "latency_lagging_copies": test_latency_lagging_copies();
     "late_stamp_short_burst": test_late_stamp_short_burst();
+    "old_session_replay_drops": test_old_session_replay_drops();
+    "relist_beside_flight_room": test_relist_beside_flight(1'b0);
+    "relist_beside_flight_full": test_relist_beside_flight(1'b1);
+    "latency_short_runs": test_latency_short_runs();
+    "dead_server_hold_full": test_dead_server_hold_full();
     default: check(1'b0, $sformatf("test %s exists", test_name));
   endcase
   end_test();
+endtask
+
+// A gap is asked of servers with a round trip of 6,000 cycles, and the session changes on both
+// lines before the answer of three messages comes. The engine holds its transmit side, so the
+// Logout of the old connection waits and the answer arrives whole on that connection after the
+// adoption. It is dropped for its session, once under replay OTHER_SESSION and each message
+// under REPLAY_DROPS.
+task test_old_session_replay_drops();
+  u64_t first_gap, answer_cycle, other, drops;
+  int unsigned data_before, closes_before;
+  rx_counts_t counts_before[3], counts_after[3];
+  recovery_counts_t recovery_before, recovery_after;
+  gfh_datagram lost;
+  start();
+  use_counter_model();
+  go_live();
+  wait_lines_idle();
+  wait_cycles(500);
+  read_counters(counts_before, recovery_before);
+
+  // Slow the servers once logged in, then lose three messages on both lines and wait for their
+  // request
+  foreach (farm.servers[i]) farm.servers[i].round_trip = 6_000;
+  write(REG_REQUEST_TIMEOUT, 30_000);
+  lost = publisher.datagram_of('{100, 100, 100});
+  first_gap = lost.seq;
+  feed(3, 3, 200);
+  for (int waited = 0; farm.log.size() == 0 && waited < 20_000; waited += 16) wait_cycles(16);
+  check(farm.log.size() == 1 && farm.log[0].first == first_gap && farm.log[0].count == 3,
+        $sformatf("one request, for %0d+3 (%0d requests)", first_gap, farm.log.size()));
+  answer_cycle = farm.log.size() != 0 ? farm.log[0].cycle + 6_000 : cycle;
+
+  // Hold the Logout back and change the session before the answer arrives
+  data_before = tcp.data_sent;
+  closes_before = tcp.closes;
+  tcp.tx_ready_percent = 0;
+  publisher.start_session(gfh_publisher::session_name(seed * 100 + 70));
+  feed(10, 4, 200);
+  check(cycle < answer_cycle && refmodel.sessions == 2, $sformatf(
+        "the new session was adopted before the answer (cycle %0d, answer at %0d)", cycle,
+        answer_cycle));
+  while (tcp.data_sent == data_before && cycle < answer_cycle + 2_000) wait_cycles(16);
+  $display("[%0d] %0d Data messages taken since the session change, %0d closes", cycle,
+           tcp.data_sent - data_before, tcp.closes - closes_before);
+  check(tcp.data_sent == data_before + 1 && tcp.closes == closes_before,
+        "the answer was taken whole on the old connection before its close");
+
+  // Let the Logout go, and the block logs in again for the new session
+  wait_cycles(200);
+  foreach (farm.servers[i]) farm.servers[i].round_trip = 1_200;
+  tcp.tx_ready_percent = 100;
+  feed(5, 4, 200);
+  expect_complete(200_000);
+  for (int waited = 0; !tcp.accept_delivered && waited < 20_000; waited += 16) wait_cycles(16);
+  check(tcp.closes > closes_before && tcp.accept_delivered && tcp.login_session ==
+        publisher.current.id, "logged in again for the new session");
+
+  // Counted once as a datagram and once for each of its messages
+  read_counters(counts_after, recovery_after);
+  other = counts_after[SRC_REPLAY][RX_OTHER_SESSION] - counts_before[SRC_REPLAY][RX_OTHER_SESSION];
+  drops = recovery_after[RC_REPLAY_DROPS] - recovery_before[RC_REPLAY_DROPS];
+  $display("[%0d] replay OTHER_SESSION up by %0d, REPLAY_DROPS up by %0d", cycle, other, drops);
+  check(other == 1, $sformatf("replay OTHER_SESSION up by 1 (%0d)", other));
+  check(drops == 3, $sformatf("REPLAY_DROPS up by 3 (%0d)", drops));
+  check_replay_drop_counters("old-session answer");
 endtask
