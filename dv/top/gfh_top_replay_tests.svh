@@ -162,7 +162,7 @@ endtask
 // listed again some cycles after that copy. It is then due as a new gap once it has waited
 // GAP_WAIT, or through the retry of its request, whose deadline the fill pushed to
 // REQUEST_TIMEOUT cycles after it. A request for it sooner is counted, unless it is the retry of
-// an earlier request whose own deadline may have passed before it.
+// an earlier request whose deadline, as its fills pushed it, had passed before that copy came.
 function automatic int relist_asked_early(int unsigned gap_wait, int unsigned timeout,
                                           output int relisted, output int beside,
                                           output u64_t shortest);
@@ -202,9 +202,10 @@ function automatic int relist_asked_early(int unsigned gap_wait, int unsigned ti
       foreach (farm.log[p])
       if (p < q && farm.log[p].valid && farm.log[p].session == id
             && farm.log[p].cycle < dropped_at && farm.log[p].first <= seq
-            && seq < farm.log[p].first + farm.log[p].count
-            && farm.log[p].cycle + u64_t'(timeout) <= asked.cycle + u64_t'(AskLag))
-        retry = 1'b1;
+            && seq < farm.log[p].first + farm.log[p].count) begin
+        u64_t deadline = deadline_of(farm.log[p], timeout);
+        if (deadline <= dropped_at && deadline <= asked.cycle + u64_t'(AskLag)) retry = 1'b1;
+      end
       if (retry) continue;
       early++;
       if (early <= 5)
@@ -213,6 +214,25 @@ function automatic int relist_asked_early(int unsigned gap_wait, int unsigned ti
     end
   end
   return early;
+endfunction
+
+// Deadline of a request as the fills inside its range push it, each to REQUEST_TIMEOUT cycles
+// after the fill while the request is still in flight
+function automatic u64_t deadline_of(gfh_request_t entry, int unsigned timeout);
+  session_t id = publisher.current.id;
+  u64_t deadline = entry.cycle + u64_t'(timeout);
+  u64_t fills[$];
+  for (u64_t seq = entry.first; seq < entry.first + entry.count; seq++)
+  if (refmodel.copies.exists(id) && refmodel.copies[id].exists(seq))
+    foreach (refmodel.copies[id][seq][k]) begin
+      gfh_frame frame = refmodel.copies[id][seq][k].frame;
+      if (frame.source == SRC_REPLAY && frame.ended() && frame.last_cycle > entry.cycle)
+        fills.push_back(frame.last_cycle);
+    end
+  fills.sort();
+  foreach (fills[i]) if (fills[i] < deadline && fills[i] + u64_t'(timeout) > deadline)
+    deadline = fills[i] + u64_t'(timeout);
+  return deadline;
 endfunction
 
 // Whether a request in flight at a cycle covered a sequence that no copy had reached by then. A
