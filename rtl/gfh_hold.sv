@@ -18,6 +18,11 @@ module gfh_hold
     output logic                             live_stored_o,
     input  msg_beat_t                        live_i,
     input  logic                             live_window_i,
+    // Only the sequence and length of a head to come are read
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  msg_desc_t                        live_ahead_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  logic                             live_moved_i,
     // Replay writes
     input  logic                             replay_valid_i,
     output logic                             replay_ready_o,
@@ -25,6 +30,10 @@ module gfh_hold
     output logic                             replay_stored_o,
     input  msg_beat_t                        replay_i,
     input  logic                             replay_window_i,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  msg_desc_t                        replay_ahead_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  logic                             replay_moved_i,
     // Drain at next
     output logic                             drain_valid_o,
     input  logic                             drain_ready_i,
@@ -102,8 +111,8 @@ module gfh_hold
   logic                                                       retract_busy_q;
   logic                                                       map_turn_q;
 
-  // Slot lookup for a write index, which arrives late. Both halves of the index are decoded and
-  // the held bits are reduced row by row, so the index drives no deep mux tree.
+  // Slot lookup by a decoded index. Both halves of the index are decoded and the held bits are
+  // reduced row by row, so the index drives no deep mux tree.
   localparam int unsigned ColumnWidth = HOLD_INDEX_WIDTH / 2;
   localparam int unsigned Columns = 1 << ColumnWidth;
   localparam int unsigned Rows = HOLD_WINDOW / Columns;
@@ -120,44 +129,113 @@ module gfh_hold
     return |(row_held & row);
   endfunction
 
+  // Map writes of a slot still on their way to its valid bit
+  function automatic logic map_pending(input index_t idx);
+    return (mw_q[0] && (mw_idx_q[0] == idx)) || (mw_q[1] && (mw_idx_q[1] == idx));
+  endfunction
+
   assign wr_valid  = {replay_valid_i, live_valid_i};
   assign wr_beat   = {replay_i, live_i};
   assign wr_window = {replay_window_i, live_window_i};
 
-  // Admit a message whole against the free cells, live keeping the replay reserve
-  for (genvar p = 0; p < 2; p++) begin : g_admit
+  for (genvar p = 0; p < 2; p++) begin : g_first
     assign wr_first[p] = wr_valid[p] && wr_beat[p].first;
     assign wr_new_idx[p] = wr_beat[p].desc.seq[HOLD_INDEX_WIDTH-1:0];
     assign wr_need[p] = msg_cells(wr_beat[p].desc.len);
   end
 
-  // A map write waits a cycle in mw_q, so the cells and slot it takes count from registers. Once
-  // live is admitted the reserve still holds the largest replay message, so the replay port
-  // need not wait for the live decision of the same cycle.
-  for (genvar p = 0; p < 2; p++) begin : g_pending
-    assign pending_hit[p] = (mw_q[0] && (mw_idx_q[0] == wr_new_idx[p])) ||
-        (mw_q[1] && (mw_idx_q[1] == wr_new_idx[p]));
+  // Look up the slot of each head a port can offer next cycle: the beat offered now, which stays
+  // if the merge keeps its head, and the beat the merge moves to its head. The write of the next
+  // cycle then only picks a result by the moved flag, so the answer does not wait on the lookup
+  // of 1,024 slot bits by a late index.
+  index_t   [1:0][1:0]                      look_idx;
+  msg_len_t [1:0][1:0]                      look_len;
+  index_t   [1:0][1:0]                      look_idx_q;
+  msg_len_t [1:0][1:0]                      look_len_q;
+  logic     [1:0][1:0][MSG_CELLS_WIDTH-1:0] look_need_q;
+  logic     [1:0][1:0]                      look_held_q;
+  logic     [1:0][1:0]                      look_set_q;
+  logic     [1:0]                           clear_q;
+  index_t   [1:0]                           clear_idx_q;
+  logic     [1:0][1:0]                      cand_held;
+  logic     [1:0][1:0]                      cand_pending;
+  logic     [1:0]                           moved;
+  index_t   [1:0]                           sel_idx;
+  msg_len_t [1:0]                           sel_len;
+  logic     [1:0][MSG_CELLS_WIDTH-1:0]      sel_need;
+  logic                                     drain_take_first;
+  index_t                                   drain_take_idx;
+  logic                                     discard_clear;
+  index_t                                   discard_clear_idx;
+
+  assign look_idx[0] = {live_ahead_i.seq[HOLD_INDEX_WIDTH-1:0], wr_new_idx[0]};
+  assign look_len[0] = {live_ahead_i.len, live_i.desc.len};
+  assign look_idx[1] = {replay_ahead_i.seq[HOLD_INDEX_WIDTH-1:0], wr_new_idx[1]};
+  assign look_len[1] = {replay_ahead_i.len, replay_i.desc.len};
+  assign moved = {replay_moved_i, live_moved_i};
+
+  always_ff @(posedge clk_i) begin
+    for (int p = 0; p < 2; p++) begin
+      for (int c = 0; c < 2; c++) begin
+        look_idx_q[p][c]  <= look_idx[p][c];
+        look_len_q[p][c]  <= look_len[p][c];
+        look_need_q[p][c] <= msg_cells(look_len[p][c]);
+        look_held_q[p][c] <= slot_held(valid_q, look_idx[p][c]);
+        look_set_q[p][c]  <= map_pending(look_idx[p][c]);
+      end
+    end
   end
 
+  // Register the clears of the cycle, which land on the slot bits with the lookup
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      clear_q <= '0;
+    end else begin
+      clear_q <= {discard_clear, drain_take_first};
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    clear_idx_q <= {discard_clear_idx, drain_take_idx};
+  end
+
+  // Bring each lookup up to the slot bits of this cycle, then pick the head offered
+  for (genvar p = 0; p < 2; p++) begin : g_look
+    for (genvar c = 0; c < 2; c++) begin : g_cand
+      logic cleared;
+
+      assign cleared = (clear_q[0] && (clear_idx_q[0] == look_idx_q[p][c])) ||
+          (clear_q[1] && (clear_idx_q[1] == look_idx_q[p][c]));
+      assign cand_held[p][c] = (look_held_q[p][c] && !cleared) || look_set_q[p][c];
+      assign cand_pending[p][c] = map_pending(look_idx_q[p][c]);
+    end
+
+    assign wr_held[p] = moved[p] ? cand_held[p][1] : cand_held[p][0];
+    assign pending_hit[p] = moved[p] ? cand_pending[p][1] : cand_pending[p][0];
+    assign sel_idx[p] = moved[p] ? look_idx_q[p][1] : look_idx_q[p][0];
+    assign sel_len[p] = moved[p] ? look_len_q[p][1] : look_len_q[p][0];
+    assign sel_need[p] = moved[p] ? look_need_q[p][1] : look_need_q[p][0];
+  end
+
+  // Admit a message whole against the free cells, live keeping the replay reserve. A map write
+  // waits a cycle in mw_q, so the cells and slot it takes count from registers. Once live is
+  // admitted the reserve still holds the largest replay message, so the replay port need not
+  // wait for the live decision of the same cycle.
   assign avail_free = {1'b0, avail_q} - (mw_q[0] ? (HOLD_COUNT_WIDTH + 1)'(mw_need_q[0]) : '0) -
       (mw_q[1] ? (HOLD_COUNT_WIDTH + 1)'(mw_need_q[1]) : '0);
 
-  for (genvar p = 0; p < 2; p++) begin : g_held
-    assign wr_held[p] = slot_held(valid_q, wr_new_idx[p]);
-  end
-
   assign wr_admit[0] = wr_window[0] && !wr_held[0] && !pending_hit[0] &&
-      (avail_free >= ({1'b0, count_t'(wr_need[0])} + (HOLD_COUNT_WIDTH + 1)'(HOLD_RESERVE)));
+      (avail_free >= ({1'b0, count_t'(sel_need[0])} + (HOLD_COUNT_WIDTH + 1)'(HOLD_RESERVE)));
 
   if (ReserveCovers) begin : g_replay_admit
     assign wr_admit[1] = wr_window[1] && !wr_held[1] && !pending_hit[1] &&
         !(wr_first[0] && (wr_new_idx[0] == wr_new_idx[1])) &&
-        (avail_free >= {1'b0, count_t'(wr_need[1])});
+        (avail_free >= {1'b0, count_t'(sel_need[1])});
   end else begin : g_replay_admit_small
     assign wr_admit[1] = wr_window[1] && !wr_held[1] && !pending_hit[1] &&
         !(wr_first[0] && (wr_new_idx[0] == wr_new_idx[1])) &&
-        (avail_free >= ({1'b0, count_t'(wr_need[1])} +
-                        ((wr_first[0] && wr_admit[0]) ? {1'b0, count_t'(wr_need[0])} : '0)));
+        (avail_free >= ({1'b0, count_t'(sel_need[1])} +
+                        ((wr_first[0] && wr_admit[0]) ? {1'b0, count_t'(sel_need[0])} : '0)));
   end
 
   // One map write per bank and cycle, the two ports taking turns on a clash
@@ -378,8 +456,6 @@ module gfh_hold
   // Drain
   index_t next_idx;
   logic   drain_flush;
-  logic   drain_take_first;
-  index_t drain_take_idx;
   logic   drain_idle;
   logic   drain_own_step;
 
@@ -435,17 +511,10 @@ module gfh_hold
   logic   discard_push;
   index_t discard_push_idx;
   logic   discard_ready;
-  logic   discard_clear;
-  index_t discard_clear_idx;
   logic   discard_idle;
   logic   spec_any_q;
   index_t spec_low_q;
   index_t spec_high_q;
-
-  // Map writes of a slot still on their way to its valid bit
-  function automatic logic map_pending(input index_t idx);
-    return (mw_q[0] && (mw_idx_q[0] == idx)) || (mw_q[1] && (mw_idx_q[1] == idx));
-  endfunction
 
   assign sweep = step_i && !drain_own_step && (valid_q[next_idx] || pending_next);
   assign pending_next = map_pending(next_idx);
@@ -622,6 +691,10 @@ module gfh_hold
   `GFH_ASSERT(
       drain_at_next,
       drain_valid_o && drain_o.first && !retract_busy_q |-> (drain_o.desc.seq == next_i) || step_i || load_i)
+  `GFH_ASSERT(looked_up_live,
+              wr_first[0] |-> (sel_idx[0] == wr_new_idx[0]) && (sel_len[0] == live_i.desc.len))
+  `GFH_ASSERT(looked_up_replay,
+              wr_first[1] |-> (sel_idx[1] == wr_new_idx[1]) && (sel_len[1] == replay_i.desc.len))
   `GFH_ASSERT(refused_not_taken, live_refuse_o |-> !map_we[0])
   `GFH_ASSERT(refused_not_taken_replay, replay_refuse_o |-> !map_we[1])
   `GFH_ASSERT(idle_writes_in_retract, retract_busy_q |-> !map_we[0] && !map_we[1])

@@ -49,12 +49,16 @@ module gfh_merge
     input  logic                  hold_live_stored_i,
     output msg_beat_t             hold_live_o,
     output logic                  hold_live_window_o,
+    output msg_desc_t             hold_live_ahead_o,
+    output logic                  hold_live_moved_o,
     output logic                  hold_replay_valid_o,
     input  logic                  hold_replay_ready_i,
     input  logic                  hold_replay_refuse_i,
     input  logic                  hold_replay_stored_i,
     output msg_beat_t             hold_replay_o,
     output logic                  hold_replay_window_o,
+    output msg_desc_t             hold_replay_ahead_o,
+    output logic                  hold_replay_moved_o,
     input  logic                  hold_drain_valid_i,
     output logic                  hold_drain_ready_o,
     input  msg_beat_t             hold_drain_i,
@@ -224,6 +228,8 @@ module gfh_merge
       .out_pos_o       (lane_pos),
       .out_pos_valid_o (lane_pos_valid),
       .out_above_mark_o(lane_above),
+      .out_ahead_o     (hold_live_ahead_o),
+      .out_moved_o     (hold_live_moved_o),
       .next_i          (lane_next),
       .next_hi_plus_i  (lane_next_plus),
       .next_hi_minus_i (lane_next_minus),
@@ -282,6 +288,8 @@ module gfh_merge
       .out_pos_o       (replay_pos),
       .out_pos_valid_o (replay_pos_valid),
       .out_above_mark_o(),
+      .out_ahead_o     (hold_replay_ahead_o),
+      .out_moved_o     (hold_replay_moved_o),
       .next_i          (next_q),
       .next_hi_plus_i  (next_hi_plus_q),
       .next_hi_minus_i (next_hi_minus_q),
@@ -303,6 +311,8 @@ module gfh_merge
       .out_pos_o       (spill_pos),
       .out_pos_valid_o (spill_pos_valid),
       .out_above_mark_o(),
+      .out_ahead_o     (),
+      .out_moved_o     (),
       .next_i          (next_q),
       .next_hi_plus_i  (next_hi_plus_q),
       .next_hi_minus_i (next_hi_minus_q),
@@ -848,17 +858,28 @@ module gfh_merge
   assign skip_out = skip_take && spill_step &&
       (spill_discard ? held_above_one : (spill_held_q != '0));
 
+  // Pick the count with and without a spilled first beat, which comes late, and take it last
+  logic [31:0] held_kept;
+  logic [31:0] held_spilled;
+
   always_comb begin
-    unique case ({lane_spill_first, spill_out, skip_out})
-      3'b100:                 held_next = held_up;
-      3'b010, 3'b001, 3'b111: held_next = held_down;
-      3'b011:                 held_next = held_down_two;
-      default:                held_next = held_base;
+    unique case ({spill_out, skip_out})
+      2'b00:   held_kept = held_base;
+      2'b11:   held_kept = held_down_two;
+      default: held_kept = held_down;
+    endcase
+    unique case ({spill_out, skip_out})
+      2'b00:   held_spilled = held_up;
+      2'b11:   held_spilled = held_down;
+      default: held_spilled = held_base;
     endcase
     if (fe_retract) begin
-      held_next = spill_out ? held_retract_down : held_retract;
+      held_kept    = spill_out ? held_retract_down : held_retract;
+      held_spilled = held_kept;
     end
   end
+
+  assign held_next = lane_spill_first ? held_spilled : held_kept;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

@@ -19,6 +19,8 @@ module gfh_merge_lane
     output seq_pos_t  out_pos_o,
     output logic      out_pos_valid_o,
     output logic      out_above_mark_o,
+    output msg_desc_t out_ahead_o,
+    output logic      out_moved_o,
     input  seq_t      next_i,
     input  seq_half_t next_hi_plus_i,
     input  seq_half_t next_hi_minus_i,
@@ -191,6 +193,20 @@ module gfh_merge_lane
     /* verilator lint_on UNUSEDSIGNAL */
   end
 
+  // Name the head of the next cycle if the head moves, and flag a head that moved in
+  logic moved_q;
+
+  assign out_ahead_o = spare_valid_q ? spare_q.desc : lane_beat.desc;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      moved_q <= 1'b0;
+    end else begin
+      moved_q <= load_out;
+    end
+  end
+
+  assign out_moved_o      = moved_q;
   assign out_valid_o      = out_valid_q;
   assign out_o            = out_q;
   assign out_above_mark_o = above_q;

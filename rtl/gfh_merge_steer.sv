@@ -157,11 +157,21 @@ module gfh_merge_steer
   // Clamp the low water mark to SPILL_BLOCK_MESSAGES. The ring keeps back a block smaller than
   // that while spilling, so a lower mark could hold it for good once the feed goes quiet.
   logic [31:0] low_water;
+  logic        below_low_q;
 
   assign low_water = (spill_low_water_i < 16'(SPILL_BLOCK_MESSAGES)) ?
       32'(SPILL_BLOCK_MESSAGES) : {16'b0, spill_low_water_i};
-  assign lane_leave_spill = (mode_i == MODE_SPILLING) && lane_boundary &&
-      (spill_count_i < low_water);
+
+  // Compare the spill count a cycle early, which keeps it off the hold write
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      below_low_q <= 1'b0;
+    end else begin
+      below_low_q <= spill_count_i < low_water;
+    end
+  end
+
+  assign lane_leave_spill = (mode_i == MODE_SPILLING) && lane_boundary && below_low_q;
   assign lane_spilling = (mode_i == MODE_SPILLING) && !lane_leave_spill;
 
   // A quiet live stream with no frame open is a boundary too, so the last spilled block is
@@ -170,7 +180,7 @@ module gfh_merge_steer
 
   assign quiet_leave_spill = (mode_i == MODE_SPILLING) && !lane_open_i && lane_empty_i &&
       (lane_route_q == ROUTE_NONE) && (live_route_q == ROUTE_NONE) && !live_valid_i &&
-      (spill_count_i < low_water);
+      below_low_q;
   assign lane_window = pos_in_window(lane_pos_i, bar_i ? bar_span_i : '0);
   assign lane_decide = lane_first && lane_pos_valid_i;
 

@@ -78,12 +78,16 @@ module gfh_merge_store
   logic      hold_live_stored;
   msg_beat_t hold_live;
   logic      hold_live_window;
+  msg_desc_t hold_live_ahead;
+  logic      hold_live_moved;
   logic      hold_replay_valid;
   logic      hold_replay_ready;
   logic      hold_replay_refuse;
   logic      hold_replay_stored;
   msg_beat_t hold_replay;
   logic      hold_replay_window;
+  msg_desc_t hold_replay_ahead;
+  logic      hold_replay_moved;
   logic      hold_drain_valid;
   logic      hold_drain_ready;
   msg_beat_t hold_drain;
@@ -141,12 +145,16 @@ module gfh_merge_store
       .hold_live_stored_i   (hold_live_stored),
       .hold_live_o          (hold_live),
       .hold_live_window_o   (hold_live_window),
+      .hold_live_ahead_o    (hold_live_ahead),
+      .hold_live_moved_o    (hold_live_moved),
       .hold_replay_valid_o  (hold_replay_valid),
       .hold_replay_ready_i  (hold_replay_ready),
       .hold_replay_refuse_i (hold_replay_refuse),
       .hold_replay_stored_i (hold_replay_stored),
       .hold_replay_o        (hold_replay),
       .hold_replay_window_o (hold_replay_window),
+      .hold_replay_ahead_o  (hold_replay_ahead),
+      .hold_replay_moved_o  (hold_replay_moved),
       .hold_drain_valid_i   (hold_drain_valid),
       .hold_drain_ready_o   (hold_drain_ready),
       .hold_drain_i         (hold_drain),
@@ -198,12 +206,16 @@ module gfh_merge_store
       .live_stored_o  (hold_live_stored),
       .live_i         (hold_live),
       .live_window_i  (hold_live_window),
+      .live_ahead_i   (hold_live_ahead),
+      .live_moved_i   (hold_live_moved),
       .replay_valid_i (hold_replay_valid),
       .replay_ready_o (hold_replay_ready),
       .replay_refuse_o(hold_replay_refuse),
       .replay_stored_o(hold_replay_stored),
       .replay_i       (hold_replay),
       .replay_window_i(hold_replay_window),
+      .replay_ahead_i (hold_replay_ahead),
+      .replay_moved_i (hold_replay_moved),
       .drain_valid_o  (hold_drain_valid),
       .drain_ready_i  (hold_drain_ready),
       .drain_o        (hold_drain),

@@ -97,10 +97,10 @@ taker_ports gfh_hold {drain_ready_i step_i load_i} $merge_share
 
 # Hold writes of gfh_merge and the answers of gfh_hold in the same cycle
 # The round trip splits the period three ways. gfh_merge drives the write by
-# 500 ps, gfh_hold answers by 1,000 ps, and gfh_merge takes the answer in the
-# remaining 667 ps.
+# 500 ps, gfh_hold answers by 700 ps from slot lookups it made a cycle ahead,
+# and gfh_merge takes the answer in the remaining 967 ps.
 set write_share 500
-set answer_share 1000
+set answer_share 700
 driver_ports gfh_merge {hold_live_valid_o hold_live_o hold_live_window_o
   hold_replay_valid_o hold_replay_o hold_replay_window_o} [expr {$clk_period - $write_share}]
 taker_ports gfh_hold {live_valid_i live_i live_window_i
@@ -109,3 +109,8 @@ driver_ports gfh_hold {live_ready_o live_refuse_o live_stored_o
   replay_ready_o replay_refuse_o replay_stored_o} [expr {$clk_period - $answer_share}]
 taker_ports gfh_merge {hold_live_ready_i hold_live_refuse_i hold_live_stored_i
   hold_replay_ready_i hold_replay_refuse_i hold_replay_stored_i} $answer_share
+
+# Heads of the next cycle, from the lane spares or the messages entering the lanes
+set ahead_share 650
+driver_ports gfh_merge {hold_live_ahead_o hold_replay_ahead_o} [expr {$clk_period - $ahead_share}]
+taker_ports gfh_hold {live_ahead_i replay_ahead_i} $ahead_share
