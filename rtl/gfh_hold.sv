@@ -162,7 +162,6 @@ module gfh_hold
   logic     [1:0]                           moved;
   index_t   [1:0]                           sel_idx;
   msg_len_t [1:0]                           sel_len;
-  logic     [1:0][MSG_CELLS_WIDTH-1:0]      sel_need;
   logic                                     drain_take_first;
   index_t                                   drain_take_idx;
   logic                                     discard_clear;
@@ -210,30 +209,54 @@ module gfh_hold
       assign cand_pending[p][c] = map_pending(look_idx_q[p][c]);
     end
 
-    assign wr_held[p] = moved[p] ? cand_held[p][1] : cand_held[p][0];
-    assign pending_hit[p] = moved[p] ? cand_pending[p][1] : cand_pending[p][0];
     assign sel_idx[p] = moved[p] ? look_idx_q[p][1] : look_idx_q[p][0];
     assign sel_len[p] = moved[p] ? look_len_q[p][1] : look_len_q[p][0];
-    assign sel_need[p] = moved[p] ? look_need_q[p][1] : look_need_q[p][0];
   end
 
   // Admit a message whole against the free cells, live keeping the replay reserve. A map write
   // waits a cycle in mw_q, so the cells and slot it takes count from registers. Once live is
   // admitted the reserve still holds the largest replay message, so the replay port need not
   // wait for the live decision of the same cycle.
+  logic [1:0][1:0] cand_room;
+  logic [1:0][1:0] cand_ok;
+  logic [1:0][1:0] same_slot;
+  logic [1:0]      wr_ok;
+  logic            same_sel;
+
   assign avail_free = {1'b0, avail_q} - (mw_q[0] ? (HOLD_COUNT_WIDTH + 1)'(mw_need_q[0]) : '0) -
       (mw_q[1] ? (HOLD_COUNT_WIDTH + 1)'(mw_need_q[1]) : '0);
 
-  assign wr_admit[0] = wr_window[0] && !wr_held[0] && !pending_hit[0] &&
-      (avail_free >= ({1'b0, count_t'(sel_need[0])} + (HOLD_COUNT_WIDTH + 1)'(HOLD_RESERVE)));
+  for (genvar c = 0; c < 2; c++) begin : g_room
+    assign cand_room[0][c] = avail_free >=
+        ({1'b0, count_t'(look_need_q[0][c])} + (HOLD_COUNT_WIDTH + 1)'(HOLD_RESERVE));
+    assign cand_room[1][c] = avail_free >= {1'b0, count_t'(look_need_q[1][c])};
+    for (genvar r = 0; r < 2; r++) begin : g_same
+      assign same_slot[c][r] = look_idx_q[0][c] == look_idx_q[1][r];
+    end
+  end
+
+  // Pick the decision of the head offered by the moved flags, which come late
+  for (genvar p = 0; p < 2; p++) begin : g_pick
+    for (genvar c = 0; c < 2; c++) begin : g_cand_ok
+      assign cand_ok[p][c] = !cand_held[p][c] && !cand_pending[p][c] && cand_room[p][c];
+    end
+    assign wr_ok[p] = moved[p] ? cand_ok[p][1] : cand_ok[p][0];
+    assign wr_held[p] = moved[p] ? cand_held[p][1] : cand_held[p][0];
+    assign pending_hit[p] = moved[p] ? cand_pending[p][1] : cand_pending[p][0];
+  end
+
+  assign same_sel = same_slot[moved[0]][moved[1]];
+  assign wr_admit[0] = wr_window[0] && wr_ok[0];
 
   if (ReserveCovers) begin : g_replay_admit
-    assign wr_admit[1] = wr_window[1] && !wr_held[1] && !pending_hit[1] &&
-        !(wr_first[0] && (wr_new_idx[0] == wr_new_idx[1])) &&
-        (avail_free >= {1'b0, count_t'(sel_need[1])});
+    assign wr_admit[1] = wr_window[1] && wr_ok[1] && !(wr_first[0] && same_sel);
   end else begin : g_replay_admit_small
+    logic [1:0][MSG_CELLS_WIDTH-1:0] sel_need;
+
+    assign sel_need[0] = moved[0] ? look_need_q[0][1] : look_need_q[0][0];
+    assign sel_need[1] = moved[1] ? look_need_q[1][1] : look_need_q[1][0];
     assign wr_admit[1] = wr_window[1] && !wr_held[1] && !pending_hit[1] &&
-        !(wr_first[0] && (wr_new_idx[0] == wr_new_idx[1])) &&
+        !(wr_first[0] && same_sel) &&
         (avail_free >= ({1'b0, count_t'(sel_need[1])} +
                         ((wr_first[0] && wr_admit[0]) ? {1'b0, count_t'(sel_need[0])} : '0)));
   end
@@ -695,6 +718,8 @@ module gfh_hold
               wr_first[0] |-> (sel_idx[0] == wr_new_idx[0]) && (sel_len[0] == live_i.desc.len))
   `GFH_ASSERT(looked_up_replay,
               wr_first[1] |-> (sel_idx[1] == wr_new_idx[1]) && (sel_len[1] == replay_i.desc.len))
+  `GFH_ASSERT(same_slot_picked,
+              wr_first[0] && wr_first[1] |-> same_sel == (wr_new_idx[0] == wr_new_idx[1]))
   `GFH_ASSERT(refused_not_taken, live_refuse_o |-> !map_we[0])
   `GFH_ASSERT(refused_not_taken_replay, replay_refuse_o |-> !map_we[1])
   `GFH_ASSERT(idle_writes_in_retract, retract_busy_q |-> !map_we[0] && !map_we[1])

@@ -66,10 +66,20 @@ module gfh_hold_write
   assign slot_addr_o = HOLD_BANK_ADDR_WIDTH'((32'(cur_cell) >> 3) * 2 + 32'(beat[1]));
   assign slot_data_o = beat[0] ? {in_i.data, half_q} : {{MSG_WIDTH{1'b0}}, in_i.data};
 
-  // The ready of a first beat leaves out its admission, which the sender reads as a refusal, so
-  // the ready output does not wait on the map lookup
-  assign in_ready_o = (!in_i.first || start_ready_i) && (!new_cell || cell_valid_i) &&
-      (!push || slot_free_i[slot_bank_o]);
+  // The ready of a first beat leaves out its admission, which the sender reads as a refusal.
+  // Both framings are worked out from registers, and the late first and last flags only pick.
+  logic                 ready_first;
+  logic                 ready_more;
+  logic                 more_new_cell;
+  logic [BankWidth-1:0] more_bank;
+
+  assign more_new_cell = beat_q[1:0] == 2'd0;
+  assign more_bank = BankWidth'(more_new_cell ? cell_i : cell_q) ^ BankWidth'({beat_q[1], 2'b00});
+  assign ready_first = start_ready_i && cell_valid_i &&
+      (!in_i.last || slot_free_i[BankWidth'(cell_i)]);
+  assign ready_more = (!more_new_cell || cell_valid_i) &&
+      (!(beat_q[0] || in_i.last) || slot_free_i[more_bank]);
+  assign in_ready_o = in_i.first ? ready_first : ready_more;
   assign take = in_valid_i && in_ready_o && (!in_i.first || start_ok_i);
   assign cell_take_o = take && new_cell;
   assign slot_push_o = take && push;
@@ -130,6 +140,8 @@ module gfh_hold_write
   `GFH_ASSERT(whole_message, take && !in_i.first |-> (in_i.last == (beat_q == beats_q - 1'b1)))
   `GFH_ASSERT(whole_single, take && in_i.first |-> (in_i.last == (msg_beats(in_i.desc.len
                             ) == MSG_BEATS_WIDTH'(1))))
+  `GFH_ASSERT(ready_split, in_valid_i |-> in_ready_o == ((!in_i.first || start_ready_i) &&
+              (!new_cell || cell_valid_i) && (!push || slot_free_i[slot_bank_o])))
   `GFH_ASSERT_HANDSHAKE(in_stable, in_valid_i && !in_i.first, in_ready_o, in_i)
 
 endmodule
