@@ -78,7 +78,6 @@ module gfh_hold
   logic        [               1:0][     MSG_CELLS_WIDTH-1:0] wr_need;
   logic        [               1:0]                           wr_held;
   logic        [               1:0]                           wr_admit;
-  logic        [               1:0]                           wr_stored;
   logic        [               1:0]                           wr_map_grant;
   logic        [               1:0]                           wr_start_ready;
   logic        [               1:0]                           wr_start_ok;
@@ -144,28 +143,26 @@ module gfh_hold
     assign wr_need[p] = msg_cells(wr_beat[p].desc.len);
   end
 
-  // Look up the slot of each head a port can offer next cycle: the beat offered now, which stays
-  // if the merge keeps its head, and the beat the merge moves to its head. The write of the next
-  // cycle then only picks a result by the moved flag, so the answer does not wait on the lookup
-  // of 1,024 slot bits by a late index.
-  index_t   [1:0][1:0]                      look_idx;
-  msg_len_t [1:0][1:0]                      look_len;
-  index_t   [1:0][1:0]                      look_idx_q;
-  msg_len_t [1:0][1:0]                      look_len_q;
-  logic     [1:0][1:0][MSG_CELLS_WIDTH-1:0] look_need_q;
-  logic     [1:0][1:0]                      look_held_q;
-  logic     [1:0][1:0]                      look_set_q;
-  logic     [1:0]                           clear_q;
-  index_t   [1:0]                           clear_idx_q;
-  logic     [1:0][1:0]                      cand_held;
-  logic     [1:0][1:0]                      cand_pending;
-  logic     [1:0]                           moved;
-  index_t   [1:0]                           sel_idx;
-  msg_len_t [1:0]                           sel_len;
-  logic                                     drain_take_first;
-  index_t                                   drain_take_idx;
-  logic                                     discard_clear;
-  index_t                                   discard_clear_idx;
+  // Decide in advance for each head a port can offer next cycle: the beat offered now, which
+  // stays if the merge keeps its head, and the beat the merge moves to its head. The slot bits,
+  // map writes and cells are taken as they will stand next cycle, and the write of the next cycle
+  // only picks a decision by the moved flag. The answer then waits on no lookup of 1,024 slot
+  // bits by a late index, nor on the count of free cells.
+  index_t   [1:0][1:0]      look_idx;
+  msg_len_t [1:0][1:0]      look_len;
+  index_t   [1:0][1:0]      look_idx_q;
+  msg_len_t [1:0][1:0]      look_len_q;
+  logic     [1:0][1:0]      held_q;
+  logic     [1:0][1:0]      pending_q;
+  logic     [1:0][1:0]      room_q;
+  logic     [1:0][1:0]      same_q;
+  logic     [1:0]           moved;
+  logic                     drain_take_first;
+  index_t                   drain_take_idx;
+  logic     [1:0]           free;
+  logic                     discard_clear;
+  index_t                   discard_clear_idx;
+  logic [HOLD_COUNT_WIDTH:0] avail_after;
 
   assign look_idx[0] = {live_ahead_i.seq[HOLD_INDEX_WIDTH-1:0], wr_new_idx[0]};
   assign look_len[0] = {live_ahead_i.len, live_i.desc.len};
@@ -173,93 +170,63 @@ module gfh_hold
   assign look_len[1] = {replay_ahead_i.len, replay_i.desc.len};
   assign moved = {replay_moved_i, live_moved_i};
 
+  // Count the free cells of the next cycle
+  assign avail_free = {1'b0, avail_q} - (mw_q[0] ? (HOLD_COUNT_WIDTH + 1)'(mw_need_q[0]) : '0) -
+      (mw_q[1] ? (HOLD_COUNT_WIDTH + 1)'(mw_need_q[1]) : '0);
+  assign avail_after = avail_free + (HOLD_COUNT_WIDTH + 1)'(free[0]) +
+      (HOLD_COUNT_WIDTH + 1)'(free[1]) -
+      (map_we[0] ? (HOLD_COUNT_WIDTH + 1)'(wr_need[0]) : '0) -
+      (map_we[1] ? (HOLD_COUNT_WIDTH + 1)'(wr_need[1]) : '0);
+
   always_ff @(posedge clk_i) begin
     for (int p = 0; p < 2; p++) begin
       for (int c = 0; c < 2; c++) begin
-        look_idx_q[p][c]  <= look_idx[p][c];
-        look_len_q[p][c]  <= look_len[p][c];
-        look_need_q[p][c] <= msg_cells(look_len[p][c]);
-        look_held_q[p][c] <= slot_held(valid_q, look_idx[p][c]);
-        look_set_q[p][c]  <= map_pending(look_idx[p][c]);
+        look_idx_q[p][c] <= look_idx[p][c];
+        look_len_q[p][c] <= look_len[p][c];
+        held_q[p][c] <= (slot_held(valid_q, look_idx[p][c]) &&
+                         !(drain_take_first && (drain_take_idx == look_idx[p][c])) &&
+                         !(discard_clear && (discard_clear_idx == look_idx[p][c]))) ||
+            map_pending(look_idx[p][c]);
+        pending_q[p][c] <= (map_we[0] && (map_widx[0] == look_idx[p][c])) ||
+            (map_we[1] && (map_widx[1] == look_idx[p][c]));
+        room_q[p][c] <= avail_after >= ({1'b0, count_t'(msg_cells(look_len[p][c]))} +
+                                        ((p == 0) ? (HOLD_COUNT_WIDTH + 1)'(HOLD_RESERVE) : '0));
+        same_q[p][c] <= look_idx[0][p] == look_idx[1][c];
       end
     end
   end
 
-  // Register the clears of the cycle, which land on the slot bits with the lookup
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      clear_q <= '0;
-    end else begin
-      clear_q <= {discard_clear, drain_take_first};
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    clear_idx_q <= {discard_clear_idx, drain_take_idx};
-  end
-
-  // Bring each lookup up to the slot bits of this cycle, then pick the head offered
-  for (genvar p = 0; p < 2; p++) begin : g_look
-    for (genvar c = 0; c < 2; c++) begin : g_cand
-      logic cleared;
-
-      assign cleared = (clear_q[0] && (clear_idx_q[0] == look_idx_q[p][c])) ||
-          (clear_q[1] && (clear_idx_q[1] == look_idx_q[p][c]));
-      assign cand_held[p][c] = (look_held_q[p][c] && !cleared) || look_set_q[p][c];
-      assign cand_pending[p][c] = map_pending(look_idx_q[p][c]);
-    end
-
-    assign sel_idx[p] = moved[p] ? look_idx_q[p][1] : look_idx_q[p][0];
-    assign sel_len[p] = moved[p] ? look_len_q[p][1] : look_len_q[p][0];
-  end
-
-  // Admit a message whole against the free cells, live keeping the replay reserve. A map write
-  // waits a cycle in mw_q, so the cells and slot it takes count from registers. Once live is
+  // Pick the decision of the head offered by the moved flags, which come late. Once live is
   // admitted the reserve still holds the largest replay message, so the replay port need not
   // wait for the live decision of the same cycle.
-  logic [1:0][1:0] cand_room;
-  logic [1:0][1:0] cand_ok;
-  logic [1:0][1:0] same_slot;
-  logic [1:0]      wr_ok;
-  logic            same_sel;
+  logic [1:0] wr_ok;
+  logic [1:0] wr_fit;
+  logic       same_sel;
 
-  assign avail_free = {1'b0, avail_q} - (mw_q[0] ? (HOLD_COUNT_WIDTH + 1)'(mw_need_q[0]) : '0) -
-      (mw_q[1] ? (HOLD_COUNT_WIDTH + 1)'(mw_need_q[1]) : '0);
-
-  for (genvar c = 0; c < 2; c++) begin : g_room
-    assign cand_room[0][c] = avail_free >=
-        ({1'b0, count_t'(look_need_q[0][c])} + (HOLD_COUNT_WIDTH + 1)'(HOLD_RESERVE));
-    assign cand_room[1][c] = avail_free >= {1'b0, count_t'(look_need_q[1][c])};
-    for (genvar r = 0; r < 2; r++) begin : g_same
-      assign same_slot[c][r] = look_idx_q[0][c] == look_idx_q[1][r];
-    end
-  end
-
-  // Pick the decision of the head offered by the moved flags, which come late
   for (genvar p = 0; p < 2; p++) begin : g_pick
-    for (genvar c = 0; c < 2; c++) begin : g_cand_ok
-      assign cand_ok[p][c] = !cand_held[p][c] && !cand_pending[p][c] && cand_room[p][c];
-    end
-    assign wr_ok[p] = moved[p] ? cand_ok[p][1] : cand_ok[p][0];
-    assign wr_held[p] = moved[p] ? cand_held[p][1] : cand_held[p][0];
-    assign pending_hit[p] = moved[p] ? cand_pending[p][1] : cand_pending[p][0];
+    logic [1:0] ok;
+
+    assign ok[0] = !held_q[p][0] && !pending_q[p][0] && room_q[p][0];
+    assign ok[1] = !held_q[p][1] && !pending_q[p][1] && room_q[p][1];
+    assign wr_ok[p] = moved[p] ? ok[1] : ok[0];
+    assign wr_held[p] = moved[p] ? held_q[p][1] : held_q[p][0];
+    assign pending_hit[p] = moved[p] ? pending_q[p][1] : pending_q[p][0];
   end
 
-  assign same_sel = same_slot[moved[0]][moved[1]];
-  assign wr_admit[0] = wr_window[0] && wr_ok[0];
+  assign same_sel = same_q[moved[0]][moved[1]];
 
-  if (ReserveCovers) begin : g_replay_admit
-    assign wr_admit[1] = wr_window[1] && wr_ok[1] && !(wr_first[0] && same_sel);
-  end else begin : g_replay_admit_small
-    logic [1:0][MSG_CELLS_WIDTH-1:0] sel_need;
-
-    assign sel_need[0] = moved[0] ? look_need_q[0][1] : look_need_q[0][0];
-    assign sel_need[1] = moved[1] ? look_need_q[1][1] : look_need_q[1][0];
-    assign wr_admit[1] = wr_window[1] && !wr_held[1] && !pending_hit[1] &&
-        !(wr_first[0] && same_sel) &&
-        (avail_free >= ({1'b0, count_t'(sel_need[1])} +
-                        ((wr_first[0] && wr_admit[0]) ? {1'b0, count_t'(sel_need[0])} : '0)));
+  if (ReserveCovers) begin : g_replay_fit
+    assign wr_fit = wr_ok;
+  end else begin : g_replay_fit_small
+    // Leave the live cells of the cycle out of the room of a replay message
+    assign wr_fit[0] = wr_ok[0];
+    assign wr_fit[1] = !wr_held[1] && !pending_hit[1] &&
+        (avail_free >= ({1'b0, count_t'(wr_need[1])} +
+                        ((wr_first[0] && wr_admit[0]) ? {1'b0, count_t'(wr_need[0])} : '0)));
   end
+
+  assign wr_admit[0] = wr_window[0] && wr_fit[0];
+  assign wr_admit[1] = wr_window[1] && wr_fit[1] && !(wr_first[0] && same_sel);
 
   // One map write per bank and cycle, the two ports taking turns on a clash
   always_comb begin
@@ -271,15 +238,13 @@ module gfh_hold
 
   assign wr_start_ready = wr_map_grant & {2{!retract_busy_q}};
   assign wr_start_ok = wr_admit & wr_start_ready;
-  assign live_refuse_o = wr_first[0] && !wr_admit[0] && !retract_busy_q;
-  assign replay_refuse_o = wr_first[1] && !wr_admit[1] && !retract_busy_q;
-
-  // Tell a refused copy of a sequence already held, or being written, from one without room
-  for (genvar p = 0; p < 2; p++) begin : g_stored
-    assign wr_stored[p] = wr_window[p] && (wr_held[p] || pending_hit[p]);
-  end
-  assign live_stored_o = live_refuse_o && wr_stored[0];
-  assign replay_stored_o = replay_refuse_o && wr_stored[1];
+  // Answer for the head offered whether or not it is written this cycle. The merge applies its
+  // own window, the clash with a live write of the same slot and the retract wait, so the answer
+  // waits on no part of the write.
+  assign live_refuse_o = !wr_fit[0];
+  assign replay_refuse_o = !wr_fit[1];
+  assign live_stored_o = wr_held[0] || pending_hit[0];
+  assign replay_stored_o = wr_held[1] || pending_hit[1];
   assign live_ready_o = wr_ready[0];
   assign replay_ready_o = wr_ready[1];
 
@@ -349,7 +314,6 @@ module gfh_hold
   );
 
   // Free cells
-  logic   [1:0] free;
   cell_t  [1:0] free_cell;
   count_t       free_count;
 
@@ -714,14 +678,21 @@ module gfh_hold
   `GFH_ASSERT(
       drain_at_next,
       drain_valid_o && drain_o.first && !retract_busy_q |-> (drain_o.desc.seq == next_i) || step_i || load_i)
-  `GFH_ASSERT(looked_up_live,
-              wr_first[0] |-> (sel_idx[0] == wr_new_idx[0]) && (sel_len[0] == live_i.desc.len))
-  `GFH_ASSERT(looked_up_replay,
-              wr_first[1] |-> (sel_idx[1] == wr_new_idx[1]) && (sel_len[1] == replay_i.desc.len))
+  `GFH_ASSERT(decided_live, wr_first[0] |-> (look_idx_q[0][moved[0]] == wr_new_idx[0]) &&
+              (look_len_q[0][moved[0]] == live_i.desc.len))
+  `GFH_ASSERT(decided_replay, wr_first[1] |-> (look_idx_q[1][moved[1]] == wr_new_idx[1]) &&
+              (look_len_q[1][moved[1]] == replay_i.desc.len))
+  `GFH_ASSERT(decided_room, wr_first[0] |-> wr_ok[0] == (!wr_held[0] && !pending_hit[0] &&
+              (avail_free >= ({1'b0, count_t'(wr_need[0])} +
+                              (HOLD_COUNT_WIDTH + 1)'(HOLD_RESERVE)))))
+  `GFH_ASSERT(decided_held, wr_first[0] |-> wr_held[0] == slot_held(valid_q, wr_new_idx[0]))
+  `GFH_ASSERT(decided_pending, wr_first[0] |-> pending_hit[0] == map_pending(wr_new_idx[0]))
   `GFH_ASSERT(same_slot_picked,
               wr_first[0] && wr_first[1] |-> same_sel == (wr_new_idx[0] == wr_new_idx[1]))
   `GFH_ASSERT(refused_not_taken, live_refuse_o |-> !map_we[0])
   `GFH_ASSERT(refused_not_taken_replay, replay_refuse_o |-> !map_we[1])
+  `GFH_ASSERT(admitted_unless_refused,
+              wr_first[0] && !retract_busy_q |-> wr_admit[0] == (wr_window[0] && !live_refuse_o))
   `GFH_ASSERT(idle_writes_in_retract, retract_busy_q |-> !map_we[0] && !map_we[1])
   `GFH_ASSERT(flush_alone,
               flush_i |-> !retract_i && !commit_i && !retract_busy_q && !wr_busy[0] && !wr_busy[1])

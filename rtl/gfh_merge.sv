@@ -694,6 +694,7 @@ module gfh_merge
       .hold_replay_o       (hold_replay_o),
       .hold_replay_window_o(hold_replay_window_o),
       .hold_drain_ready_o  (hold_drain_ready_o),
+      .hold_busy_i         (hold_busy_i),
       .spill_wr_valid_o    (spill_wr_valid_o),
       .spill_wr_ready_i    (spill_wr_ready_i),
       .spill_wr_o          (spill_wr_o),

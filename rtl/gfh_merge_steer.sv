@@ -84,6 +84,7 @@ module gfh_merge_steer
     output msg_beat_t                          hold_replay_o,
     output logic                               hold_replay_window_o,
     output logic                               hold_drain_ready_o,
+    input  logic                               hold_busy_i,
     // Spill ring
     output logic                               spill_wr_valid_o,
     input  logic                               spill_wr_ready_i,
@@ -184,6 +185,15 @@ module gfh_merge_steer
   assign lane_window = pos_in_window(lane_pos_i, bar_i ? bar_span_i : '0);
   assign lane_decide = lane_first && lane_pos_valid_i;
 
+  // Refuse a head outside the window, or one that hold refuses, once hold has ended a retract.
+  // Hold answers for the head it is offered whether or not the head is written, so its answer
+  // waits on no part of the write.
+  logic live_refused;
+  logic live_stored;
+
+  assign live_refused = !hold_busy_i && (!lane_window || hold_live_refuse_i);
+  assign live_stored = lane_window && hold_live_stored_i;
+
   always_comb begin
     lane_to_spill = 1'b0;
     lane_to_hold  = 1'b0;
@@ -202,11 +212,11 @@ module gfh_merge_steer
         lane_to_spill = 1'b1;
       end else begin
         lane_to_hold = 1'b1;
-        if (hold_live_refuse_i) begin
+        if (live_refused) begin
           lane_to_spill = lane_above_i;
           lane_drop     = !lane_above_i;
           lane_refuse   = !lane_above_i;
-          lane_copy     = !lane_above_i && hold_live_stored_i;
+          lane_copy     = !lane_above_i && live_stored;
         end
       end
     end
@@ -244,7 +254,7 @@ module gfh_merge_steer
       ROUTE_DROP:  lane_ready = 1'b1;
       default: begin
         lane_ready = lane_drop || (lane_to_spill && spill_skid_ready) ||
-            (lane_to_hold && !hold_live_refuse_i && hold_live_ready_i);
+            (lane_to_hold && !live_refused && hold_live_ready_i);
       end
     endcase
   end
@@ -284,6 +294,14 @@ module gfh_merge_steer
   ) && !frame_valid_i));
   assign replay_window = pos_in_window(replay_pos_i, bar_i ? bar_span_i : '0);
 
+  // Refuse a replay head that hold refuses, or that a live write of the same slot holds up
+  logic replay_clash;
+  logic replay_refused;
+
+  assign replay_clash = hold_live_valid_o && lane_i.first &&
+      (lane_i.desc.seq[HOLD_INDEX_WIDTH-1:0] == replay_i.desc.seq[HOLD_INDEX_WIDTH-1:0]);
+  assign replay_refused = !hold_busy_i && (replay_clash || hold_replay_refuse_i);
+
   always_comb begin
     replay_to_hold = 1'b0;
     replay_drop    = 1'b0;
@@ -298,9 +316,9 @@ module gfh_merge_steer
         replay_refuse = !lane_refuse;
       end else begin
         replay_to_hold = 1'b1;
-        replay_drop    = hold_replay_refuse_i && !lane_refuse;
-        replay_refuse  = hold_replay_refuse_i && !lane_refuse;
-        replay_copy    = hold_replay_refuse_i && hold_replay_stored_i && !lane_refuse;
+        replay_drop    = replay_refused && !lane_refuse;
+        replay_refuse  = replay_refused && !lane_refuse;
+        replay_copy    = replay_refused && hold_replay_stored_i && !lane_refuse;
       end
       // The new session's gaps are listed again, never the old one's
       if (draining_i && !replay_new_i) begin
@@ -320,7 +338,7 @@ module gfh_merge_steer
       ROUTE_DROP:   replay_ready = 1'b1;
       default: begin
         replay_ready = start_replay || replay_drop ||
-            (replay_to_hold && !hold_replay_refuse_i && hold_replay_ready_i);
+            (replay_to_hold && !replay_refused && hold_replay_ready_i);
       end
     endcase
   end

@@ -97,8 +97,9 @@ taker_ports gfh_hold {drain_ready_i step_i load_i} $merge_share
 
 # Hold writes of gfh_merge and the answers of gfh_hold in the same cycle
 # The round trip splits the period three ways. gfh_merge drives the write by
-# 500 ps, gfh_hold answers by 700 ps from slot lookups it made a cycle ahead,
-# and gfh_merge takes the answer in the remaining 967 ps.
+# 500 ps, and gfh_hold answers by 700 ps from decisions it made a cycle ahead
+# for the heads the merge could offer, picked by the moved flags. gfh_merge
+# takes the answer in the remaining 967 ps.
 set write_share 500
 set answer_share 700
 driver_ports gfh_merge {hold_live_valid_o hold_live_o hold_live_window_o
@@ -111,6 +112,6 @@ taker_ports gfh_merge {hold_live_ready_i hold_live_refuse_i hold_live_stored_i
   hold_replay_ready_i hold_replay_refuse_i hold_replay_stored_i} $answer_share
 
 # Heads of the next cycle, from the lane spares or the messages entering the lanes
-set ahead_share 650
+set ahead_share 700
 driver_ports gfh_merge {hold_live_ahead_o hold_replay_ahead_o} [expr {$clk_period - $ahead_share}]
 taker_ports gfh_hold {live_ahead_i replay_ahead_i} $ahead_share
