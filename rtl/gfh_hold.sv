@@ -155,6 +155,8 @@ module gfh_hold
   logic     [1:0][1:0]      held_q;
   logic     [1:0][1:0]      pending_q;
   logic     [1:0][1:0]      room_q;
+  logic     [1:0][1:0]      room_more_q;
+  logic                     drain_free_q;
   logic     [1:0][1:0]      same_q;
   logic     [1:0]           moved;
   logic                     drain_take_first;
@@ -173,8 +175,7 @@ module gfh_hold
   // Count the free cells of the next cycle
   assign avail_free = {1'b0, avail_q} - (mw_q[0] ? (HOLD_COUNT_WIDTH + 1)'(mw_need_q[0]) : '0) -
       (mw_q[1] ? (HOLD_COUNT_WIDTH + 1)'(mw_need_q[1]) : '0);
-  assign avail_after = avail_free + (HOLD_COUNT_WIDTH + 1)'(free[0]) +
-      (HOLD_COUNT_WIDTH + 1)'(free[1]) -
+  assign avail_after = avail_free + (HOLD_COUNT_WIDTH + 1)'(free[1]) -
       (map_we[0] ? (HOLD_COUNT_WIDTH + 1)'(wr_need[0]) : '0) -
       (map_we[1] ? (HOLD_COUNT_WIDTH + 1)'(wr_need[1]) : '0);
 
@@ -191,8 +192,20 @@ module gfh_hold
             (map_we[1] && (map_widx[1] == look_idx[p][c]));
         room_q[p][c] <= avail_after >= ({1'b0, count_t'(msg_cells(look_len[p][c]))} +
                                         ((p == 0) ? (HOLD_COUNT_WIDTH + 1)'(HOLD_RESERVE) : '0));
+        room_more_q[p][c] <= avail_after + 1'b1 >=
+            ({1'b0, count_t'(msg_cells(look_len[p][c]))} +
+             ((p == 0) ? (HOLD_COUNT_WIDTH + 1)'(HOLD_RESERVE) : '0));
         same_q[p][c] <= look_idx[0][p] == look_idx[1][c];
       end
+    end
+  end
+
+  // Count the cell the drain frees a cycle late, since the drain decides it late in the cycle
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      drain_free_q <= 1'b0;
+    end else begin
+      drain_free_q <= free[0];
     end
   end
 
@@ -206,8 +219,10 @@ module gfh_hold
   for (genvar p = 0; p < 2; p++) begin : g_pick
     logic [1:0] ok;
 
-    assign ok[0] = !held_q[p][0] && !pending_q[p][0] && room_q[p][0];
-    assign ok[1] = !held_q[p][1] && !pending_q[p][1] && room_q[p][1];
+    assign ok[0] = !held_q[p][0] && !pending_q[p][0] &&
+        (drain_free_q ? room_more_q[p][0] : room_q[p][0]);
+    assign ok[1] = !held_q[p][1] && !pending_q[p][1] &&
+        (drain_free_q ? room_more_q[p][1] : room_q[p][1]);
     assign wr_ok[p] = moved[p] ? ok[1] : ok[0];
     assign wr_held[p] = moved[p] ? held_q[p][1] : held_q[p][0];
     assign pending_hit[p] = moved[p] ? pending_q[p][1] : pending_q[p][0];
@@ -228,13 +243,15 @@ module gfh_hold
   assign wr_admit[0] = wr_window[0] && wr_fit[0];
   assign wr_admit[1] = wr_window[1] && wr_fit[1] && !(wr_first[0] && same_sel);
 
-  // One map write per bank and cycle, the two ports taking turns on a clash
-  always_comb begin
-    wr_map_grant = wr_first;
-    if (wr_first[0] && wr_first[1] && (wr_new_idx[0][0] == wr_new_idx[1][0])) begin
-      wr_map_grant = map_turn_q ? 2'b10 : 2'b01;
-    end
-  end
+  // One map write per bank and cycle, the two heads taking turns on a clash. The grant reads the
+  // heads whether or not they are written, so the readies wait on no valid. The turn passes to
+  // the other port only if it waits, so a head that is not written never holds up the other.
+  logic [1:0] head_first;
+  logic       map_clash;
+
+  assign head_first = {replay_i.first, live_i.first};
+  assign map_clash = head_first[0] && head_first[1] && (wr_new_idx[0][0] == wr_new_idx[1][0]);
+  assign wr_map_grant = !map_clash ? head_first : (map_turn_q ? 2'b10 : 2'b01);
 
   assign wr_start_ready = wr_map_grant & {2{!retract_busy_q}};
   assign wr_start_ok = wr_admit & wr_start_ready;
@@ -282,8 +299,8 @@ module gfh_hold
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       map_turn_q <= 1'b0;
-    end else if (wr_first[0] && wr_first[1]) begin
-      map_turn_q <= !map_turn_q;
+    end else if (map_clash) begin
+      map_turn_q <= map_turn_q ? !wr_valid[0] : wr_valid[1];
     end
   end
 

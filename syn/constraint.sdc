@@ -96,16 +96,17 @@ taker_ports gfh_arb {live_ready_i frame_ready_i} $merge_share
 taker_ports gfh_hold {drain_ready_i step_i load_i} $merge_share
 
 # Hold writes of gfh_merge and the answers of gfh_hold in the same cycle
-# The round trip splits the period three ways. gfh_merge drives the write by
-# 500 ps, and gfh_hold answers by 700 ps from decisions it made a cycle ahead
-# for the heads the merge could offer, picked by the moved flags. gfh_merge
-# takes the answer in the remaining 967 ps.
-set write_share 500
+# The beats leave the lane head registers of gfh_merge and keep the port
+# budget. The valids and windows, which gfh_merge works out late, reach
+# gfh_hold by 850 ps and go only into its write ports. gfh_hold answers by
+# 700 ps from decisions it made a cycle ahead for the heads the merge could
+# offer, picked by the moved flags, and gfh_merge takes the answer in the
+# remaining 967 ps.
+set write_share 850
 set answer_share 700
-driver_ports gfh_merge {hold_live_valid_o hold_live_o hold_live_window_o
-  hold_replay_valid_o hold_replay_o hold_replay_window_o} [expr {$clk_period - $write_share}]
-taker_ports gfh_hold {live_valid_i live_i live_window_i
-  replay_valid_i replay_i replay_window_i} $write_share
+driver_ports gfh_merge {hold_live_valid_o hold_live_window_o
+  hold_replay_valid_o hold_replay_window_o} [expr {$clk_period - $write_share}]
+taker_ports gfh_hold {live_valid_i live_window_i replay_valid_i replay_window_i} $write_share
 driver_ports gfh_hold {live_ready_o live_refuse_o live_stored_o
   replay_ready_o replay_refuse_o replay_stored_o} [expr {$clk_period - $answer_share}]
 taker_ports gfh_merge {hold_live_ready_i hold_live_refuse_i hold_live_stored_i
