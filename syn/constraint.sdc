@@ -98,19 +98,23 @@ taker_ports gfh_hold {drain_ready_i step_i load_i} $merge_share
 # Hold writes of gfh_merge and the answers of gfh_hold in the same cycle
 # The beats leave the lane head registers of gfh_merge and keep the port
 # budget. The valids and windows, which gfh_merge works out late, reach
-# gfh_hold by 850 ps and go only into its write ports. gfh_hold answers by
-# 700 ps from decisions it made a cycle ahead for the heads the merge could
-# offer, picked by the moved flags, and gfh_merge takes the answer in the
-# remaining 967 ps.
+# gfh_hold by 850 ps and go only into its write ports. gfh_hold answers a
+# refusal by 700 ps from decisions it made a cycle ahead for the heads the
+# merge could offer, picked by the moved flags, and its readies by 870 ps
+# from the framing of the beats and its free cells. gfh_merge takes each in
+# the rest of the period.
 set write_share 850
 set answer_share 700
+set ready_share 870
 driver_ports gfh_merge {hold_live_valid_o hold_live_window_o
   hold_replay_valid_o hold_replay_window_o} [expr {$clk_period - $write_share}]
 taker_ports gfh_hold {live_valid_i live_window_i replay_valid_i replay_window_i} $write_share
-driver_ports gfh_hold {live_ready_o live_refuse_o live_stored_o
-  replay_ready_o replay_refuse_o replay_stored_o} [expr {$clk_period - $answer_share}]
-taker_ports gfh_merge {hold_live_ready_i hold_live_refuse_i hold_live_stored_i
-  hold_replay_ready_i hold_replay_refuse_i hold_replay_stored_i} $answer_share
+driver_ports gfh_hold {live_refuse_o live_stored_o replay_refuse_o replay_stored_o} \
+  [expr {$clk_period - $answer_share}]
+taker_ports gfh_merge {hold_live_refuse_i hold_live_stored_i
+  hold_replay_refuse_i hold_replay_stored_i} $answer_share
+driver_ports gfh_hold {live_ready_o replay_ready_o} [expr {$clk_period - $ready_share}]
+taker_ports gfh_merge {hold_live_ready_i hold_replay_ready_i} $ready_share
 
 # Heads of the next cycle, from the lane spares or the messages entering the lanes
 set ahead_share 700
