@@ -2189,19 +2189,29 @@ The block is built from units that are synthesized and timed on their own. A sig
      - gfh_hold, into the sweep of the slot at N and the drain flush
      - 1,167 ps
      - 500 ps
-   * - Hold write (``hold_live_valid``, ``hold_live``, ``hold_live_window`` and the same of ``hold_replay``)
-     - gfh_merge, from the steering of its live and replay lanes
-     - gfh_hold, into its write ports and through their admission check into the answer
-     - 500 ps
-     - 1,167 ps
-   * - Hold write answer (``hold_live_ready``, ``hold_live_refuse``, ``hold_live_stored`` and the same of ``hold_replay``)
-     - gfh_hold, from the hold write through the admission check, or from its cell count and slot map
+   * - Hold write (``hold_live_valid``, ``hold_live_window`` and the same of ``hold_replay``)
+     - gfh_merge, from the steering of its live and replay lanes and their positions
+     - gfh_hold, into its write ports
+     - 850 ps
+     - 817 ps
+   * - Hold refusal (``hold_live_refuse``, ``hold_live_stored`` and the same of ``hold_replay``)
+     - gfh_hold, from the decisions it made a cycle ahead, picked by the moved flag of gfh_merge
      - gfh_merge, into the lane readies, the spill of a refused message and the merge mode
-     - 1,000 ps
-     - 667 ps
+     - 700 ps
+     - 967 ps
+   * - Hold write ready (``hold_live_ready``, ``hold_replay_ready``)
+     - gfh_hold, from the framing of the offered beat and the cell offer of its free lists
+     - gfh_merge, into the lane readies and the pops of its lanes
+     - 870 ps
+     - 797 ps
+   * - Head ahead (``hold_live_ahead``, ``hold_replay_ahead``)
+     - gfh_merge, from the spare of each lane or the live or replay message entering it
+     - gfh_hold, into the decisions for the next cycle
+     - 700 ps
+     - 967 ps
 
 The learned session is kept combinational so that recovery starts in the cycle after the datagram it is learned from is judged. A registered learn moves every later step of the join by a cycle.
 
 The live message and the hold drain are taken into the start of a message in the cycle they arrive, and the merge answers each with its ready in the same cycle. A register on the live message or its ready would add a cycle to the live latency, which is already at its bound of 10 cycles, and a register on the hold drain would add a cycle to each start from hold. The step and load of N reach hold in the cycle N moves, so hold drops the slot at N and restarts its drain before it offers the next message.
 
-A hold write and its answer make one round trip within a cycle, so their shares add up. gfh_merge has the write out by 500 ps, gfh_hold has the answer out by 1,000 ps, which leaves it 500 ps from its write ports to its answer, and gfh_merge takes the answer in the remaining 667 ps. gfh_merge spills or drops a live message that hold refuses in the cycle of the refusal.
+gfh_hold decides a cycle ahead whether it would take each head that a lane of gfh_merge can offer next. There are two such heads per lane: the one offered now, which stays if gfh_merge keeps it, and the one that moves in, which gfh_merge names a cycle ahead (``hold_live_ahead``, ``hold_replay_ahead``). The decision uses the slot bits, the map writes and the free cells as they will stand in the next cycle. In the cycle of the write, gfh_hold picks one decision by the moved flag (``hold_live_moved``, ``hold_replay_moved``), which leaves a register of gfh_merge. gfh_merge then applies its own window, the clash of a replay write with a live write of the same slot, and the wait for the end of a retract. The refusal therefore waits on no part of the write, and the write valids and windows, which gfh_merge works out late from its lane positions, feed only the write ports of gfh_hold. The write readies come from the framing of the offered beats and the cells that hold offers in the cycle. gfh_merge spills or drops a live message that hold refuses in the cycle of the refusal, so a refusal adds no cycle to the live stream. gfh_merge compares the spill count with SPILL_LOW_WATER a cycle before it uses the result.

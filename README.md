@@ -80,7 +80,7 @@ The proofs of `make formal`, at an 8-bit sequence with the formal sizes of the p
 | 4, gap requested within GAP_WAIT + 16 cycles | `seq_request` | gfh_seq_offer, and gfh_seq with it | the offer bound of 4 quiet cycles proved, and on gfh_seq a due gap offered within 8 cycles whatever the table edits, checked for 11 cycles from reset |
 | 5, switch to cut-through | `merge_switch` | gfh_merge | proved, 9 s |
 
-Synthesis figures are from the OpenROAD flow at the slow corner after synthesis. Unit runs use `make synth DESIGN_NAME=<unit> UNIT_FILES=...`, and an input or output path of a unit run carries 30 percent of the period as external delay. A port on a path kept between units carries instead the other unit's share of the period, as the timing section of the specification gives it. Unit runs made on this machine while it was heavily loaded took far longer than their cell counts suggest, so their run times are not comparable. The constraints now add 50 ps of setup uncertainty, give every unit output a minimum delay of 100 ps that every input is credited with, time `rst_ni` of a unit run as a synchronous input, and split the hold-write round trip between gfh_merge and gfh_hold. Only the gfh_hold row and the second gfh_merge figure were measured under them. The other unit rows are of the earlier constraints, and each would lose about 50 ps under the current ones.
+Synthesis figures are from the OpenROAD flow at the slow corner after synthesis. Unit runs use `make synth DESIGN_NAME=<unit> UNIT_FILES=...`, and an input or output path of a unit run carries 30 percent of the period as external delay. A port on a path kept between units carries instead the other unit's share of the period, as the timing section of the specification gives it. Unit runs made on this machine while it was heavily loaded took far longer than their cell counts suggest, so their run times are not comparable. The constraints now add 50 ps of setup uncertainty, give every unit output a minimum delay of 100 ps that every input is credited with, time `rst_ni` of a unit run as a synchronous input, and give the hold write, its answer and the heads named ahead their shares of the period. The gfh_hold and gfh_merge rows were measured under them. The other unit rows are of the earlier constraints, and each would lose about 50 ps under the current ones.
 
 | unit or block | run | worst setup slack | notes |
 |---|---|---|---|
@@ -89,14 +89,14 @@ Synthesis figures are from the OpenROAD flow at the slow corner after synthesis.
 | gfh_top_t, whole block | `make synth DESIGN_NAME=gfh_top_t RTL_LIST=rtl/gfh_t.f SYNTH_LIMIT=9000 SYNTH_CORES=2` (`RTL_LIST` as an absolute path) | -573.5 ps, no failing path from the reset | 800,079 cells, 199,428 um2, 268 macros, 7,602 failing endpoints, 1,912 s to the netlist and 2,603 s in all, on a host at a load of 4 to 7, of the RTL before the changes to the merge, the recovery engine, the decoder, the arbiter and the constraints listed in the known issues. The worst path runs from the port of the last decision of gfh_seq (`last_port_q`) 50 cells deep into the ready flags of gfh_seq_offer. Reset release after gain buffering: +1,415.4 ps slow, +29.3 ps fast. |
 | gfh_seq | unit, `make synth DESIGN_NAME=gfh_seq UNIT_FILES="rtl/gfh_seq_pkg.sv rtl/gfh_seq_table_entries.sv rtl/gfh_seq_table_compare.sv rtl/gfh_seq_table_steps.sv rtl/gfh_seq_table_query.sv rtl/gfh_seq_table.sv rtl/gfh_seq_compare.sv rtl/gfh_seq_decide.sv rtl/gfh_seq.sv"` | -769.0 ps, -550.1 ps internal | 186,598 cells, 22,124 um2, 5,452 failing endpoints, 1,996 s, with the decision reading `next` only as the compare stage registered it and `next_i` of the cycle only holding the ports and cancelling the cycle's writes. The worst paths run from the kind of the last decision (`last_kind_q`) 44 cells deep out on the mark range to the offer (`mark_range_o`), and internally 50 cells deep into the gap table entries. Two earlier runs of this design stopped at their limits (1,800 s and 5,400 s) on a loaded host. The design before it gave -512.9 ps (-231.8 ps internal) with 176,277 cells, with every one of its ten worst paths from `next_i` through a 64-bit equality into the gap table's edit |
 | gfh_seq_table | unit | +103.4 ps, +138.1 ps internal | 110,316 cells, 13,216 um2, after the split and the shorter edit paths. The same run on the table before gave -145.2 ps and 107,442 cells. The 128 full-width compares of the entries remain, because a query needs both bounds of its lowest hit in the cycle that finds it |
-| gfh_merge | unit, `make synth DESIGN_NAME=gfh_merge UNIT_FILES="rtl/gfh_merge_drain.sv rtl/gfh_merge_lane.sv rtl/gfh_merge_next.sv rtl/gfh_merge_output.sv rtl/gfh_merge_record.sv rtl/gfh_merge_steer.sv rtl/gfh_merge_store.sv rtl/gfh_merge.sv" SYNTH_LIMIT=1800` | +34.2 ps, +35.0 ps internal under the earlier constraints, -369.1 ps under the current ones | 37,894 cells, 5,080 um2, no failing endpoint under the constraints before the clock uncertainty and the hold-write round trip, with the spill count taking the messages that a DRAM error discards one a cycle. Its worst path then ran from `hold_busy_i` into the step of `next`. Under the current constraints (the hold-write answer taken in the last 667 ps, 50 ps setup uncertainty) the run of the RTL before that change gave -369.1 ps, 311 failing endpoints, from `spill_low_water_i` to `hold_live_valid_o`, and -315.8 ps from `hold_live_refuse_i` into `spill_held_q`. Earlier: 36,872 cells, 4,970 um2, no failing endpoints, 558 s. The worst path runs from `frame_valid_i` to `hold_load_o`. The start, the record, the skip and the drain test the arrival of a frame event without its frame compare, which only matters while a resolve is pending, and they wait for that anyway. The run before that change missed by 84.9 ps (+140.2 ps internal, 83 failing endpoints) from bit 6 of `frame_i`, the upper bit of its source, through the frame event take and the drain's rejoin into the start and out on `hold_step_o`. Earlier, the start was weighed against the records without the candidates, the loss jump was left out of the live, hold and replay starts, the room of a message was tested against its length, the steering took the one-hot start, and the credit of each possible start was worked out in gfh_merge and only picked in the output unit (-595.0 ps before those changes) |
+| gfh_merge | unit, `make synth DESIGN_NAME=gfh_merge UNIT_FILES="rtl/gfh_merge_drain.sv rtl/gfh_merge_lane.sv rtl/gfh_merge_next.sv rtl/gfh_merge_output.sv rtl/gfh_merge_record.sv rtl/gfh_merge_steer.sv rtl/gfh_merge_store.sv rtl/gfh_merge.sv" SYNTH_CORES=1 SYNTH_LIMIT=1800` | -30.8 ps, +77.5 ps internal | 39,162 cells, 5,209 um2, 241 failing endpoints, 108 s, with hold's refusal picked from decisions made a cycle ahead and the spill count compared with the low-water mark a cycle early. The worst path runs from `hold_live_ready_i`, which arrives at 870 ps, 19 cells deep into the record unit's first spilled sequence (`spill_first_q`). Every other path of the hold write meets its share: `hold_replay_valid_o` by 43.2 ps (from the replay lane's position), the heads named ahead by 46.8 ps (from `replay_i`), and the refusals, taken into the spill count, by 77.5 ps. `frame_i` to `hold_load_o`, on the step and load of N, misses by 22.2 ps. With the readies at 700 ps this design met every hold-write path and missed only on `hold_load_o`, and with the readies at 1,000 ps it gave -160.8 ps on the same path as now. A run with the write valids and windows in the first 500 ps gave -306.8 ps, from the replay lane's position to `hold_replay_valid_o`, 15 deep. The run before these changes gave -369.1 ps with 311 failing endpoints, from `spill_low_water_i` to `hold_live_valid_o`, and -315.8 ps from `hold_live_refuse_i` into `spill_held_q`. Under the constraints before the clock uncertainty and the hold-write round trip the merge gave +34.2 ps with 37,894 cells. Earlier: 36,872 cells, 4,970 um2, no failing endpoints, 558 s. The start, the record, the skip and the drain test the arrival of a frame event without its frame compare, which only matters while a resolve is pending, and they wait for that anyway. The run before that change missed by 84.9 ps (+140.2 ps internal, 83 failing endpoints) from bit 6 of `frame_i`, the upper bit of its source, through the frame event take and the drain's rejoin into the start and out on `hold_step_o`. Earlier, the start was weighed against the records without the candidates, the loss jump was left out of the live, hold and replay starts, the room of a message was tested against its length, the steering took the one-hot start, and the credit of each possible start was worked out in gfh_merge and only picked in the output unit (-595.0 ps before those changes) |
 | gfh_arb | unit, `make synth DESIGN_NAME=gfh_arb UNIT_FILES="rtl/gfh_arb_slots.sv rtl/gfh_arb_intake.sv rtl/gfh_arb_buffer.sv rtl/gfh_arb_claims.sv rtl/gfh_arb_release.sv rtl/gfh_arb_beats.sv rtl/gfh_arb_skew.sv rtl/gfh_arb_line.sv rtl/gfh_arb_replay.sv rtl/gfh_arb.sv" SYNTH_CORES=1 SYNTH_LIMIT=3600` | -18.7 ps after sizing, with the delivered-datagram view, the decoder-wait stamps and the late resolution of a failed frame | The worst path after sizing runs from line A's intake into `learn_o`, 21 cells deep. Runs of this unit on the same RTL differ by about 100 ps, and the same flow on the RTL before these changes gave -141.0 ps that day. The last change, which resolves a failed frame that sent messages only once its queued entries and claims have left the line, was not synthesized. Earlier: 253 to 272 s a run. With each line showing the other its oldest unanswered entry and the lines held four cycles past an adoption, the worst path after sizing runs into the learned session (`learn_o`), and the view of the intake is now compared with the sessions before it is chosen. Just before the late-session fix the unit gave -430.5 ps raw and +1.3 ps after sizing, with 145,987 cells, 54,929 um2 and 128 macros in 261 s, with the order stamps of the lines compared from registers on their low 18 bits, so that the entry pushed in a cycle only picks among results made ahead. The decoder's entry of the cycle is chosen by the kind of its step, the output queue counts its room without the merge's ready of the cycle, the learned session is matched before the choice of the stored view, and a started message reaches the line's progress a cycle late. After sizing the worst paths run from the output queue's head (`out_head_q`) to `live_o`, 6 cells deep, within the 350 ps share of the period that the timing section of the specification gives that port. The raw worst paths are the entry address counters of the intake, which sizing repairs. The design before gave -422.3 ps after sizing and 143,098 cells, with its worst path from line A's message input (`line_a_msg_i`) through the order stamp of the pushed entry and its full-width compare with the other line's oldest waiting entry into line A's next-entry pointer (34 cells deep). With the compare from registers alone it gave -237.7 ps, from `live_ready_i` into line B's progress, once the port splits of the specification applied. A run of the same design with the pushed entry's order chosen before its compares, and without the late progress, gave -40.0 ps from the tracker's answer (`result_i`) into line B's progress, 28 cells deep, so the margin of this figure is small |
 | gfh_dgram | unit, `make synth DESIGN_NAME=gfh_dgram UNIT_FILES="rtl/gfh_dgram_parse.sv rtl/gfh_dgram_queue.sv rtl/gfh_dgram_buffer.sv rtl/gfh_dgram.sv" SYNTH_CORES=1 SYNTH_LIMIT=2400` | +38.2 ps, +134.8 ps internal | 34,536 cells, 7,579 um2, 12 macros, no failing endpoint, 103 s, with the message queue of 520 places, the buffer of 512 beats and 32 datagram records. The decoder takes ready, which the arriving beat decides, last into its emit and pop, and fails a datagram with an empty message when the message reaches the head of the queue, which keeps that check out of the parser's prefix walk. The queue keeps its oldest two messages in flops of their own, loaded from the entries that come first in the next cycle, and adds the pushes of a cycle to its pointers and counts in the next one, so the late push count and pop only select. The decoder loads the start of a first step from the head of the next cycle, the beat buffer forms the bank addresses of each fetch candidate before the late pick, and the header to send is chosen from registers. The worst path runs from the tkeep of the arriving beat (`beat_i`) into the front entries of the queue, 26 cells deep, and the worst internal path from the beat number into the start of the next step. The head registers alone gave +17.6 ps, the design before them -75.1 ps, from the queue's front read pointer 37 cells deep into its total and front counts, and the decoder before the queue and buffer +90.2 ps |
 | gfh_rcv | unit, `make synth DESIGN_NAME=gfh_rcv UNIT_FILES="rtl/gfh_rcv_tokens.sv rtl/gfh_rcv_deadline.sv rtl/gfh_rcv_timeout.sv rtl/gfh_rcv_table.sv rtl/gfh_rcv_reserve.sv rtl/gfh_rcv_query.sv rtl/gfh_rcv_issue.sv rtl/gfh_rcv.sv" SYNTH_CORES=1` | -3.2 ps, +49.8 ps internal | 72,530 cells, 9,653 um2, one failing endpoint, 131 s to the netlist, with the request at `next` and the sweep of the request table for the owner of `next`. The worst path runs from `learn_valid_i` through the cancel into a retire-check flag of the table, 13 cells deep, and the worst internal path from the retry order offsets into the pipeline's slot. The lane takes the cancel a cycle late and the turn pointer moves at a pick whatever the cancel, since the cancel into the wait count gave -461.0 ps and into the turn pointer -47.7 ps. The run before the lane gave +4.0 ps with 62,631 cells, 8,528 um2 and 267 s to the netlist. The level start reads the spent backoff and the held entry from flops of their own and leaves out the timeout, which lands only on an entry in flight. The lowest timeout and the entry to split are picked without a carry chain, and the next level is aged before the split pick. An opening of a split or parked entry and the load of the pipeline's fields at a pick leave out the cancel, and the offer handshake leaves out the learn, so the learn input ends at the pipeline's state. The worst paths now run from the retry order offsets through the pick of the oldest retry work into the pipeline's source, slot and attempts. Two runs of the same day on earlier steps gave -163.0 ps (from `learn_valid_i` through the cancel into the openings of the table) and -8.9 ps (from `learn_valid_i` into the pipeline's fields). The last netlist before these changes gave -153.4 ps from `next_i` into the retry order offsets and -138 ps from the issue pipeline's held entry through the table's level start, in OpenSTA with the unit SDC |
 | gfh_rply_t | unit | +325 ps | with gfh_dgram and the shared release, before the late first-beat mark |
 | gfh_spill with gfh_axi | unit, `make synth DESIGN_NAME=gfh_spill UNIT_FILES="rtl/gfh_axi.sv rtl/gfh_spill_entry.sv rtl/gfh_spill_front.sv rtl/gfh_spill_pack.sv rtl/gfh_spill_span.sv rtl/gfh_spill_read.sv rtl/gfh_spill_unpack.sv rtl/gfh_spill_write.sv rtl/gfh_spill.sv" SYNTH_CORES=1 SYNTH_LIMIT=2400` | +55.3 ps | 101,919 cells, 22,498 um2, 29 macros, no failing endpoint, 284 s, with a run of drops started at the first drop of each new epoch. The worst paths run 28 and 29 cells deep from the writer's published count (`published_o`), the worst through a chain of 13 fanout buffers, into the index ring count (`index_low_q`) and the frame checkpoint of the front. The same run on the design before that change gave +44.8 ps with 101,285 cells, from the same start into the front's last message registers |
 | gfh_csr | unit | +460 ps | |
-| gfh_hold | unit, `make synth DESIGN_NAME=gfh_hold UNIT_FILES="rtl/gfh_hold_banks.sv rtl/gfh_hold_discard.sv rtl/gfh_hold_drain.sv rtl/gfh_hold_free.sv rtl/gfh_hold_write.sv rtl/gfh_hold.sv" SYNTH_CORES=1` | -285.8 ps, -243.6 ps after sizing | 72,294 cells, 47,590 um2, 64 macros, 818 failing endpoints, 138 s, with the port splits of the timing section. The drain output leaves from head registers loaded a cycle ahead, the drain's pop and free of the cycle only select the next head and the cell and entry counts, the free lists keep their fresh-cell compares in flags, and a write's slot is looked up through its decoded index. The worst paths run from the sequence of a live write through the admission check and the cell take into the read pointer of a free list FIFO, 33 cells deep. The answers miss their 1,000 ps share by 178.7 ps on `live_refuse_o` and 138.4 ps on `replay_refuse_o`, because the lookup of 1,024 slot bits by an index that arrives at 500 ps does not fit in the 500 ps left, and `drain_ready_i` misses by 164.4 ps into the drain's fetch index (these three after sizing, in OpenSTA on the same netlist). A run without the head registers and the count selects gave -244.1 ps and -211.6 ps after sizing, with `drain_o` 164.5 ps past its 350 ps share. The design before these changes gave -264.0 ps, 3,230 failing endpoints and -258.7 ps after sizing, from `drain_ready_i` into the free lists and the drain buffer |
+| gfh_hold | unit, `make synth DESIGN_NAME=gfh_hold UNIT_FILES="rtl/gfh_hold_banks.sv rtl/gfh_hold_discard.sv rtl/gfh_hold_drain.sv rtl/gfh_hold_free.sv rtl/gfh_hold_write.sv rtl/gfh_hold.sv" SYNTH_CORES=1` | -294.6 ps, -166.5 ps after sizing | 75,912 cells, 47,942 um2, 64 macros, 721 failing endpoints, 145 s, with the admission of each head that the merge can offer decided a cycle ahead into registers and only picked by the moved flag. The refusal and stored answers are not among the ten worst paths after sizing, which reach down to -110.9 ps. The worst path after sizing runs from `drain_ready_i` 11 cells deep into the write pointer of a free list FIFO. `live_valid_i`, which arrives at 850 ps, misses by 138.9 ps through the cell take into a read pointer, and `live_ready_o` by 132.7 ps from the count of a free list FIFO's output buffer through the cell offer and the bank slot of the offered cell, 16 deep. The worst raw path (-263.3 ps) runs from the same FIFO count through the offer and the take into the FIFO's read pointer, 31 deep. With the readies due at 700 ps the same netlist gave -302.7 ps after sizing on `live_ready_o`. Three runs on the way gave -301.2 ps after sizing with the lookups registered and the pick of the cycle made through the index of the write (`live_i` to `live_ready_o`, and `live_moved_i` to `live_refuse_o` by 208.3 ps), -274.1 ps with the decision per head picked from registered lookups (`live_moved_i` to `live_stored_o`, 11 deep), and -281.6 ps with the decisions registered and the write valids at 500 ps (the cell offer to `replay_ready_o`). The design before these changes gave -285.8 ps and -243.6 ps after sizing, with `live_refuse_o` 178.7 ps and `replay_refuse_o` 138.4 ps past a 1,000 ps share, because the lookup of 1,024 slot bits by an index that arrives at 500 ps did not fit in the 500 ps left |
 | gfh_rx | unit | +415 ps | |
 
 `make gate` passed on both whole-block netlists above (225 cycles with every control output known and none unknown, 0 failed register checks, each time): from unknown state every control output is known after reset, and the register accesses read back as the register map gives them.
@@ -189,7 +189,7 @@ The tests that fail on the design as it stands are listed in `dv/known_failures.
 - `gfh_merge.sv` (about 1,030 lines, 370 of them logic statements and the rest ports, declarations and instance connections), `gfh_rcv.sv` (685 lines, about 300 of them instance connections) and `gfh_arb_line.sv` (669 lines, 100 of them ports) stay past the house size although each has been split into units of one job.
 - A run of sequences stored nowhere can still get two LOSS records. When the bucket cuts a request short, the parts of one lost datagram are requested and declared lost separately, and if the output reaches the first part before the second is declared, the merge sends its LOSS and then waits. The reference model reports it as a second LOSS record for one run. `top_u.many_lost_ranges` therefore loses datagrams of one message each, and with lost datagrams of 3 to 6 messages at the default pacing the model stops at the first such pair.
 - With hold out of cells, parts that cells block can fill every request entry and the fresh part of the issue stage, so an offer behind them that holds a gap listed again at `next` is never taken, and a next level over `next` can wait behind the rest of its own entry, each part of which times out. gfh_rcv therefore requests the part at `next` through a lane of its own. Once `next` has stood GAP_WAIT and 1,024 cycles with no request in flight over it, the request table, which checks one entry a cycle, tells whether a retry range, a next level in its backoff or a range being declared lost holds `next`. A next level over `next` whose backoff is spent is moved into a free entry and retried there at once. Otherwise the lane asks the gap table for the listed parts from `next`, and a part at `next` found twice, a wait apart, is sent from a free entry, or from the slot of an entry with no request in flight. That request owns nothing, so its timeout only ends it. It counts no attempt and its range is asked again by the lane after the same wait rather than after BACKOFF, as the Gaps and requests section states. With a full table the move of a next level waits for a free entry. `top_u.refusal_in_flight` and `blocked_parts_gap_at_next` (build U) pass with it. On seeds 2 and 3, which the suite does not run, `blocked_parts_gap_at_next` still stops or crawls: on seed 2 the output waits at sequence 69, which the gap table does not list again after a refusal, and on seed 3 it reaches 238 of 501 within the limit.
-- Timing at 600 MHz is not met. gfh_hold misses by 243.6 ps after sizing and gfh_merge by 369.1 ps under the current constraints, both on the hold-write round trip between them, which needs a change at their ports (a refusal answered a cycle later, or the sequence of the next hold write given a cycle ahead). Under the earlier constraints gfh_arb misses by 18.7 ps, gfh_rcv by 3.2 ps on one endpoint and gfh_seq by 769.0 ps (-550.1 ps internal) on the full-width compares of its gap table, whose change to window offsets is not made. gfh_seq_lost now keeps every lost sequence as a bit in 64 words of 32 bits and was not synthesized. The whole-block runs of the RTL before these changes miss by 632.6 ps (build U) and 573.5 ps (build T), and both took longer than the 30 minutes budgeted for `make synth` to reach the netlist (1,920 s and 1,912 s).
+- Timing at 600 MHz is not met. gfh_hold misses by 166.5 ps after sizing and gfh_merge by 30.8 ps. The refusal of a hold write is decided a cycle ahead and meets its share on both sides, but the write readies of gfh_hold still come from the cell offer of its free lists in the cycle of the write, so the ready round trip misses by about 160 ps, split between the two units. A ready worked out a cycle ahead needs the cell offer of the next cycle, which the takes of the cycle decide late. gfh_hold also misses from `drain_ready_i` and the write valids into its free lists, and gfh_merge by 22.2 ps from `frame_i` to `hold_load_o`. Under the earlier constraints gfh_arb misses by 18.7 ps, gfh_rcv by 3.2 ps on one endpoint and gfh_seq by 769.0 ps (-550.1 ps internal) on the full-width compares of its gap table, whose change to window offsets is not made. gfh_seq_lost now keeps every lost sequence as a bit in 64 words of 32 bits and was not synthesized. The whole-block runs of the RTL before these changes miss by 632.6 ps (build U) and 573.5 ps (build T), and both took longer than the 30 minutes budgeted for `make synth` to reach the netlist (1,920 s and 1,912 s).
 - Layout (`make pnr`) has passed on two units only, gfh_out and gfh_rx, both under the earlier constraints, so both need it again. gfh_csr missed twice, and gfh_rply_release and gfh_spill ran past their time limit once each on a loaded host (see Layout). gfh_seq, gfh_arb, gfh_dgram, gfh_merge, gfh_rcv and gfh_hold have not been laid out. `make gate_top` is built and checked on unit netlists but has not run on a whole-block netlist.
 - `top_u.random_all.7` passes, but the fault it showed earlier (a request for a range that a line filled after the offer was made) has no check of the new part against the gap table, so it may return on another seed.
 - A timeout is spared as no attempt when any cycle of its deadline ran while hold had no cell and no request in flight covered N, not only when that time made it expire. A dead server is then asked again without limit for as long as hold stays full in that way, which no test shows ending.
