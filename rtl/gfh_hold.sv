@@ -18,6 +18,11 @@ module gfh_hold
     output logic                             live_stored_o,
     input  msg_beat_t                        live_i,
     input  logic                             live_window_i,
+    // Only the sequence and length of a head to come are read
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  msg_desc_t                        live_ahead_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  logic                             live_moved_i,
     // Replay writes
     input  logic                             replay_valid_i,
     output logic                             replay_ready_o,
@@ -25,6 +30,10 @@ module gfh_hold
     output logic                             replay_stored_o,
     input  msg_beat_t                        replay_i,
     input  logic                             replay_window_i,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  msg_desc_t                        replay_ahead_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  logic                             replay_moved_i,
     // Drain at next
     output logic                             drain_valid_o,
     input  logic                             drain_ready_i,
@@ -69,7 +78,6 @@ module gfh_hold
   logic        [               1:0][     MSG_CELLS_WIDTH-1:0] wr_need;
   logic        [               1:0]                           wr_held;
   logic        [               1:0]                           wr_admit;
-  logic        [               1:0]                           wr_stored;
   logic        [               1:0]                           wr_map_grant;
   logic        [               1:0]                           wr_start_ready;
   logic        [               1:0]                           wr_start_ok;
@@ -102,8 +110,8 @@ module gfh_hold
   logic                                                       retract_busy_q;
   logic                                                       map_turn_q;
 
-  // Slot lookup for a write index, which arrives late. Both halves of the index are decoded and
-  // the held bits are reduced row by row, so the index drives no deep mux tree.
+  // Slot lookup by a decoded index. Both halves of the index are decoded and the held bits are
+  // reduced row by row, so the index drives no deep mux tree.
   localparam int unsigned ColumnWidth = HOLD_INDEX_WIDTH / 2;
   localparam int unsigned Columns = 1 << ColumnWidth;
   localparam int unsigned Rows = HOLD_WINDOW / Columns;
@@ -120,65 +128,140 @@ module gfh_hold
     return |(row_held & row);
   endfunction
 
+  // Map writes of a slot still on their way to its valid bit
+  function automatic logic map_pending(input index_t idx);
+    return (mw_q[0] && (mw_idx_q[0] == idx)) || (mw_q[1] && (mw_idx_q[1] == idx));
+  endfunction
+
   assign wr_valid  = {replay_valid_i, live_valid_i};
   assign wr_beat   = {replay_i, live_i};
   assign wr_window = {replay_window_i, live_window_i};
 
-  // Admit a message whole against the free cells, live keeping the replay reserve
-  for (genvar p = 0; p < 2; p++) begin : g_admit
+  for (genvar p = 0; p < 2; p++) begin : g_first
     assign wr_first[p] = wr_valid[p] && wr_beat[p].first;
     assign wr_new_idx[p] = wr_beat[p].desc.seq[HOLD_INDEX_WIDTH-1:0];
     assign wr_need[p] = msg_cells(wr_beat[p].desc.len);
   end
 
-  // A map write waits a cycle in mw_q, so the cells and slot it takes count from registers. Once
-  // live is admitted the reserve still holds the largest replay message, so the replay port
-  // need not wait for the live decision of the same cycle.
-  for (genvar p = 0; p < 2; p++) begin : g_pending
-    assign pending_hit[p] = (mw_q[0] && (mw_idx_q[0] == wr_new_idx[p])) ||
-        (mw_q[1] && (mw_idx_q[1] == wr_new_idx[p]));
-  end
+  // Decide in advance for each head a port can offer next cycle: the beat offered now, which
+  // stays if the merge keeps its head, and the beat the merge moves to its head. The slot bits,
+  // map writes and cells are taken as they will stand next cycle, and the write of the next cycle
+  // only picks a decision by the moved flag. The answer then waits on no lookup of 1,024 slot
+  // bits by a late index, nor on the count of free cells.
+  index_t   [1:0][1:0]      look_idx;
+  msg_len_t [1:0][1:0]      look_len;
+  index_t   [1:0][1:0]      look_idx_q;
+  msg_len_t [1:0][1:0]      look_len_q;
+  logic     [1:0][1:0]      held_q;
+  logic     [1:0][1:0]      pending_q;
+  logic     [1:0][1:0]      room_q;
+  logic     [1:0][1:0]      room_more_q;
+  logic                     drain_free_q;
+  logic     [1:0][1:0]      same_q;
+  logic     [1:0]           moved;
+  logic                     drain_take_first;
+  index_t                   drain_take_idx;
+  logic     [1:0]           free;
+  logic                     discard_clear;
+  index_t                   discard_clear_idx;
+  logic [HOLD_COUNT_WIDTH:0] avail_after;
 
+  assign look_idx[0] = {live_ahead_i.seq[HOLD_INDEX_WIDTH-1:0], wr_new_idx[0]};
+  assign look_len[0] = {live_ahead_i.len, live_i.desc.len};
+  assign look_idx[1] = {replay_ahead_i.seq[HOLD_INDEX_WIDTH-1:0], wr_new_idx[1]};
+  assign look_len[1] = {replay_ahead_i.len, replay_i.desc.len};
+  assign moved = {replay_moved_i, live_moved_i};
+
+  // Count the free cells of the next cycle
   assign avail_free = {1'b0, avail_q} - (mw_q[0] ? (HOLD_COUNT_WIDTH + 1)'(mw_need_q[0]) : '0) -
       (mw_q[1] ? (HOLD_COUNT_WIDTH + 1)'(mw_need_q[1]) : '0);
+  assign avail_after = avail_free + (HOLD_COUNT_WIDTH + 1)'(free[1]) -
+      (map_we[0] ? (HOLD_COUNT_WIDTH + 1)'(wr_need[0]) : '0) -
+      (map_we[1] ? (HOLD_COUNT_WIDTH + 1)'(wr_need[1]) : '0);
 
-  for (genvar p = 0; p < 2; p++) begin : g_held
-    assign wr_held[p] = slot_held(valid_q, wr_new_idx[p]);
+  always_ff @(posedge clk_i) begin
+    for (int p = 0; p < 2; p++) begin
+      for (int c = 0; c < 2; c++) begin
+        look_idx_q[p][c] <= look_idx[p][c];
+        look_len_q[p][c] <= look_len[p][c];
+        held_q[p][c] <= (slot_held(valid_q, look_idx[p][c]) &&
+                         !(drain_take_first && (drain_take_idx == look_idx[p][c])) &&
+                         !(discard_clear && (discard_clear_idx == look_idx[p][c]))) ||
+            map_pending(look_idx[p][c]);
+        pending_q[p][c] <= (map_we[0] && (map_widx[0] == look_idx[p][c])) ||
+            (map_we[1] && (map_widx[1] == look_idx[p][c]));
+        room_q[p][c] <= avail_after >= ({1'b0, count_t'(msg_cells(look_len[p][c]))} +
+                                        ((p == 0) ? (HOLD_COUNT_WIDTH + 1)'(HOLD_RESERVE) : '0));
+        room_more_q[p][c] <= avail_after + 1'b1 >=
+            ({1'b0, count_t'(msg_cells(look_len[p][c]))} +
+             ((p == 0) ? (HOLD_COUNT_WIDTH + 1)'(HOLD_RESERVE) : '0));
+        same_q[p][c] <= look_idx[0][p] == look_idx[1][c];
+      end
+    end
   end
 
-  assign wr_admit[0] = wr_window[0] && !wr_held[0] && !pending_hit[0] &&
-      (avail_free >= ({1'b0, count_t'(wr_need[0])} + (HOLD_COUNT_WIDTH + 1)'(HOLD_RESERVE)));
+  // Count the cell the drain frees a cycle late, since the drain decides it late in the cycle
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      drain_free_q <= 1'b0;
+    end else begin
+      drain_free_q <= free[0];
+    end
+  end
 
-  if (ReserveCovers) begin : g_replay_admit
-    assign wr_admit[1] = wr_window[1] && !wr_held[1] && !pending_hit[1] &&
-        !(wr_first[0] && (wr_new_idx[0] == wr_new_idx[1])) &&
-        (avail_free >= {1'b0, count_t'(wr_need[1])});
-  end else begin : g_replay_admit_small
-    assign wr_admit[1] = wr_window[1] && !wr_held[1] && !pending_hit[1] &&
-        !(wr_first[0] && (wr_new_idx[0] == wr_new_idx[1])) &&
+  // Pick the decision of the head offered by the moved flags, which come late. Once live is
+  // admitted the reserve still holds the largest replay message, so the replay port need not
+  // wait for the live decision of the same cycle.
+  logic [1:0] wr_ok;
+  logic [1:0] wr_fit;
+  logic       same_sel;
+
+  for (genvar p = 0; p < 2; p++) begin : g_pick
+    logic [1:0] ok;
+
+    assign ok[0] = !held_q[p][0] && !pending_q[p][0] &&
+        (drain_free_q ? room_more_q[p][0] : room_q[p][0]);
+    assign ok[1] = !held_q[p][1] && !pending_q[p][1] &&
+        (drain_free_q ? room_more_q[p][1] : room_q[p][1]);
+    assign wr_ok[p] = moved[p] ? ok[1] : ok[0];
+    assign wr_held[p] = moved[p] ? held_q[p][1] : held_q[p][0];
+    assign pending_hit[p] = moved[p] ? pending_q[p][1] : pending_q[p][0];
+  end
+
+  assign same_sel = same_q[moved[0]][moved[1]];
+
+  if (ReserveCovers) begin : g_replay_fit
+    assign wr_fit = wr_ok;
+  end else begin : g_replay_fit_small
+    // Leave the live cells of the cycle out of the room of a replay message
+    assign wr_fit[0] = wr_ok[0];
+    assign wr_fit[1] = !wr_held[1] && !pending_hit[1] &&
         (avail_free >= ({1'b0, count_t'(wr_need[1])} +
                         ((wr_first[0] && wr_admit[0]) ? {1'b0, count_t'(wr_need[0])} : '0)));
   end
 
-  // One map write per bank and cycle, the two ports taking turns on a clash
-  always_comb begin
-    wr_map_grant = wr_first;
-    if (wr_first[0] && wr_first[1] && (wr_new_idx[0][0] == wr_new_idx[1][0])) begin
-      wr_map_grant = map_turn_q ? 2'b10 : 2'b01;
-    end
-  end
+  assign wr_admit[0] = wr_window[0] && wr_fit[0];
+  assign wr_admit[1] = wr_window[1] && wr_fit[1] && !(wr_first[0] && same_sel);
+
+  // One map write per bank and cycle, the two heads taking turns on a clash. The grant reads the
+  // heads whether or not they are written, so the readies wait on no valid. The turn passes to
+  // the other port only if it waits, so a head that is not written never holds up the other.
+  logic [1:0] head_first;
+  logic       map_clash;
+
+  assign head_first = {replay_i.first, live_i.first};
+  assign map_clash = head_first[0] && head_first[1] && (wr_new_idx[0][0] == wr_new_idx[1][0]);
+  assign wr_map_grant = !map_clash ? head_first : (map_turn_q ? 2'b10 : 2'b01);
 
   assign wr_start_ready = wr_map_grant & {2{!retract_busy_q}};
   assign wr_start_ok = wr_admit & wr_start_ready;
-  assign live_refuse_o = wr_first[0] && !wr_admit[0] && !retract_busy_q;
-  assign replay_refuse_o = wr_first[1] && !wr_admit[1] && !retract_busy_q;
-
-  // Tell a refused copy of a sequence already held, or being written, from one without room
-  for (genvar p = 0; p < 2; p++) begin : g_stored
-    assign wr_stored[p] = wr_window[p] && (wr_held[p] || pending_hit[p]);
-  end
-  assign live_stored_o = live_refuse_o && wr_stored[0];
-  assign replay_stored_o = replay_refuse_o && wr_stored[1];
+  // Answer for the head offered whether or not it is written this cycle. The merge applies its
+  // own window, the clash with a live write of the same slot and the retract wait, so the answer
+  // waits on no part of the write.
+  assign live_refuse_o = !wr_fit[0];
+  assign replay_refuse_o = !wr_fit[1];
+  assign live_stored_o = wr_held[0] || pending_hit[0];
+  assign replay_stored_o = wr_held[1] || pending_hit[1];
   assign live_ready_o = wr_ready[0];
   assign replay_ready_o = wr_ready[1];
 
@@ -216,8 +299,8 @@ module gfh_hold
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       map_turn_q <= 1'b0;
-    end else if (wr_first[0] && wr_first[1]) begin
-      map_turn_q <= !map_turn_q;
+    end else if (map_clash) begin
+      map_turn_q <= map_turn_q ? !wr_valid[0] : wr_valid[1];
     end
   end
 
@@ -248,7 +331,6 @@ module gfh_hold
   );
 
   // Free cells
-  logic   [1:0] free;
   cell_t  [1:0] free_cell;
   count_t       free_count;
 
@@ -378,8 +460,6 @@ module gfh_hold
   // Drain
   index_t next_idx;
   logic   drain_flush;
-  logic   drain_take_first;
-  index_t drain_take_idx;
   logic   drain_idle;
   logic   drain_own_step;
 
@@ -435,17 +515,10 @@ module gfh_hold
   logic   discard_push;
   index_t discard_push_idx;
   logic   discard_ready;
-  logic   discard_clear;
-  index_t discard_clear_idx;
   logic   discard_idle;
   logic   spec_any_q;
   index_t spec_low_q;
   index_t spec_high_q;
-
-  // Map writes of a slot still on their way to its valid bit
-  function automatic logic map_pending(input index_t idx);
-    return (mw_q[0] && (mw_idx_q[0] == idx)) || (mw_q[1] && (mw_idx_q[1] == idx));
-  endfunction
 
   assign sweep = step_i && !drain_own_step && (valid_q[next_idx] || pending_next);
   assign pending_next = map_pending(next_idx);
@@ -622,8 +695,21 @@ module gfh_hold
   `GFH_ASSERT(
       drain_at_next,
       drain_valid_o && drain_o.first && !retract_busy_q |-> (drain_o.desc.seq == next_i) || step_i || load_i)
+  `GFH_ASSERT(decided_live, wr_first[0] |-> (look_idx_q[0][moved[0]] == wr_new_idx[0]) &&
+              (look_len_q[0][moved[0]] == live_i.desc.len))
+  `GFH_ASSERT(decided_replay, wr_first[1] |-> (look_idx_q[1][moved[1]] == wr_new_idx[1]) &&
+              (look_len_q[1][moved[1]] == replay_i.desc.len))
+  `GFH_ASSERT(decided_room, wr_first[0] |-> wr_ok[0] == (!wr_held[0] && !pending_hit[0] &&
+              (avail_free >= ({1'b0, count_t'(wr_need[0])} +
+                              (HOLD_COUNT_WIDTH + 1)'(HOLD_RESERVE)))))
+  `GFH_ASSERT(decided_held, wr_first[0] |-> wr_held[0] == slot_held(valid_q, wr_new_idx[0]))
+  `GFH_ASSERT(decided_pending, wr_first[0] |-> pending_hit[0] == map_pending(wr_new_idx[0]))
+  `GFH_ASSERT(same_slot_picked,
+              wr_first[0] && wr_first[1] |-> same_sel == (wr_new_idx[0] == wr_new_idx[1]))
   `GFH_ASSERT(refused_not_taken, live_refuse_o |-> !map_we[0])
   `GFH_ASSERT(refused_not_taken_replay, replay_refuse_o |-> !map_we[1])
+  `GFH_ASSERT(admitted_unless_refused,
+              wr_first[0] && !retract_busy_q |-> wr_admit[0] == (wr_window[0] && !live_refuse_o))
   `GFH_ASSERT(idle_writes_in_retract, retract_busy_q |-> !map_we[0] && !map_we[1])
   `GFH_ASSERT(flush_alone,
               flush_i |-> !retract_i && !commit_i && !retract_busy_q && !wr_busy[0] && !wr_busy[1])
