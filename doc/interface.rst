@@ -831,6 +831,8 @@ A decoder that holds nothing takes any datagram of up to 1,472 bytes whole, sinc
 
 Every message keeps the ``ingress_time`` of its own frame and the ``frame`` of its own datagram while it waits. A message of 8 bytes or more that does not follow a waiting message leaves the decoder within the latency budget, which the Live latency target relies on.
 
+Because the decoder and the arbiter each pass at most one message a cycle, a message that follows a run of waiting messages also carries every wait that the run met in the arbiter, for example behind the other line's decoder (see Arbitration). The frame of a late run resolves once its datagram result leaves the decoder, which can be while later messages of the frame still wait in the arbiter. The line then presents nothing for about five cycles, while its claims in flight are answered and the resolution is classified.
+
 Output records
 --------------
 
@@ -1008,9 +1010,9 @@ Each line's messages receive an arrival stamp, which is the cycle their first 16
 
 The first copy of each sequence therefore wins, and two copies in one cycle give one claim and one PENDING, never a DUPLICATE before the claim commits.
 
-A frame that claims first holds the other line's later copies of its range until it resolves, so when both lines carry a datagram, the line whose copy of its first message came first delivers the whole datagram, line A on equal stamps. The later messages of a datagram are therefore ordered by the stamp of its first message, also when they reach classification after their frame has resolved. A copy waits while an earlier copy of the other line waits anywhere in that line's buffer, for example behind a held message or for room to leave, unless its sequence lies below the sequence of that copy. It does not wait either when that copy belongs to the newest datagram the other line has taken and the datagram's last sequence lies below the copy's own sequence and at or below the last sequence that the copy's own line has delivered or dropped. The other line's copies of a datagram already delivered therefore never hold a live message back.
+A frame that claims first holds the other line's later copies of its range until it resolves, so when both lines carry a datagram, the line whose copy of its first message came first delivers the whole datagram, line A on equal stamps. The later messages of a datagram are therefore ordered by the stamp of its first message, also when they reach classification after their frame has resolved. A copy waits while an earlier copy of the other line waits anywhere in that line's buffer, for example behind a held message or for room to leave, unless its sequence lies below the sequence of that copy. It does not wait either when that copy belongs to the newest datagram the other line has taken and the datagram's last sequence lies below the copy's own sequence and at or below the last sequence that the copy's own line has delivered or dropped. The other line's copies of a datagram already delivered therefore hold a live message back only while that line has taken a later datagram behind them, until they have left its buffer, for example when those copies waited for the frame that delivered their datagram to resolve.
 
-A decoder is behind its line from the cycle a first message leaves it two or more cycles after its line beat until it sends nothing for a cycle. While it is behind, a copy of the other line also waits when its stamp is later than the earliest stamp a first message still in that decoder can carry (or equal to it, for a copy on line B), unless its sequence lies below that of the last first message the decoder sent. That earliest stamp is the stamp of the last first message sent, or 15 cycles before the current cycle if that is later.
+A decoder is behind its line from the cycle it sends the first beat of any message two or more cycles after that message's line beat, until it sends nothing for a cycle. The message need not be the first of its datagram. A decoder that is late on a run of short messages can already hold the first message of its next datagram, whose stamp is earlier than the cycle it will leave, so the decoder counts as behind before that message leaves. While it is behind, a copy of the other line also waits when its stamp is later than the earliest stamp a message still in that decoder can carry (or equal to it, for a copy on line B), unless its sequence lies below that of the last message the decoder started. That earliest stamp is the stamp of the last message started, or 15 cycles before the current cycle if that is later. A first message can therefore wait up to 15 cycles for the other line's decoder while that decoder works off a run whose datagrams all started on time.
 
 Each line shows the other the order of its oldest entry still to be classified, from a register, and the lines compare two orders by the distance of their low 18 bits, whose sign gives the order. The compare is exact while the two orders lie less than 2\ :sup:`17` (131,072) cycles apart. An entry waits behind a held AHEAD message of its line for at most SKEW_WINDOW cycles (at most 65,535) from that message's stamp, and once it goes on, the 1,024 beats of the line buffer leave within 2,048 cycles even when the other line takes every other output cycle. A later message of a datagram carries the order of its first message, which is at most one datagram's length (about 600 cycles) older. The oldest waiting order of each line is therefore less than 70,000 cycles old, provided the merge takes the live stream, and gfh_arb checks the bound with an assertion on every order compare whose result it uses.
 
