@@ -10,7 +10,7 @@ Running the models
 
 ``make model`` generates, compiles and runs both verifiers in ``build/model/``. It runs outside CI and fails if either model finds an error or misses a cover point. The recipe calls rumur with a seen-state set of 1 GB allocated up front (``--set-capacity 1000000000``), compiles with ``cc -O2 -mcx16`` and links with ``-lpthread``. The pipeline model is generated with ``--deadlock-detection off``, because its idle cycle at the end of the feed is a legal self-loop. Its liveness property checks progress instead.
 
-The results below were measured with rumur 2025.02.02 on a shared eight-core host. Run time includes the liveness pass, which takes most of it in the pipeline model. The protocol model took 367 s on the same host under a load of about 55 against its 103 s on a quiet host, so expect longer runs on a busy machine. The pipeline figures come from a run with one thread (``--threads 1``) while the host carried a load of about 5. That model is cut down to keep it near five minutes, as its section describes. With the store refusal and its relist as well, it explored 500,478 states in 2,999 s on two threads.
+The results below were measured with rumur 2025.02.02 on a shared eight-core host. Run time includes the liveness pass, which takes most of it in the pipeline model. Both figures come from runs with one thread (``--threads 1``), which ``make model`` does not set, so it uses every core. The protocol model runs with the constants given in its section, uncut, and took 189 s under a load of about 7. Expect longer runs on a busy machine. The pipeline model ran under a load of about 5. That model is cut down to keep it near five minutes, as its section describes. With the store refusal and its relist as well, it explored 500,478 states in 2,999 s on two threads.
 
 .. list-table::
    :header-rows: 1
@@ -23,16 +23,16 @@ The results below were measured with rumur 2025.02.02 on a shared eight-core hos
      - Run time
    * - Protocol
      - 359 bits
-     - 1,225,025
-     - 6,017,146
-     - 103 s
+     - 1,220,843
+     - 5,996,817
+     - 189 s on one thread at a load of about 7
    * - Pipeline
      - 281 bits
      - 284,594
      - 4,078,564
      - 317 s on one thread at a load of about 5
 
-Every cover point in both models is reached, so none of the properties below holds by being vacuous. The cover points include a merge on a full gap table, a split refused on a full table (in the pipeline model, a copy dropped unclaimed), a failed frame with messages on the output, a fill inside the gap of an open frame, a request at ``next`` while hold is full, a declared loss with stored messages inside it, a second stored copy, the switch to cut-through, a join from a heartbeat, a replay fill that a store refuses and that is listed again, and a claim of the old ``next`` that holds every port.
+Every cover point in both models is reached, so none of the properties below holds by being vacuous. The cover points include a merge on a full gap table, a copy dropped unclaimed because it would split an entry of a full table (in the protocol model, from a line and from replay), a failed frame with messages on the output, a fill inside the gap of an open frame, a request at ``next`` while hold is full, a declared loss with stored messages inside it, a second stored copy, the switch to cut-through, a join from a heartbeat, a replay fill that a store refuses and that is listed again, and a claim of the old ``next`` that holds every port.
 
 Message protocol model
 ----------------------
@@ -42,6 +42,8 @@ The model holds a publisher, two lines with their line buffers, the block and a 
 The publisher sends sequences 1 to 4 in frames of one or two messages. For each frame, each line either delivers it, loses it or delivers it with a failing FCS. Line A can also deliver it with a corrupted sequence field that the FCS then rejects, either far beyond the feed (6 and up) or one above the true sequence, so a wrong message can claim a sequence. The lines are alike, so only line A corrupts fields. At most one frame fails in a run. A frame resolves at any point after its messages are in the line buffer, either before its first message is classified or while it is open. Once every sequence is sent, a heartbeat with sequence 5 can be sent on an empty line at any time, which reveals a loss at the end of the feed.
 
 The block starts in a join from sequence 1 and learns the head from the first datagram or heartbeat that passed its checks. Messages are routed by the merge modes of the specification. Requests cover the listed part of the hold window, lowest first, and each response datagram carries one message and can be lost. A request that has no response left in flight times out, unless its deadline is frozen, and is sent again over its listed span. After its second try its listed sequences are declared lost. Drains from hold and spill, the change from SPILLING to HOLDING and every response are separate steps, so any of them can be delayed behind any other step.
+
+An insert into a full gap table merges with its nearest entry. A copy whose sequence lies inside an entry of a full table, at neither end, claims nothing. It is dropped, whether it comes from a line or from replay, and the entry stays whole, so its sequence stays listed until a later copy fills it or its range is declared lost (rule 22). The model has no counters, so the count under GAP_SPLITS_REFUSED is not checked, and it has no deadlines for the drop to leave alone.
 
 .. list-table::
    :header-rows: 1
@@ -72,7 +74,7 @@ The block starts in a join from sequence 1 and learns the head from the first da
 
 The model checks these properties in every state:
 
-* Sequence state. Every sequence from ``next`` to one below ``head`` is listed, held, spilled or claimed and waiting at a line buffer's head. It is in exactly one of these places, except inside a range that a full gap table merged or left whole. Nothing lies at or above ``head``, and nothing is listed, held or waiting below ``next``.
+* Sequence state. Every sequence from ``next`` to one below ``head`` is listed, held, spilled or claimed and waiting at a line buffer's head. It is in exactly one of these places, except inside a range that a full gap table merged. Nothing lies at or above ``head``, and nothing is listed, held or waiting below ``next``.
 * Order. Output sequences are consecutive. After a speculative message, only messages of its frame follow until exactly one COMMIT or RETRACT. A LOSS never falls inside a speculative run. After a RETRACT the output resumes at its first sequence.
 * Data. A message sent without speculation, and every message of a committed frame, carries its own payload.
 * Nothing lost or duplicated. A LOSS covers only a published sequence that no store holds and no line buffer has claimed. A claimed message always has a place to go. Together with consecutive output, this means every accepted message is sent once or dropped as a copy of one that was.
@@ -122,7 +124,7 @@ The model checks these properties:
 Rules for the specification
 ---------------------------
 
-The models pass with the rules below, and each rule marked with a test in the next section fails without it. Rules 1 to 13 come from the protocol model and rules 14 to 22 from the pipeline model.
+The models pass with the rules below, and each rule marked with a test in the next section fails without it. Rules 1 to 13 come from the protocol model and rules 14 to 22 from the pipeline model. The protocol model follows rule 22 as well.
 
 1. When a frame fails, ``head`` returns to the value it had when the frame made its first claim, or to one past the highest sequence that another source claimed while the frame was open, whichever is higher. Every gap listed at or above that point is removed. Sequences the frame claimed as FILL are listed again. A rule that returns ``head`` only to one past the highest sequence claimed by frames that have not failed would also drop a gap that a heartbeat listed just before the frame opened.
 2. A gap listed while a frame is open, at or above the point that rule 1 would return ``head`` to, is neither requested nor declared lost until the frame has resolved.

@@ -129,7 +129,7 @@ var
   -- output checker
   watch: watch_t;
 
-  -- sequences a full table listed while stored, which may be stored twice
+  -- sequences a full table merged into an entry while stored, which may be stored twice
   extra: array[sequence_t] of boolean;
 
 -- Queries
@@ -380,6 +380,20 @@ begin
   gap_sort();
 end;
 
+-- A fill inside an entry of a full table, at neither end, is refused.
+function split_refused(s: sequence_t): boolean;
+begin
+  if gap_free() then
+    return false;
+  end;
+  for g: gap_index_t do
+    if gap[g].valid & gap[g].first < s & s < gap[g].last then
+      return true;
+    end;
+  end;
+  return false;
+end;
+
 procedure gap_fill(s: sequence_t);
 var
   target: gap_index_t;
@@ -397,15 +411,11 @@ begin
     gap[target].first := s + 1;
   elsif s = gap[target].last then
     gap[target].last := s - 1;
-  elsif gap_free() then
+  else
     cover "fill splits an entry" true;
     tail := gap[target].last;
     gap[target].last := s - 1;
     gap_insert(s + 1, tail);
-  else
-    -- leave the entry of a full table whole, so s stays listed
-    cover "fill leaves an entry of a full table whole" true;
-    extra[s] := true;
   end;
 
   if !listed(s) then
@@ -775,6 +785,10 @@ begin
     -- drop a copy that arrives after its range was declared lost
     cover "late copy of a sequence declared lost" true;
     line_pop(l);
+  elsif split_refused(s) then
+    -- drop a copy that would split an entry of a full table (GAP_SPLITS_REFUSED)
+    cover "line copy refused as a split of a full table" true;
+    line_pop(l);
   elsif listed(s) then
     -- FILL, unless its store refuses it and the gap stays listed
     target := route(s, true, speculative);
@@ -795,7 +809,9 @@ var
   target: route_t;
 begin
   -- drop copies below next, at or above head, of stored sequences and of those declared lost
-  if s >= next & s < head & listed(s) & !lost[s] then
+  if s >= next & s < head & listed(s) & !lost[s] & split_refused(s) then
+    cover "replay copy refused as a split of a full table" true;
+  elsif s >= next & s < head & listed(s) & !lost[s] then
     target := route(s, false, false);
     if target != ROUTE_REFUSED then
       record_other(s);
