@@ -253,3 +253,27 @@ The plan was reviewed before any design work by reviewers who had only the requi
      - The replay receiver checks the join set, a LEAVE clears the table, every error response is counted and raises DRAM_ERROR, and an old session's replay counts each message.
      - Top tests ``replay_outside_join_set``, ``leave_clears_gaps``, ``counter_dram_errors`` and ``old_session_replay_drops``.
      - passes
+   * - F21
+     - The port budgets of a unit run count from the ideal clock edge while the unit's registers see the clock through a tree of about 140 ps at the slow corner, so an input credited with 100 ps needs more hold buffering than the flow can insert. gfh_out and gfh_csr stopped in clock tree synthesis with hold unrepaired.
+     - high
+     - Unit port budgets count from the clock at one of the unit's registers, and an input is credited with the 20 ps hold uncertainty that every output meets. The output FIFO and the replay release buffer write their RAMs from a register stage, since a RAM macro holds its data 50 ps.
+     - ``make pnr`` of gfh_out, gfh_csr and gfh_rx, and the unit testbench ``gfh_out``.
+     - passes
+   * - F22
+     - The arbiter releases a held AHEAD message at 896 of the 1,024 beats of its line buffer, where Arbitration gives 768.
+     - low
+     - The release level is 768 beats or entries, and the text gives the entry and frame slot levels too.
+     - None. No test holds an AHEAD message while its line buffer fills to the release level.
+     - not tested
+   * - F23
+     - A decoder counted as behind its line only from a late first message of a datagram, so a decoder late within a run of short messages could hold the first message of its next datagram with an earlier stamp than the other line's copy.
+     - medium
+     - A decoder is behind from the late first beat of any message, as the arbiter already did, and Arbitration states it.
+     - Top tests ``late_stamp_short_burst`` and ``latency_short_runs`` of both builds.
+     - ``late_stamp_short_burst`` passes; ``latency_short_runs`` fails
+   * - F24
+     - The hold write and its answer make one round trip within a cycle, which neither gfh_merge nor gfh_hold can meet at 600 MHz.
+     - medium
+     - gfh_hold decides the admission of each head the merge can offer a cycle ahead and picks by the merge's moved flag, so the refusal meets its share. The write ready still comes from the cell offer of the cycle.
+     - ``make synth`` of gfh_merge and gfh_hold, the store unit testbench and its assertions that each decision equals the direct lookup.
+     - gfh_merge -30.8 ps, gfh_hold -166.5 ps (not met)
