@@ -182,8 +182,8 @@ module gfh_rply_release
   end
 
   // Stage the buffer write
-  // The RAM is written from these registers because the macro's 50 ps data hold cannot be met
-  // from the input ports behind the clock tree.
+  // The RAM is written from registers because the macro holds its data 50 ps past the clock,
+  // which would take a chain of hold buffers on every input bit.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       ram_write_q <= 1'b0;
