@@ -82,8 +82,8 @@ module gfh_out
   assign fifo_pop   = fifo_valid && out_free;
 
   // Stage a beat bound for the FIFO
-  // The RAM write comes from this register because the macro's 50 ps data
-  // hold cannot be met from the input ports behind the clock tree.
+  // The RAM is written from registers because the macro holds its data 50 ps
+  // past the clock, which would take a chain of hold buffers on every input bit.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       stage_valid_q <= 1'b0;
