@@ -383,3 +383,34 @@ task test_dead_server_hold_full();
   check(status[IRQ_FAILOVER], "FAILOVER raised");
   check(refmodel.losses == 0, "no LOSS");
 endtask
+
+// The gap table lists refused answers again inside ranges that are in flight or being retried.
+// Messages of 512 bytes fill hold while server 0 loses the first datagram of its first answer,
+// one attempt is allowed on each server and GAP_WAIT is 0, so each refused range is offered
+// again at once while an entry still retries the range around it. The harness fails a request
+// that asks again within an earlier one's REQUEST_TIMEOUT, and every message must come out with
+// no LOSS.
+task test_relist_in_retry();
+  logic [31:0] refusals;
+  logic [31:0] timeouts;
+  start(4'b0011, 3_000);
+  publisher.min_length = 512;
+  publisher.max_length = 512;
+  write(REG_PACE_RATE, 200);
+  write(REG_PACE_BURST, 64);
+  write(REG_PACE_OUTSTANDING, 8);
+  write(REG_ATTEMPTS, 1);
+  write(REG_GAP_WAIT, 0);
+  farm.servers[0].skip_next = 1;
+  prepublish(1_024);
+  join_session(1'b1, '0, 1, 4'b0011);
+  feed(150, 1, 600);
+  expect_complete(2_000_000);
+  counter_read(REG_RECOVERY_COUNTERS + 12'(4 * RC_REPLAY_REFUSALS), refusals);
+  counter_read(REG_RECOVERY_COUNTERS + 12'(4 * RC_TIMEOUTS), timeouts);
+  $display("[%0d] %0d requests, REPLAY_REFUSALS %0d, TIMEOUTS %0d", cycle, farm.log.size(),
+           refusals, timeouts);
+  check(refusals != 0, $sformatf("hold refused replay fills (REPLAY_REFUSALS %0d)", refusals));
+  check(timeouts != 0, $sformatf("requests timed out (TIMEOUTS %0d)", timeouts));
+  check(refmodel.losses == 0, "no LOSS");
+endtask

@@ -1663,6 +1663,7 @@ task run();
     "relist_beside_flight_full": test_relist_beside_flight(1'b1);
     "latency_short_runs": test_latency_short_runs();
     "dead_server_hold_full": test_dead_server_hold_full();
+    "relist_in_retry": test_relist_in_retry();
     default: check(1'b0, $sformatf("test %s exists", test_name));
   endcase
   end_test();
