@@ -420,12 +420,15 @@ endtask
 
 // Decoder steps of one line by the Short messages section: one step a cycle in order, the
 // datagram header, each 16-byte beat of a message and the datagram result, each no earlier than
-// the line beat that completes it. Each message gets the cycle its last step is sent, and the
-// decoder is behind from a first message sent two or more cycles after its line beat until a
-// cycle in which it sends nothing. Given any_step, any step sent a cycle or more late starts it.
+// the line beat that completes it. Each message gets the cycle its last step is sent, and each
+// datagram the cycle of its header and of its result. The decoder is behind from the first step
+// of any message sent two or more cycles after its line beat until a cycle in which it sends
+// nothing, and a datagram with such a message is a late run. Given any_step, any step sent a
+// cycle or more late starts it.
 function automatic void decode_line(source_e line, int from_frame, bit any_step,
                                     ref u64_t sent_last[int][int], ref u64_t behind_from[$],
-                                    ref u64_t behind_to[$]);
+                                    ref u64_t behind_to[$], ref u64_t header_sent[int],
+                                    ref u64_t result_sent[int], ref bit late_run[int]);
   u64_t next = 0;
   bit busy[u64_t];
   u64_t starts[$];
@@ -438,6 +441,7 @@ function automatic void decode_line(source_e line, int from_frame, bit any_step,
     issue = ready > next ? ready : next;
     busy[issue] = 1'b1;
     next = issue + 1;
+    header_sent[frame.id] = issue;
     foreach (frame.dgram.messages[m]) begin
       int length = frame.dgram.messages[m].data.size();
       int start = frame.payload_offset + frame.dgram.message_offset[m];
@@ -449,14 +453,16 @@ function automatic void decode_line(source_e line, int from_frame, bit any_step,
         issue = ready > next ? ready : next;
         busy[issue] = 1'b1;
         next = issue + 1;
-        if (any_step ? issue >= ready + 1 : m == 0 && k == 0 && issue >= ready + 2)
+        if (any_step ? issue >= ready + 1 : k == 0 && issue >= ready + 2)
           starts.push_back(issue);
+        if (k == 0 && issue >= ready + 2) late_run[frame.id] = 1'b1;
       end
       sent_last[frame.id][m] = issue;
     end
     issue = frame.last_cycle > next ? frame.last_cycle : next;
     busy[issue] = 1'b1;
     next = issue + 1;
+    result_sent[frame.id] = issue;
   end
   foreach (starts[i]) begin
     u64_t last = starts[i];
@@ -466,16 +472,24 @@ function automatic void decode_line(source_e line, int from_frame, bit any_step,
   end
 endfunction
 
-// Latest cycle at which the other line's decoder sends a copy that a copy must wait for: one of
-// an earlier datagram order (line A first on equal orders) and a lower sequence, which waits in
-// that line's buffer from then until it is classified
+// Latest cycle at which a copy of the other line that a copy must wait for leaves that line's
+// buffer: one of an earlier datagram order (line A first on equal orders) and a lower sequence.
+// Such a copy leaves once its decoder has sent it, or, where the copy's own line delivered its
+// sequence, one a cycle after that delivering frame resolves (6 cycles after its datagram result
+// leaves the decoder). The Arbitration section lets that longer stay hold the copy only while the
+// other line has taken a later datagram. The ports do not show when the line buffer takes a
+// datagram, so the header step of the next datagram by the decoder schedule stands for it.
 function automatic u64_t other_copies_sent(const ref gfh_frame others[$],
-                                           const ref u64_t sent[int][int], input gfh_copy copy);
+                                           const ref u64_t sent[int][int],
+                                           const ref u64_t header_sent[int],
+                                           const ref u64_t own_result[int], input gfh_copy copy,
+                                           input session_t id);
   u64_t latest = 0;
   u64_t order = copy.frame.message_stamp_cycle(0);
   foreach (others[g]) begin
     gfh_frame frame = others[g];
     u64_t other_order = frame.message_stamp_cycle(0);
+    u64_t leave = 0, wait_end;
     longint below;
     int last;
     if (other_order > order || (other_order == order && copy.frame.source == SRC_LINE_A)) continue;
@@ -483,7 +497,25 @@ function automatic u64_t other_copies_sent(const ref gfh_frame others[$],
     below = longint'(copy.seq) - longint'(frame.wire_seq);
     if (below <= 0 || !sent.exists(frame.id)) continue;
     last = below > frame.dgram.messages.size() ? frame.dgram.messages.size() - 1 : int'(below) - 1;
-    if (sent[frame.id].exists(last) && sent[frame.id][last] > latest) latest = sent[frame.id][last];
+    if (!sent[frame.id].exists(last)) continue;
+    wait_end = sent[frame.id][last];
+
+    // Stay of copies whose sequences the copy's own line delivered
+    for (int m = 0; m <= last; m++) begin
+      u64_t seq = frame.wire_seq + u64_t'(m);
+      u64_t ready = sent[frame.id].exists(m) ? sent[frame.id][m] : 0;
+      if (refmodel.delivered.exists(id) && refmodel.delivered[id].exists(seq)) begin
+        gfh_frame winner = refmodel.delivered[id][seq].frame;
+        if (winner.source == copy.frame.source && own_result.exists(winner.id)
+            && own_result[winner.id] + 6 > ready)
+          ready = own_result[winner.id] + 6;
+      end
+      leave = ready > leave ? ready : leave + 1;
+    end
+    if (leave > wait_end && g + 1 < others.size() && header_sent.exists(others[g+1].id)
+        && header_sent[others[g+1].id] <= leave)
+      wait_end = leave;
+    if (wait_end > latest) latest = wait_end;
   end
   return latest;
 endfunction
@@ -502,17 +534,22 @@ endfunction
 // 10 cycles (Live latency of the Performance targets), later only by these waits:
 // - W, to the cycle its own decoder sends its last step by the schedule of the Short messages
 //   section, since only a message that no waiting message holds leaves within the budget,
-// - O, to the cycle the other line's decoder sends the last copy of an earlier datagram order and
-//   a lower sequence, behind which the Arbitration section makes it wait, plus its further beats,
+// - O, to the cycle the last copy of an earlier datagram order and a lower sequence leaves the
+//   other line's buffer, behind which the Arbitration section makes it wait, plus its further
+//   beats,
 // - F, 16 cycles while the other line's decoder is behind around its datagram's first stamp, since
 //   the Arbitration section lets it wait while its stamp is not below that decoder's floor, which
 //   is never earlier than 15 cycles before the current cycle (on line B also on equal stamps).
-// The bound is 10 + max(W, O) + F. Messages under 8 bytes have no figure of their own, so their
-// margins against the same bound are reported but not checked.
+// The bound is 10 + max(W, O) + F, plus 5 cycles while a late run's frame resolves, and never
+// earlier than the predecessor of the same frame plus the message's own beats, since decoder
+// and arbiter pass one message a cycle. Messages under 8 bytes have no figure of their own, so
+// their margins against the same bound are reported but not checked.
 task test_latency_short_runs();
   int lags[$] = '{1, 2, 3, 5, 8, 13, 21, 40};
   u64_t last_b = 0, measure_from;
-  u64_t sent_a[int][int], sent_b[int][int];
+  u64_t sent_a[int][int], sent_b[int][int], valid_of[int][int];
+  u64_t header_a[int], header_b[int], result_a[int], result_b[int];
+  bit late_run_a[int], late_run_b[int];
   u64_t behind_a_from[$], behind_a_to[$], behind_b_from[$], behind_b_to[$];
   u64_t late_a_from[$], late_a_to[$], late_b_from[$], late_b_to[$];
   gfh_frame frames_a[$], frames_b[$];
@@ -570,10 +607,14 @@ task test_latency_short_runs();
   refmodel.measure_latency = 1'b0;
 
   // Decoder schedules of both lines, by the definition of behind and by any late step
-  decode_line(SRC_LINE_A, first_frame, 1'b0, sent_a, behind_a_from, behind_a_to);
-  decode_line(SRC_LINE_B, first_frame, 1'b0, sent_b, behind_b_from, behind_b_to);
-  decode_line(SRC_LINE_A, first_frame, 1'b1, sent_a, late_a_from, late_a_to);
-  decode_line(SRC_LINE_B, first_frame, 1'b1, sent_b, late_b_from, late_b_to);
+  decode_line(SRC_LINE_A, first_frame, 1'b0, sent_a, behind_a_from, behind_a_to, header_a,
+              result_a, late_run_a);
+  decode_line(SRC_LINE_B, first_frame, 1'b0, sent_b, behind_b_from, behind_b_to, header_b,
+              result_b, late_run_b);
+  decode_line(SRC_LINE_A, first_frame, 1'b1, sent_a, late_a_from, late_a_to, header_a, result_a,
+              late_run_a);
+  decode_line(SRC_LINE_B, first_frame, 1'b1, sent_b, late_b_from, late_b_to, header_b, result_b,
+              late_run_b);
   for (int f = first_frame; f < refmodel.frames.size(); f++) begin
     gfh_frame frame = refmodel.frames[f];
     if (!frame.releases_messages() || !frame.ended()) continue;
@@ -590,12 +631,16 @@ task test_latency_short_runs();
     gfh_record record = records[r];
     gfh_copy copy;
     u64_t in_cycle, begin_cycle, valid, sent, other_sent, limit, first_stamp;
+    u64_t carry, resolve, previous_valid;
     int latency, wait_decoder, bound, length;
-    bit floor_wait, late_wait;
+    bit floor_wait, late_wait, pause;
     if (record.user.kind != REC_MESSAGE || !refmodel.delivered.exists(id)
         || !refmodel.delivered[id].exists(record.user.seq))
       continue;
     copy = refmodel.delivered[id][record.user.seq];
+    valid = record.valid_cycles[record.beats()-1];
+    length = record.bytes().size();
+    valid_of[copy.frame.id][copy.index] = valid;
 
     // Start of the count
     in_cycle = copy.last_cycle();
@@ -619,25 +664,54 @@ task test_latency_short_runs();
     wait_decoder = sent > begin_cycle ? int'(sent - begin_cycle) : 0;
     limit = begin_cycle + u64_t'(10 + wait_decoder);
     if (copy.frame.source == SRC_LINE_A) begin
-      other_sent = other_copies_sent(frames_b, sent_b, copy);
+      other_sent = other_copies_sent(frames_b, sent_b, header_b, result_a, copy, id);
       floor_wait = behind_within(behind_b_from, behind_b_to, first_stamp - 16, limit);
       late_wait = behind_within(late_b_from, late_b_to, first_stamp - 16, limit);
     end else begin
-      other_sent = other_copies_sent(frames_a, sent_a, copy);
+      other_sent = other_copies_sent(frames_a, sent_a, header_a, result_b, copy, id);
       floor_wait = behind_within(behind_a_from, behind_a_to, first_stamp - 16, limit);
       late_wait = behind_within(late_a_from, late_a_to, first_stamp - 16, limit);
     end
-    length = record.bytes().size();
     if (other_sent != 0 && other_sent + u64_t'(10 + (length - 1) / 16) > limit)
       limit = other_sent + u64_t'(10 + (length - 1) / 16);
-    valid = record.valid_cycles[record.beats()-1];
+    if (floor_wait) limit += 16;
+
+    // Waits carried from the predecessor of the same frame, one message a cycle
+    carry = 0;
+    previous_valid = 0;
+    if (copy.index > 0 && valid_of[copy.frame.id].exists(copy.index - 1)) begin
+      previous_valid = valid_of[copy.frame.id][copy.index-1];
+      carry = previous_valid + u64_t'((length - 1) / 16 + 1);
+    end
+
+    // Pause of a late run's line while its frame resolves. A message whose wait reaches past
+    // the cycle a message sent with the datagram result would be valid is taken to wait in the
+    // arbiter then, and the pause is carried over from a predecessor that met it.
+    pause = 1'b0;
+    if (copy.frame.source == SRC_LINE_A) begin
+      resolve = late_run_a.exists(copy.frame.id) && result_a.exists(copy.frame.id) ?
+          result_a[copy.frame.id] + 10 : 0;
+    end else begin
+      resolve = late_run_b.exists(copy.frame.id) && result_b.exists(copy.frame.id) ?
+          result_b[copy.frame.id] + 10 : 0;
+    end
+    if (resolve != 0 && limit > resolve) begin
+      limit += 5;
+      pause = 1'b1;
+    end
+    if (resolve != 0 && carry > resolve && previous_valid <= resolve) begin
+      carry += 5;
+      pause = 1'b1;
+    end
+    if (carry > limit) limit = carry;
     latency = int'(valid - begin_cycle);
-    bound = int'(limit - begin_cycle) + (floor_wait ? 16 : 0);
+    bound = int'(limit - begin_cycle);
     if ($test$plusargs("latency_log"))
       $display(
-          "latency log: seq %0d line %s length %0d stamp %0d last byte %0d count from %0d sent %0d other %0d floor %0d valid %0d latency %0d bound %0d",
+          "latency log: seq %0d line %s length %0d stamp %0d last byte %0d count from %0d sent %0d other %0d floor %0d carry %0d pause %0d valid %0d latency %0d bound %0d",
           record.user.seq, copy.frame.source == SRC_LINE_A ? "A" : "B", length, copy.stamp(),
-          in_cycle, begin_cycle, sent, other_sent, floor_wait, valid, latency, bound);
+          in_cycle, begin_cycle, sent, other_sent, floor_wait, carry, pause, valid, latency,
+          bound);
     measured++;
 
     // Messages under 8 bytes are reported only
@@ -660,11 +734,12 @@ task test_latency_short_runs();
           $display("[%0d] over even with any late step of the other decoder: %s", cycle,
                    record.describe());
       end
-      if (over <= 8)
-        $display("[%0d] latency %0d cycles over the bound %0d for %s from %s, %s %0d, %s %0d, %s %0d, %s %0d, floor %0d, valid at %0d",
+      if (over <= 40)
+        $display("[%0d] latency %0d cycles over the bound %0d for %s from %s, %s %0d, %s %0d, %s %0d, %s %0d, floor %0d, carry %0d, pause %0d, valid at %0d",
                  cycle, latency, bound, record.describe(), copy.frame.describe(), "last byte at",
                  in_cycle, "count from", begin_cycle, "its decoder sends it at", sent,
-                 "the other line's earlier copies at", other_sent, floor_wait, valid);
+                 "the other line's earlier copies at", other_sent, floor_wait, carry, pause,
+                 valid);
     end
   end
   $display("[%0d] %0d messages measured, %0d of 8 bytes or more at the plain 10 cycles (max %0d), %0d with a floor wait",
@@ -675,7 +750,10 @@ task test_latency_short_runs();
            over_short, worst_short);
   $display("[%0d] decoder behind: line A %0d times, line B %0d times", cycle, behind_a_from.size(),
            behind_b_from.size());
-  check(measured > 2_000 && plain > 100, $sformatf(
+  // Check that the plain bound is still used. Line B's decoder is behind around most long
+  // messages of line A, so only long-only datagrams that start while neither decoder is behind
+  // are judged at it, about nine datagrams and 17 to 20 messages a run.
+  check(measured > 2_000 && plain >= 12, $sformatf(
         "latency measured over every lag (%0d messages, %0d at 10 cycles)", measured, plain));
   check(behind_a_from.size() != 0 && floor_waits != 0, $sformatf(
         "the decoders fell behind and long messages met the other line's floor (%0d)", floor_waits
