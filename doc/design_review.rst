@@ -270,7 +270,7 @@ The plan was reviewed before any design work by reviewers who had only the requi
      - medium
      - A decoder is behind from the late first beat of any message, as the arbiter already did, and Arbitration states it.
      - Top tests ``late_stamp_short_burst`` and ``latency_short_runs`` of both builds.
-     - ``late_stamp_short_burst`` passes; ``latency_short_runs`` fails
+     - passes
    * - F24
      - The hold write and its answer make one round trip within a cycle, which neither gfh_merge nor gfh_hold can meet at 600 MHz.
      - medium

@@ -159,7 +159,7 @@ The block is not ready for a release. Recovery still loses data that a server co
 - A timeout is spared as no attempt when any cycle of its deadline ran while hold had no cell and no request in flight covered N. A dead server can then be asked again without limit while hold stays full in that way. `dead_server_hold_full` of both builds, in which the other server is alive, passes.
 - `top_t.random.3` reads line B DUPLICATES 1,174 against the counter model's 1,178 to 1,202. Line B's buffer fills to 906 of its 1,024 beats while the merge takes no live message for hundreds of cycles, and the arbiter drops 15 of line B's copies with their refused frames unclassified, so they count under no counter. The Counters section does not say where a copy lost to a full line buffer is counted.
 - `latency_two_lines` of both builds meets the live latency target with line B 5 to 1,500 cycles behind, but with line B 2 cycles behind, 13 of 751 messages of 17 bytes take 11 to 22 cycles. Line B's copy of a datagram is stamped a cycle before line A's and wins it but ends 12 cycles later, and the tracker answers line A's next datagram PENDING until line B's frame resolves, as Speculation and failed frames requires. Meeting the target needs the tracker to classify a copy while the other line's frame is open.
-- `latency_short_runs` of both builds (runs of 1 to 5-byte messages on line A, line B 1 to 40 cycles behind) gives 37 messages of 8 bytes or more above the bound the test derives from the Arbitration and Short messages sections, worst by 8 cycles. A message waits behind the other line's copies of a datagram already delivered while that line has taken a later datagram behind them, and a run of short messages carries the waits of its earlier messages. The test's bound does not yet follow the definition of a decoder behind its line that the Arbitration section now gives.
+- `latency_short_runs` of both builds (runs of 1 to 5-byte messages on line A, line B 1 to 40 cycles behind) passes, but with no margin on two messages on seed 1. Its bound adds to the 10 cycles the decoder and arbiter waits that the Arbitration and Short messages sections allow, including the wait behind the other line's copies of a datagram already delivered while that line has taken a later datagram, so it does not show the miss of `latency_two_lines`. The ports do not show when a copy leaves a line buffer, so the test stands in the other line's next header step for it.
 - The claim-once proof of property 2 assumes two rules of the neighbours. A retract reaches the sequencer within 4 cycles of the failure, and a line that asks without the speculative mark while its frame is open then commits that frame. `NextBack` and `PassedFrameCommits` in `gfh_sva_once` check both in every top-level run.
 - The gap request check of property 4 on gfh_seq is a bounded check of 11 cycles from reset, not a proof for every state. Two attempts at k-induction failed. At depth 12, on a copy that joins at sequence 1 and adds the table invariants of property 2, the base case passed and the induction step failed in 467 s on a state with the count at 7 while an offer waits for gfh_rcv and a relist keeps the table busy. The step needs an invariant that ties the count to the offer unit's state, which is not written.
 - A run of sequences stored nowhere can get two LOSS records when the bucket cuts a request short and the parts of one lost datagram are declared lost separately. `top_u.many_lost_ranges` therefore loses datagrams of one message each.
