@@ -64,9 +64,9 @@ Line and branch coverage of the RTL over the runs of `make test`, as `make cover
 
 | scope | lines | branches |
 |---|---|---|
-| build U, every top-level run | 96.5 percent (1,281 of 1,327) | 96.9 percent (2,406 of 2,482) |
-| build T, every top-level run | 94.5 percent (1,314 of 1,391) | 94.8 percent (2,482 of 2,618) |
-| total, with the unit testbenches | 97.0 percent (1,373 of 1,415) | 97.7 percent (2,581 of 2,642) |
+| build U, every top-level run | 96.5 percent (1,296 of 1,343) | 97.0 percent (2,438 of 2,514) |
+| build T, every top-level run | 94.8 percent (1,334 of 1,407) | 95.0 percent (2,517 of 2,650) |
+| total, with the unit testbenches | 97.0 percent (1,388 of 1,431) | 97.7 percent (2,613 of 2,674) |
 
 No line or branch is excluded. Every cover point of the test plan is hit except the bin of a commit riding on a message, which is an ignore bin because the block never sends one. A run of a listed known failure leaves no coverage data and is not counted.
 
@@ -74,11 +74,11 @@ The proofs of `make formal`, at an 8-bit sequence with the formal sizes of the p
 
 | property | proof | units | result |
 |---|---|---|---|
-| 1, output order between recovery records | `merge_order` | gfh_merge | proved, k-induction at depth 12, 44 s |
-| 2, every accepted message delivered once or dropped as a copy | `seq_once` | gfh_seq | proved, k-induction at depth 6, 99 s |
-| 3, token bucket, tick period and requests in flight (R9, R14) | `rcv_bucket` | gfh_rcv, at the full sequence width | proved, 152 s |
+| 1, output order between recovery records | `merge_order` | gfh_merge | proved, k-induction at depth 12, 14 s |
+| 2, every accepted message delivered once or dropped as a copy | `seq_once` | gfh_seq | proved, k-induction at depth 6, 158 s |
+| 3, token bucket, tick period and requests in flight (R9, R14) | `rcv_bucket` | gfh_rcv, at the full sequence width | proved, 99 s |
 | 4, gap requested within GAP_WAIT + 16 cycles | `seq_request` | gfh_seq_offer, and gfh_seq with it | the offer bound of 4 quiet cycles proved, and on gfh_seq a due gap offered within 8 cycles whatever the table edits, checked for 11 cycles from reset |
-| 5, switch to cut-through | `merge_switch` | gfh_merge | proved, 9 s |
+| 5, switch to cut-through | `merge_switch` | gfh_merge | proved, 4 s |
 
 ## Timing
 
@@ -143,11 +143,14 @@ The whole block maps to about 800,000 cells, far more than the OpenROAD flow can
 
 | unit | cells | area (um2) | macros | utilization | WC setup | WC hold | BC setup | BC hold | DRC | flow time | result |
 |---|---|---|---|---|---|---|---|---|---|---|---|
-@@PNR_ROWS@@
+| gfh_rx | 4,896 | 631.1 | 0 | 44.4 % | +80.9 ps | +13.0 ps | +705.2 ps | +7.5 ps | 0 | 544 s | passed |
+| gfh_out | 8,839 | 2,504.3 | 5 | 43.4 % | +223.5 ps | +34.5 ps | +543.6 ps | +11.3 ps | 0 | 1,418 s | passed |
+| gfh_csr | 27,651 | 3,808.4 | 0 | 46.4 % | +81.5 ps | +25.1 ps | +596.2 ps | +7.6 ps | 0 | 3,068 s | passed |
+| gfh_rply_release | 19,092 | 4,394.1 | 6 | 41.6 % | +206.3 ps | +28.5 ps | +564.5 ps | +7.5 ps | 0 | 2,515 s | passed |
 
-Cells leave out fillers, decaps and tap cells, and slack is the worst over every timed path, ports included. Each run used 2 cores on a host shared with simulations and unit synthesis (a load of 4 to 9 on 8 cores). No ECO or metal change was made to any layout, so the tree holds no such script.
+Recovery and removal of the reset release are met at both corners in every run, the least margin being +7.5 ps of removal in gfh_rx at the fast corner. Cells leave out fillers, decaps and tap cells, and slack is the worst over every timed path, ports included. Each run used 2 cores on a host shared with simulations and unit synthesis (a load of 4 to 9 on 8 cores). No ECO or metal change was made to any layout, so the tree holds no such script.
 
-gfh_hold carries 64 macros at full size. For its layout you set a reduced hold of 256 sequences and 256 cells with `UNIT_DEFINES="-D GFH_HOLD_REDUCED"`, which leaves 14 macros. gfh_seq, gfh_arb, gfh_dgram, gfh_merge, gfh_rcv, gfh_hold, gfh_rply_u and gfh_rply_t have not been laid out, the first five because they miss 600 MHz in synthesis.
+gfh_hold carries 64 macros at full size. For its layout you set a reduced hold of 256 sequences and 256 cells with `UNIT_DEFINES="-D GFH_HOLD_REDUCED"`, which leaves 14 macros. gfh_seq, gfh_arb, gfh_merge, gfh_rcv and gfh_hold have not been laid out because they miss 600 MHz in synthesis. gfh_dgram, gfh_rply_u and gfh_rply_t meet it but have not been laid out yet, and a layout of gfh_spill with gfh_axi has not finished.
 
 ## Known issues
 
@@ -168,7 +171,7 @@ The block is not ready for a release. Recovery still loses data that a server co
 - No test holds an AHEAD message while its line buffer fills to the release level of 768 beats or entries.
 - gfh_rply_release writes its buffer from a register stage and waits a cycle to read a beat still in that stage. The decoder never sends a beat and its datagram's end in one cycle, so no test reaches the wait.
 - Timing at 600 MHz is not met in gfh_seq (-769.0 ps, on the full-width compares of the gap table), gfh_hold (-166.5 ps, the write ready from the cell offer of its free lists in the cycle of the write and the drain ready into the free lists), gfh_arb (-113.5 ps, from a line's intake through the choice of the entry to present), gfh_merge (-30.8 ps, from hold's write ready) and gfh_rcv (-3.2 ps on one endpoint before the 50 ps setup uncertainty). The whole-block figures are of an earlier RTL and took longer than the 30 minutes budgeted for `make synth`.
-- Layout passes on gfh_rx, gfh_out, gfh_csr@@PNR_MORE@@ only. The hold budget of the ports costs gfh_out about 2,800 hold buffers.
+- Layout passes on gfh_rx, gfh_out, gfh_csr and gfh_rply_release only. The hold budget of the ports is paid in hold buffers, which the flow's repair inserted 1,706 times in gfh_out and 1,987 times in gfh_csr.
 - `gfh_merge.sv` (about 1,050 lines), `gfh_rcv.sv` (685) and `gfh_arb_line.sv` (670) stay past the house size, mostly in ports, declarations and instance connections.
 - The pipeline model of gfh_seq with the relist of refused fills ran past five minutes (851 s loaded, 2,999 s on two threads with the hold of rule 17), so `make model` cuts it.
 
