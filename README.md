@@ -157,7 +157,7 @@ gfh_hold carries 64 macros at full size. For its layout you set a reduced hold o
 The block is not ready for a release. Recovery still loses data that a server could supply, hangs and miscounts under random traffic, two live latency cases miss the 10-cycle target, and timing at 600 MHz is not met in five units. The tests that fail on the design as it stands are listed in `dv/known_failures.txt` with their reasons, and the items below give what is known of each cause, then the limits that no test shows.
 
 - A sweep of `random` and `random_all` on 260 seeds outside the suite (65 of each test in each build) failed on 115: 52 end in a LOSS that the reference model rejects, 44 in a counter outside the counter model's bounds (DUPLICATES in 33, TIMEOUTS in 8), 16 stop with no output record for 100,000 cycles and 3 fail an assertion (`query_ordered` of gfh_seq's table once, and twice the testbench check against asking again for a range in flight). Six of them, whose first failures differ, are in the suites as known failures (`random.12`, `random_all.13` and `random_all.20` of build U, `random.12`, `random_all.13` and `random_all.41` of build T), as is `random.3` of both builds. None of these causes is traced to the end.
-- `refused_time_no_attempt` of both builds ends with a LOSS of sequences that the servers sent, after the one LOSS of 5 (28 to 31 in build U, 161 in build T). In build U the retry of 28+4 went to the last server the range had left, and its answer waited on the one replay port behind the answers to seven earlier requests above N, whose fills pushed only the deadlines of requests to their own server, so the retry timed out as an attempt. A request whose answers hold refuses still counts an attempt when it covers N. The same pattern (answers refused or dropped as splits of a full gap table, which push no deadline, until the request at N times out) is the likely cause of `top_u.random.3` (a LOSS of 928 to 952) and `top_u.relist_beside_flight_full` (a LOSS of 385 to 398). A rule that spares such a timeout without asking forever for a sequence at N that no server has is not written.
+- `refused_time_no_attempt` of both builds ends with a LOSS of sequences that the servers sent, after the one LOSS of 5 (28 to 31 in build U, 161 in build T). In build U the retry of 28+4 went to the last server the range had left, and its answer waited on the one replay port behind the answers to seven earlier requests above N, whose fills pushed only the deadlines of requests to their own server, so the retry timed out as an attempt. A request whose answers hold refuses still counts an attempt when it covers N. The same pattern (answers refused or dropped as splits of a full gap table, which push no deadline, until the request at N times out) is the likely cause of `top_u.random.3` (a LOSS of 659 to 796) and `top_u.relist_beside_flight_full` (a LOSS of 385 to 398). A rule that spares such a timeout without asking forever for a sequence at N that no server has is not written.
 - The gap table merges a range listed again after a refused fill with a touching entry that is already requested, clears its requested mark and offers the merged range again at once, and gfh_rcv can then hold one range as retry work in two entries, each counting its own attempts. gfh_rcv holds back a part that starts inside a request in flight until that request has ended, and both top-level testbenches fail a request that asks again for a sequence while an earlier request covering it is within its REQUEST_TIMEOUT (`top_t.random.16`, outside the suite, fails that check). A new gap at the head that meets a full table merges into the top entry in the same way.
 - A timeout is spared as no attempt when any cycle of its deadline ran while hold had no cell and no request in flight covered N. A dead server can then be asked again without limit while hold stays full in that way. `dead_server_hold_full` of both builds, in which the other server is alive, passes.
 - `top_t.random.3` reads line B DUPLICATES 1,174 against the counter model's 1,178 to 1,202. Line B's buffer fills to 906 of its 1,024 beats while the merge takes no live message for hundreds of cycles, and the arbiter drops 15 of line B's copies with their refused frames unclassified, so they count under no counter. The Counters section does not say where a copy lost to a full line buffer is counted.
