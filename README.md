@@ -48,6 +48,7 @@ Each figure below comes from `make test`, which fails when a target is missed, u
 | Live latency with line B 10 cycles behind and a frame lost on line A | 10 cycles | 9 cycles worst, 5,600 messages | `top_u.r10_skew_loss_latency` |
 | Live latency, both lines carrying every datagram, line B 2 to 1,500 cycles behind | 10 cycles | 22 cycles worst, 13 of 10,108 messages over 10, all with line B 2 cycles behind (not met) | `top_u.latency_two_lines` |
 | Live latency, both lines back to back, line B 2 to 1,500 cycles behind | 10 cycles | 9 cycles worst, 593 messages | `top_u.latency_lagging_copies` |
+| Live latency of 8 to 512-byte messages after runs of 1 to 5-byte messages, line B 1 to 40 cycles behind | 10 cycles plus the decoder and arbiter waits that Arbitration and Short messages allow | none over, no margin on 2, 3,656 messages | `top_u.latency_short_runs` |
 | Live latency after an output stall, full-size frames | 10 cycles | 7 cycles worst | `top_u.r1_stall_full_frames` |
 | Front end (gfh_rx and gfh_dgram), line beat to message beat | 4 cycles of the budget | 4 cycles worst | `gfh_frontend` |
 | Gap request, message lost on both lines, both lines past the gap | gap wait + 16 = 1,216 cycles | 34 cycles | `top_u.gap_request` |
