@@ -75,9 +75,9 @@ The proofs of `make formal`, at an 8-bit sequence with the formal sizes of the p
 
 | property | proof | units | result |
 |---|---|---|---|
-| 1, output order between recovery records | `merge_order` | gfh_merge | proved, k-induction at depth 12, 14 s |
-| 2, every accepted message delivered once or dropped as a copy | `seq_once` | gfh_seq | proved, k-induction at depth 6, 158 s |
-| 3, token bucket, tick period and requests in flight (R9, R14) | `rcv_bucket` | gfh_rcv, at the full sequence width | proved, 99 s |
+| 1, output order between recovery records | `merge_order` | gfh_merge | proved, k-induction at depth 12, 11 s |
+| 2, every accepted message delivered once or dropped as a copy | `seq_once` | gfh_seq | proved, k-induction at depth 6, 113 s |
+| 3, token bucket, tick period and requests in flight (R9, R14) | `rcv_bucket` | gfh_rcv, at the full sequence width | proved, 29 s |
 | 4, gap requested within GAP_WAIT + 16 cycles | `seq_request` | gfh_seq_offer, and gfh_seq with it | the offer bound of 4 quiet cycles proved, and on gfh_seq a due gap offered within 8 cycles whatever the table edits, checked for 11 cycles from reset |
 | 5, switch to cut-through | `merge_switch` | gfh_merge | proved, 4 s |
 
@@ -203,7 +203,7 @@ A test that fails on the design as it stands is listed in `dv/known_failures.txt
 
 The mutants are deliberate test bugs, each planted alone in a copy of the tree. Every row is killed by the test named in it or proved equivalent to the design, the six rows of the top-level tests (M01, M02, M11, M16, M25 and M30) each by its own top-level test. M07, M19 and M23 are proved by SymbiYosys proofs that the changed reset value is never read before a write, and M08 and M24 by eqy, each with its proof in `dv/mutants/equiv/`. M05 is waived with its reason in `dv/mutants/waived.txt`.
 
-The tools are Verilator 5.052, slang, Yosys with `read_slang`, eqy and SymbiYosys, Icarus Verilog, gcc for the register header check, the OpenROAD flow and Verible for formatting. `.ci/run` installs tshark (Debian package `tshark`) for the request decode and ccache, which shares compiled testbench objects between `make test` and `make mutants`. It then runs the test command, `make coverage` and `make formal`, with `make mutants` beside them, and fails if any of the four fails. In a clean clone with an empty HOME on 8 cores, `.ci/run` took 1,073 s, within its half-hour aim, on a host shared with other builds (a load of 4 to 9), with 217 tests passed, 6 listed known failures run, every proof passed and 30 mutant rows killed, proved equivalent or waived. `make model` uses rumur (Debian package `rumur`).
+The tools are Verilator 5.052, slang, Yosys with `read_slang`, eqy and SymbiYosys, Icarus Verilog, gcc for the register header check, the OpenROAD flow and Verible for formatting. `.ci/run` installs tshark (Debian package `tshark`) for the request decode and ccache, which shares compiled testbench objects between `make test` and `make mutants`. It then runs the test command, `make coverage` and `make formal`, with `make mutants` beside them, and fails if any of the four fails. In a clean clone with an empty HOME on 8 cores, `.ci/run` took 1,426 s, within its half-hour aim, with one unit layout on two cores beside it, with 227 tests passed, 14 listed known failures run, every proof passed and 30 mutant rows killed, proved equivalent or waived. `make model` uses rumur (Debian package `rumur`).
 
 ## Repository
 
