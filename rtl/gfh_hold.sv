@@ -704,6 +704,11 @@ module gfh_hold
                               (HOLD_COUNT_WIDTH + 1)'(HOLD_RESERVE)))))
   `GFH_ASSERT(decided_held, wr_first[0] |-> wr_held[0] == slot_held(valid_q, wr_new_idx[0]))
   `GFH_ASSERT(decided_pending, wr_first[0] |-> pending_hit[0] == map_pending(wr_new_idx[0]))
+  `GFH_ASSERT(decided_room_replay, wr_first[1] && ReserveCovers |-> wr_ok[1] == (!wr_held[1] &&
+              !pending_hit[1] && (avail_free >= {1'b0, count_t'(wr_need[1])})))
+  `GFH_ASSERT(decided_held_replay, wr_first[1] |-> wr_held[1] == slot_held(valid_q, wr_new_idx[1]))
+  `GFH_ASSERT(decided_pending_replay,
+              wr_first[1] |-> pending_hit[1] == map_pending(wr_new_idx[1]))
   `GFH_ASSERT(same_slot_picked,
               wr_first[0] && wr_first[1] |-> same_sel == (wr_new_idx[0] == wr_new_idx[1]))
   `GFH_ASSERT(refused_not_taken, live_refuse_o |-> !map_we[0])
