@@ -1052,7 +1052,7 @@ When a deadline passes, the request waits BACKOFF × 2\ :sup:`k-1` cycles after 
 
 The gap at N always gets a request of its own, even while hold has no cell and every table entry holds work that cells block. When N has not moved for GAP_WAIT + 1,024 cycles and no request in flight covers it, the block looks for the entry that holds N in its retry work, in a next level still in its backoff or in a range being declared lost, and leaves N to that entry if one does. A next level over N whose backoff has passed is moved into a free entry and sent at once. Otherwise the block takes the listed part that starts at N from the gap table and sends it from a free entry, or from the slot of an entry with no request in flight. Such a request owns no range. Its timeout ends it and counts no attempt, and the part at N is asked for again after the same wait rather than after BACKOFF.
 
-Replay never waits for a hold cell. A replay message at N goes straight to the output and needs no cell. A replay message above N that hold has no cell for is dropped as it arrives, counted under REPLAY_REFUSALS and listed again as a refused fill, and one beyond the hold window is dropped, counted under REPLAY_DROPS and listed again in the same way. The answer at N therefore never waits behind answers that the block cannot store. In build T the session client closes the TCP window for its own parser and release buffer, never for hold cells.
+Replay never waits for a hold cell. A replay message at N goes straight to the output and needs no cell. A replay message above N that hold has no cell for is dropped as it arrives, counted under REPLAY_REFUSALS and listed again as a refused fill, and one beyond the hold window is dropped, counted under REPLAY_DROPS and listed again in the same way. In build U the answer at N therefore never waits behind answers that the block cannot store. In build T the answers come in order on one connection, so the answer at N follows every answer that the server owes to earlier requests, also those that hold refuses. The session client closes the TCP window for its own parser and release buffer, never for hold cells.
 
 A fill that a store refuses is dropped, and its sequence is listed again some cycles after the refusal, not in the cycle of the refusal. Refusals of consecutive sequences are gathered into one range first, and the range waits for the gap table to be free of other work. Until the sequence is listed again, a copy of it is dropped as a DUPLICATE and the output waits at it. A request whose range held the sequence may retire in that time, since the gap table then lists nothing in its range, and the sequence is requested again as a new gap once it has waited GAP_WAIT.
 
