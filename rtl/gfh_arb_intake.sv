@@ -73,6 +73,16 @@ module gfh_arb_intake
 
   localparam int unsigned EntryPtrWidth = ENTRY_ADDR_WIDTH + 1;
 
+  // Copies of the read data valid, one for each group of wide field selects
+  // A single valid picking every field of the views sits behind a long buffer chain on the way
+  // into the intake's decisions. The valid keeps the kind and slot that the decisions read.
+  localparam int unsigned SelectIntake = 0;
+  localparam int unsigned SelectStored = 1;
+  localparam int unsigned SelectMarker = 2;
+  localparam int unsigned SelectHeldSeq = 3;
+  localparam int unsigned SelectHeldStamp = 4;
+  localparam int unsigned Selects = 5;
+
   typedef logic [EntryPtrWidth-1:0] entry_ptr_t;
 
   typedef enum logic [1:0] {
@@ -92,6 +102,7 @@ module gfh_arb_intake
   logic                               entry_ram_read;
   line_entry_t                        entry_rdata;
   logic                               entry_rdata_valid_q;
+  logic        [         Selects-1:0] select_q;
   // RAM addresses on their own counters, since the macro pins load them heavily
   logic        [ENTRY_ADDR_WIDTH-1:0] entry_waddr_q;
   logic        [ENTRY_ADDR_WIDTH-1:0] entry_raddr_q;
@@ -148,10 +159,17 @@ module gfh_arb_intake
 
   // Oldest entry
   assign intake_bypass = !entry_rdata_valid_q && entries_used == '0 && stage_valid_i;
-  assign intake_valid = entry_rdata_valid_q || intake_bypass;
+  assign intake_valid  = entry_rdata_valid_q || intake_bypass;
   // Choose the staged head here again rather than take the copy that feeds the RAM write data,
-  // whose load of eight macro pins would sit on the path into the classification port
-  assign intake = entry_rdata_valid_q ? entry_rdata : (stage_any_i ? stage_oldest_i : fresh);
+  // whose load of eight macro pins would sit on the path into the classification port. Only the
+  // kind and slot, which the intake's decisions read, are picked by the valid itself.
+  always_comb begin
+    intake = select_q[SelectIntake] ? entry_rdata : (stage_any_i ? stage_oldest_i : fresh);
+    intake.kind = entry_rdata_valid_q ? entry_rdata.kind :
+        (stage_any_i ? stage_oldest_i.kind : fresh.kind);
+    intake.slot = entry_rdata_valid_q ? entry_rdata.slot :
+        (stage_any_i ? stage_oldest_i.slot : fresh.slot);
+  end
 
   // Take the decoder's entry of this cycle by the kind of its step, since the decoder sends one
   // step a cycle. The kind and slot follow the message valid and every other field the header
@@ -161,21 +179,34 @@ module gfh_arb_intake
     fresh.kind = message_valid_i ? ENTRY_MESSAGE : header_entry_i.kind;
     fresh.slot = message_valid_i ? message_entry_i.slot : header_entry_i.slot;
   end
-  assign intake_marker = intake.kind != ENTRY_MESSAGE;
+  assign intake_marker  = intake.kind != ENTRY_MESSAGE;
   assign intake_skipped = skip_valid_q && intake.slot == skip_slot_q;
 
   // Judge datagrams on a view of the intake that a message arriving now cannot be, so that the
   // session compares do not wait for the message inputs
-  assign marker = entry_rdata_valid_q ? entry_rdata : (stage_any_i ? stage_oldest_i :
-      header_entry_i);
+  always_comb begin
+    marker = select_q[SelectStored] ? entry_rdata : (stage_any_i ? stage_oldest_i : header_entry_i);
+    marker.kind = select_q[SelectMarker] ? entry_rdata.kind :
+        (stage_any_i ? stage_oldest_i.kind : header_entry_i.kind);
+    marker.slot = select_q[SelectMarker] ? entry_rdata.slot :
+        (stage_any_i ? stage_oldest_i.slot : header_entry_i.slot);
+  end
   assign marker_here = entry_rdata_valid_q ? entry_rdata.kind != ENTRY_MESSAGE :
       entries_used == '0 && (stage_any_i ? stage_oldest_i.kind != ENTRY_MESSAGE :
       header_take_i && !message_new_i);
 
-  // Compare each place the stored view may come from with a session, then pick, since the
-  // choice of the view fans out to every field of the view
+  // Compare each place a view may come from with a session, then pick, since the choice of the
+  // view fans out to every field of the view. The pick is written in gates, because synthesis
+  // moves a compare behind a choice between two compares and loads the select with the session.
   function automatic logic stored_session_is(session_t session);
-    return entry_rdata_valid_q ? entry_rdata.session == session : stage_oldest_i.session == session;
+    return (entry_rdata_valid_q && entry_rdata.session == session) ||
+        (!entry_rdata_valid_q && stage_oldest_i.session == session);
+  endfunction
+
+  function automatic logic marker_session_is(session_t session);
+    return (entry_rdata_valid_q && entry_rdata.session == session) ||
+        (!entry_rdata_valid_q && stage_any_i && stage_oldest_i.session == session) ||
+        (!entry_rdata_valid_q && !stage_any_i && header_entry_i.session == session);
   endfunction
 
   // Match the sessions adopted earlier in the join
@@ -184,7 +215,7 @@ module gfh_arb_intake
   logic                     stored_current;
 
   for (genvar entry = 0; entry < PAST_SESSIONS; entry++) begin : g_past
-    assign marker_past[entry] = past_valid_i[entry] && marker.session == past_i[entry];
+    assign marker_past[entry] = past_valid_i[entry] && marker_session_is(past_i[entry]);
     assign stored_past[entry] = past_valid_i[entry] && stored_session_is(past_i[entry]);
   end
 
@@ -194,7 +225,7 @@ module gfh_arb_intake
     verdict_other = 1'b0;
     if (!enable_i) begin
       verdict = VERDICT_DROP;
-    end else if (session_known_i && marker.session == session_i) begin
+    end else if (session_known_i && marker_session_is(session_i)) begin
       verdict = VERDICT_ACCEPT;
     end else if (session_known_i && |marker_past) begin
       verdict       = VERDICT_DROP;
@@ -224,7 +255,7 @@ module gfh_arb_intake
   // Report a datagram of an unknown session once it has passed its checks
   // A header taken in this cycle waits a cycle, since its slot's flags still belong to the slot's
   // previous frame. The report reads only stored entries, so that no decoder input reaches it.
-  assign stored = entry_rdata_valid_q ? entry_rdata : stage_oldest_i;
+  assign stored = select_q[SelectStored] ? entry_rdata : stage_oldest_i;
   assign report_judged_o = (entry_rdata_valid_q ? entry_rdata.kind != ENTRY_MESSAGE :
       entries_used == '0 && stage_any_i && stage_oldest_i.kind != ENTRY_MESSAGE) &&
       (entry_rdata_valid_q ? rdata_passed : stage_passed);
@@ -274,7 +305,16 @@ module gfh_arb_intake
   // Show the intake as held in a register or the entry RAM, for order tests made ahead of the
   // choice between it and the decoder's entries of this cycle
   assign intake_held_o = entry_rdata_valid_q || stage_any_i;
-  assign held_o = stored;
+
+  // Carry only the fields that the order tests read in the held view, each group on its own
+  // select, to keep the load of each select low
+  always_comb begin
+    held_o = '0;
+    held_o.kind = entry_rdata_valid_q ? entry_rdata.kind : stage_oldest_i.kind;
+    held_o.seq[SEQ_HALF-1:0] = select_q[SelectHeldSeq] ? entry_rdata.seq[SEQ_HALF-1:0] :
+        stage_oldest_i.seq[SEQ_HALF-1:0];
+    held_o.stamp = select_q[SelectHeldStamp] ? entry_rdata.stamp : stage_oldest_i.stamp;
+  end
 
   // Events
   assign other_session_o = marker_here && !(skip_valid_q && marker.slot == skip_slot_q) &&
@@ -332,6 +372,7 @@ module gfh_arb_intake
       entries_used_q      <= '0;
       jump_q              <= 1'b0;
       entry_rdata_valid_q <= 1'b0;
+      select_q            <= '0;
       frame_accept_q      <= 1'b0;
       frame_accept_slot_q <= '0;
       skip_valid_q        <= 1'b0;
@@ -349,12 +390,17 @@ module gfh_arb_intake
         entry_read_q        <= skip_end_index_i;
         entry_raddr_q       <= skip_end_index_i[ENTRY_ADDR_WIDTH-1:0];
         entry_rdata_valid_q <= 1'b0;
+        select_q            <= '0;
       end else begin
         if (entry_ram_read) begin
           entry_read_q  <= entry_read_q + 1'b1;
           entry_raddr_q <= entry_raddr_q + 1'b1;
         end
         entry_rdata_valid_q <= entry_ram_read || (entry_rdata_valid_q && !intake_take);
+        // Follow each copy from its own register, so that synthesis does not merge the copies
+        for (int copy = 0; copy < Selects; copy++) begin
+          select_q[copy] <= entry_ram_read || (select_q[copy] && !intake_take);
+        end
       end
       if (intake_take) begin
         intake_next_id_q <= intake.id + 1'b1;
@@ -378,6 +424,7 @@ module gfh_arb_intake
   end
 
   // Checks
+  `GFH_ASSERT(select_copies_match, select_q == {Selects{entry_rdata_valid_q}})
   `GFH_ASSERT(entries_never_overrun, entries_used <= entry_ptr_t'(LINE_ENTRIES))
   `GFH_ASSERT(entry_count_matches, entries_used_q == entry_ptr_t'(entry_write_q - entry_read_q))
   `GFH_ASSERT(entry_successor_matches, entry_after_q == entry_ptr_t'(entry_write_q + 1'b1))

@@ -198,7 +198,7 @@ module gfh_arb_line
   entry_id_t                     head_end_id;
   line_entry_t                   intake;
   logic                          intake_held;
-  // Only the kind, sequence, slot and stamp of the held view are read
+  // The held view carries only the kind, the low half of the sequence and the stamp
   /* verilator lint_off UNUSEDSIGNAL */
   line_entry_t                   held;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -975,7 +975,9 @@ module gfh_arb_line
   `GFH_ASSERT_HANDSHAKE(frame_handshake, frame_valid_o, frame_ready_i, frame_o)
   `GFH_ASSERT_KNOWN(query_known, query_valid_o)
   `GFH_ASSERT(entry_when_ready, (port_d == PORT_ENTRY) == present_ready)
-  `GFH_ASSERT(held_is_intake, intake_held |-> intake == held)
+  `GFH_ASSERT(
+      held_is_intake,
+      intake_held |-> held.kind == intake.kind && held.stamp == intake.stamp && held.seq[SEQ_HALF-1:0] == intake.seq[SEQ_HALF-1:0])
   // The narrow order tests hold only while the stamps they weigh lie within their reach
   `GFH_ASSERT(order_within_reach_of_wait, present_free && other_wait_i |-> order_near(
                                           present_entry.order, other_wait_stamp_i))
