@@ -42,9 +42,14 @@ module gfh_arb_claims
   logic                    claim_any_q;
   logic                    claim_head_valid;
   logic   [           2:0] claim_count_d;
+  logic   [           2:0] count_kept;
+  logic   [           2:0] count_popped;
   logic   [ClaimDepth-1:0] claim_on_read;
 
-  assign claim_count_d = claim_count_q + 3'(push_i) - 3'(pop_i);
+  // Work out the count for either outcome of the pop, which follows the output grant late
+  assign count_kept = claim_count_q + 3'(push_i);
+  assign count_popped = count_kept - 3'd1;
+  assign claim_count_d = pop_i ? count_popped : count_kept;
 
   // Beats leave from registered claims, except a fill claimed into an empty queue
   // Such a fill starts in its answer cycle, because the merge sees a claim only on the live stream
@@ -77,7 +82,7 @@ module gfh_arb_claims
     end else begin
       claim_head_q  <= claim_head_q + 3'(pop_i);
       claim_count_q <= claim_count_d;
-      claim_any_q   <= claim_count_d != '0;
+      claim_any_q   <= pop_i ? count_popped != '0 : count_kept != '0;
     end
   end
 
