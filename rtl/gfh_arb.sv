@@ -215,13 +215,22 @@ module gfh_arb
         report[line].session == candidate_q.session;
     // Without SESSION_ANY a joined session never changes, so other sessions are dropped. So are
     // further sessions while the old one drains, since the drain may outlast a line buffer.
-    assign report_drop[line] = report_valid[line] &&
+    // The intake reads the drop only for a datagram of no current or past session, where the
+    // judged report is the valid one, so the drop leaves out the session compares.
+    assign report_drop[line] = report_judged[line] &&
         (learning_i ? !learn_match[line] : session_known && (!join_any_i || draining_i));
   end
 
   // Learn the first session from the first datagram that passed its checks
+  // Line A's join match arrives last and picks every bit of the report, so the report is picked
+  // ahead for either outcome of the match, and the match picks between the two.
+  learn_t learn_joined;
+  learn_t learn_unjoined;
+
   assign learn_valid_o = learning_i && |learn_match;
-  assign learn_o = learn_match[0] ? report[0] : report[1];
+  assign learn_joined = report_judged[0] ? report[0] : report[1];
+  assign learn_unjoined = report_judged[0] && join_any_i ? report[0] : report[1];
+  assign learn_o = report_join[0] ? learn_joined : learn_unjoined;
 
   // Adopt a new session once every line that is up shows it, or the skew window has passed
   assign adopt_now = candidate_valid_q && !adopt_pending_q && (
@@ -493,6 +502,17 @@ module gfh_arb
   logic                  prefer_b_q;
   msg_beat_t             granted_beat;
 
+  // Copies of the head pointer, each reading out its own slice of the head beat
+  // The live output has only the driver's share of the period, and one register selecting every
+  // bit of the beat sits behind a long buffer chain. Each copy feeds back on itself so that
+  // synthesis does not merge the copies.
+  localparam int unsigned BeatBits = $bits(msg_beat_t);
+  localparam int unsigned HeadCopies = 8;
+  localparam int unsigned SliceBits = (BeatBits + HeadCopies - 1) / HeadCopies;
+
+  logic [HeadCopies-1:0] out_read_q;
+  logic [  BeatBits-1:0] live_bits;
+
   assign out_pop = live_valid_o && live_ready_i;
   // Count no room from a pop of this cycle, to keep the merge's ready off the grant. The queue
   // then refills a cycle after it was full, which costs neither rate nor latency.
@@ -531,12 +551,16 @@ module gfh_arb
     if (!rst_ni) begin
       out_count_q   <= '0;
       out_head_q    <= 1'b0;
+      out_read_q    <= '0;
       owner_valid_q <= 1'b0;
       owner_line_q  <= 1'b0;
       prefer_b_q    <= 1'b0;
     end else begin
       out_count_q <= out_count_d;
       out_head_q  <= out_head_q ^ out_pop;
+      for (int copy = 0; copy < HeadCopies; copy++) begin
+        out_read_q[copy] <= out_read_q[copy] ^ out_pop;
+      end
       if (|grant && granted_beat.first) begin
         prefer_b_q <= !grant[1];
         if (granted_beat.desc.flags.speculative) begin
@@ -557,7 +581,11 @@ module gfh_arb
   end
 
   assign live_valid_o = out_count_q != '0;
-  assign live_o = out_q[out_head_q];
+  for (genvar index = 0; index < BeatBits; index++) begin : g_live
+    assign live_bits[index] = out_q[out_read_q[index/SliceBits]][index];
+  end
+
+  assign live_o = live_bits;
 
   // Tell the merge of a fill claimed that is not on the live stream yet, wherever it waits in a
   // claim queue or the output, so it does not step over a lost sequence that such a fill has
@@ -726,6 +754,7 @@ module gfh_arb
   `GFH_ASSERT_HANDSHAKE(live_handshake, live_valid_o, live_ready_i, live_o)
   `GFH_ASSERT_HANDSHAKE(frame_handshake, frame_valid_o, frame_ready_i, frame_o)
   `GFH_ASSERT(output_within_depth, out_count_q <= 2'd2)
+  `GFH_ASSERT(head_copies_match, out_read_q == {HeadCopies{out_head_q}})
   `GFH_ASSERT(one_grant, $onehot0(grant))
   `GFH_ASSERT(one_line_resolving, $onehot0(line_frame_valid))
   `GFH_ASSERT(resolution_after_output, frame_valid_o |-> out_count_q == '0)
@@ -744,5 +773,7 @@ module gfh_arb
   `GFH_ASSERT(learning_while_waiting, learning_i |-> state_i == RCV_WAIT_LIVE)
   `GFH_ASSERT(past_sessions_in_order, (past_valid_q & (past_valid_q + 1'b1)) == '0)
   `GFH_ASSERT(learn_from_valid_report, learning_i |-> learn_match == (learn_match & report_valid))
+  `GFH_ASSERT(learn_from_first_match,
+              learn_valid_o |-> learn_o == (learn_match[0] ? report[0] : report[1]))
 
 endmodule
