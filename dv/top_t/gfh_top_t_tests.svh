@@ -1137,6 +1137,10 @@ task run();
     "latency_short_runs": test_latency_short_runs();
     "dead_server_hold_full": test_dead_server_hold_full();
     "relist_in_retry": test_relist_in_retry();
+    "refusal_inside_flight": test_refusal_inside_flight();
+    "retract_behind_hold_record": test_retract_behind_hold_record();
+    "next_part_first_outstanding_1": test_next_part_first_outstanding_1();
+    "reordered_answers_attempts": test_reordered_answers_attempts();
     default: check(1'b0, $sformatf("test %s exists", test_name));
   endcase
   end_test();
@@ -1206,3 +1210,5 @@ task test_old_session_replay_drops();
   check(drops == 3, $sformatf("REPLAY_DROPS up by 3 (%0d)", drops));
   check_replay_drop_counters("old-session answer");
 endtask
+
+`include "gfh_top_t_owner_tests.svh"
