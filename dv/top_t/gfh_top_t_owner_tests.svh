@@ -116,51 +116,93 @@ task test_retract_behind_hold_record();
         "a cut message left hold as a speculative aborted record (%0d rounds)", stored_records));
 endtask
 
-// Longest waits of the output at one sequence. The wait may take GAP_WAIT and the 1,024 cycles
+// Bound on a wait of the output at one sequence. The wait may take GAP_WAIT and the 1,024 cycles
 // after which the gap at N gets its own request, line B's skew, the end of a request in flight
 // on a lost answer (REQUEST_TIMEOUT after its last fill) and two round trips. Each request for
 // the sequence in the wait whose answer did not bring it adds REQUEST_TIMEOUT, the backoff of
-// that attempt and a round trip.
-function automatic int waits_over_bound(
-    int unsigned gap_wait, int unsigned timeout, int unsigned backoff, int unsigned round_trip,
-    int unsigned skew, output u64_t longest, output u64_t longest_seq);
+// that attempt and a round trip. The answers come in order on one connection, so the wait also
+// takes the time the connection spends on answers to requests sent no later than the last
+// request for the sequence, since the answer at N follows them.
+typedef struct {
+  int unsigned gap_wait;
+  int unsigned timeout;
+  int unsigned backoff;
+  int unsigned round_trip;
+  int unsigned skew;
+} wait_terms_t;
+
+function automatic u64_t wait_bound(u64_t seq, u64_t from, u64_t to, wait_terms_t terms,
+                                    output int asked, output int answered);
   localparam u64_t Margin = 3_000;
   session_t id = publisher.current.id;
+  u64_t bound;
+  asked = 0;
+  answered = 0;
+  foreach (farm.log[r])
+  if (farm.log[r].valid && farm.log[r].session == id && farm.log[r].first <= seq
+        && seq < farm.log[r].first + farm.log[r].count && farm.log[r].cycle < to
+        && farm.log[r].cycle + u64_t'(terms.timeout) >= from)
+    asked++;
+  if (refmodel.copies.exists(id) && refmodel.copies[id].exists(seq))
+    foreach (refmodel.copies[id][seq][k]) begin
+      gfh_frame frame = refmodel.copies[id][seq][k].frame;
+      if (frame.source == SRC_REPLAY && frame.good() && frame.ended()
+          && frame.last_cycle + u64_t'(terms.timeout) >= from && frame.last_cycle <= to)
+        answered++;
+    end
+  bound = u64_t'(terms.gap_wait) + 1_024 + u64_t'(terms.skew) + u64_t'(terms.timeout)
+      + 2 * u64_t'(terms.round_trip) + Margin + owed_answers(seq, from, to);
+  for (int j = 1; j <= asked - answered; j++)
+  bound += u64_t'(terms.timeout) + (u64_t'(terms.backoff) << (j - 1)) + u64_t'(terms.round_trip);
+  return bound;
+endfunction
+
+// Cycles in a wait that the connection spent on answers to requests sent no later than the last
+// request for the sequence before the end of the wait
+function automatic u64_t owed_answers(u64_t seq, u64_t from, u64_t to);
+  session_t id = publisher.current.id;
+  u64_t last_asked = from, busy = 0;
+  foreach (farm.log[r])
+  if (farm.log[r].valid && farm.log[r].session == id && farm.log[r].first <= seq
+        && seq < farm.log[r].first + farm.log[r].count && farm.log[r].cycle < to
+        && farm.log[r].cycle > last_asked)
+    last_asked = farm.log[r].cycle;
+  foreach (refmodel.frames[i]) begin
+    gfh_frame frame = refmodel.frames[i];
+    bit owed = 1'b0;
+    if (frame.source != SRC_REPLAY || frame.dgram == null || !frame.ended()) continue;
+    if (frame.first_cycle < from || frame.last_cycle > to) continue;
+    foreach (farm.log[r])
+    if (farm.log[r].valid && farm.log[r].cycle <= last_asked && farm.log[r].first <= frame.wire_seq
+          && frame.wire_seq < farm.log[r].first + farm.log[r].count)
+      owed = 1'b1;
+    if (owed) busy += frame.last_cycle - frame.first_cycle + 1;
+  end
+  return busy;
+endfunction
+
+// Longest wait of the output at one sequence over the run, and the waits over their bound
+function automatic int waits_over_bound(wait_terms_t terms, output u64_t longest,
+                                        output u64_t longest_seq);
   int over = 0;
   longest = 0;
   longest_seq = 0;
   for (int i = 1; i < records.size(); i++) begin
     u64_t seq = records[i].user.seq;
-    u64_t from = records[i-1].taken_cycle, to = records[i].valid_cycles[0], waited, bound;
-    int asked = 0, answered = 0;
+    u64_t from = records[i-1].taken_cycle, to = records[i].valid_cycles[0], bound;
+    int asked, answered;
     if (!(records[i].user.kind inside {REC_MESSAGE, REC_LOSS}) || to <= from) continue;
-    foreach (farm.log[r])
-    if (farm.log[r].valid && farm.log[r].session == id && farm.log[r].first <= seq
-          && seq < farm.log[r].first + farm.log[r].count && farm.log[r].cycle < to
-          && farm.log[r].cycle + u64_t'(timeout) >= from)
-      asked++;
-    if (refmodel.copies.exists(id) && refmodel.copies[id].exists(seq))
-      foreach (refmodel.copies[id][seq][k]) begin
-        gfh_frame frame = refmodel.copies[id][seq][k].frame;
-        if (frame.source == SRC_REPLAY && frame.good() && frame.ended()
-            && frame.last_cycle + u64_t'(timeout) >= from && frame.last_cycle <= to)
-          answered++;
-      end
-    bound = u64_t'(gap_wait) + 1_024 + u64_t'(skew) + u64_t'(timeout) + 2 * u64_t'(round_trip)
-        + Margin;
-    for (int j = 1; j <= asked - answered; j++)
-    bound += u64_t'(timeout) + (u64_t'(backoff) << (j - 1)) + u64_t'(round_trip);
-    waited = to - from;
-    if (waited > longest) begin
-      longest = waited;
+    bound = wait_bound(seq, from, to, terms, asked, answered);
+    if (to - from > longest) begin
+      longest = to - from;
       longest_seq = seq;
     end
-    if (waited > bound) begin
+    if (to - from > bound) begin
       over++;
       if (over <= 5)
         $display(
             "harness: the output waited %0d cycles at %0d, from %0d to %0d, bound %0d with %0d requests and %0d answers",
-            waited,
+            to - from,
             seq,
             from,
             to,
@@ -173,12 +215,35 @@ function automatic int waits_over_bound(
   return over;
 endfunction
 
+// Stop the run once the output has waited at one sequence longer than its bound
+bit watching_waits = 1'b0;
+
+task watch_waits(wait_terms_t terms);
+  while (watching_waits) begin
+    wait_cycles(1_024);
+    if (records.size() != 0 && refmodel.next_seq < publisher.current.next_seq) begin
+      int asked, answered;
+      u64_t from = records[$].taken_cycle;
+      u64_t bound = wait_bound(refmodel.next_seq, from, cycle, terms, asked, answered);
+      if (cycle - from > bound)
+        check(1'b0, $sformatf(
+              "the output waits at %0d from %0d, over its bound %0d with %0d requests and %0d answers",
+              refmodel.next_seq,
+              from,
+              bound,
+              asked,
+              answered
+              ));
+    end
+  end
+endtask
+
 // A late join from 1 with about 1,100 messages of 100 to 700 bytes of backlog, line B 2,498
 // cycles behind, about 5 percent of datagrams lost and 8 percent of frames failed on each line,
 // and two servers that lose or corrupt some answers. PACE_OUTSTANDING starts at 2 and is lowered
 // to 1 a third of the way through the catch-up, so the part at N must be the next one sent.
 // Every message must come out with no LOSS, and the output must never wait at one sequence
-// longer than its lost answers allow.
+// longer than its lost answers allow, which a watcher checks while the run goes on.
 task test_next_part_first_outstanding_1();
   localparam int unsigned Timeout = 10_994;
   localparam int unsigned Backoff = 943;
@@ -187,6 +252,7 @@ task test_next_part_first_outstanding_1();
   localparam int unsigned GapWait = 1_200;
   int lowered_index = -1, after = 0, over, corrupted = 0;
   u64_t longest, longest_seq;
+  wait_terms_t terms = '{GapWait, Timeout, Backoff, RoundTrip, Skew};
   max_cycles = 5_000_000;
   start(4'b0011, RoundTrip);
   publisher.min_length = 100;
@@ -204,6 +270,10 @@ task test_next_part_first_outstanding_1();
   prepublish(1_100);
   join_session(1'b1, '0, 1, 4'b0011);
   $display("[%0d] joined with 1,100 messages of backlog, PACE_OUTSTANDING 2", cycle);
+  watching_waits = 1'b1;
+  fork
+    watch_waits(terms);
+  join_none
 
   // Live feed, with an answer corrupted now and then and the limit lowered during the catch-up
   for (int i = 0; i < 500; i++) begin
@@ -224,11 +294,12 @@ task test_next_part_first_outstanding_1();
   model_b.per_mille = '{default: 0};
   $display("[%0d] live feed done, %0d answers set to be corrupted", cycle, corrupted);
   expect_complete(2_000_000);
+  watching_waits = 1'b0;
 
   // Requests at the lowered limit, and the longest wait at one sequence
   if (lowered_index >= 0)
     for (int i = lowered_index; i < farm.log.size(); i++) if (farm.log[i].valid) after++;
-  over = waits_over_bound(GapWait, Timeout, Backoff, RoundTrip, Skew, longest, longest_seq);
+  over = waits_over_bound(terms, longest, longest_seq);
   $display("[%0d] %0d requests, %0d after the limit was lowered, longest wait %0d cycles at %0d",
            cycle, farm.log.size(), after, longest, longest_seq);
   check(lowered_index >= 0 && after != 0, $sformatf(
