@@ -8,6 +8,29 @@ endfunction
 
 `include "gfh_top_owner_tests.svh"
 
+// Print each output beat of a cut message and each RETRACT as it is taken, since a run that an
+// assertion stops never completes the record
+u64_t watched_cut = 0;
+
+task show_cut_beats();
+  forever begin
+    @(posedge clk);
+    if (out_tvalid && out_tready && watched_cut != 0
+        && ((out_tuser.kind == REC_MESSAGE && out_tuser.seq + 1 >= watched_cut)
+            || out_tuser.kind == REC_RETRACT))
+      $display(
+          "[%0d] output beat: kind %0d seq %0d source %0d flags %b commit %0d last %0d",
+          cycle,
+          out_tuser.kind,
+          out_tuser.seq,
+          out_tuser.source,
+          out_tuser.flags,
+          out_tuser.commit,
+          out_tlast
+      );
+  end
+endtask
+
 // Live traffic on both lines with line B 5 to 300 cycles behind, and in each round a message of
 // 40 bytes lost on both lines and revealed by a heartbeat, so the merge holds while the gap
 // waits for its answer. Line B then carries the next sequence as one 342-byte message in a
@@ -27,6 +50,9 @@ task test_retract_behind_hold_record();
   start(4'b0011, 1_200);
   go_live();
   id = publisher.current.id;
+  fork
+    show_cut_beats();
+  join_none
   for (int round = 0; round < int'(Rounds); round++) begin
     gfh_datagram lost, faulty;
     gfh_frame frame_a, frame_b;
@@ -65,6 +91,7 @@ task test_retract_behind_hold_record();
         "[%0d] round %0d: line B skew %0d, %0d lost, answer due at %0d, line B cuts %0d at %0d (offset %0d)",
         cycle, round, model_b.skew, lost.seq, answer_at, faulty.seq, frame_b.not_before, offset);
     faulty_seq.push_back(faulty.seq);
+    watched_cut = faulty.seq;
     answer_cycle.push_back(answer_at);
     faulty_b.push_back(frame_b);
     wait_lines_idle();
