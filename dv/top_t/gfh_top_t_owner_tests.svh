@@ -8,15 +8,16 @@ endfunction
 
 `include "gfh_top_owner_tests.svh"
 
-// Print each output beat of a cut message and each RETRACT as it is taken, since a run that an
-// assertion stops never completes the record
+// Print each output beat of a cut message and of the answer below it, and each RETRACT, as it is
+// taken, since a run that an assertion stops never completes the record
 u64_t watched_cut = 0;
 
 task show_cut_beats();
   forever begin
     @(posedge clk);
     if (out_tvalid && out_tready && watched_cut != 0
-        && ((out_tuser.kind == REC_MESSAGE && out_tuser.seq + 1 >= watched_cut)
+        && ((out_tuser.kind == REC_MESSAGE && out_tuser.seq + 1 >= watched_cut
+            && out_tuser.seq <= watched_cut)
             || out_tuser.kind == REC_RETRACT))
       $display(
           "[%0d] output beat: kind %0d seq %0d source %0d flags %b commit %0d last %0d",
