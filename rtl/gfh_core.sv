@@ -629,6 +629,7 @@ module gfh_core
       .hold_free_cells_i  (hold_free_cells),
       .refusing_i         (replay_refusing_i),
       .replay_refused_i   (refuse_valid),
+      .refuse_seq_i       (refuse_seq),
       .output_stalled_i   (out_tvalid_o && !out_tready_i),
       .offer_valid_i      (offer_valid && !draining),
       .offer_ready_o      (rcv_offer_ready),

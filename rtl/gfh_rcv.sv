@@ -36,6 +36,7 @@ module gfh_rcv
     input logic  [CELL_WIDTH-1:0] hold_free_cells_i,
     input logic                   refusing_i,
     input logic                   replay_refused_i,
+    input seq_t                   refuse_seq_i,
     input logic                   output_stalled_i,
 
     // Gap offers
@@ -384,6 +385,7 @@ module gfh_rcv
       .hold_free_cells_i  (hold_free_cells_i),
       .refusing_i         (refusing_i),
       .replay_refused_i   (replay_refused_i),
+      .refuse_seq_i       (refuse_seq_i),
       .output_stalled_i   (output_stalled_i),
       .replay_fill_valid_i(replay_fill_valid_i),
       .replay_fill_seq_i  (replay_fill_seq_i),

@@ -17,6 +17,7 @@ module gfh_rcv_deadline
     input logic [CELL_WIDTH-1:0] hold_free_cells_i,
     input logic                  refusing_i,
     input logic                  replay_refused_i,
+    input seq_t                  refuse_seq_i,
     input logic                  output_stalled_i,
 
     // Replay fills
@@ -76,22 +77,33 @@ module gfh_rcv_deadline
   logic [    ENTRIES-1:0] covers_next_q;
   logic [    ENTRIES-1:0] passed_q;
   logic [    ENTRIES-1:0] fill_hit_q;
+  logic                   refuse_valid_q;
+  logic                   refuse_valid_qq;
+  logic [OffsetWidth-1:0] refuse_low_q;
+  logic [OffsetWidth-1:0] refuse_offset_q[ENTRIES];
+  logic [    ENTRIES-1:0] refuse_hit_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      fill_valid_q  <= 1'b0;
-      fill_valid_qq <= 1'b0;
+      fill_valid_q    <= 1'b0;
+      fill_valid_qq   <= 1'b0;
+      refuse_valid_q  <= 1'b0;
+      refuse_valid_qq <= 1'b0;
     end else begin
-      fill_valid_q  <= replay_fill_valid_i;
-      fill_valid_qq <= fill_valid_q;
+      fill_valid_q    <= replay_fill_valid_i;
+      fill_valid_qq   <= fill_valid_q;
+      refuse_valid_q  <= replay_refused_i;
+      refuse_valid_qq <= refuse_valid_q;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    fill_low_q <= replay_fill_seq_i[OffsetWidth-1:0];
+    fill_low_q   <= replay_fill_seq_i[OffsetWidth-1:0];
+    refuse_low_q <= refuse_seq_i[OffsetWidth-1:0];
     for (int entry = 0; entry < ENTRIES; entry++) begin
-      next_offset_q[entry] <= next_i[OffsetWidth-1:0] - req_first_i[entry][OffsetWidth-1:0];
-      fill_offset_q[entry] <= fill_low_q - req_first_i[entry][OffsetWidth-1:0];
+      next_offset_q[entry]   <= next_i[OffsetWidth-1:0] - req_first_i[entry][OffsetWidth-1:0];
+      fill_offset_q[entry]   <= fill_low_q - req_first_i[entry][OffsetWidth-1:0];
+      refuse_offset_q[entry] <= refuse_low_q - req_first_i[entry][OffsetWidth-1:0];
     end
   end
 
@@ -113,6 +125,7 @@ module gfh_rcv_deadline
       covers_next_q <= '0;
       passed_q      <= '0;
       fill_hit_q    <= '0;
+      refuse_hit_q  <= '0;
     end else begin
       for (int entry = 0; entry < ENTRIES; entry++) begin
         logic fresh;
@@ -123,28 +136,40 @@ module gfh_rcv_deadline
         passed_q[entry] <= fresh && !next_offset_q[entry][OffsetWidth-1] && !covers;
         fill_hit_q[entry] <= fresh && fill_valid_qq &&
             fill_offset_q[entry] < OffsetWidth'(req_count_i[entry]);
+        refuse_hit_q[entry] <= fresh && refuse_valid_qq &&
+            refuse_offset_q[entry] < OffsetWidth'(req_count_i[entry]);
       end
     end
   end
 
-  // Requests sent earlier to the same server. A server answers in order, so a replay fill inside
-  // one of them shows that the server has reached it and pushes the deadlines of those behind it.
-  // The push lands a cycle after the fill, which keeps the compare off the timeout path.
+  // Requests sent earlier. A server answers in order, so a replay fill inside one of them shows
+  // that the server has reached it and pushes the deadlines of those behind it to the same server.
+  // Every answer also reaches the block on the one replay port, so the fill pushes the request at
+  // next too, whatever its server, since its answer can wait behind this one. The push lands a
+  // cycle after the fill, which keeps the compare off the timeout path.
   logic [ENTRIES-1:0] earlier_q[ENTRIES];
+  logic [ENTRIES-1:0] earlier_same_q[ENTRIES];
   logic [ENTRIES-1:0] pushed_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       pushed_q <= '0;
-      for (int entry = 0; entry < ENTRIES; entry++) earlier_q[entry] <= '0;
+      for (int entry = 0; entry < ENTRIES; entry++) begin
+        earlier_q[entry]      <= '0;
+        earlier_same_q[entry] <= '0;
+      end
     end else begin
       for (int entry = 0; entry < ENTRIES; entry++) begin
-        pushed_q[entry] <= (earlier_q[entry] & fill_hit_q & in_flight_i) != '0;
+        pushed_q[entry] <= ((covers_next_q[entry] ? earlier_q[entry] : earlier_same_q[entry]) &
+            fill_hit_q & in_flight_i) != '0;
       end
       if (write_i) begin
         for (int entry = 0; entry < ENTRIES; entry++) begin
-          earlier_q[entry][write_slot_i] <= 1'b0;
+          earlier_q[entry][write_slot_i]      <= 1'b0;
+          earlier_same_q[entry][write_slot_i] <= 1'b0;
           earlier_q[write_slot_i][entry] <= in_flight_i[entry] &&
+              ENTRY_WIDTH'(entry) != write_slot_i;
+          earlier_same_q[write_slot_i][entry] <= in_flight_i[entry] &&
               ENTRY_WIDTH'(entry) != write_slot_i && req_meta_i[entry].server == write_server_i;
         end
       end
@@ -167,6 +192,25 @@ module gfh_rcv_deadline
 
   assign hold_full_alone = (replay_refused_i || refused_q) && (covers_next_q & in_flight_i) == '0 &&
       !write_i && written_q == '0;
+
+  // Mark a request whose answer a store refused while the request lay above next. Its server
+  // has sent that part, and only the block's own refusal leaves it listed, so the timeout is no
+  // attempt, also once next has reached the request. A refusal inside the request at next leaves
+  // no mark, so a sequence that no server has is not asked for without end.
+  logic [ENTRIES-1:0] refused_answer_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      refused_answer_q <= '0;
+    end else begin
+      for (int entry = 0; entry < ENTRIES; entry++) begin
+        if (refuse_hit_q[entry] && in_flight_i[entry] && !covers_next_q[entry]) begin
+          refused_answer_q[entry] <= 1'b1;
+        end
+      end
+      if (write_i) refused_answer_q[write_slot_i] <= 1'b0;
+    end
+  end
 
   // Count each deadline down. A local refusal freezes it, except for the request that next
   // waits on.
@@ -207,13 +251,14 @@ module gfh_rcv_deadline
   assign covers_next_o = covers_next_q;
   assign passed_o      = passed_q;
   assign fill_hit_o    = fill_hit_q;
-  assign refused_time_o = refused_time_q;
+  assign refused_time_o = refused_time_q | refused_answer_q;
 
   // Low parts compared only
   /* verilator lint_off UNUSEDSIGNAL */
   logic unused_high;
   /* verilator lint_on UNUSEDSIGNAL */
-  assign unused_high = ^{next_i[SEQ_WIDTH-1:OffsetWidth], replay_fill_seq_i[SEQ_WIDTH-1:OffsetWidth]};
+  assign unused_high = ^{next_i[SEQ_WIDTH-1:OffsetWidth], replay_fill_seq_i[SEQ_WIDTH-1:OffsetWidth],
+      refuse_seq_i[SEQ_WIDTH-1:OffsetWidth]};
 
   // Assertions
   `GFH_ASSERT(CoversOrPassed, (covers_next_q & passed_q) == '0)

@@ -160,6 +160,7 @@ module tb_gfh_rcv;
   logic                                answer_end;
   logic                                fill_valid;
   seq_t                                fill_seq;
+  seq_t                                refused_seq;
 
   logic                                req_valid;
   logic                                req_ready;
@@ -218,6 +219,7 @@ module tb_gfh_rcv;
       .hold_free_cells_i  (hold_free),
       .refusing_i         (refusing),
       .replay_refused_i   (store_refused),
+      .refuse_seq_i       (refused_seq),
       .output_stalled_i   (output_stalled),
       .offer_valid_i      (offer_valid),
       .offer_ready_o      (offer_ready),
@@ -494,6 +496,7 @@ module tb_gfh_rcv;
   int unsigned                           stall_permille;
   bit                                    refusing_force;
   bit                                    refusal_pulse;
+  seq_t                                  refusal_seq;
   bit                                    refusal_latched;
   longint unsigned                       cells_short_at;
   int unsigned                           refusal_free;
@@ -662,6 +665,7 @@ module tb_gfh_rcv;
     stall_permille = 0;
     refusing_force = 1'b0;
     refusal_pulse = 1'b0;
+    refusal_seq = '0;
     refusal_latched = 1'b0;
     refusal_free = 0;
     stall_force = 1'b0;
@@ -2071,6 +2075,7 @@ module tb_gfh_rcv;
       hold_free <= CellWidth'(HOLD_CELLS);
       refusing_tb <= 1'b0;
       store_refused <= 1'b0;
+      refused_seq <= '0;
       connection_failed <= 1'b0;
       connection_moved <= 1'b0;
       output_stalled <= 1'b0;
@@ -2268,6 +2273,7 @@ module tb_gfh_rcv;
       hold_free <= hold_force ? CellWidth'(hold_force_value) : CellWidth'(HOLD_CELLS - held.size());
       refusing_tb <= refusing_force || refusing_left != 0;
       store_refused <= refusal_pulse;
+      refused_seq <= refusal_seq;
       refusal_pulse = 1'b0;
       connection_failed <= failure_pulse;
       failure_pulse = 1'b0;
@@ -3078,6 +3084,7 @@ module tb_gfh_rcv;
     // Refuse a message above next, and keep hold full so the refusal stays held. The range above
     // next runs only while no request covers next, so it times out near 1,150 cycles.
     while (cycle < start + 50) @(posedge clk);
+    refusal_seq = 121;
     refusal_pulse = 1'b1;
     wait_requests(3, 2000);
     while (cycle < upper_start + 1300) @(posedge clk);
