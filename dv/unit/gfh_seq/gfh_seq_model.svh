@@ -321,10 +321,13 @@ class gfh_seq_model;
   // Recovery side: an entry inside the request window may be offered once it has waited, or at
   // once when marked so
   function bit offerable(int index, int unsigned now, int unsigned gap_wait);
-    return !gaps[index].requested && !gaps[index].speculative &&
-        gaps[index].first < next + seq_u'(HOLD_WINDOW) &&
-        (gaps[index].immediate || hurry || now - gaps[index].detected >= gap_wait ||
-         (seen[0] > gaps[index].last && seen[1] > gaps[index].last));
+    return entry_offerable(gaps[index], now, gap_wait);
+  endfunction
+
+  function bit entry_offerable(gap_s gap, int unsigned now, int unsigned gap_wait);
+    return !gap.requested && !gap.speculative && gap.first < next + seq_u'(HOLD_WINDOW) &&
+        (gap.immediate || hurry || now - gap.detected >= gap_wait ||
+         (seen[0] > gap.last && seen[1] > gap.last));
   endfunction
 
   function bit mark(seq_u first, seq_u last);

@@ -11,6 +11,8 @@ module tb_gfh_seq;
 
   localparam int unsigned WatchdogCycles = 200000;
   localparam int unsigned SettleCycles = 80;
+  // Cycles from taking a relist to its merge into the entry it touches
+  localparam int unsigned RelistMergeCycles = 4;
   // A flipped high sequence bit, bit 40 at full size
   localparam longint unsigned Corrupt = longint'(1) << (SEQ_WIDTH > 40 ? 40 : SEQ_WIDTH - 2);
 
@@ -474,6 +476,7 @@ module tb_gfh_seq;
   // Every new offer is a listed entry that is unrequested, resolved and due
   task automatic watch_offers();
     bit due;
+    bit offer_stale = 0;
     if (offer_valid && !offer_seen) begin
       offer_seen = 1;
       offers++;
@@ -482,10 +485,21 @@ module tb_gfh_seq;
       foreach (model.gaps[i]) begin
         if (model.gaps[i].first == offer.first && model.gaps[i].last == offer.last) offer_index = i;
       end
-      check(offer_index >= 0 && model.offerable(offer_index, int'(since_reset), gap_wait),
+      // An entry marked while a relist taken a few cycles before is still being merged into it
+      // is offered with its old bounds, and the merge then offers the whole entry again
+      if (offer_index < 0 && since_reset - relist_taken_at <= RelistMergeCycles) begin
+        foreach (before_relist[i]) begin
+          if (before_relist[i].first == offer.first && before_relist[i].last == offer.last &&
+              model.entry_offerable(before_relist[i], int'(since_reset), gap_wait)) begin
+            offer_stale = 1;
+          end
+        end
+      end
+      check(offer_stale || (offer_index >= 0 &&
+                            model.offerable(offer_index, int'(since_reset), gap_wait)),
             $sformatf("offer [%0d,%0d] at %0d is a due entry: %s", offer.first, offer.last,
                       since_reset, model.show()));
-      void'(model.mark(offer.first, offer.last));
+      if (!offer_stale) void'(model.mark(offer.first, offer.last));
     end
     if (offer_valid && offer_ready) offer_seen = 0;
     offer_ready <= offers_on && $urandom_range(99) < 70;
@@ -631,6 +645,8 @@ module tb_gfh_seq;
       take_answers(rewind);
       // A relist taken at this edge follows the answers of this cycle
       if (relist_valid && relist_ready) begin
+        before_relist  = model.gaps;
+        relist_taken_at = since_reset;
         model.insert(relist.first, relist.last, int'(since_reset), 0, 0, relist_immediate);
         void'(relists.pop_front());
         last_unsettled = cycle;
@@ -656,6 +672,8 @@ module tb_gfh_seq;
 
   bit running;
   bit relist_eager;
+  gfh_seq_model::gap_s before_relist[$];
+  longint relist_taken_at = -100;
   u64 last_next;
   seq_range_t relists[$];
 
@@ -1069,6 +1087,47 @@ module tb_gfh_seq;
     wait_idle(SettleCycles);
   endtask
 
+  // A gap that is already due is offered in time while a relist merges into it every few cycles
+  task automatic test_relist_while_due();
+    longint detected;
+    longint rise = -1;
+    longint due_at;
+    int k = 0;
+    $display("test relists into a gap already due");
+    reset_all();
+    gap_wait = stamp_t'(40);
+    start_cycle[0] = cycle;
+    add_frame(0, 1, 8);
+    add_frame(0, 40, 8);
+    wait_idle(0);
+    check(model.gaps.size() == 1 && model.gaps[0].first == 9 && model.gaps[0].last == 39,
+          $sformatf("relists into a due gap: one gap listed, %s", model.show()));
+    detected = longint'(model.gaps[0].detected);
+    due_at = detected + longint'(gap_wait);
+
+    // Hand back one claimed sequence every five cycles, below the gap and then above it, from a
+    // few cycles before the gap falls due
+    relist_eager = 1;
+    while (since_reset < due_at - 10) @(posedge clk);
+    while (since_reset < due_at + 40) begin
+      if (offer_valid && offer.first <= 9 && 9 <= offer.last && rise < 0) rise = since_reset;
+      if ((since_reset - due_at) % 5 == 0 && relists.size() == 0 && k < 16) begin
+        if (k % 2 == 0) relists.push_back('{first: 8 - u64'(k / 2), last: 8 - u64'(k / 2)});
+        else relists.push_back('{first: 40 + u64'(k / 2), last: 40 + u64'(k / 2)});
+        k++;
+      end
+      @(posedge clk);
+    end
+    relist_eager = 0;
+    $display("relists into a due gap: %0d relists, offered %0d cycles after the gap was seen", k,
+             rise < 0 ? -1 : rise - detected);
+    check(k >= 4, $sformatf("relists into a due gap: %0d relists taken", k));
+    check(rise >= due_at && rise - detected <= longint'(gap_wait) + 16,
+          $sformatf("relists into a due gap: offered within the gap wait plus 16 cycles (%0d cycles)",
+                    rise < 0 ? -1 : rise - detected));
+    wait_idle(SettleCycles);
+  endtask
+
   // A gap that starts beyond the request window waits for next to bring it in
   task automatic test_window();
     int count;
@@ -1241,6 +1300,7 @@ module tb_gfh_seq;
     test_offers();
     test_offer_under_fills();
     test_relist_due();
+    test_relist_while_due();
     test_window();
     test_beyond_window();
     test_answers();
