@@ -1044,6 +1044,8 @@ Gaps and requests
 
 A gap may be requested GAP_WAIT cycles after its first sighting, or at once when both lines are past it, when the other line is down, for the backlog of a join and after a DRAM error. Only the part of a gap inside the request window, N to N + 1,023, is requested, and a gap beyond the window is requested when the window reaches it. Gaps are requested lowest sequence first.
 
+A range that is listed where it touches or overlaps a listed gap joins that gap, as does one that a full gap table merges into its nearest entry. The joined gap keeps the first sighting of the gap it joins, the earlier one where it joins two, and it may be requested at once when either part was listed to be requested at once. A gap that may be requested therefore stays so through every merge, however often ranges are listed next to it.
+
 The token bucket holds up to PACE_BURST tokens, starts empty at reset and gains PACE_RATE tokens every TICK_CYCLES cycles. A request takes the lowest unrequested part of the lowest requestable gap, and its count is the smallest of that part, PACE_BURST and the tokens held. It is sent when that count is at least one, fewer than PACE_OUTSTANDING requests are in flight, and hold has a free cell for each requested message beyond those reserved by the requests in flight. A request whose first sequence is N needs no cells, since its messages go straight to the output. The count is debited from the bucket when the request is sent.
 
 A request is in flight from the cycle it is decided, before its first byte leaves the replay port, until it retires or its deadline passes. Each request in flight has a deadline REQUEST_TIMEOUT cycles after it was sent, and every fill inside its range pushes the deadline to REQUEST_TIMEOUT cycles after the fill. A server answers its requests in order, so a fill also pushes, in the same way, the deadline of every request in flight that was sent to the same server after the request whose range holds the fill. This holds whether or not a store takes the filling message, because a deadline measures the server and not the block's own refusals. A request whose own answer is lost is not pushed by the answers to later requests, so it still times out on time. The deadline stops running while the block itself refuses or back-pressures replay. This happens while the output is stalled, while a checked replay datagram waits to enter the block (in build T also while ``tcp_rx_tready_o`` is low), and while hold has no cell for a replay message, which it then refuses. Hold has no cell from the cycle a store refuses a message until hold next frees a cell, and this stops the deadlines only while a request in flight covers N. Without such a request hold may never free a cell, so the deadlines run, and the requests above N time out and give up their entries. Such time never counts as an attempt. The deadline of the request whose range covers N is the exception. It stops only while the output is stalled, never because hold is full or a store has refused a message. A request retires when the gap table lists nothing in its range.
@@ -1054,7 +1056,7 @@ The gap at N always gets a request of its own, even while hold has no cell and e
 
 Replay never waits for a hold cell. A replay message at N goes straight to the output and needs no cell. A replay message above N that hold has no cell for is dropped as it arrives, counted under REPLAY_REFUSALS and listed again as a refused fill, and one beyond the hold window is dropped, counted under REPLAY_DROPS and listed again in the same way. In build U the answer at N therefore never waits behind answers that the block cannot store. In build T the answers come in order on one connection, so the answer at N follows every answer that the server owes to earlier requests, also those that hold refuses. The session client closes the TCP window for its own parser and release buffer, never for hold cells.
 
-A fill that a store refuses is dropped, and its sequence is listed again some cycles after the refusal, not in the cycle of the refusal. Refusals of consecutive sequences are gathered into one range first, and the range waits for the gap table to be free of other work. Until the sequence is listed again, a copy of it is dropped as a DUPLICATE and the output waits at it. A request whose range held the sequence may retire in that time, since the gap table then lists nothing in its range, and the sequence is requested again as a new gap once it has waited GAP_WAIT.
+A fill that a store refuses is dropped, and its sequence is listed again some cycles after the refusal, not in the cycle of the refusal. Refusals of consecutive sequences are gathered into one range first, and the range waits for the gap table to be free of other work. Until the sequence is listed again, a copy of it is dropped as a DUPLICATE and the output waits at it. A request whose range held the sequence may retire in that time, since the gap table then lists nothing in its range, and the sequence is requested again as a new gap once it has waited GAP_WAIT. When the sequence is listed next to a gap, it joins that gap and is requested with it.
 
 After ATTEMPTS timeouts on one server, the parts fail over at once, with no backoff, to the next server in index order, wrapping around, among the servers that are enabled and in the join set and that this range has not yet used up. FAILOVER is raised, and new requests go to that server from then on. When a range has used up every usable server, it is declared lost.
 

@@ -132,6 +132,7 @@ module gfh_arb_seq
   logic        [GAP_ENTRIES-1:0] moved_down;
   logic        [GAP_ENTRIES-1:0] moved_up;
   logic        [GAP_ENTRIES-1:0] renewed;
+  logic        [GAP_ENTRIES-1:0] joined;
   logic        [GAP_ENTRIES-1:0] past;
   logic        [GAP_ENTRIES-1:0] near;
   stamp_t                        stamp;
@@ -328,6 +329,7 @@ module gfh_arb_seq
       .moved_down_o      (moved_down),
       .moved_up_o        (moved_up),
       .renewed_o         (renewed),
+      .joined_o          (joined),
       .past_o            (past),
       .near_o            (near),
       .stamp_o           (stamp),
@@ -356,6 +358,7 @@ module gfh_arb_seq
       .moved_down_i (moved_down),
       .moved_up_i   (moved_up),
       .renewed_i    (renewed),
+      .joined_i     (joined),
       .init_i       (init_valid_i || leave_i),
       .stamp_i      (stamp),
       .gap_wait_i   (stamp_t'(cfg_i.gap_wait)),

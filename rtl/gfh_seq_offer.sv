@@ -17,6 +17,7 @@ module gfh_seq_offer
     input logic     [GAP_ENTRIES-1:0] moved_down_i,
     input logic     [GAP_ENTRIES-1:0] moved_up_i,
     input logic     [GAP_ENTRIES-1:0] renewed_i,
+    input logic     [GAP_ENTRIES-1:0] joined_i,
     input logic                       init_i,
 
     // Gap age
@@ -43,12 +44,14 @@ module gfh_seq_offer
   typedef logic [Entries-1:0] slots_t;
 
   // Follow the entries through one table edit, dropping those it adds or rewrites
-  function automatic slots_t follow(slots_t bits, slots_t down, slots_t up, slots_t renewed);
+  function automatic slots_t follow(slots_t bits, slots_t down, slots_t up, slots_t joined,
+                                    slots_t renewed);
     slots_t moved;
     for (int slot = 0; slot < Entries; slot++) begin
       if (down[slot]) moved[slot] = slot + 1 < Entries ? bits[(slot+1)%Entries] : 1'b0;
       else if (up[slot]) moved[slot] = slot > 0 ? bits[(slot+Entries-1)%Entries] : 1'b0;
       else moved[slot] = bits[slot];
+      if (joined[slot] && slot + 1 < Entries) moved[slot] |= bits[(slot+1)%Entries];
     end
     return moved & ~renewed;
   endfunction
@@ -62,6 +65,7 @@ module gfh_seq_offer
   slots_t               down_q;
   slots_t               up_q;
   slots_t               renewed_q;
+  slots_t               joined_q;
   logic                 edit_q;
   logic                 edit_qq;
   logic                 init_q;
@@ -99,6 +103,7 @@ module gfh_seq_offer
       down_q     <= '0;
       up_q       <= '0;
       renewed_q  <= '1;
+      joined_q   <= '0;
       edit_q     <= 1'b1;
       edit_qq    <= 1'b1;
       init_q     <= 1'b1;
@@ -110,10 +115,11 @@ module gfh_seq_offer
             !gaps_i[slot].gap.requested;
         early_q[slot] <= gaps_i[slot].immediate || past_i[slot] || hurry_i;
       end
-      ready_q <= follow(follow(aged, down_q, up_q, renewed_q), moved_down_i, moved_up_i,
-                        renewed_i) | (quiet ? hastened : '0);
+      ready_q <= follow(follow(aged, down_q, up_q, joined_q, renewed_q), moved_down_i, moved_up_i,
+                        joined_i, renewed_i) | (quiet ? hastened : '0);
       down_q <= moved_down_i;
       up_q <= moved_up_i;
+      joined_q <= joined_i;
       renewed_q <= renewed_i;
       edit_q <= edit_i || mark_taken_i || init_i;
       edit_qq <= edit_q;
@@ -169,5 +175,7 @@ module gfh_seq_offer
   `GFH_ASSERT(offer_handshake,
               offer_valid_o && !offer_ready_i && !init_i |=> offer_valid_o && $stable(offer_o))
   `GFH_ASSERT(no_move_both_ways, (moved_down_i & moved_up_i) == '0)
+  `GFH_ASSERT(joins_removed_above,
+              (moved_down_i & (joined_i << 1)) == (joined_i << 1) && (moved_down_i & joined_i) == '0)
 
 endmodule

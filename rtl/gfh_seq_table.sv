@@ -56,6 +56,7 @@ module gfh_seq_table
     output logic        [  GAP_ENTRIES-1:0] moved_down_o,
     output logic        [  GAP_ENTRIES-1:0] moved_up_o,
     output logic        [  GAP_ENTRIES-1:0] renewed_o,
+    output logic        [  GAP_ENTRIES-1:0] joined_o,
     output logic                            grows_o,
     output logic                            busy_o,
     output logic                            changed_o,
@@ -90,12 +91,14 @@ module gfh_seq_table
   logic                      step_touch;
   logic                      step_opened;
   logic                      step_merged;
+  logic                      step_joins;
   table_edit_t               edit;
   logic                      mark;
   gap_index_t                edit_place;
   gap_index_t                mark_place;
   logic                      edit_drops_mark;
   logic                      rewrites;
+  logic                      joins;
   logic                      mark_lost;
   seq_t                      operand_a;
   seq_t                      operand_b;
@@ -222,11 +225,19 @@ module gfh_seq_table
 
   assign edits = core_change ? core_edits : step_edits;
 
+  // A merge of two entries widens the lower one and removes the upper one
+  assign joins = !core_change && step_joins;
+
   // Find where the asked entry stands after the edit of the cycle. A cancelled edit leaves
   // every entry in place, and the cancel comes late, so it picks between the two places last.
+  // An entry merged into the one below is marked there, so that the merge never costs the
+  // offer a cycle.
   always_comb begin
     edit_place = mark_index_i;
-    if (edit.remove && mark_index_i > edit.remove_index) edit_place = mark_index_i - 1'b1;
+    if (edit.remove && (mark_index_i > edit.remove_index ||
+                        (joins && mark_index_i == edit.remove_index))) begin
+      edit_place = mark_index_i - 1'b1;
+    end
     if (edit.insert && mark_index_i >= edit.insert_index) edit_place = mark_index_i + 1'b1;
   end
 
@@ -237,7 +248,7 @@ module gfh_seq_table
   // keeps the age of the entries it joins.
   assign rewrites = edit.modify && (edit.modify_detected || edit.modify_speculative);
   assign edit_drops_mark = edit.clear_all ||
-      (edit.remove && mark_index_i == edit.remove_index) ||
+      (edit.remove && !joins && mark_index_i == edit.remove_index) ||
       (rewrites && edit.modify_index == edit_place) ||
       (edit.set_count && count_t'(edit_place) >= edit.new_count);
   assign mark_lost = init_i || (edit_drops_mark && !core_cancel);
@@ -254,8 +265,10 @@ module gfh_seq_table
 
   // Tell the offer unit how the entries move, and which ones it must judge again. The upper
   // part of a split keeps the age and tags of the entry below, so it takes that entry's verdict.
+  // An entry that takes in the one above it keeps the older age, so it is due when either was.
   always_comb begin
     for (int slot = 0; slot < Entries; slot++) begin
+      joined_o[slot] = !core_cancel && joins && slot == int'(edit.modify_index);
       moved_down_o[slot] = !core_cancel && edit.remove && slot >= int'(edit.remove_index);
       moved_up_o[slot] = !core_cancel && edit.insert &&
           (slot > int'(edit.insert_index) ||
@@ -355,6 +368,7 @@ module gfh_seq_table
       .touch_o          (step_touch),
       .opened_o         (step_opened),
       .merged_o         (step_merged),
+      .joins_o          (step_joins),
       .busy_o           (busy_o),
       .query_apply_o    (query_apply)
   );
@@ -417,5 +431,7 @@ module gfh_seq_table
   `GFH_ASSERT(no_core_change_while_busy, busy_o |-> !core_change)
   `GFH_ASSERT(mark_only_listed, mark_valid_i |-> count_t'(mark_index_i) < count)
   `GFH_ASSERT(mark_not_speculative, mark_taken_o |-> !speculative[mark_index_i])
+  `GFH_ASSERT(joins_two_entries,
+              joins |-> edit.modify && edit.remove && edit.remove_index == edit.modify_index + 1'b1)
 
 endmodule

@@ -63,6 +63,7 @@ module gfh_seq_table_steps
     output logic        touch_o,
     output logic        opened_o,
     output logic        merged_o,
+    output logic        joins_o,
     output logic        busy_o,
     output logic        query_apply_o
 );
@@ -201,6 +202,9 @@ module gfh_seq_table_steps
       step_q != STEP_TRIM_APPLY && step_q != STEP_QUERY_PREPARE &&
       step_q != STEP_QUERY_COMPARE && step_q != STEP_QUERY_APPLY;
   assign query_apply_o = step_q == STEP_QUERY_APPLY;
+
+  // A merge of two entries, from flops so that the offer marks stay off the compare paths
+  assign joins_o = step_q == STEP_RUN_APPLY && touch_any_q && second_q;
 
   // Place the range
   always_comb begin

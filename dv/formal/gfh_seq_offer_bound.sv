@@ -13,6 +13,7 @@ module gfh_seq_offer_bound
     input logic     [GAP_ENTRIES-1:0] moved_down_i,
     input logic     [GAP_ENTRIES-1:0] moved_up_i,
     input logic     [GAP_ENTRIES-1:0] renewed_i,
+    input logic     [GAP_ENTRIES-1:0] joined_i,
     input logic                       init_i,
     input logic                       back_i,
     input stamp_t                     stamp_i,
@@ -44,6 +45,7 @@ module gfh_seq_offer_bound
       .moved_down_i (moved_down_i),
       .moved_up_i   (moved_up_i),
       .renewed_i    (renewed_i),
+      .joined_i     (joined_i),
       .init_i       (init_i),
       .stamp_i      (stamp_i),
       .gap_wait_i   (gap_wait_i),
@@ -109,7 +111,7 @@ module gfh_seq_offer_bound
 
   always_comb begin
     if (!other_edit_i && !init_i) begin
-      assume (moved_down_i == '0 && moved_up_i == '0);
+      assume (moved_down_i == '0 && moved_up_i == '0 && joined_i == '0);
       assume (renewed_i == (mark_taken ? Entries'(1) << mark_index : '0));
     end
   end
