@@ -78,7 +78,7 @@ The proofs of `make formal`, at an 8-bit sequence with the formal sizes of the p
 | 1, output order between recovery records | `merge_order` | gfh_merge | proved, k-induction at depth 12, 11 s |
 | 2, every accepted message delivered once or dropped as a copy | `seq_once` | gfh_seq | proved, k-induction at depth 6, 113 s |
 | 3, token bucket, tick period and requests in flight (R9, R14) | `rcv_bucket` | gfh_rcv, at the full sequence width | proved, 29 s |
-| 4, gap requested within GAP_WAIT + 16 cycles | `seq_request` | gfh_seq_offer, and gfh_seq with it | the offer bound of 4 quiet cycles proved, and on gfh_seq a due gap offered within 8 cycles whatever the table edits, checked for 11 cycles from reset |
+| 4, gap requested within GAP_WAIT + 16 cycles | `seq_request` | gfh_seq_offer, and gfh_seq with it | the offer bound of 4 quiet cycles proved, and on gfh_seq a due gap offered within 8 cycles whatever the table edits, proved by k-induction at depth 6, 226 s |
 | 5, switch to cut-through | `merge_switch` | gfh_merge | proved, 4 s |
 
 ## Timing
@@ -107,7 +107,7 @@ You synthesize a unit with `make synth DESIGN_NAME=<unit> UNIT_FILES="..." SYNTH
 | gfh_seq | -769.0 ps (-550.1 ps internal), before the setup uncertainty | 186,598 | 22,124 | 0 | from the kind of the last decision (`last_kind_q`) 44 cells deep out on the mark range to the offer, and internally 50 cells deep into the gap table entries, in a run before the refusal of splits in a full table |
 | gfh_seq_table | +103.4 ps, before the setup uncertainty | 110,316 | 13,216 | 0 | the 128 full-width compares of the entries, in a run before the refusal of splits in a full table |
 | gfh_seq_lost | +261.4 ps | 33,727 | 4,015 | 0 | from the cursor into the run length, 26 cells deep |
-| gfh_seq_offer | +389.9 ps | 11,252 | 1,661 | 0 | from the stamp input into the elapsed count, 14 cells deep |
+| gfh_seq_offer | +379.4 ps | 10,659 | 1,610 | 0 | from the stamp input into the elapsed count, 18 cells deep |
 | gfh_merge | -30.8 ps | 39,162 | 5,209 | 0 | from hold's write ready (`hold_live_ready_i`, arriving at 870 ps) 19 cells deep into the first spilled sequence |
 | gfh_hold | -166.5 ps after sizing | 75,912 | 47,942 | 64 | from `drain_ready_i` into a free list's write pointer. The write ready misses its share by 132.7 ps from the cell offer of the free lists |
 | gfh_arb | -113.5 ps after sizing | 153,548 | 55,790 | 128 | from line A's intake through its take and the choice of the entry to present into the output queue, 35 cells deep |
@@ -165,7 +165,7 @@ The block is not ready for a release. Recovery still loses data that a server co
 - `latency_two_lines` of both builds meets the live latency target with line B 5 to 1,500 cycles behind, but with line B 2 cycles behind, 13 of 751 messages of 17 bytes take 11 to 22 cycles. Line B's copy of a datagram is stamped a cycle before line A's and wins it but ends 12 cycles later, and the tracker answers line A's next datagram PENDING until line B's frame resolves, as Speculation and failed frames requires. Meeting the target needs the tracker to classify a copy while the other line's frame is open.
 - `latency_short_runs` of both builds (runs of 1 to 5-byte messages on line A, line B 1 to 40 cycles behind) passes, but with no margin on two messages on seed 1. Its bound adds to the 10 cycles the decoder and arbiter waits that the Arbitration and Short messages sections allow, including the wait behind the other line's copies of a datagram already delivered while that line has taken a later datagram, so it does not show the miss of `latency_two_lines`. The ports do not show when a copy leaves a line buffer, so the test stands in the other line's next header step for it.
 - The claim-once proof of property 2 assumes two rules of the neighbours. A retract reaches the sequencer within 4 cycles of the failure, and a line that asks without the speculative mark while its frame is open then commits that frame. `NextBack` and `PassedFrameCommits` in `gfh_sva_once` check both in every top-level run.
-- The gap request check of property 4 on gfh_seq is a bounded check of 11 cycles from reset, not a proof for every state. Two attempts at k-induction failed. At depth 12, on a copy that joins at sequence 1 and adds the table invariants of property 2, the base case passed and the induction step failed in 467 s on a state with the count at 7 while an offer waits for gfh_rcv and a relist keeps the table busy. The step needs an invariant that ties the count to the offer unit's state, which is not written.
+- The gap request proof of property 4 on gfh_seq runs inside the claim-once harness of property 2 and takes its rules, so every message carries stamp 0 and a gap listed by a message is first seen at stamp 0. It also keeps every entry younger than half the 8-bit stamp range (the table compares ages only within that range) and GAP_WAIT below 64. The request window starts at the lowest next of the last three cycles, since the offer unit judges an entry against next as it stood two cycles earlier. The count of the bound starts again while a merge of several entries holds the widened entry over the ones it has yet to take in, and it pauses in a cycle in which a lower part of a gap split by a fill is offered.
 - A run of sequences stored nowhere can get two LOSS records when the bucket cuts a request short and the parts of one lost datagram are declared lost separately. `top_u.many_lost_ranges` therefore loses datagrams of one message each.
 - The request lane at `next` (see Gaps and requests) lets `blocked_parts_gap_at_next` of build U pass on its suite seed, but on seeds 2 and 3 the output stops at sequence 69 or crawls.
 - `top_u.random_all.7` passes, but a request for a range that a line filled after the offer was made has no check of the new part against the gap table, so that fault may return on another seed.
