@@ -133,6 +133,15 @@ module gfh_hold
     return (mw_q[0] && (mw_idx_q[0] == idx)) || (mw_q[1] && (mw_idx_q[1] == idx));
   endfunction
 
+  // The drain's take clears its slot bits a cycle late, because the drain ready arrives late and
+  // the clear reaches every slot. Each lookup of a slot bit leaves out the slot still to clear.
+  logic   take_q;
+  index_t take_idx_q;
+
+  function automatic logic slot_taken(input index_t idx);
+    return take_q && (take_idx_q == idx);
+  endfunction
+
   assign wr_valid  = {replay_valid_i, live_valid_i};
   assign wr_beat   = {replay_i, live_i};
   assign wr_window = {replay_window_i, live_window_i};
@@ -164,7 +173,6 @@ module gfh_hold
   logic     [1:0]           free;
   logic                     discard_clear;
   index_t                   discard_clear_idx;
-  logic [HOLD_COUNT_WIDTH:0] avail_after;
 
   assign look_idx[0] = {live_ahead_i.seq[HOLD_INDEX_WIDTH-1:0], wr_new_idx[0]};
   assign look_len[0] = {live_ahead_i.len, live_i.desc.len};
@@ -175,26 +183,50 @@ module gfh_hold
   // Count the free cells of the next cycle
   assign avail_free = {1'b0, avail_q} - (mw_q[0] ? (HOLD_COUNT_WIDTH + 1)'(mw_need_q[0]) : '0) -
       (mw_q[1] ? (HOLD_COUNT_WIDTH + 1)'(mw_need_q[1]) : '0);
-  assign avail_after = avail_free + (HOLD_COUNT_WIDTH + 1)'(free[1]) -
-      (map_we[0] ? (HOLD_COUNT_WIDTH + 1)'(wr_need[0]) : '0) -
-      (map_we[1] ? (HOLD_COUNT_WIDTH + 1)'(wr_need[1]) : '0);
+
+  // Compare the room for each pair of map writes the cycle can make, so the late map writes only
+  // pick a finished compare
+  typedef logic [HOLD_COUNT_WIDTH+1:0] room_t;
+
+  room_t                                 avail_after;
+  room_t [3:0]                           write_need;
+  logic  [1:0][1:0][MSG_CELLS_WIDTH-1:0] look_cells;
+  room_t [1:0][1:0]                      room_need;
+  logic  [1:0][1:0][                3:0] room_by_write;
+  logic  [1:0][1:0][                3:0] room_more_by_write;
+
+  assign avail_after = room_t'(avail_free) + room_t'(free[1]);
+
+  for (genvar w = 0; w < 4; w++) begin : g_write_need
+    assign write_need[w] = ((w % 2 == 1) ? room_t'(wr_need[0]) : '0) +
+        ((w / 2 == 1) ? room_t'(wr_need[1]) : '0);
+  end
+
+  for (genvar p = 0; p < 2; p++) begin : g_room
+    for (genvar c = 0; c < 2; c++) begin : g_head
+      assign look_cells[p][c] = msg_cells(look_len[p][c]);
+      assign room_need[p][c]  = room_t'(look_cells[p][c]) + ((p == 0) ? room_t'(HOLD_RESERVE) : '0);
+      for (genvar w = 0; w < 4; w++) begin : g_write
+        assign room_by_write[p][c][w] = avail_after >= room_need[p][c] + write_need[w];
+        assign room_more_by_write[p][c][w] =
+            avail_after + room_t'(1) >= room_need[p][c] + write_need[w];
+      end
+    end
+  end
 
   always_ff @(posedge clk_i) begin
     for (int p = 0; p < 2; p++) begin
       for (int c = 0; c < 2; c++) begin
         look_idx_q[p][c] <= look_idx[p][c];
         look_len_q[p][c] <= look_len[p][c];
-        held_q[p][c] <= (slot_held(valid_q, look_idx[p][c]) &&
+        held_q[p][c] <= (slot_held(valid_q, look_idx[p][c]) && !slot_taken(look_idx[p][c]) &&
                          !(drain_take_first && (drain_take_idx == look_idx[p][c])) &&
                          !(discard_clear && (discard_clear_idx == look_idx[p][c]))) ||
             map_pending(look_idx[p][c]);
         pending_q[p][c] <= (map_we[0] && (map_widx[0] == look_idx[p][c])) ||
             (map_we[1] && (map_widx[1] == look_idx[p][c]));
-        room_q[p][c] <= avail_after >= ({1'b0, count_t'(msg_cells(look_len[p][c]))} +
-                                        ((p == 0) ? (HOLD_COUNT_WIDTH + 1)'(HOLD_RESERVE) : '0));
-        room_more_q[p][c] <= avail_after + 1'b1 >=
-            ({1'b0, count_t'(msg_cells(look_len[p][c]))} +
-             ((p == 0) ? (HOLD_COUNT_WIDTH + 1)'(HOLD_RESERVE) : '0));
+        room_q[p][c] <= room_by_write[p][c][map_we];
+        room_more_q[p][c] <= room_more_by_write[p][c][map_we];
         same_q[p][c] <= look_idx[0][p] == look_idx[1][c];
       end
     end
@@ -462,8 +494,10 @@ module gfh_hold
   logic   drain_flush;
   logic   drain_idle;
   logic   drain_own_step;
+  logic   drain_fetch_valid;
 
   assign next_idx = next_i[HOLD_INDEX_WIDTH-1:0];
+  assign drain_fetch_valid = valid_q[drain_fetch_idx] && !slot_taken(drain_fetch_idx);
   assign drain_own_step = drain_take_first;
   assign drain_flush = (step_i && !drain_own_step) || load_i || retract_i || flush_i;
 
@@ -475,7 +509,7 @@ module gfh_hold
       .block_i      (retract_busy_q),
       .commit_i     (commit_i),
       .fetch_idx_o  (drain_fetch_idx),
-      .fetch_valid_i(valid_q[drain_fetch_idx]),
+      .fetch_valid_i(drain_fetch_valid),
       .fetch_spec_i (spec_q[drain_fetch_idx]),
       .map_re_o     (drain_map_re),
       .map_grant_i  (drain_map_grant),
@@ -519,10 +553,14 @@ module gfh_hold
   logic   spec_any_q;
   index_t spec_low_q;
   index_t spec_high_q;
+  logic   next_valid;
+  logic   walk_valid;
 
-  assign sweep = step_i && !drain_own_step && (valid_q[next_idx] || pending_next);
+  assign next_valid = valid_q[next_idx] && !slot_taken(next_idx);
+  assign walk_valid = valid_q[walk_idx_q] && !slot_taken(walk_idx_q);
+  assign sweep = step_i && !drain_own_step && (next_valid || pending_next);
   assign pending_next = map_pending(next_idx);
-  assign walk_hit = walk_q && valid_q[walk_idx_q] && (spec_q[walk_idx_q] || walk_all_q);
+  assign walk_hit = walk_q && walk_valid && (spec_q[walk_idx_q] || walk_all_q);
   assign walk_step = walk_q && (!walk_hit || (discard_ready && !sweep));
   assign discard_push = sweep || (walk_hit && discard_ready);
   assign discard_push_idx = sweep ? next_idx : walk_idx_q;
@@ -614,11 +652,11 @@ module gfh_hold
         (map_we[1] && (map_widx[1] == idx));
   endfunction
 
-  assign has_stay = (valid_q[next_idx] && !(discard_clear && (discard_clear_idx == next_idx))) ||
+  assign has_stay = (next_valid && !(discard_clear && (discard_clear_idx == next_idx))) ||
       slot_set(
       next_idx
   );
-  assign has_step = (valid_ahead[next_idx] &&
+  assign has_step = (valid_ahead[next_idx] && !slot_taken(next_ahead_idx) &&
                      !(discard_clear && (discard_clear_idx == next_ahead_idx))) ||
       slot_set(
       next_ahead_idx
@@ -647,14 +685,20 @@ module gfh_hold
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      valid_q   <= '0;
-      spec_q    <= '0;
-      entries_q <= '0;
-      avail_q   <= count_t'(HOLD_CELLS);
+      valid_q    <= '0;
+      spec_q     <= '0;
+      entries_q  <= '0;
+      avail_q    <= count_t'(HOLD_CELLS);
+      take_q     <= 1'b0;
+      take_idx_q <= '0;
     end else begin
+      take_q <= drain_take_first;
       if (drain_take_first) begin
-        valid_q[drain_take_idx] <= 1'b0;
-        spec_q[drain_take_idx]  <= 1'b0;
+        take_idx_q <= drain_take_idx;
+      end
+      if (take_q) begin
+        valid_q[take_idx_q] <= 1'b0;
+        spec_q[take_idx_q]  <= 1'b0;
       end
       if (discard_clear) begin
         valid_q[discard_clear_idx] <= 1'b0;
@@ -682,14 +726,15 @@ module gfh_hold
   assign free_cells_o = avail_q;
 
   // Checks
-  `GFH_ASSERT(has_next_exact, !$past(load_i) |-> has_next_q == (valid_q[next_idx] || pending_next))
+  `GFH_ASSERT(has_next_exact, !$past(load_i) |-> has_next_q == (next_valid || pending_next))
   `GFH_ASSERT(drain_take_steps, drain_take_first |-> step_i || load_i)
   `GFH_ASSERT(avail_bound, avail_free <= {1'b0, free_count})
   `GFH_ASSERT(entries_bound, 32'(entries_q) <= HOLD_WINDOW)
   `GFH_ASSERT(no_double_clear,
               !(drain_take_first && discard_clear && (drain_take_idx == discard_clear_idx)))
-  `GFH_ASSERT(set_free_slot, mw_q[0] |-> !valid_q[mw_idx_q[0]])
-  `GFH_ASSERT(set_free_slot_replay, mw_q[1] |-> !valid_q[mw_idx_q[1]])
+  `GFH_ASSERT(set_free_slot, mw_q[0] |-> !valid_q[mw_idx_q[0]] || slot_taken(mw_idx_q[0]))
+  `GFH_ASSERT(set_free_slot_replay,
+              mw_q[1] |-> !valid_q[mw_idx_q[1]] || slot_taken(mw_idx_q[1]))
   `GFH_ASSERT(avail_covers_pending, avail_free <= {1'b0, avail_q})
   `GFH_ASSERT(sweep_has_room, sweep |-> discard_ready)
   `GFH_ASSERT(
@@ -702,11 +747,13 @@ module gfh_hold
   `GFH_ASSERT(decided_room, wr_first[0] |-> wr_ok[0] == (!wr_held[0] && !pending_hit[0] &&
               (avail_free >= ({1'b0, count_t'(wr_need[0])} +
                               (HOLD_COUNT_WIDTH + 1)'(HOLD_RESERVE)))))
-  `GFH_ASSERT(decided_held, wr_first[0] |-> wr_held[0] == slot_held(valid_q, wr_new_idx[0]))
+  `GFH_ASSERT(decided_held, wr_first[0] |-> wr_held[0] ==
+              (slot_held(valid_q, wr_new_idx[0]) && !slot_taken(wr_new_idx[0])))
   `GFH_ASSERT(decided_pending, wr_first[0] |-> pending_hit[0] == map_pending(wr_new_idx[0]))
   `GFH_ASSERT(decided_room_replay, wr_first[1] && ReserveCovers |-> wr_ok[1] == (!wr_held[1] &&
               !pending_hit[1] && (avail_free >= {1'b0, count_t'(wr_need[1])})))
-  `GFH_ASSERT(decided_held_replay, wr_first[1] |-> wr_held[1] == slot_held(valid_q, wr_new_idx[1]))
+  `GFH_ASSERT(decided_held_replay, wr_first[1] |-> wr_held[1] ==
+              (slot_held(valid_q, wr_new_idx[1]) && !slot_taken(wr_new_idx[1])))
   `GFH_ASSERT(decided_pending_replay,
               wr_first[1] |-> pending_hit[1] == map_pending(wr_new_idx[1]))
   `GFH_ASSERT(same_slot_picked,
