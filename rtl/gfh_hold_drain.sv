@@ -81,9 +81,24 @@ module gfh_hold_drain
   slot_t                              map_slot_q;
   logic                               fetch;
 
+  // State as the flush of the last cycle leaves it. The flush comes late from the merge, so it is
+  // registered and applied to the control registers as they are read, and it reaches one flop
+  // rather than every register of the drain. The data registers behind them need no flush.
+  logic                               flush_q;
+  logic                               restart;
+  count_t                             count;
+  logic                               map_pending;
+  logic        [         Entries-1:0] entry_loaded;
+  count_t                             read_pos;
+  beats_t                             read_word;
+  logic                               link_ok;
+  logic                               link_pending;
+  logic                               read_pending;
+  count_t                             buffer_count;
+
   assign fetch_idx_o = fetch_idx_q;
   // A fetch in a flush cycle is dropped like a read, since the flush takes priority over it
-  assign map_re_o = !block_i && !restart_q && (count_q < count_t'(Entries)) && fetch_valid_i;
+  assign map_re_o = !block_i && !restart && (count < count_t'(Entries)) && fetch_valid_i;
   assign fetch = map_re_o && map_grant_i;
 
   // Read state of the entry being read
@@ -114,9 +129,9 @@ module gfh_hold_drain
   logic                              issue;
   logic                              word_last;
 
-  assign read_slot = head_q + slot_t'(read_pos_q);
+  assign read_slot = head_q + slot_t'(read_pos);
   assign read_entry = entry_q[read_slot];
-  assign read_active = (read_pos_q < count_q) && entry_loaded_q[read_slot];
+  assign read_active = (read_pos < count) && entry_loaded[read_slot];
   assign beats = msg_beats(read_entry.desc.len);
   assign words = (beats >> 1) + beats_t'(beats[0]);
   assign cells = msg_cells(read_entry.desc.len);
@@ -128,25 +143,25 @@ module gfh_hold_drain
 
   // Cell of the next word. The successor link is fetched before a cell's last word is read,
   // so a cell is never freed while its link is still needed
-  assign cell_index = MSG_CELLS_WIDTH'(read_word_q >> 1);
+  assign cell_index = MSG_CELLS_WIDTH'(read_word >> 1);
   assign more_cells = (cell_index + 1'b1) < cells;
   always_comb begin
-    if (read_word_q == '0) begin
+    if (read_word == '0) begin
       word_cell  = read_entry.first_cell;
       cell_known = 1'b1;
-    end else if (read_word_q[0]) begin
+    end else if (read_word[0]) begin
       word_cell  = read_cell_q;
-      cell_known = !more_cells || link_ok_q;
+      cell_known = !more_cells || link_ok;
     end else begin
       word_cell  = link_cell_q;
-      cell_known = link_ok_q;
+      cell_known = link_ok;
     end
   end
 
   // Reads are issued without looking at the flush, which comes late from the merge. A read or link
   // fetch issued in a flush cycle is dropped, because the flush clears its pending mark.
-  assign link_re_o = read_active && (read_word_q != '0) && read_word_q[0] && more_cells &&
-      !link_ok_q && !link_pending_q &&
+  assign link_re_o = read_active && (read_word != '0) && read_word[0] && more_cells &&
+      !link_ok && !link_pending &&
       (!limited || (wr_words_i[read_entry.replay] > beats_t'({cell_index + 1'b1, 1'b0})));
   assign link_replay_o = read_entry.replay;
   assign link_addr_o = read_cell_q;
@@ -155,12 +170,31 @@ module gfh_hold_drain
   count_t buffer_count_q;
   logic [1:0] push_count;
 
-  assign read_room = (buffer_count_q + count_t'(push_count)) <= count_t'(Beats - 2);
-  assign read_o = read_active && cell_known && (read_word_q < allowed) && read_room;
-  assign read_bank_o = BankWidth'(word_cell) ^ BankWidth'({read_word_q[0], 2'b00});
-  assign read_addr_o = HOLD_BANK_ADDR_WIDTH'((32'(word_cell) >> 3) * 2 + 32'(read_word_q[0]));
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      flush_q <= 1'b0;
+    end else begin
+      flush_q <= flush_i;
+    end
+  end
+
+  assign restart      = restart_q || flush_q;
+  assign count        = flush_q ? '0 : count_q;
+  assign map_pending  = map_pending_q && !flush_q;
+  assign entry_loaded = flush_q ? '0 : entry_loaded_q;
+  assign read_pos     = flush_q ? '0 : read_pos_q;
+  assign read_word    = flush_q ? '0 : read_word_q;
+  assign link_ok      = link_ok_q && !flush_q;
+  assign link_pending = link_pending_q && !flush_q;
+  assign read_pending = read_pending_q && !flush_q;
+  assign buffer_count = flush_q ? '0 : buffer_count_q;
+
+  assign read_room = (buffer_count + count_t'(push_count)) <= count_t'(Beats - 2);
+  assign read_o = read_active && cell_known && (read_word < allowed) && read_room;
+  assign read_bank_o = BankWidth'(word_cell) ^ BankWidth'({read_word[0], 2'b00});
+  assign read_addr_o = HOLD_BANK_ADDR_WIDTH'((32'(word_cell) >> 3) * 2 + 32'(read_word[0]));
   assign issue = read_o && read_grant_i;
-  assign word_last = read_word_q == words - 1'b1;
+  assign word_last = read_word == words - 1'b1;
 
   // Beat buffer
   drain_beat_t buffer_q      [Beats];
@@ -186,7 +220,7 @@ module gfh_hold_drain
     high_beat.owner = read_cell_pending_q;
   end
 
-  assign push_count = read_pending_q ? (read_pair_q ? 2'd2 : 2'd1) : 2'd0;
+  assign push_count = read_pending ? (read_pair_q ? 2'd2 : 2'd1) : 2'd0;
 
   // The beat buffer is not a power of two deep
   function automatic beat_slot_t next_slot(beat_slot_t slot, logic [2:0] step);
@@ -195,10 +229,10 @@ module gfh_hold_drain
     return (sum >= 4'(Beats)) ? beat_slot_t'(sum - 4'(Beats)) : beat_slot_t'(sum);
   endfunction
 
-  assign buffer_tail = next_slot(buffer_head_q, 3'(buffer_count_q));
+  assign buffer_tail = next_slot(buffer_head_q, 3'(buffer_count));
   assign pop = out_valid_o && out_ready_i;
 
-  assign out_valid_o = buffer_count_q != '0;
+  assign out_valid_o = buffer_count != '0;
   always_comb begin
     out_o                        = '0;
     out_o.first                  = head_beat_q.first;
@@ -218,10 +252,8 @@ module gfh_hold_drain
     if (!rst_ni) begin
       buffer_count_q <= '0;
       buffer_head_q  <= '0;
-    end else if (flush_i) begin
-      buffer_count_q <= '0;
     end else begin
-      buffer_count_q <= buffer_count_q + count_t'(push_count) - count_t'(pop);
+      buffer_count_q <= buffer_count + count_t'(push_count) - count_t'(pop);
       if (pop) begin
         buffer_head_q <= next_slot(buffer_head_q, 3'd1);
       end
@@ -231,7 +263,7 @@ module gfh_hold_drain
   // A beat is stored even in a flush cycle, which empties the buffer anyway, so the late flush
   // does not gate the whole buffer
   always_ff @(posedge clk_i) begin
-    if (read_pending_q) begin
+    if (read_pending) begin
       buffer_q[buffer_tail] <= low_beat;
       if (read_pair_q) begin
         buffer_q[next_slot(buffer_tail, 3'd1)] <= high_beat;
@@ -261,19 +293,13 @@ module gfh_hold_drain
       read_pair_q         <= 1'b0;
       read_last_q         <= 1'b0;
       read_cell_pending_q <= '0;
-    end else if (flush_i) begin
-      restart_q      <= 1'b1;
-      count_q        <= '0;
-      map_pending_q  <= 1'b0;
-      entry_loaded_q <= '0;
-      read_pos_q     <= '0;
-      read_word_q    <= '0;
-      link_ok_q      <= 1'b0;
-      link_pending_q <= 1'b0;
-      read_pending_q <= 1'b0;
     end else begin
+      entry_loaded_q <= entry_loaded;
+      read_word_q    <= read_word;
+      link_ok_q      <= link_ok;
+
       restart_q <= 1'b0;
-      if (restart_q) begin
+      if (restart) begin
         fetch_idx_q <= next_idx_i;
       end else if (fetch) begin
         fetch_idx_q <= fetch_idx_q + 1'b1;
@@ -281,11 +307,11 @@ module gfh_hold_drain
 
       map_pending_q <= fetch;
       if (fetch) begin
-        map_slot_q <= head_q + slot_t'(count_q);
-        entry_spec_q[head_q+slot_t'(count_q)] <= fetch_spec_i && !commit_i;
-        entry_loaded_q[head_q+slot_t'(count_q)] <= 1'b0;
+        map_slot_q <= head_q + slot_t'(count);
+        entry_spec_q[head_q+slot_t'(count)] <= fetch_spec_i && !commit_i;
+        entry_loaded_q[head_q+slot_t'(count)] <= 1'b0;
       end
-      if (map_pending_q) begin
+      if (map_pending) begin
         entry_loaded_q[map_slot_q] <= 1'b1;
       end
       if (commit_i) begin
@@ -297,69 +323,68 @@ module gfh_hold_drain
         head_q <= head_q + 1'b1;
         entry_loaded_q[head_q] <= 1'b0;
       end
-      count_q <= count_q + count_t'(fetch) - count_t'(pop && out_o.last);
+      count_q <= count + count_t'(fetch) - count_t'(pop && out_o.last);
 
       link_pending_q <= link_re_o && link_grant_i;
-      if (link_pending_q) begin
+      if (link_pending) begin
         link_cell_q <= link_data_i;
         link_ok_q   <= 1'b1;
       end
 
       read_pending_q <= issue;
       if (issue) begin
-        read_beat_q         <= beats_t'({read_word_q, 1'b0});
-        read_pair_q         <= beats_t'({read_word_q, 1'b1}) < beats;
+        read_beat_q         <= beats_t'({read_word, 1'b0});
+        read_pair_q         <= beats_t'({read_word, 1'b1}) < beats;
         read_last_q         <= word_last;
         read_cell_pending_q <= word_cell;
         if (word_last) begin
           read_word_q <= '0;
           link_ok_q   <= 1'b0;
         end else begin
-          read_word_q <= read_word_q + 1'b1;
+          read_word_q <= read_word + 1'b1;
         end
-        if (!read_word_q[0] && (read_word_q != '0)) begin
+        if (!read_word[0] && (read_word != '0)) begin
           link_ok_q <= 1'b0;
         end
         read_cell_q <= word_cell;
       end
-      read_pos_q <= read_pos_q + count_t'(issue && word_last) - count_t'(pop && out_o.last);
+      read_pos_q <= read_pos + count_t'(issue && word_last) - count_t'(pop && out_o.last);
     end
   end
 
   always_ff @(posedge clk_i) begin
     if (fetch) begin
-      entry_idx_q[head_q+slot_t'(count_q)] <= fetch_idx_q;
+      entry_idx_q[head_q+slot_t'(count)] <= fetch_idx_q;
     end
     // Loaded in a flush cycle too, because the flush leaves the entry unused
-    if (map_pending_q) begin
+    if (map_pending) begin
       entry_q[map_slot_q] <= map_data_i;
     end
   end
 
   // Head beat and head entry in registers of their own, so the output leaves from flops. Each
-  // takes what its slot will hold in the next cycle, and the late pop only selects the slot.
+  // takes what its slot will hold in the next cycle, and the late pop only selects the slot. The
+  // entry after the head has a register too, because synthesis would otherwise move the late
+  // retire into the index of the entry read.
   function automatic drain_beat_t beat_next(beat_slot_t slot);
-    if (read_pending_q && (slot == buffer_tail)) begin
+    if (read_pending && (slot == buffer_tail)) begin
       return low_beat;
     end
-    if (read_pending_q && read_pair_q && (slot == next_slot(buffer_tail, 3'd1))) begin
+    if (read_pending && read_pair_q && (slot == next_slot(buffer_tail, 3'd1))) begin
       return high_beat;
     end
     return buffer_q[slot];
   endfunction
 
   function automatic hold_entry_t entry_next(slot_t slot);
-    return (map_pending_q && (map_slot_q == slot)) ? map_data_i : entry_q[slot];
+    return (map_pending && (map_slot_q == slot)) ? map_data_i : entry_q[slot];
   endfunction
 
   function automatic logic spec_next(slot_t slot);
-    if (flush_i) begin
-      return entry_spec_q[slot];
-    end
     if (commit_i) begin
       return 1'b0;
     end
-    if (fetch && (slot == head_q + slot_t'(count_q))) begin
+    if (fetch && (slot == head_q + slot_t'(count))) begin
       return fetch_spec_i;
     end
     return entry_spec_q[slot];
@@ -367,16 +392,22 @@ module gfh_hold_drain
 
   drain_beat_t beat_stay;
   drain_beat_t beat_step;
+  hold_entry_t second_entry_q;
   hold_entry_t entry_stay;
   hold_entry_t entry_step;
+  hold_entry_t second_stay;
+  hold_entry_t second_step;
   logic        spec_stay;
   logic        spec_step;
   logic        retire;
 
   assign beat_stay  = beat_next(buffer_head_q);
   assign beat_step  = beat_next(next_slot(buffer_head_q, 3'd1));
-  assign entry_stay = entry_next(head_q);
-  assign entry_step = entry_next(head_q + 1'b1);
+  assign entry_stay  = (map_pending && (map_slot_q == head_q)) ? map_data_i : head_entry_q;
+  assign entry_step  = (map_pending && (map_slot_q == head_q + 1'b1)) ? map_data_i :
+      second_entry_q;
+  assign second_stay = entry_step;
+  assign second_step = entry_next(head_q + 2'd2);
   assign spec_stay  = spec_next(head_q);
   assign spec_step  = spec_next(head_q + 1'b1);
   assign retire     = pop && out_o.last;
@@ -390,25 +421,28 @@ module gfh_hold_drain
   end
 
   always_ff @(posedge clk_i) begin
-    head_beat_q  <= pop ? beat_step : beat_stay;
-    head_entry_q <= retire ? entry_step : entry_stay;
+    head_beat_q    <= pop ? beat_step : beat_stay;
+    head_entry_q   <= retire ? entry_step : entry_stay;
+    second_entry_q <= retire ? second_step : second_stay;
   end
 
-  assign idle_o = (count_q == '0) && (buffer_count_q == '0) && !map_pending_q &&
-      !read_pending_q && !link_pending_q;
+  assign idle_o = (count == '0) && (buffer_count == '0) && !map_pending &&
+      !read_pending && !link_pending;
 
   // Checks
-  `GFH_ASSERT(fetch_bound, count_q <= count_t'(Entries))
-  `GFH_ASSERT(buffer_bound, buffer_count_q <= count_t'(Beats))
+  `GFH_ASSERT(fetch_bound, count <= count_t'(Entries))
+  `GFH_ASSERT(buffer_bound, buffer_count <= count_t'(Beats))
   `GFH_ASSERT(no_flush_on_take, flush_i |-> !pop)
   `GFH_ASSERT(
       entry_at_next,
       out_valid_o && out_o.first |-> (entry_q[head_q].desc.seq[HOLD_INDEX_WIDTH-1:0] == entry_idx_q[head_q]))
-  `GFH_ASSERT(link_before_free, read_o && read_word_q[0] && more_cells |-> link_ok_q)
-  `GFH_ASSERT(read_pos_bound, read_pos_q <= count_q)
+  `GFH_ASSERT(link_before_free, read_o && read_word[0] && more_cells |-> link_ok)
+  `GFH_ASSERT(read_pos_bound, read_pos <= count)
   `GFH_ASSERT(head_copy,
               out_valid_o |-> (head_beat_q == buffer_q[buffer_head_q]) &&
                   (head_entry_q == entry_q[head_q]) && (head_spec_q == entry_spec_q[head_q]))
+  `GFH_ASSERT(second_entry_copy,
+              entry_loaded[head_q+1'b1] |-> second_entry_q == entry_q[head_q+1'b1])
   // A waiting beat stays until taken or flushed, though a commit may clear its speculative mark
   `GFH_ASSERT(out_stable,
               out_valid_o && !out_ready_i && !flush_i |=> flush_i || (out_valid_o && $stable
