@@ -1050,7 +1050,7 @@ A request is in flight from the cycle it is decided, before its first byte leave
 
 When a deadline passes, the request waits BACKOFF × 2\ :sup:`k-1` cycles after its k-th timeout on its server, saturating at 2\ :sup:`32` - 1. It then re-sends one request for each part of its range that is still listed, so a retry asks for exactly the unfilled range. Each part takes its own table entry and its own tokens, so PACE_OUTSTANDING is never exceeded. Two gap entries that touch are two parts. Entries touch only where a range was listed right above an entry that had already been requested, since the new range then keeps an entry of its own.
 
-The gap at N always gets a request of its own, even while hold has no cell and every table entry holds work that cells block. When N has not moved for GAP_WAIT + 1,024 cycles and no request in flight covers it, the block looks for the entry that holds N in its retry work, in a next level still in its backoff or in a range being declared lost, and leaves N to that entry if one does. A next level over N whose backoff has passed is moved into a free entry and sent at once. Otherwise the block takes the listed part that starts at N from the gap table and sends it from a free entry, or from the slot of an entry with no request in flight. Such a request owns no range. Its timeout ends it and counts no attempt, and the part at N is asked for again after the same wait rather than after BACKOFF.
+The gap at N always gets a request of its own, even while hold has no cell and every table entry holds work that cells block. Retry work whose range holds N is sent before all other retry work, whatever its age. While such work waits and no request in flight covers N, a part above N is sent only if it leaves one of the PACE_OUTSTANDING slots free, so the part at N takes the next slot that frees. When N has not moved for GAP_WAIT + 1,024 cycles and no request in flight covers it, the block looks for the entry that holds N in its retry work, in a next level still in its backoff or in a range being declared lost, and leaves N to that entry if one does. A next level over N whose backoff has passed is moved into a free entry and sent at once. Otherwise the block takes the listed part that starts at N from the gap table and sends it from a free entry, or from the slot of an entry with no request in flight. Such a request owns no range. Its timeout ends it and counts no attempt, and the part at N is asked for again after the same wait rather than after BACKOFF.
 
 Replay never waits for a hold cell. A replay message at N goes straight to the output and needs no cell. A replay message above N that hold has no cell for is dropped as it arrives, counted under REPLAY_REFUSALS and listed again as a refused fill, and one beyond the hold window is dropped, counted under REPLAY_DROPS and listed again in the same way. In build U the answer at N therefore never waits behind answers that the block cannot store. In build T the answers come in order on one connection, so the answer at N follows every answer that the server owes to earlier requests, also those that hold refuses. The session client closes the TCP window for its own parser and release buffer, never for hold cells.
 

@@ -173,7 +173,18 @@ module gfh_rcv
   assign adopt_take = (state_q == RCV_CATCHUP || state_q == RCV_LIVE) && adopt_valid_i &&
       init_step_q == '0;
   assign session_end = session_end_i && (state_q == RCV_CATCHUP || state_q == RCV_LIVE);
-  assign cancel = cmd_q.join_session || cmd_q.leave_session || learn_take || adopt_take ||
+
+  // Cancel for a learn a cycle after it is taken. The learn input arrives late in the cycle, and
+  // while the unit waits for the live feed and then runs the init, no request, entry or query is
+  // active, so the cancel loses nothing by waiting a cycle.
+  logic learn_take_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) learn_take_q <= 1'b0;
+    else learn_take_q <= learn_take;
+  end
+
+  assign cancel = cmd_q.join_session || cmd_q.leave_session || learn_take_q || adopt_take ||
       session_end;
 
   // The merge takes an init a cycle late, so its mode is read only once the init has settled
@@ -617,6 +628,7 @@ module gfh_rcv
       .merge_last_i      (merge_last),
       .merge_meta_i      (merge_meta),
       .low_first_i       (low_first),
+      .low_last_i        (low_last),
       .age_i             (age),
       .covers_next_i     (covers_next),
       .next_held_i       (next_held),
@@ -724,5 +736,6 @@ module gfh_rcv
   // Assertions
   `GFH_ASSERT(InitOnlyJoined, init_valid_o |-> state_q == RCV_CATCHUP)
   `GFH_ASSERT(NoRequestIdle, req_valid_o |-> state_q == RCV_CATCHUP || state_q == RCV_LIVE)
+  `GFH_ASSERT(IdleAtLearn, learn_take |-> table_empty && issue_idle)
 
 endmodule

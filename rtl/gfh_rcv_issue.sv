@@ -44,6 +44,7 @@ module gfh_rcv_issue
     input seq_t      [    ENTRIES-1:0]       merge_last_i,
     input rcv_meta_t [    ENTRIES-1:0]       merge_meta_i,
     input seq_t      [    ENTRIES-1:0]       low_first_i,
+    input seq_t      [    ENTRIES-1:0]       low_last_i,
     input logic      [    ENTRIES-1:0][15:0] age_i,
     input logic      [    ENTRIES-1:0]       covers_next_i,
     input logic                              next_held_i,
@@ -217,6 +218,7 @@ module gfh_rcv_issue
   count_t                       limit_part_q;
   count_t                       limit_pace_q;
   count_t                       limit_cells_q;
+  count_t                       limit_guard_q;
   logic                         cells_bind_q;
   logic       [           31:0] merge_offset_q;
   logic       [           31:0] merge_first_q;
@@ -228,6 +230,11 @@ module gfh_rcv_issue
   logic                         inside_q;
   count_t                       ahead_q         [ENTRIES];
   count_t                       guard_room;
+  logic       [    ENTRIES-1:0] span_below;
+  logic       [    ENTRIES-1:0] burst_below;
+  logic       [    ENTRIES-1:0] room_zero;
+  logic                         span_fits;
+  logic                         burst_fits;
   logic                         guard_veto;
   logic       [           32:0] last_low_q;
   logic       [           32:0] after_low_q;
@@ -249,30 +256,60 @@ module gfh_rcv_issue
   // work, so they take next a cycle late rather than from the input.
   logic [31:0] order_next_q;
   logic [31:0] offset_q     [ENTRIES];
+  logic [31:0] reach_q      [ENTRIES];
 
   always_ff @(posedge clk_i) begin
     order_next_q <= next_i[31:0];
     for (int entry = 0; entry < ENTRIES; entry++) begin
       offset_q[entry] <= low_first_i[entry][31:0] - order_next_q;
+      reach_q[entry]  <= low_last_i[entry][31:0] - order_next_q;
     end
   end
 
-  // Oldest retry work, and of work of one age the lowest sequence
+  // Retry work whose range holds next, and whether the last request slot is kept for it. The
+  // slot is kept while no request in flight covers next, so parts above next leave it free.
+  logic [ENTRIES-1:0] at_next_q;
+  logic               keep_slot_q;
+  logic               spare_slot_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      at_next_q    <= '0;
+      keep_slot_q  <= 1'b0;
+      spare_slot_q <= 1'b0;
+    end else begin
+      for (int entry = 0; entry < ENTRIES; entry++) begin
+        at_next_q[entry] <= (offset_q[entry][31] || offset_q[entry] == '0) && !reach_q[entry][31];
+      end
+      keep_slot_q <= (at_next_q & valid_i & low_valid_i & ~lost_pending_i) != '0 &&
+          (covers_next_i & in_flight_i) == '0;
+      spare_slot_q <= in_flight_count_i + (ENTRY_WIDTH + 1)'(1) <
+          (ENTRY_WIDTH + 1)'(pace_outstanding_i) && !allocate;
+    end
+  end
+
+  // Oldest retry work, and of work of one age the lowest sequence. Work whose range holds next
+  // goes first, since its part needs no cells and older work above next can find a cell each
+  // time hold frees one.
   logic [ENTRIES-1:0] hold_ready;
   logic [ENTRY_WIDTH-1:0] oldest_slot;
+  logic oldest_valid;
+  logic above_open;
 
   // A top part never lies at next, so it leaves the last free entry to a fresh part, which may.
   // A table filled with retry work that hold cells hold back would otherwise leave a gap listed
   // again at next with no entry to send it from.
-  assign hold_ready = below_limit ? (bottom_ready | (free_spare_q ? top_ready : '0)) : '0;
+  assign above_open = below_limit && (!keep_slot_q || spare_slot_q);
+  assign hold_ready = (below_limit ? (bottom_ready & at_next_q) : '0) |
+      (above_open ? (bottom_ready | (free_spare_q ? top_ready : '0)) : '0);
 
   always_comb begin
     logic                   level_valid[2*ENTRIES];
-    logic [           47:0] level_key  [2*ENTRIES];
+    logic [           48:0] level_key  [2*ENTRIES];
     logic [ENTRY_WIDTH-1:0] level_slot [2*ENTRIES];
     for (int entry = 0; entry < ENTRIES; entry++) begin
       level_valid[ENTRIES+entry] = hold_ready[entry];
-      level_key[ENTRIES+entry]   = {age_i[entry], ~offset_q[entry]};
+      level_key[ENTRIES+entry]   = {at_next_q[entry], age_i[entry], ~offset_q[entry]};
       level_slot[ENTRIES+entry]  = ENTRY_WIDTH'(entry);
     end
     for (int node = ENTRIES - 1; node >= 1; node--) begin
@@ -291,6 +328,22 @@ module gfh_rcv_issue
     level_key[0]   = '0;
     level_slot[0]  = '0;
     oldest_slot    = level_slot[1];
+    oldest_valid   = level_valid[1];
+  end
+
+  // Register the oldest work. The pick reads it a cycle later and takes it only while its entry
+  // is still ready, which keeps the wide key compares off the issue fields.
+  logic [ENTRY_WIDTH-1:0] oldest_q;
+  logic                   oldest_valid_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      oldest_q       <= '0;
+      oldest_valid_q <= 1'b0;
+    end else begin
+      oldest_q       <= oldest_slot;
+      oldest_valid_q <= oldest_valid;
+    end
   end
 
   // Pick the oldest retry work. Once retry work finds no count, take the entries in turn until
@@ -299,7 +352,7 @@ module gfh_rcv_issue
 
   always_comb begin
     logic [ENTRY_WIDTH-1:0] turn_slot;
-    hold_pick = hold_ready != '0;
+    hold_pick = turn_mode_q ? hold_ready != '0 : oldest_valid_q && hold_ready[oldest_q];
     turn_slot = '0;
     for (int entry = ENTRIES - 1; entry >= 0; entry--) begin
       if (hold_ready[entry]) turn_slot = ENTRY_WIDTH'(entry);
@@ -307,7 +360,7 @@ module gfh_rcv_issue
     for (int entry = ENTRIES - 1; entry >= 0; entry--) begin
       if (hold_ready[entry] && ENTRY_WIDTH'(entry) > rotate_q) turn_slot = ENTRY_WIDTH'(entry);
     end
-    hold_pick_slot = turn_mode_q ? turn_slot : oldest_slot;
+    hold_pick_slot = turn_mode_q ? turn_slot : oldest_q;
     hold_pick_top  = !bottom_ready[hold_pick_slot];
   end
 
@@ -375,7 +428,7 @@ module gfh_rcv_issue
     end
   end
 
-  // Take the cancel a cycle late, which keeps the late learn input off the wait count
+  // Take the cancel a cycle late, which keeps its late inputs off the wait count
   logic lane_cancel_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -447,18 +500,18 @@ module gfh_rcv_issue
   assign lane_go = select_next_open || lane_move_open;
 
   // Retry work goes before fresh parts. Work that found no count gives one turn to the fresh
-  // part, which may lie at next and need no cells. The late learn input reaches the cancel, so
-  // the pick loads the pipeline's fields without it, and the cancel returns the pipeline to idle,
-  // where those fields are not read.
+  // part, which may lie at next and need no cells. The cancel carries late inputs, so the pick
+  // loads the pipeline's fields without it, and the cancel returns the pipeline to idle, where
+  // those fields are not read.
   logic select_hold_open;
   logic select_fresh_open;
 
   assign select_hold_open = issue_q == ISSUE_IDLE && recovering_i && !park_open &&
       !lane_go && hold_pick &&
-      !(hold_blocked_q && fresh_available && free_exists_q && below_limit);
+      !(hold_blocked_q && fresh_available && free_exists_q && above_open);
   assign select_fresh_open = issue_q == ISSUE_IDLE && recovering_i && !park_open &&
-      !lane_go && fresh_available && free_exists_q && below_limit &&
-      (!hold_pick || hold_blocked_q);
+      !lane_go && fresh_available && free_exists_q && above_open &&
+      (hold_ready == '0 || hold_blocked_q);
   assign select_hold = select_hold_open && !cancel_i;
   assign select_fresh = select_fresh_open && !cancel_i;
 
@@ -472,9 +525,11 @@ module gfh_rcv_issue
 
   // Smallest count limit
   always_comb begin
-    if (limit_part_q <= limit_pace_q && limit_part_q <= limit_cells_q) count_limit = limit_part_q;
-    else if (limit_pace_q <= limit_cells_q) count_limit = limit_pace_q;
-    else count_limit = limit_cells_q;
+    count_t part_limit;
+    count_t other_limit;
+    part_limit  = (limit_part_q <= limit_guard_q) ? limit_part_q : limit_guard_q;
+    other_limit = (limit_pace_q <= limit_cells_q) ? limit_pace_q : limit_cells_q;
+    count_limit = (part_limit <= other_limit) ? part_limit : other_limit;
   end
 
   assign allocate = issue_q == ISSUE_SEND && req_ready_i;
@@ -614,11 +669,13 @@ module gfh_rcv_issue
         end
       end
       ISSUE_COUNT: begin
-        if (span_q < 32'(pace_burst_i) && span_q < 32'(guard_room)) begin
+        // The room below the nearest request in flight joins the smallest limit a cycle later
+        if (span_q < 32'(pace_burst_i) && span_fits) begin
           limit_part_q <= count_t'(span_q) + count_t'(1);
         end else begin
-          limit_part_q <= (pace_burst_i < guard_room) ? pace_burst_i : guard_room;
+          limit_part_q <= burst_fits ? pace_burst_i : '1;
         end
+        limit_guard_q <= guard_room;
         limit_pace_q <= (32'(tokens_i) < window_room_q) ? count_t'(tokens_i) :
             count_t'(window_room_q);
         limit_cells_q <= (covers_next_q || admission_i > RESERVE_WIDTH'(count_t'('1))) ? '1 :
@@ -686,8 +743,19 @@ module gfh_rcv_issue
     guard_room = level_room[1];
   end
 
-  assign guard_veto = inside_q || guard_room == '0 ||
-      (source_q == SOURCE_TOP && 32'(guard_room) <= span_q);
+  // Compare the span and the burst with each entry's room in parallel, so the minimum above
+  // feeds only a flop
+  always_comb begin
+    for (int entry = 0; entry < ENTRIES; entry++) begin
+      span_below[entry]  = span_q < 32'(ahead_q[entry]);
+      burst_below[entry] = pace_burst_i < ahead_q[entry];
+      room_zero[entry]   = ahead_q[entry] == '0;
+    end
+  end
+
+  assign span_fits  = span_below == '1;
+  assign burst_fits = burst_below == '1;
+  assign guard_veto = inside_q || room_zero != '0 || (source_q == SOURCE_TOP && !span_fits);
 
   always_ff @(posedge clk_i) begin
     if (issue_q == ISSUE_COUNT) begin

@@ -279,8 +279,8 @@ module gfh_rcv_table
 
       if (dirty_take_i) dirty_q[dirty_slot_i] <= 1'b0;
 
-      // Open a split or parked entry. The late learn input reaches the cancel, so the opening
-      // leaves it out and the cancel below clears the entry again.
+      // Open a split or parked entry. The cancel carries late inputs, so the opening leaves it
+      // out and the cancel below clears the entry again.
       if (split_open || park_i) begin
         valid_q[free_index_o]        <= 1'b1;
         req_valid_q[free_index_o]    <= 1'b0;
