@@ -1664,6 +1664,7 @@ task run();
     "latency_short_runs": test_latency_short_runs();
     "dead_server_hold_full": test_dead_server_hold_full();
     "relist_in_retry": test_relist_in_retry();
+    "next_part_first": test_next_part_first();
     default: check(1'b0, $sformatf("test %s exists", test_name));
   endcase
   end_test();
@@ -1680,3 +1681,4 @@ endtask
 `include "gfh_top_u_store_tests.svh"
 `include "gfh_top_port_tests.svh"
 `include "gfh_top_spill_tests.svh"
+`include "gfh_top_rcv_tests.svh"

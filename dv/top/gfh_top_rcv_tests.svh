@@ -1,0 +1,72 @@
+// Request order tests of build U
+
+// Wait until the servers have logged a number of requests, or give up
+task wait_requests_logged(int count, u64_t limit);
+  u64_t start_cycle = cycle;
+  while (farm.log.size() < count && cycle - start_cycle < limit) wait_cycles(1);
+endtask
+
+// Retry work that holds N goes before older retry work above N. A late join of 105 messages of
+// 700 bytes is asked for in three requests of 35 with PACE_OUTSTANDING 2. The answers to the
+// first and the third are lost, and the retry of the first, sent after the third, loses its
+// first datagram. The third times out first, so its range is the oldest retry work, and the
+// retry of the first holds N when it times out. With PACE_OUTSTANDING 1 and hold a few cells
+// short of a message, each part of the older range above N finds a cell, is refused by hold
+// and retires, which frees the slot again. The part at N needs no cells, so it must take the
+// slot once the retry of N has waited out its backoff. That backoff is 1,886 cycles (twice
+// BACKOFF, after the second timeout of the range), and a part above N takes about 1,400 cycles
+// from its request to its refusal, so at most two go before the part at N. Every message must
+// come out with no LOSS.
+task test_next_part_first();
+  u64_t stuck_from;
+  int   above = 0;
+  int   asked_again = 0;
+  start(4'b0011, 1_200);
+  publisher.min_length = 700;
+  publisher.max_length = 700;
+  write(REG_PACE_RATE, 35);
+  write(REG_PACE_BURST, 35);
+  write(REG_PACE_OUTSTANDING, 2);
+  write(REG_REQUEST_TIMEOUT, 10_994);
+  write(REG_BACKOFF, 943);
+  write(REG_ATTEMPTS, 3);
+  prepublish(105);
+  farm.servers[0].drop_per_mille = 1_000;
+  join_session(1'b1, '0, 1, 4'b0011);
+  fork
+    feed(60, 1, 600);
+  join_none
+
+  // Lose the answers to the first and third requests and the first datagram of the fourth
+  wait_requests_logged(1, 40_000);
+  farm.servers[0].drop_per_mille = 0;
+  wait_requests_logged(2, 40_000);
+  farm.servers[0].drop_per_mille = 1_000;
+  wait_requests_logged(3, 40_000);
+  farm.servers[0].drop_per_mille = 0;
+  farm.servers[0].lose_first = 1'b1;
+  wait_requests_logged(4, 40_000);
+  farm.servers[0].lose_first = 1'b0;
+  write(REG_PACE_OUTSTANDING, 1);
+  foreach (farm.log[i])
+    $display("[%0d] request %0d+%0d", farm.log[i].cycle, farm.log[i].first, farm.log[i].count);
+  check(farm.log.size() == 4 && farm.log[3].first == 1, "the fourth request retries N");
+  $display("[%0d] PACE_OUTSTANDING lowered to 1", cycle);
+
+  // Count the requests above N ahead of the next one at N
+  stuck_from = cycle;
+  while (refmodel.next_seq <= 1 && cycle - stuck_from < 200_000) wait_cycles(64);
+  for (int i = 4; i < farm.log.size() && asked_again == 0; i++) begin
+    if (!farm.log[i].valid) continue;
+    if (farm.log[i].first <= 1) asked_again++;
+    else above++;
+  end
+  $display("[%0d] output at %0d, %0d requests above N before N was asked again", cycle,
+           refmodel.next_seq, above);
+  check(asked_again != 0, "the part at N asked for again");
+  check(above <= 2, $sformatf("at most two parts above N sent before the part at N (%0d)", above));
+  wait_feeds();
+  expect_complete(400_000);
+  $display("[%0d] %0d requests", cycle, farm.log.size());
+  check(refmodel.losses == 0, "no LOSS");
+endtask
