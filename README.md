@@ -100,7 +100,7 @@ Every figure in this section comes from the OpenROAD flow at the slow corner (AS
 | gfh_rply_t | the gfh_dgram files, then `rtl/gfh_rply_release.sv rtl/gfh_rply_t_rx.sv rtl/gfh_rply_t.sv` |
 | gfh_rply_release, gfh_csr, gfh_rx, gfh_out | `rtl/<unit>.sv` |
 
-You synthesize a unit with `make synth DESIGN_NAME=<unit> UNIT_FILES="..." SYNTH_CORES=1` and lay it out with `make pnr DESIGN_NAME=<unit> UNIT_FILES="..."`. An input or output of a unit run carries 30 percent of the period as external delay, counted from the clock at the unit's registers. A port on a path kept between units carries the other unit's share of the period instead, as the timing section of the specification gives it. The clock carries 50 ps of setup and 20 ps of hold uncertainty. Four rows below were measured before the setup uncertainty was added, and each would lose about 50 ps under it.
+You synthesize a unit with `make synth DESIGN_NAME=<unit> UNIT_FILES="..." SYNTH_CORES=1` and lay it out with `make pnr DESIGN_NAME=<unit> UNIT_FILES="..."`. An input or output of a unit run carries 30 percent of the period as external delay, counted from the clock at the unit's registers. A port on a path kept between units carries the other unit's share of the period instead, as the timing section of the specification gives it. The clock carries 50 ps of setup and 20 ps of hold uncertainty. Three rows below were measured before the setup uncertainty was added, and each would lose about 50 ps under it.
 
 | unit | worst setup slack | cells | area (um2) | macros | worst path |
 |---|---|---|---|---|---|
@@ -112,7 +112,7 @@ You synthesize a unit with `make synth DESIGN_NAME=<unit> UNIT_FILES="..." SYNTH
 | gfh_hold | -166.5 ps after sizing | 75,912 | 47,942 | 64 | from `drain_ready_i` into a free list's write pointer. The write ready misses its share by 132.7 ps from the cell offer of the free lists |
 | gfh_arb | -113.5 ps after sizing | 153,548 | 55,790 | 128 | from line A's intake through its take and the choice of the entry to present into the output queue, 35 cells deep |
 | gfh_dgram | +29.1 ps after sizing | 33,996 | 7,561 | 12 | from the tkeep of the arriving beat into the end of the datagram record, 24 cells deep |
-| gfh_rcv | -3.2 ps on one endpoint, before the setup uncertainty | 72,530 | 9,653 | 0 | from `learn_valid_i` through the cancel into a retire-check flag of the request table, 13 cells deep |
+| gfh_rcv | +104.5 ps (`make synth DESIGN_NAME=gfh_rcv`) | 73,332 | 9,757 | 0 | from `learn_valid_i` into the epoch of the init, 9 cells deep, and internally +113.7 ps from the valid flags of the request table into the registered pick of the oldest retry work, 30 cells deep |
 | gfh_spill with gfh_axi | +55.3 ps, before the setup uncertainty | 101,919 | 22,498 | 29 | from the writer's published count into the index ring count, 28 cells deep |
 | gfh_rply_u | +580.3 ps | 21,560 | 4,694 | 6 | from `replay_ready_i` to `refusing_o` |
 | gfh_rply_t | +75.3 ps | 61,857 | 13,079 | 18 | inside its decoder, 28 cells deep |
@@ -151,11 +151,11 @@ The whole block maps to about 800,000 cells, far more than the OpenROAD flow can
 
 Recovery and removal of the reset release are met at both corners in every run, the least margin being +7.5 ps of removal in gfh_rx at the fast corner. Cells leave out fillers, decaps and tap cells, and slack is the worst over every timed path, ports included. Each run used 2 cores on a host shared with simulations and unit synthesis (a load of 4 to 9 on 8 cores). No ECO or metal change was made to any layout, so the tree holds no such script.
 
-gfh_hold carries 64 macros at full size. For its layout you set a reduced hold of 256 sequences and 256 cells with `UNIT_DEFINES="-D GFH_HOLD_REDUCED"`, which leaves 14 macros. gfh_seq, gfh_arb, gfh_merge, gfh_rcv and gfh_hold have not been laid out because they miss 600 MHz in synthesis. gfh_dgram, gfh_rply_u and gfh_rply_t meet it but have not been laid out yet, and a layout of gfh_spill with gfh_axi has not finished.
+gfh_hold carries 64 macros at full size. For its layout you set a reduced hold of 256 sequences and 256 cells with `UNIT_DEFINES="-D GFH_HOLD_REDUCED"`, which leaves 14 macros. gfh_seq, gfh_arb, gfh_merge and gfh_hold have not been laid out because they miss 600 MHz in synthesis. gfh_dgram, gfh_rcv, gfh_rply_u and gfh_rply_t meet it but have not been laid out yet, and a layout of gfh_spill with gfh_axi has not finished.
 
 ## Known issues
 
-The block is not ready for a release. Recovery still loses data that a server could supply, hangs and miscounts under random traffic, two live latency cases miss the 10-cycle target, and timing at 600 MHz is not met in five units. The tests that fail on the design as it stands are listed in `dv/known_failures.txt` with their reasons, and the items below give what is known of each cause, then the limits that no test shows.
+The block is not ready for a release. Recovery still loses data that a server could supply, hangs and miscounts under random traffic, two live latency cases miss the 10-cycle target, and timing at 600 MHz is not met in four units. The tests that fail on the design as it stands are listed in `dv/known_failures.txt` with their reasons, and the items below give what is known of each cause, then the limits that no test shows.
 
 - A sweep of `random` and `random_all` on 260 seeds outside the suite (65 of each test in each build) failed on 115: 52 end in a LOSS that the reference model rejects, 44 in a counter outside the counter model's bounds (DUPLICATES in 33, TIMEOUTS in 8), 16 stop with no output record for 100,000 cycles and 3 fail an assertion (`query_ordered` of gfh_seq's table once, and twice the testbench check against asking again for a range in flight). Six of them, whose first failures differ, are in the suites as known failures (`random.12`, `random_all.13` and `random_all.20` of build U, `random.12`, `random_all.13` and `random_all.41` of build T), as is `random.3` of both builds. None of these causes is traced to the end.
 - `refused_time_no_attempt` of both builds ends with a LOSS of sequences that the servers sent, after the one LOSS of 5 (28 to 31 in build U, 161 in build T). In build U the retry of 28+4 went to the last server the range had left, and its answer waited on the one replay port behind the answers to seven earlier requests above N, whose fills pushed only the deadlines of requests to their own server, so the retry timed out as an attempt. A request whose answers hold refuses still counts an attempt when it covers N. The same pattern (answers refused or dropped as splits of a full gap table, which push no deadline, until the request at N times out) is the likely cause of `top_u.random.3` (a LOSS of 659 to 796) and `top_u.relist_beside_flight_full` (a LOSS of 385 to 398). A rule that spares such a timeout without asking forever for a sequence at N that no server has is not written.
@@ -171,9 +171,9 @@ The block is not ready for a release. Recovery still loses data that a server co
 - `top_u.random_all.7` passes, but a request for a range that a line filled after the offer was made has no check of the new part against the gap table, so that fault may return on another seed.
 - No test holds an AHEAD message while its line buffer fills to the release level of 768 beats or entries.
 - gfh_rply_release writes its buffer from a register stage and waits a cycle to read a beat still in that stage. The decoder never sends a beat and its datagram's end in one cycle, so no test reaches the wait.
-- Timing at 600 MHz is not met in gfh_seq (-769.0 ps, on the full-width compares of the gap table), gfh_hold (-166.5 ps, the write ready from the cell offer of its free lists in the cycle of the write and the drain ready into the free lists), gfh_arb (-113.5 ps, from a line's intake through the choice of the entry to present), gfh_merge (-30.8 ps, from hold's write ready) and gfh_rcv (-3.2 ps on one endpoint before the 50 ps setup uncertainty). The whole-block figures are of an earlier RTL and took longer than the 30 minutes budgeted for `make synth`.
+- Timing at 600 MHz is not met in gfh_seq (-769.0 ps, on the full-width compares of the gap table), gfh_hold (-166.5 ps, the write ready from the cell offer of its free lists in the cycle of the write and the drain ready into the free lists), gfh_arb (-113.5 ps, from a line's intake through the choice of the entry to present) and gfh_merge (-30.8 ps, from hold's write ready). The whole-block figures are of an earlier RTL and took longer than the 30 minutes budgeted for `make synth`.
 - Layout passes on gfh_rx, gfh_out, gfh_csr and gfh_rply_release only. The hold budget of the ports is paid in hold buffers, which the flow's repair inserted 1,706 times in gfh_out and 1,987 times in gfh_csr.
-- `gfh_merge.sv` (about 1,050 lines), `gfh_rcv.sv` (685) and `gfh_arb_line.sv` (670) stay past the house size, mostly in ports, declarations and instance connections.
+- `gfh_merge.sv` (about 1,050 lines), `gfh_rcv.sv` (741) and `gfh_arb_line.sv` (670) stay past the house size, mostly in ports, declarations and instance connections.
 - The pipeline model of gfh_seq with the relist of refused fills ran past five minutes (851 s loaded, 2,999 s on two threads with the hold of rule 17), so `make model` cuts it.
 
 ## Running the checks
