@@ -158,16 +158,12 @@ module gfh_rcv_issue
   logic                     borrow_exists_q;
   logic   [ENTRY_WIDTH-1:0] borrow_index_q;
   logic   [    ENTRIES-1:0] idle_slots;
-  logic   [    ENTRIES-1:0] bottom_next;
-  logic   [    ENTRIES-1:0] top_next;
 
-  // Slots with no request in flight, and retry work ready from the next cycle
+  // Slots with no request in flight
   always_comb begin
     for (int entry = 0; entry < ENTRIES; entry++) begin
       idle_slots[entry] = valid_i[entry] && !in_flight_i[entry] && !lost_pending_i[entry] &&
           !issue_owns[entry];
-      bottom_next[entry] = idle_slots[entry] && low_valid_i[entry];
-      top_next[entry] = in_flight_i[entry] && low_valid_i[entry] && !issue_owns[entry];
     end
   end
 
@@ -190,8 +186,11 @@ module gfh_rcv_issue
       free_exists_q <= free_exists_i && !allocate && !split_i && !park;
       free_spare_q  <= free_count_i > (ENTRY_WIDTH + 1)'(1) && !allocate && !split_i && !park;
       free_index_q  <= free_index_i;
-      bottom_ready  <= bottom_next;
-      top_ready     <= top_next;
+      for (int entry = 0; entry < ENTRIES; entry++) begin
+        bottom_ready[entry] <= valid_i[entry] && low_valid_i[entry] && !in_flight_i[entry] &&
+            !lost_pending_i[entry] && !issue_owns[entry];
+        top_ready[entry] <= in_flight_i[entry] && low_valid_i[entry] && !issue_owns[entry];
+      end
     end
   end
 
@@ -291,9 +290,8 @@ module gfh_rcv_issue
 
   // Oldest retry work, and of work of one age the lowest sequence. Work whose range holds next
   // goes first, since its part needs no cells and older work above next can find a cell each
-  // time hold frees one. The order is found a cycle ahead, from the work that will be ready.
+  // time hold frees one.
   logic [ENTRIES-1:0] hold_ready;
-  logic [ENTRIES-1:0] order_ready;
   logic [ENTRY_WIDTH-1:0] oldest_slot;
   logic oldest_valid;
   logic above_open;
@@ -304,15 +302,13 @@ module gfh_rcv_issue
   assign above_open = below_limit && (!keep_slot_q || spare_slot_q);
   assign hold_ready = (below_limit ? (bottom_ready & at_next_q) : '0) |
       (above_open ? (bottom_ready | (free_spare_q ? top_ready : '0)) : '0);
-  assign order_ready = (below_limit ? (bottom_next & at_next_q) : '0) |
-      (above_open ? (bottom_next | (free_spare_q ? top_next : '0)) : '0);
 
   always_comb begin
     logic                   level_valid[2*ENTRIES];
     logic [           48:0] level_key  [2*ENTRIES];
     logic [ENTRY_WIDTH-1:0] level_slot [2*ENTRIES];
     for (int entry = 0; entry < ENTRIES; entry++) begin
-      level_valid[ENTRIES+entry] = order_ready[entry];
+      level_valid[ENTRIES+entry] = hold_ready[entry];
       level_key[ENTRIES+entry]   = {at_next_q[entry], age_i[entry], ~offset_q[entry]};
       level_slot[ENTRIES+entry]  = ENTRY_WIDTH'(entry);
     end
@@ -335,8 +331,8 @@ module gfh_rcv_issue
     oldest_valid   = level_valid[1];
   end
 
-  // Register the oldest work, which keeps the wide key compares off the issue fields. The pick
-  // takes it only while its entry is ready, and otherwise waits a cycle for the order to follow.
+  // Register the oldest work. The pick reads it a cycle later and takes it only while its entry
+  // is still ready, which keeps the wide key compares off the issue fields.
   logic [ENTRY_WIDTH-1:0] oldest_q;
   logic                   oldest_valid_q;
 

@@ -1248,10 +1248,11 @@ module tb_gfh_rcv;
             due,
             found.failover ? "failover" : "backoff"
             ));
-      // A retry above next waits while hold has no cell
+      // A retry above next waits while hold has no cell. The bound allows one cycle for the
+      // registered pick of the oldest retry work.
       if (tight_timing && !(request.first != next && cells_short_at >= due &&
-                            cycle <= cells_short_at + 24 + 16 * found.parts_sent)) begin
-        check(cycle <= due + 24 + 16 * found.parts_sent, $sformatf(
+                            cycle <= cells_short_at + 25 + 16 * found.parts_sent)) begin
+        check(cycle <= due + 25 + 16 * found.parts_sent, $sformatf(
               "retry %s sent at %0d, due at %0d (%s)",
               span_text(
                   request.first, last

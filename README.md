@@ -112,7 +112,7 @@ You synthesize a unit with `make synth DESIGN_NAME=<unit> UNIT_FILES="..." SYNTH
 | gfh_hold | -166.5 ps after sizing | 75,912 | 47,942 | 64 | from `drain_ready_i` into a free list's write pointer. The write ready misses its share by 132.7 ps from the cell offer of the free lists |
 | gfh_arb | -113.5 ps after sizing | 153,548 | 55,790 | 128 | from line A's intake through its take and the choice of the entry to present into the output queue, 35 cells deep |
 | gfh_dgram | +29.1 ps after sizing | 33,996 | 7,561 | 12 | from the tkeep of the arriving beat into the end of the datagram record, 24 cells deep |
-| gfh_rcv | +104.5 ps (`make synth DESIGN_NAME=gfh_rcv`) | 73,332 | 9,757 | 0 | from `learn_valid_i` into the epoch of the init, 9 cells deep, and internally +113.7 ps from the valid flags of the request table into the registered pick of the oldest retry work, 30 cells deep |
+| gfh_rcv | +104.5 ps (`make synth DESIGN_NAME=gfh_rcv`) | 73,177 | 9,742 | 0 | from `learn_valid_i` into the epoch of the init, 9 cells deep, and internally +203.5 ps from the age of the retry work into the registered pick of the oldest entry, 29 cells deep |
 | gfh_spill with gfh_axi | +55.3 ps, before the setup uncertainty | 101,919 | 22,498 | 29 | from the writer's published count into the index ring count, 28 cells deep |
 | gfh_rply_u | +580.3 ps | 21,560 | 4,694 | 6 | from `replay_ready_i` to `refusing_o` |
 | gfh_rply_t | +75.3 ps | 61,857 | 13,079 | 18 | inside its decoder, 28 cells deep |
