@@ -1666,6 +1666,7 @@ task run();
     "relist_in_retry": test_relist_in_retry();
     "refusal_inside_flight": test_refusal_inside_flight();
     "reordered_answers_attempts": test_reordered_answers_attempts();
+    "next_part_first": test_next_part_first();
     default: check(1'b0, $sformatf("test %s exists", test_name));
   endcase
   end_test();
@@ -1683,3 +1684,4 @@ endtask
 `include "gfh_top_port_tests.svh"
 `include "gfh_top_spill_tests.svh"
 `include "gfh_top_owner_tests.svh"
+`include "gfh_top_rcv_tests.svh"
