@@ -1025,7 +1025,7 @@ A heartbeat or end of session takes effect only once its frame has passed every 
 Speculation and failed frames
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-A line frame's messages are released before the frame has ended, and each one leaves with ``flags.speculative`` set while its frame is open. The frame resolves within six cycles of its tlast, before the next frame of its line claims anything. A frame that fails after it has sent a message resolves once its messages have left the arbiter and its line holds no entry of it, so that its RETRACT follows the failure within a few cycles. While a frame is open, every copy of a sequence at or above its lowest claim, from the other line or from replay, waits at the head of its stream until the frame resolves. Copies below that point are classified as usual, so the other line can still fill a gap beneath the open frame. A message of the other line whose own frame has not resolved waits too, even below that point, so at most one frame is open at a time. Replay messages are never speculative.
+A line frame's messages are released before the frame has ended, and each one leaves with ``flags.speculative`` set while its frame is open. The frame resolves within six cycles of its tlast, before the next frame of its line claims anything. A frame that fails after it has sent a message resolves once its messages have left the arbiter and its line holds no entry of it, so that its RETRACT follows the failure within a few cycles. When one of its messages is leaving hold as a speculative record at that point, the RETRACT follows the last beat of that record. While a frame is open, every copy of a sequence at or above its lowest claim, from the other line or from replay, waits at the head of its stream until the frame resolves. Copies below that point are classified as usual, so the other line can still fill a gap beneath the open frame. A message of the other line whose own frame has not resolved waits too, even below that point, so at most one frame is open at a time. Replay messages are never speculative.
 
 The merge enforces the output rule itself. Once a speculative message is on the output, hold, the spill ring, replay and the other line all wait until that frame's COMMIT or RETRACT has been sent, and only the frame's own messages may follow it there.
 

@@ -368,6 +368,12 @@ module gfh_merge
   assign frame_ready_o = fe_take;
   assign frame_record = fe_take && fe_bar;
 
+  // Give the sequencer next back as soon as the open run's frame fails. The event itself waits
+  // for a record from hold to leave, which can take longer than the sequencer allows.
+  logic fe_back;
+
+  assign fe_back = frame_valid_i && alive_q && fe_bar && !frame_i.commit;
+
   // Test the room for a whole message against its length directly, without counting its beats
   function automatic logic credit_fits(msg_len_t len);
     return (len == '0) ? (credit_q != '0) :
@@ -964,6 +970,7 @@ module gfh_merge
       .jump_plus_i    (jump_hi_plus),
       .jump_minus_i   (jump_hi_minus),
       .retract_i      (frame_record && !frame_i.commit),
+      .back_i         (fe_back),
       .retract_first_i(bar_first_q),
       .retract_plus_i (bar_first_plus_q),
       .retract_minus_i(bar_first_minus_q),
@@ -1068,6 +1075,16 @@ module gfh_merge
   assign spill_publish_o = mode_q != MODE_SPILLING;
 
   // Checks
+  logic back_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      back_q <= 1'b0;
+    end else begin
+      back_q <= fe_back && !join_i && !draining_d;
+    end
+  end
+
 `ifndef SYNTHESIS
   seq_t check_next_q;
   logic check_valid_q;
@@ -1097,7 +1114,8 @@ module gfh_merge
   `GFH_ASSERT(output_consecutive,
               (start != SEL_NONE) && check_valid_q |-> (start_beat.desc.seq == check_next_q))
 `endif
-  `GFH_ASSERT(next_out_follows, next_out == (draining_q ? new_first_q : next_q))
+  `GFH_ASSERT(next_out_follows,
+              next_out == (draining_q ? new_first_q : (back_q ? bar_first_q : next_q)))
   `GFH_ASSERT(output_at_next, (start != SEL_NONE) |-> (start_beat.desc.seq == next_q))
   `GFH_ASSERT(record_take_offered, record_take == (record_valid && record_room))
   `GFH_ASSERT(credit_fits_beats,

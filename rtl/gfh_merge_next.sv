@@ -21,6 +21,8 @@ module gfh_merge_next
     input  seq_half_t jump_plus_i,
     input  seq_half_t jump_minus_i,
     input  logic      retract_i,
+    // Show the retract's first sequence on out_o ahead of its load
+    input  logic      back_i,
     input  seq_t      retract_first_i,
     input  seq_half_t retract_plus_i,
     input  seq_half_t retract_minus_i,
@@ -93,7 +95,7 @@ module gfh_merge_next
       out_q           <= '0;
     end else begin
       next_q <= next_d;
-      out_q  <= draining_d_i ? new_first_d_i : next_d;
+      out_q  <= draining_d_i ? new_first_d_i : (back_i && !join_i) ? retract_first_i : next_d;
       if (load) begin
         next_hi_plus_q  <= load_hi_plus;
         next_hi_minus_q <= load_hi_minus;
