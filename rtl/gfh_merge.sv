@@ -106,6 +106,8 @@ module gfh_merge
 
   typedef logic [OUT_CREDIT_WIDTH-1:0] credit_t;
   typedef logic [HOLD_INDEX_WIDTH:0] span_t;
+  typedef logic [HOLD_INDEX_WIDTH-1:0] hold_index_t;
+  typedef logic [MSG_BEATS_WIDTH-1:0] left_t;
 
   localparam credit_t CreditFull = credit_t'(OUT_CAPACITY);
 
@@ -169,6 +171,15 @@ module gfh_merge
   spill_total_t         spill_discarded_q;
   logic          [31:0] spill_lost_q;
   logic                 spill_lost_step_q;
+
+  // Cut of the open frame's message to hold
+  logic                 hold_write;
+  left_t                hold_left;
+  left_t                hold_left_q;
+  logic                 cut_valid_q;
+  hold_index_t          cut_index_q;
+  left_t                cut_left_q;
+  logic          [ 3:0] cut_tail_q;
 
   // Routes
   merge_route_e         live_route_q;
@@ -416,7 +427,7 @@ module gfh_merge
 
   assign hold_cand = hold_drain_valid_i && hold_drain_i.first && (hold_drain_i.desc.seq == next_q) &&
       (!bar_q || hold_drain_i.desc.flags.speculative) &&
-      credit_fits(hold_drain_i.desc.len);
+      !(cut_valid_q && hold_drain_i.desc.flags.speculative) && credit_fits(hold_drain_i.desc.len);
   assign spill_at_next = spill_valid && spill_beat.first && (spill_route_q == ROUTE_NONE) &&
       !spill_new && spill_pos_valid && pos_at(
       spill_pos
@@ -754,6 +765,10 @@ module gfh_merge
       .frame_record_i   (frame_record),
       .frame_commit_i   (frame_i.commit),
       .epoch_i          (epoch_q),
+      .cut_valid_i      (cut_valid_q),
+      .cut_index_i      (cut_index_q),
+      .cut_left_i       (cut_left_q),
+      .cut_tail_i       (cut_tail_q),
       .next_i           (next_q),
       .next_hi_plus_i   (next_hi_plus_q),
       .next_hi_minus_i  (next_hi_minus_q),
@@ -773,6 +788,34 @@ module gfh_merge
       .out_o            (out_o),
       .out_pop_i        (out_pop_i)
   );
+
+  // Note where the lane found the open frame's message to hold cut short. Its record from hold
+  // closes there, and no other speculative message leaves hold before the frame fails.
+  assign hold_write = lane_take && (lane_dest == ROUTE_HOLD);
+  assign hold_left = lane_beat.first ? left_t'(msg_beats(lane_beat.desc.len) - 1'b1) :
+      hold_left_q - 1'b1;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      hold_left_q <= '0;
+      cut_valid_q <= 1'b0;
+      cut_index_q <= '0;
+      cut_left_q  <= '0;
+      cut_tail_q  <= '0;
+    end else begin
+      if (hold_write) begin
+        hold_left_q <= hold_left;
+      end
+      if (join_i || fe_take) begin
+        cut_valid_q <= 1'b0;
+      end else if (hold_write && lane_beat.desc.flags.aborted) begin
+        cut_valid_q <= 1'b1;
+        cut_index_q <= lane_beat.desc.seq[HOLD_INDEX_WIDTH-1:0];
+        cut_left_q  <= hold_left;
+        cut_tail_q  <= lane_beat.desc.len[3:0];
+      end
+    end
+  end
 
   // Track open frames and the mark
   assign open_start = live_take && live_i.first && live_i.desc.flags.speculative && !stop_q;

@@ -59,9 +59,10 @@ module gfh_merge_lane
   always_comb begin
     lane_beat = in_i;
     if (pad_q) begin
-      lane_beat.first = 1'b0;
-      lane_beat.last  = left_q == MSG_BEATS_WIDTH'(1);
-      lane_beat.data  = '0;
+      lane_beat.first              = 1'b0;
+      lane_beat.last               = left_q == MSG_BEATS_WIDTH'(1);
+      lane_beat.data               = '0;
+      lane_beat.desc.flags.aborted = 1'b0;
     end else if (in_i.last && (left_after != '0)) begin
       lane_beat.last = 1'b0;
     end

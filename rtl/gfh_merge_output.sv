@@ -36,6 +36,11 @@ module gfh_merge_output
     input  logic                                 frame_record_i,
     input  logic                                 frame_commit_i,
     input  epoch_t                               epoch_i,
+    // Cut of the open frame's message in hold
+    input  logic                                 cut_valid_i,
+    input  logic          [HOLD_INDEX_WIDTH-1:0] cut_index_i,
+    input  logic          [ MSG_BEATS_WIDTH-1:0] cut_left_i,
+    input  logic          [                 3:0] cut_tail_i,
     input  seq_t                                 next_i,
     input  seq_half_t                            next_hi_plus_i,
     input  seq_half_t                            next_hi_minus_i,
@@ -143,11 +148,23 @@ module gfh_merge_output
     endcase
   end
 
-  assign beat_out = starting || chan_beat_valid;
-
   // A live record cut short by its frame closes with the bytes its last beat holds, given by the
   // low length bits of that beat, and sets flags.aborted there
   assign chan_cut = (chan_q == SEL_LIVE) && live_i.last && live_i.desc.flags.aborted;
+
+  // Close a record from hold at the beat where the lane found its frame cut, and take the zero
+  // padding that hold stored behind it without sending it
+  logic dump_q;
+  logic hold_cut;
+  logic chan_end;
+  logic dump_start;
+
+  assign hold_cut = (chan_q == SEL_HOLD) && !dump_q && cut_valid_i &&
+      (chan_desc_q.seq[HOLD_INDEX_WIDTH-1:0] == cut_index_i) &&
+      (chan_left_q == cut_left_i + 1'b1);
+  assign chan_end = chan_last || hold_cut;
+  assign dump_start = chan_beat_valid && hold_cut && !chan_last;
+  assign beat_out = starting || (chan_beat_valid && !dump_q);
 
   always_comb begin
     if (starting) begin
@@ -168,7 +185,7 @@ module gfh_merge_output
   logic                      record_out;
 
   assign beat_data = starting ? start_beat_i.data : chan_data;
-  assign beat_last = starting ? start_beat_i.last : chan_last;
+  assign beat_last = starting ? start_beat_i.last : chan_end;
   assign reclaim   = (beat_out && beat_last) ? beat_left : '0;
 
   always_comb begin
@@ -187,6 +204,10 @@ module gfh_merge_output
         out_next.keep = keep_of(msg_len_t'({live_i.desc.len[3:0] == '0, live_i.desc.len[3:0]}));
         out_next.desc.flags.aborted = 1'b1;
       end
+      if (!starting && hold_cut) begin
+        out_next.keep = keep_of(msg_len_t'({cut_tail_i == '0, cut_tail_i}));
+        out_next.desc.flags.aborted = 1'b1;
+      end
     end
   end
 
@@ -197,7 +218,7 @@ module gfh_merge_output
   credit_t                       credit_idle;
   credit_t                       credit_d;
 
-  assign reclaim_chan = (chan_beat_valid && chan_last) ? chan_left_q - 1'b1 : '0;
+  assign reclaim_chan = (chan_beat_valid && !dump_q && chan_end) ? chan_left_q - 1'b1 : '0;
   assign credit_idle = credit_q + credit_t'(out_pop_i) + credit_t'(reclaim_chan) -
       credit_t'(record_out);
   assign credit_d = ({OUT_CREDIT_WIDTH{start_select_i[0]}} & start_credit_i[0]) |
@@ -214,14 +235,21 @@ module gfh_merge_output
       chan_left_q  <= '0;
       credit_q     <= CreditFull;
       out_valid_q  <= 1'b0;
+      dump_q       <= 1'b0;
     end else begin
       credit_q <= credit_d;
       out_valid_q <= record_out || beat_out;
-      if (beat_out) begin
+      if (dump_q) begin
+        if (chan_beat_valid && chan_last) begin
+          chan_q <= SEL_NONE;
+          dump_q <= 1'b0;
+        end
+      end else if (beat_out) begin
         chan_bytes_q <= (beat_bytes > msg_len_t'(MSG_KEEP_WIDTH)) ?
             beat_bytes - msg_len_t'(MSG_KEEP_WIDTH) : '0;
         chan_left_q <= beat_left;
-        chan_q <= beat_last ? SEL_NONE : (starting ? start_i : chan_q);
+        chan_q <= (beat_last && !dump_start) ? SEL_NONE : (starting ? start_i : chan_q);
+        dump_q <= dump_start;
       end
     end
   end
@@ -319,6 +347,7 @@ module gfh_merge_output
       credit_as_counted,
       credit_d == credit_t'(credit_q + credit_t'(out_pop_i) + credit_t'(reclaim) - (starting ? credit_t'(msg_beats(start_beat_i.desc.len)) : '0) - credit_t'(record_out)))
   `GFH_ASSERT(channel_owner, chan_beat_valid |-> !starting)
+  `GFH_ASSERT(dump_from_hold, dump_q |-> (chan_q == SEL_HOLD))
   `GFH_ASSERT(start_is_first, starting |-> start_beat_i.first)
   `GFH_ASSERT_KNOWN(valid_known, {out_valid_o, bar_o, resolve_pending_o})
 

@@ -403,7 +403,8 @@ module gfh_merge_order
   // Check the merge's own state
   always_comb begin
     if (!first_q && CHECK_ORDER) begin
-      assert (in_message_d == (u_merge.chan_q != SEL_NONE));
+      assert (in_message_d == ((u_merge.chan_q != SEL_NONE) && !u_merge.u_output.dump_q));
+      if (u_merge.u_output.dump_q) assert (u_merge.chan_q == SEL_HOLD);
       assert (u_merge.draining_q == (u_merge.u_drain.drain_q != DRAIN_NONE));
       assert (halves_follow(u_merge.next_q, u_merge.next_hi_plus_q, u_merge.next_hi_minus_q));
       if (u_merge.bar_q) begin
