@@ -1664,6 +1664,8 @@ task run();
     "latency_short_runs": test_latency_short_runs();
     "dead_server_hold_full": test_dead_server_hold_full();
     "relist_in_retry": test_relist_in_retry();
+    "retract_hold_record": test_retract_hold_record(1'b0);
+    "retract_hold_cut": test_retract_hold_record(1'b1);
     default: check(1'b0, $sformatf("test %s exists", test_name));
   endcase
   end_test();
@@ -1680,3 +1682,4 @@ endtask
 `include "gfh_top_u_store_tests.svh"
 `include "gfh_top_port_tests.svh"
 `include "gfh_top_spill_tests.svh"
+`include "gfh_top_retract_tests.svh"

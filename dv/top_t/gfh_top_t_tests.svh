@@ -1137,6 +1137,8 @@ task run();
     "latency_short_runs": test_latency_short_runs();
     "dead_server_hold_full": test_dead_server_hold_full();
     "relist_in_retry": test_relist_in_retry();
+    "retract_hold_record": test_retract_hold_record(1'b0);
+    "retract_hold_cut": test_retract_hold_record(1'b1);
     default: check(1'b0, $sformatf("test %s exists", test_name));
   endcase
   end_test();
@@ -1206,3 +1208,5 @@ task test_old_session_replay_drops();
   check(drops == 3, $sformatf("REPLAY_DROPS up by 3 (%0d)", drops));
   check_replay_drop_counters("old-session answer");
 endtask
+
+`include "gfh_top_retract_tests.svh"
