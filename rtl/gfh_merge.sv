@@ -176,6 +176,8 @@ module gfh_merge
   logic                 hold_write;
   left_t                hold_left;
   left_t                hold_left_q;
+  hold_index_t          hold_index;
+  hold_index_t          hold_index_q;
   logic                 cut_valid_q;
   hold_index_t          cut_index_q;
   left_t                cut_left_q;
@@ -212,6 +214,7 @@ module gfh_merge
   logic                 lane_pos_valid;
   logic                 lane_above;
   logic                 lane_empty;
+  logic                 lane_cut;
   logic                 replay_valid;
   logic                 replay_ready;
   msg_beat_t            replay_beat;
@@ -236,6 +239,7 @@ module gfh_merge
       .out_valid_o     (lane_valid),
       .out_ready_i     (lane_ready),
       .out_o           (lane_beat),
+      .out_cut_o       (lane_cut),
       .out_pos_o       (lane_pos),
       .out_pos_valid_o (lane_pos_valid),
       .out_above_mark_o(lane_above),
@@ -296,6 +300,7 @@ module gfh_merge
       .out_valid_o     (replay_valid),
       .out_ready_i     (replay_ready),
       .out_o           (replay_beat),
+      .out_cut_o       (),
       .out_pos_o       (replay_pos),
       .out_pos_valid_o (replay_pos_valid),
       .out_above_mark_o(),
@@ -319,6 +324,7 @@ module gfh_merge
       .out_valid_o     (spill_valid),
       .out_ready_i     (spill_ready),
       .out_o           (spill_beat),
+      .out_cut_o       (),
       .out_pos_o       (spill_pos),
       .out_pos_valid_o (spill_pos_valid),
       .out_above_mark_o(),
@@ -794,23 +800,26 @@ module gfh_merge
   assign hold_write = lane_take && (lane_dest == ROUTE_HOLD);
   assign hold_left = lane_beat.first ? left_t'(msg_beats(lane_beat.desc.len) - 1'b1) :
       hold_left_q - 1'b1;
+  assign hold_index = lane_beat.first ? lane_beat.desc.seq[HOLD_INDEX_WIDTH-1:0] : hold_index_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      hold_left_q <= '0;
-      cut_valid_q <= 1'b0;
-      cut_index_q <= '0;
-      cut_left_q  <= '0;
-      cut_tail_q  <= '0;
+      hold_left_q  <= '0;
+      hold_index_q <= '0;
+      cut_valid_q  <= 1'b0;
+      cut_index_q  <= '0;
+      cut_left_q   <= '0;
+      cut_tail_q   <= '0;
     end else begin
       if (hold_write) begin
-        hold_left_q <= hold_left;
+        hold_left_q  <= hold_left;
+        hold_index_q <= hold_index;
       end
       if (join_i || fe_take) begin
         cut_valid_q <= 1'b0;
-      end else if (hold_write && lane_beat.desc.flags.aborted) begin
+      end else if (hold_write && lane_cut) begin
         cut_valid_q <= 1'b1;
-        cut_index_q <= lane_beat.desc.seq[HOLD_INDEX_WIDTH-1:0];
+        cut_index_q <= hold_index;
         cut_left_q  <= hold_left;
         cut_tail_q  <= lane_beat.desc.len[3:0];
       end

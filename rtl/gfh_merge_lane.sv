@@ -16,6 +16,8 @@ module gfh_merge_lane
     output logic      out_valid_o,
     input  logic      out_ready_i,
     output msg_beat_t out_o,
+    // The head beat is the last one its frame carried, and padding follows it
+    output logic      out_cut_o,
     output seq_pos_t  out_pos_o,
     output logic      out_pos_valid_o,
     output logic      out_above_mark_o,
@@ -52,6 +54,9 @@ module gfh_merge_lane
   logic                            stepped_q;
   logic                            loaded_q;
   logic                            above_q;
+  logic                            lane_cut;
+  logic                            out_cut_q;
+  logic                            spare_cut_q;
 
   // Pad a message that ends before its length, so stores see whole messages
   assign left_after = in_i.first ? msg_beats(in_i.desc.len) - 1'b1 : left_q - 1'b1;
@@ -59,15 +64,15 @@ module gfh_merge_lane
   always_comb begin
     lane_beat = in_i;
     if (pad_q) begin
-      lane_beat.first              = 1'b0;
-      lane_beat.last               = left_q == MSG_BEATS_WIDTH'(1);
-      lane_beat.data               = '0;
-      lane_beat.desc.flags.aborted = 1'b0;
+      lane_beat.first = 1'b0;
+      lane_beat.last  = left_q == MSG_BEATS_WIDTH'(1);
+      lane_beat.data  = '0;
     end else if (in_i.last && (left_after != '0)) begin
       lane_beat.last = 1'b0;
     end
   end
 
+  assign lane_cut   = !pad_q && in_i.last && (left_after != '0);
   assign lane_valid = pad_q || in_valid_i;
   assign lane_ready = !spare_valid_q;
   assign lane_take  = lane_valid && lane_ready;
@@ -127,6 +132,20 @@ module gfh_merge_lane
     end
     if (lane_take && !load_out) begin
       spare_q <= lane_beat;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      out_cut_q   <= 1'b0;
+      spare_cut_q <= 1'b0;
+    end else begin
+      if (load_out) begin
+        out_cut_q <= spare_valid_q ? spare_cut_q : lane_cut;
+      end
+      if (lane_take && !load_out) begin
+        spare_cut_q <= lane_cut;
+      end
     end
   end
 
@@ -210,6 +229,7 @@ module gfh_merge_lane
   assign out_moved_o      = moved_q;
   assign out_valid_o      = out_valid_q;
   assign out_o            = out_q;
+  assign out_cut_o        = out_cut_q;
   assign out_above_mark_o = above_q;
   assign empty_o          = empty_q;
 
