@@ -134,6 +134,9 @@ module gfh_merge
   logic                 drain_lane_load;
   logic                 drain_settled;
   logic                 rejoin;
+  logic                 rejoin_due;
+  logic                 rejoin_start;
+  logic                 drain_base;
   seq_pos_t             head_pos_q;
   logic                 head_pos_valid_q;
   logic                 below_head;
@@ -173,9 +176,7 @@ module gfh_merge
   logic                 spill_lost_step_q;
 
   // Cut of the open frame's message to hold
-  logic                 hold_write;
-  left_t                hold_left;
-  left_t                hold_left_q;
+  logic                 cut_seen;
   hold_index_t          hold_index;
   hold_index_t          hold_index_q;
   logic                 cut_valid_q;
@@ -215,6 +216,7 @@ module gfh_merge
   logic                 lane_above;
   logic                 lane_empty;
   logic                 lane_cut;
+  left_t                lane_cut_left;
   logic                 replay_valid;
   logic                 replay_ready;
   msg_beat_t            replay_beat;
@@ -240,6 +242,7 @@ module gfh_merge
       .out_ready_i     (lane_ready),
       .out_o           (lane_beat),
       .out_cut_o       (lane_cut),
+      .out_cut_left_o  (lane_cut_left),
       .out_pos_o       (lane_pos),
       .out_pos_valid_o (lane_pos_valid),
       .out_above_mark_o(lane_above),
@@ -541,7 +544,7 @@ module gfh_merge
   logic skip_armed_q;
 
   assign skip_ok = skip && chan_free && !fe_arrive && !(record_room && record_due) && !candidate &&
-      !bar_q && !resolve_pending_q && !stop_q && !rejoin && !claim_wait_i;
+      !bar_q && !resolve_pending_q && !stop_q && !rejoin_start && !claim_wait_i;
   assign skip_take = skip_armed_q && skip_ok;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -620,7 +623,7 @@ module gfh_merge
   // A jump needs nothing at next, which rules out a live, hold or replay candidate by their own
   // terms, so only the spill candidate waits for it
   assign start_ok = chan_free && !fe_arrive && !record_bar && !resolve_pending_q && !stop_q &&
-      !rejoin;
+      !rejoin_start;
   assign start_live = start_ok && live_cut;
   assign start_hold = start_ok && !live_cut && hold_cand;
   assign start_spill = start_ok && !(record_room && jump_now) && !live_cut && !hold_cand &&
@@ -681,6 +684,7 @@ module gfh_merge
       .lane_open_source_i  (lane_open_source_q),
       .lane_open_frame_i   (lane_open_frame_q),
       .lane_take_o         (lane_take),
+      .lane_spill_first_o  (lane_spill_first),
       .lane_to_spill_o     (lane_to_spill),
       .lane_refuse_o       (lane_refuse),
       .lane_copy_o         (lane_copy),
@@ -796,31 +800,28 @@ module gfh_merge
   );
 
   // Note where the lane found the open frame's message to hold cut short. Its record from hold
-  // closes there, and no other speculative message leaves hold before the frame fails.
-  assign hold_write = lane_take && (lane_dest == ROUTE_HOLD);
-  assign hold_left = lane_beat.first ? left_t'(msg_beats(lane_beat.desc.len) - 1'b1) :
-      hold_left_q - 1'b1;
+  // closes there, and no other speculative message leaves hold before the frame fails. The cut
+  // is noted while the beat waits at the lane head, so hold's write ready does not reach it.
+  assign cut_seen = lane_valid && lane_cut && (lane_dest == ROUTE_HOLD);
   assign hold_index = lane_beat.first ? lane_beat.desc.seq[HOLD_INDEX_WIDTH-1:0] : hold_index_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      hold_left_q  <= '0;
       hold_index_q <= '0;
       cut_valid_q  <= 1'b0;
       cut_index_q  <= '0;
       cut_left_q   <= '0;
       cut_tail_q   <= '0;
     end else begin
-      if (hold_write) begin
-        hold_left_q  <= hold_left;
-        hold_index_q <= hold_index;
+      if (lane_valid && lane_beat.first) begin
+        hold_index_q <= lane_beat.desc.seq[HOLD_INDEX_WIDTH-1:0];
       end
       if (join_i || fe_take) begin
         cut_valid_q <= 1'b0;
-      end else if (hold_write && lane_cut) begin
+      end else if (cut_seen) begin
         cut_valid_q <= 1'b1;
         cut_index_q <= hold_index;
-        cut_left_q  <= hold_left;
+        cut_left_q  <= lane_cut_left;
         cut_tail_q  <= lane_beat.desc.len[3:0];
       end
     end
@@ -829,7 +830,6 @@ module gfh_merge
   // Track open frames and the mark
   assign open_start = live_take && live_i.first && live_i.desc.flags.speculative && !stop_q;
   assign lane_first_take = lane_take && lane_beat.first;
-  assign lane_spill_first = lane_first_take && (lane_dest == ROUTE_SPILL);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -979,6 +979,7 @@ module gfh_merge
       .settled_i       (drain_settled),
       .hand_o          (drain_hand),
       .rejoin_o        (rejoin),
+      .rejoin_due_o    (rejoin_due),
       .draining_o      (draining_q),
       .draining_d_o    (draining_d),
       .lane_load_o     (drain_lane_load),
@@ -992,8 +993,11 @@ module gfh_merge
       .below_head_o    (below_head)
   );
 
-  assign drain_settled = !record_busy && chan_free && !bar_q && !resolve_pending_q &&
-      hold_empty_i && !fe_arrive;
+  assign drain_base = !record_busy && chan_free && !bar_q && !resolve_pending_q && hold_empty_i;
+  assign drain_settled = drain_base && !fe_arrive;
+
+  // Test a rejoin for a start or skip without the frame event, which both test themselves
+  assign rejoin_start = rejoin_due && drain_base;
   assign record_loss_valid = drain_hand || (loss_valid_i && alive_q && !draining_q);
   assign record_loss = drain_hand ? '{first: next_q, last: old_last_q} : loss_i;
 
@@ -1180,6 +1184,7 @@ module gfh_merge
   `GFH_ASSERT(barrier_in_open_frame,
               bar_q |-> open_q && (open_source_q == bar_source_q) && (open_frame_q == bar_frame_q))
   `GFH_ASSERT(one_start, (start != SEL_NONE) |-> !fe_take)
+  `GFH_ASSERT(rejoin_start_exact, !fe_arrive |-> (rejoin_start == rejoin))
   `GFH_ASSERT(spill_lost_held, !stop_q && spill_lost_step_q |-> spill_held_q != '0)
   `GFH_ASSERT(retract_alone, fe_retract |-> !lane_spill_first && !skip_out)
   `GFH_ASSERT(spill_count_sane,

@@ -25,6 +25,8 @@ module gfh_merge_drain
     input  logic      settled_i,
     output logic      hand_o,
     output logic      rejoin_o,
+    // Rejoin waits only for settled_i
+    output logic      rejoin_due_o,
     output logic      draining_o,
     output logic      draining_d_o,
     output logic      lane_load_o,
@@ -133,6 +135,7 @@ module gfh_merge_drain
 
   assign hand_o = hand;
   assign rejoin_o = rejoin;
+  assign rejoin_due_o = (drain_q == DRAIN_STEP) && head_reached;
   assign draining_o = draining_q;
   assign lane_load_o = drain_q == DRAIN_LOW;
   assign old_last_o = old_last_q;

@@ -5,31 +5,32 @@ module gfh_merge_lane
 #(
     parameter bit MARK = 1'b0
 ) (
-    input  logic      clk_i,
+    input  logic                            clk_i,
     // Assertions sample rst_ni in disable iff
     /* verilator lint_off SYNCASYNCNET */
-    input  logic      rst_ni,
+    input  logic                            rst_ni,
     /* verilator lint_on SYNCASYNCNET */
-    input  logic      in_valid_i,
-    output logic      in_ready_o,
-    input  msg_beat_t in_i,
-    output logic      out_valid_o,
-    input  logic      out_ready_i,
-    output msg_beat_t out_o,
-    // The head beat is the last one its frame carried, and padding follows it
-    output logic      out_cut_o,
-    output seq_pos_t  out_pos_o,
-    output logic      out_pos_valid_o,
-    output logic      out_above_mark_o,
-    output msg_desc_t out_ahead_o,
-    output logic      out_moved_o,
-    input  seq_t      next_i,
-    input  seq_half_t next_hi_plus_i,
-    input  seq_half_t next_hi_minus_i,
-    input  logic      next_step_i,
-    input  logic      next_load_i,
-    input  seq_t      mark_i,
-    output logic      empty_o
+    input  logic                            in_valid_i,
+    output logic                            in_ready_o,
+    input  msg_beat_t                       in_i,
+    output logic                            out_valid_o,
+    input  logic                            out_ready_i,
+    output msg_beat_t                       out_o,
+    // The head beat is the last one its frame carried, and that many beats of padding follow
+    output logic                            out_cut_o,
+    output logic      [MSG_BEATS_WIDTH-1:0] out_cut_left_o,
+    output seq_pos_t                        out_pos_o,
+    output logic                            out_pos_valid_o,
+    output logic                            out_above_mark_o,
+    output msg_desc_t                       out_ahead_o,
+    output logic                            out_moved_o,
+    input  seq_t                            next_i,
+    input  seq_half_t                       next_hi_plus_i,
+    input  seq_half_t                       next_hi_minus_i,
+    input  logic                            next_step_i,
+    input  logic                            next_load_i,
+    input  seq_t                            mark_i,
+    output logic                            empty_o
 );
 
   `include "gfh_assert.svh"
@@ -57,6 +58,8 @@ module gfh_merge_lane
   logic                            lane_cut;
   logic                            out_cut_q;
   logic                            spare_cut_q;
+  logic      [MSG_BEATS_WIDTH-1:0] out_cut_left_q;
+  logic      [MSG_BEATS_WIDTH-1:0] spare_cut_left_q;
 
   // Pad a message that ends before its length, so stores see whole messages
   assign left_after = in_i.first ? msg_beats(in_i.desc.len) - 1'b1 : left_q - 1'b1;
@@ -132,6 +135,12 @@ module gfh_merge_lane
     end
     if (lane_take && !load_out) begin
       spare_q <= lane_beat;
+    end
+    if (load_out) begin
+      out_cut_left_q <= spare_valid_q ? spare_cut_left_q : left_after;
+    end
+    if (lane_take && !load_out) begin
+      spare_cut_left_q <= left_after;
     end
   end
 
@@ -230,6 +239,7 @@ module gfh_merge_lane
   assign out_valid_o      = out_valid_q;
   assign out_o            = out_q;
   assign out_cut_o        = out_cut_q;
+  assign out_cut_left_o   = out_cut_left_q;
   assign out_above_mark_o = above_q;
   assign empty_o          = empty_q;
 

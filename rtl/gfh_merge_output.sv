@@ -216,11 +216,15 @@ module gfh_merge_output
   // Pick the credit of the start, worked out beside the choice
   logic    [MSG_BEATS_WIDTH-1:0] reclaim_chan;
   credit_t                       credit_idle;
+  credit_t                       credit_kept;
+  credit_t                       credit_less;
   credit_t                       credit_d;
 
+  // Work out the idle credit with and without a record, which comes late, and pick it last
   assign reclaim_chan = (chan_beat_valid && !dump_q && chan_end) ? chan_left_q - 1'b1 : '0;
-  assign credit_idle = credit_q + credit_t'(out_pop_i) + credit_t'(reclaim_chan) -
-      credit_t'(record_out);
+  assign credit_kept = credit_q + credit_t'(out_pop_i) + credit_t'(reclaim_chan);
+  assign credit_less = credit_kept - 1'b1;
+  assign credit_idle = record_out ? credit_less : credit_kept;
   assign credit_d = ({OUT_CREDIT_WIDTH{start_select_i[0]}} & start_credit_i[0]) |
       ({OUT_CREDIT_WIDTH{start_select_i[1]}} & start_credit_i[1]) |
       ({OUT_CREDIT_WIDTH{start_select_i[2]}} & start_credit_i[2]) |

@@ -43,6 +43,7 @@ module gfh_merge_steer
     input  source_e                            lane_open_source_i,
     input  frame_id_t                          lane_open_frame_i,
     output logic                               lane_take_o,
+    output logic                               lane_spill_first_o,
     output logic                               lane_to_spill_o,
     output logic                               lane_refuse_o,
     output logic                               lane_copy_o,
@@ -261,6 +262,11 @@ module gfh_merge_steer
 
   assign lane_take = lane_valid_i && lane_ready;
 
+  // Take a first beat for the spill ring on the spill terms alone. A head bound for the ring is
+  // never taken by hold, so hold's write ready stays off the spill count and the run records.
+  assign lane_spill_first_o = lane_valid_i && lane_i.first && spill_skid_ready &&
+      ((lane_route_q == ROUTE_SPILL) || lane_to_spill);
+
   // Pick the lane beat destination
   merge_route_e lane_dest;
 
@@ -435,6 +441,8 @@ module gfh_merge_steer
   `GFH_ASSERT(live_first_expected, live_valid_i && (live_route_q == ROUTE_NONE) |-> live_i.first)
   `GFH_ASSERT(live_never_below, lane_decide |-> !pos_before(lane_pos_i))
   `GFH_ASSERT(spill_or_drop, lane_to_spill |-> !lane_drop)
+  `GFH_ASSERT(spill_first_exact,
+              lane_spill_first_o == (lane_take && lane_i.first && (lane_dest == ROUTE_SPILL)))
   `GFH_ASSERT_HANDSHAKE(spill_write_stable, spill_wr_valid_o, spill_wr_ready_i, spill_wr_o)
   `GFH_ASSERT_KNOWN(valid_known, {live_ready_o, spill_wr_valid_o, hold_live_valid_o,
                                   hold_replay_valid_o})

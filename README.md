@@ -108,7 +108,7 @@ You synthesize a unit with `make synth DESIGN_NAME=<unit> UNIT_FILES="..." SYNTH
 | gfh_seq_table | +103.4 ps, before the setup uncertainty | 110,316 | 13,216 | 0 | the 128 full-width compares of the entries, in a run before the refusal of splits in a full table |
 | gfh_seq_lost | +261.4 ps | 33,727 | 4,015 | 0 | from the cursor into the run length, 26 cells deep |
 | gfh_seq_offer | +389.9 ps | 11,252 | 1,661 | 0 | from the stamp input into the elapsed count, 14 cells deep |
-| gfh_merge | -30.8 ps | 39,162 | 5,209 | 0 | from hold's write ready (`hold_live_ready_i`, arriving at 870 ps) 19 cells deep into the first spilled sequence |
+| gfh_merge | -25.5 ps | 38,148 | 5,151 | 0 | internal, from next (`next_q`) through the record unit's range compare and the choice of the start, 33 cells deep into the output register. No path from a port, hold's write ready among them, is among the ten worst |
 | gfh_hold | -166.5 ps after sizing | 75,912 | 47,942 | 64 | from `drain_ready_i` into a free list's write pointer. The write ready misses its share by 132.7 ps from the cell offer of the free lists |
 | gfh_arb | -113.5 ps after sizing | 153,548 | 55,790 | 128 | from line A's intake through its take and the choice of the entry to present into the output queue, 35 cells deep |
 | gfh_dgram | +29.1 ps after sizing | 33,996 | 7,561 | 12 | from the tkeep of the arriving beat into the end of the datagram record, 24 cells deep |
@@ -171,7 +171,7 @@ The block is not ready for a release. Recovery still loses data that a server co
 - `top_u.random_all.7` passes, but a request for a range that a line filled after the offer was made has no check of the new part against the gap table, so that fault may return on another seed.
 - No test holds an AHEAD message while its line buffer fills to the release level of 768 beats or entries.
 - gfh_rply_release writes its buffer from a register stage and waits a cycle to read a beat still in that stage. The decoder never sends a beat and its datagram's end in one cycle, so no test reaches the wait.
-- Timing at 600 MHz is not met in gfh_seq (-769.0 ps, on the full-width compares of the gap table), gfh_hold (-166.5 ps, the write ready from the cell offer of its free lists in the cycle of the write and the drain ready into the free lists), gfh_arb (-113.5 ps, from a line's intake through the choice of the entry to present), gfh_merge (-30.8 ps, from hold's write ready) and gfh_rcv (-3.2 ps on one endpoint before the 50 ps setup uncertainty). The whole-block figures are of an earlier RTL and took longer than the 30 minutes budgeted for `make synth`.
+- Timing at 600 MHz is not met in gfh_seq (-769.0 ps, on the full-width compares of the gap table), gfh_hold (-166.5 ps, the write ready from the cell offer of its free lists in the cycle of the write and the drain ready into the free lists), gfh_arb (-113.5 ps, from a line's intake through the choice of the entry to present), gfh_merge (-25.5 ps, from next through the choice of the start into the output register) and gfh_rcv (-3.2 ps on one endpoint before the 50 ps setup uncertainty). The whole-block figures are of an earlier RTL and took longer than the 30 minutes budgeted for `make synth`.
 - Layout passes on gfh_rx, gfh_out, gfh_csr and gfh_rply_release only. The hold budget of the ports is paid in hold buffers, which the flow's repair inserted 1,706 times in gfh_out and 1,987 times in gfh_csr.
 - `gfh_merge.sv` (about 1,050 lines), `gfh_rcv.sv` (685) and `gfh_arb_line.sv` (670) stay past the house size, mostly in ports, declarations and instance connections.
 - The pipeline model of gfh_seq with the relist of refused fills ran past five minutes (851 s loaded, 2,999 s on two threads with the hold of rule 17), so `make model` cuts it.
