@@ -106,6 +106,8 @@ module gfh_merge
 
   typedef logic [OUT_CREDIT_WIDTH-1:0] credit_t;
   typedef logic [HOLD_INDEX_WIDTH:0] span_t;
+  typedef logic [HOLD_INDEX_WIDTH-1:0] hold_index_t;
+  typedef logic [MSG_BEATS_WIDTH-1:0] left_t;
 
   localparam credit_t CreditFull = credit_t'(OUT_CAPACITY);
 
@@ -132,6 +134,9 @@ module gfh_merge
   logic                 drain_lane_load;
   logic                 drain_settled;
   logic                 rejoin;
+  logic                 rejoin_due;
+  logic                 rejoin_start;
+  logic                 drain_base;
   seq_pos_t             head_pos_q;
   logic                 head_pos_valid_q;
   logic                 below_head;
@@ -170,6 +175,15 @@ module gfh_merge
   logic          [31:0] spill_lost_q;
   logic                 spill_lost_step_q;
 
+  // Cut of the open frame's message to hold
+  logic                 cut_seen;
+  hold_index_t          hold_index;
+  hold_index_t          hold_index_q;
+  logic                 cut_valid_q;
+  hold_index_t          cut_index_q;
+  left_t                cut_left_q;
+  logic          [ 3:0] cut_tail_q;
+
   // Routes
   merge_route_e         live_route_q;
   merge_route_e         lane_route_q;
@@ -201,6 +215,8 @@ module gfh_merge
   logic                 lane_pos_valid;
   logic                 lane_above;
   logic                 lane_empty;
+  logic                 lane_cut;
+  left_t                lane_cut_left;
   logic                 replay_valid;
   logic                 replay_ready;
   msg_beat_t            replay_beat;
@@ -225,6 +241,8 @@ module gfh_merge
       .out_valid_o     (lane_valid),
       .out_ready_i     (lane_ready),
       .out_o           (lane_beat),
+      .out_cut_o       (lane_cut),
+      .out_cut_left_o  (lane_cut_left),
       .out_pos_o       (lane_pos),
       .out_pos_valid_o (lane_pos_valid),
       .out_above_mark_o(lane_above),
@@ -285,6 +303,7 @@ module gfh_merge
       .out_valid_o     (replay_valid),
       .out_ready_i     (replay_ready),
       .out_o           (replay_beat),
+      .out_cut_o       (),
       .out_pos_o       (replay_pos),
       .out_pos_valid_o (replay_pos_valid),
       .out_above_mark_o(),
@@ -308,6 +327,7 @@ module gfh_merge
       .out_valid_o     (spill_valid),
       .out_ready_i     (spill_ready),
       .out_o           (spill_beat),
+      .out_cut_o       (),
       .out_pos_o       (spill_pos),
       .out_pos_valid_o (spill_pos_valid),
       .out_above_mark_o(),
@@ -368,6 +388,12 @@ module gfh_merge
   assign frame_ready_o = fe_take;
   assign frame_record = fe_take && fe_bar;
 
+  // Give the sequencer next back as soon as the open run's frame fails. The event itself waits
+  // for a record from hold to leave, which can take longer than the sequencer allows.
+  logic fe_back;
+
+  assign fe_back = frame_valid_i && alive_q && fe_bar && !frame_i.commit;
+
   // Test the room for a whole message against its length directly, without counting its beats
   function automatic logic credit_fits(msg_len_t len);
     return (len == '0) ? (credit_q != '0) :
@@ -410,7 +436,7 @@ module gfh_merge
 
   assign hold_cand = hold_drain_valid_i && hold_drain_i.first && (hold_drain_i.desc.seq == next_q) &&
       (!bar_q || hold_drain_i.desc.flags.speculative) &&
-      credit_fits(hold_drain_i.desc.len);
+      !(cut_valid_q && hold_drain_i.desc.flags.speculative) && credit_fits(hold_drain_i.desc.len);
   assign spill_at_next = spill_valid && spill_beat.first && (spill_route_q == ROUTE_NONE) &&
       !spill_new && spill_pos_valid && pos_at(
       spill_pos
@@ -518,7 +544,7 @@ module gfh_merge
   logic skip_armed_q;
 
   assign skip_ok = skip && chan_free && !fe_arrive && !(record_room && record_due) && !candidate &&
-      !bar_q && !resolve_pending_q && !stop_q && !rejoin && !claim_wait_i;
+      !bar_q && !resolve_pending_q && !stop_q && !rejoin_start && !claim_wait_i;
   assign skip_take = skip_armed_q && skip_ok;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -597,7 +623,7 @@ module gfh_merge
   // A jump needs nothing at next, which rules out a live, hold or replay candidate by their own
   // terms, so only the spill candidate waits for it
   assign start_ok = chan_free && !fe_arrive && !record_bar && !resolve_pending_q && !stop_q &&
-      !rejoin;
+      !rejoin_start;
   assign start_live = start_ok && live_cut;
   assign start_hold = start_ok && !live_cut && hold_cand;
   assign start_spill = start_ok && !(record_room && jump_now) && !live_cut && !hold_cand &&
@@ -658,6 +684,7 @@ module gfh_merge
       .lane_open_source_i  (lane_open_source_q),
       .lane_open_frame_i   (lane_open_frame_q),
       .lane_take_o         (lane_take),
+      .lane_spill_first_o  (lane_spill_first),
       .lane_to_spill_o     (lane_to_spill),
       .lane_refuse_o       (lane_refuse),
       .lane_copy_o         (lane_copy),
@@ -748,6 +775,10 @@ module gfh_merge
       .frame_record_i   (frame_record),
       .frame_commit_i   (frame_i.commit),
       .epoch_i          (epoch_q),
+      .cut_valid_i      (cut_valid_q),
+      .cut_index_i      (cut_index_q),
+      .cut_left_i       (cut_left_q),
+      .cut_tail_i       (cut_tail_q),
       .next_i           (next_q),
       .next_hi_plus_i   (next_hi_plus_q),
       .next_hi_minus_i  (next_hi_minus_q),
@@ -768,10 +799,37 @@ module gfh_merge
       .out_pop_i        (out_pop_i)
   );
 
+  // Note where the lane found the open frame's message to hold cut short. Its record from hold
+  // closes there, and no other speculative message leaves hold before the frame fails. The cut
+  // is noted while the beat waits at the lane head, so hold's write ready does not reach it.
+  assign cut_seen = lane_valid && lane_cut && (lane_dest == ROUTE_HOLD);
+  assign hold_index = lane_beat.first ? lane_beat.desc.seq[HOLD_INDEX_WIDTH-1:0] : hold_index_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      hold_index_q <= '0;
+      cut_valid_q  <= 1'b0;
+      cut_index_q  <= '0;
+      cut_left_q   <= '0;
+      cut_tail_q   <= '0;
+    end else begin
+      if (lane_valid && lane_beat.first) begin
+        hold_index_q <= lane_beat.desc.seq[HOLD_INDEX_WIDTH-1:0];
+      end
+      if (join_i || fe_take) begin
+        cut_valid_q <= 1'b0;
+      end else if (cut_seen) begin
+        cut_valid_q <= 1'b1;
+        cut_index_q <= hold_index;
+        cut_left_q  <= lane_cut_left;
+        cut_tail_q  <= lane_beat.desc.len[3:0];
+      end
+    end
+  end
+
   // Track open frames and the mark
   assign open_start = live_take && live_i.first && live_i.desc.flags.speculative && !stop_q;
   assign lane_first_take = lane_take && lane_beat.first;
-  assign lane_spill_first = lane_first_take && (lane_dest == ROUTE_SPILL);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -921,6 +979,7 @@ module gfh_merge
       .settled_i       (drain_settled),
       .hand_o          (drain_hand),
       .rejoin_o        (rejoin),
+      .rejoin_due_o    (rejoin_due),
       .draining_o      (draining_q),
       .draining_d_o    (draining_d),
       .lane_load_o     (drain_lane_load),
@@ -934,8 +993,11 @@ module gfh_merge
       .below_head_o    (below_head)
   );
 
-  assign drain_settled = !record_busy && chan_free && !bar_q && !resolve_pending_q &&
-      hold_empty_i && !fe_arrive;
+  assign drain_base = !record_busy && chan_free && !bar_q && !resolve_pending_q && hold_empty_i;
+  assign drain_settled = drain_base && !fe_arrive;
+
+  // Test a rejoin for a start or skip without the frame event, which both test themselves
+  assign rejoin_start = rejoin_due && drain_base;
   assign record_loss_valid = drain_hand || (loss_valid_i && alive_q && !draining_q);
   assign record_loss = drain_hand ? '{first: next_q, last: old_last_q} : loss_i;
 
@@ -964,6 +1026,7 @@ module gfh_merge
       .jump_plus_i    (jump_hi_plus),
       .jump_minus_i   (jump_hi_minus),
       .retract_i      (frame_record && !frame_i.commit),
+      .back_i         (fe_back),
       .retract_first_i(bar_first_q),
       .retract_plus_i (bar_first_plus_q),
       .retract_minus_i(bar_first_minus_q),
@@ -1068,6 +1131,16 @@ module gfh_merge
   assign spill_publish_o = mode_q != MODE_SPILLING;
 
   // Checks
+  logic back_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      back_q <= 1'b0;
+    end else begin
+      back_q <= fe_back && !join_i && !draining_d;
+    end
+  end
+
 `ifndef SYNTHESIS
   seq_t check_next_q;
   logic check_valid_q;
@@ -1097,7 +1170,8 @@ module gfh_merge
   `GFH_ASSERT(output_consecutive,
               (start != SEL_NONE) && check_valid_q |-> (start_beat.desc.seq == check_next_q))
 `endif
-  `GFH_ASSERT(next_out_follows, next_out == (draining_q ? new_first_q : next_q))
+  `GFH_ASSERT(next_out_follows,
+              next_out == (draining_q ? new_first_q : (back_q ? bar_first_q : next_q)))
   `GFH_ASSERT(output_at_next, (start != SEL_NONE) |-> (start_beat.desc.seq == next_q))
   `GFH_ASSERT(record_take_offered, record_take == (record_valid && record_room))
   `GFH_ASSERT(credit_fits_beats,
@@ -1110,6 +1184,7 @@ module gfh_merge
   `GFH_ASSERT(barrier_in_open_frame,
               bar_q |-> open_q && (open_source_q == bar_source_q) && (open_frame_q == bar_frame_q))
   `GFH_ASSERT(one_start, (start != SEL_NONE) |-> !fe_take)
+  `GFH_ASSERT(rejoin_start_exact, !fe_arrive |-> (rejoin_start == rejoin))
   `GFH_ASSERT(spill_lost_held, !stop_q && spill_lost_step_q |-> spill_held_q != '0)
   `GFH_ASSERT(retract_alone, fe_retract |-> !lane_spill_first && !skip_out)
   `GFH_ASSERT(spill_count_sane,

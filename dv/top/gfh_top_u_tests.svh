@@ -1667,6 +1667,8 @@ task run();
     "refusal_inside_flight": test_refusal_inside_flight();
     "reordered_answers_attempts": test_reordered_answers_attempts();
     "next_part_first": test_next_part_first();
+    "retract_hold_record": test_retract_hold_record(1'b0);
+    "retract_hold_cut": test_retract_hold_record(1'b1);
     default: check(1'b0, $sformatf("test %s exists", test_name));
   endcase
   end_test();
@@ -1685,3 +1687,4 @@ endtask
 `include "gfh_top_spill_tests.svh"
 `include "gfh_top_owner_tests.svh"
 `include "gfh_top_rcv_tests.svh"
+`include "gfh_top_retract_tests.svh"

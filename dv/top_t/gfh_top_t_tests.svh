@@ -1141,6 +1141,8 @@ task run();
     "retract_behind_hold_record": test_retract_behind_hold_record();
     "next_part_first_outstanding_1": test_next_part_first_outstanding_1();
     "reordered_answers_attempts": test_reordered_answers_attempts();
+    "retract_hold_record": test_retract_hold_record(1'b0);
+    "retract_hold_cut": test_retract_hold_record(1'b1);
     default: check(1'b0, $sformatf("test %s exists", test_name));
   endcase
   end_test();
@@ -1212,3 +1214,4 @@ task test_old_session_replay_drops();
 endtask
 
 `include "gfh_top_t_owner_tests.svh"
+`include "gfh_top_retract_tests.svh"
