@@ -137,6 +137,10 @@ module gfh_dgram
   record_t                            await_slot_q;
   logic                               header_fetch;
   logic                               header_bypass;
+  logic                               header_forward;
+  logic                               header_write_q;
+  record_t                            header_address_q;
+  dgram_header_t                      header_stage_q;
   logic                               header_load_q;
   dgram_header_t                      header_data;
   dgram_header_t                      current_header_q;
@@ -604,18 +608,38 @@ module gfh_dgram
   // The next header is read as the current datagram ends. One opened in that same cycle is
   // taken from the parser, since the RAM would return it only a cycle later.
   assign next_record = record_read_q + 1'b1;
-  assign header_fetch = send_done && record_valid_q[next_record];
+  assign header_fetch = send_done && record_valid_q[next_record] && !header_forward;
   assign header_bypass = send_done && !record_valid_q[next_record] && open_valid &&
       (record_write_q == next_record);
+
+  // Stage the header writes
+  // The macros take their write data from registers, because the header is parsed from the
+  // arriving beat and the macro clock arrives after the flop clock while the macro adds its own
+  // setup time. A header still in the stage when its datagram comes next is taken from the stage.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      header_write_q <= 1'b0;
+    end else begin
+      header_write_q <= open_valid;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    header_address_q <= record_write_q;
+    header_stage_q   <= open_header;
+  end
+
+  assign header_forward = send_done && record_valid_q[next_record] && header_write_q &&
+      (header_address_q == next_record);
 
   gfh_ram_1r1w #(
       .WIDTH($bits(dgram_header_t)),
       .DEPTH(Records)
   ) u_headers (
       .clk_i  (clk_i),
-      .we_i   (open_valid),
-      .waddr_i(record_write_q),
-      .wdata_i(open_header),
+      .we_i   (header_write_q),
+      .waddr_i(header_address_q),
+      .wdata_i(header_stage_q),
       .re_i   (header_fetch),
       .raddr_i(next_record),
       .rdata_o(header_data)
@@ -632,6 +656,8 @@ module gfh_dgram
   always_ff @(posedge clk_i) begin
     if (send_open || header_bypass) begin
       current_header_q <= open_header;
+    end else if (header_forward) begin
+      current_header_q <= header_stage_q;
     end else if (header_load_q) begin
       current_header_q <= header_data;
     end
@@ -785,6 +811,9 @@ module gfh_dgram
   `GFH_ASSERT(open_header_alone, send_open |-> !live && !record_valid_q[record_write_q])
   `GFH_ASSERT(header_from_slot, (send_header || send_open) |-> (open_slot == send_open))
   `GFH_ASSERT(header_one_source, !(header_load_q && (send_open || header_bypass)))
+  `GFH_ASSERT(header_forward_alone, header_forward |-> !header_load_q && !send_open)
+  `GFH_ASSERT(header_fetch_staged,
+              header_fetch |-> !(header_write_q && header_address_q == next_record))
   `GFH_ASSERT(header_fetch_written, header_fetch |-> !(open_valid && record_write_q == next_record))
   `GFH_ASSERT(result_expected, done_valid_i |-> swallow_q || await_q)
   `GFH_ASSERT(result_after_close, done_valid_i |-> !close_valid)

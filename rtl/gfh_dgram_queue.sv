@@ -75,6 +75,15 @@ module gfh_dgram_queue
   logic        [          WIDTH-1:0] bank_read_data    [Banks];
   logic        [          WIDTH-1:0] refill_data;
 
+  // Bank writes, one register stage ahead of the RAM
+  logic                              stage_write_q     [Banks];
+  logic        [  BankAddrWidth-1:0] stage_address_q   [Banks];
+  logic        [          WIDTH-1:0] stage_data_q      [Banks];
+  logic        [ BankIndexWidth-1:0] read_bank;
+  logic                              forward;
+  logic                              forward_q;
+  logic        [          WIDTH-1:0] forward_data_q;
+
   logic        [     TotalWidth-1:0] total_q;
 
   // Pushes of the last cycle, added to the pointers and counts a cycle late
@@ -120,6 +129,7 @@ module gfh_dgram_queue
   assign refill = (back_count != '0) &&
       ((front_count + FrontCountWidth'(refill_q)) < FrontCountWidth'(FRONT));
   assign bank_read_address = back_read_q[BackWidth-1:BankIndexWidth];
+  assign read_bank = back_read_q[BankIndexWidth-1:0];
 
   // Write every push slot, so the late push count only moves the pointers
   always_comb begin
@@ -134,22 +144,65 @@ module gfh_dgram_queue
     end
   end
 
+  // Stage the bank writes
+  // The macros take their write data from registers, because the parsed entries settle late and
+  // the macro clock arrives after the flop clock while the macro adds its own setup time.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int b = 0; b < Banks; b++) begin
+        stage_write_q[b] <= 1'b0;
+      end
+    end else begin
+      for (int b = 0; b < Banks; b++) begin
+        stage_write_q[b] <= bank_write[b];
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int b = 0; b < Banks; b++) begin
+      stage_address_q[b] <= bank_write_address[b];
+      stage_data_q[b]    <= bank_write_data[b];
+    end
+  end
+
   for (genvar b = 0; b < Banks; b++) begin : g_bank
     gfh_ram_1r1w #(
         .WIDTH(WIDTH),
         .DEPTH(BankDepth)
     ) u_bank (
         .clk_i  (clk_i),
-        .we_i   (bank_write[b]),
-        .waddr_i(bank_write_address[b]),
-        .wdata_i(bank_write_data[b]),
-        .re_i   (refill && (back_read_q[BankIndexWidth-1:0] == BankIndexWidth'(b))),
+        .we_i   (stage_write_q[b]),
+        .waddr_i(stage_address_q[b]),
+        .wdata_i(stage_data_q[b]),
+        .re_i   (refill && (read_bank == BankIndexWidth'(b))),
         .raddr_i(bank_read_address),
         .rdata_o(bank_read_data[b])
     );
   end
 
-  assign refill_data = bank_read_data[refill_bank_q];
+  // Forward an entry that a refill reads while its write is still in the stage
+  // Pushes are counted a cycle late, so a refill reads an entry one cycle after its push at the
+  // earliest, which is the cycle the stage writes it. The match is registered, so the stage
+  // reaches the refill data through flops only.
+  assign forward = refill && stage_write_q[read_bank] &&
+      (stage_address_q[read_bank] == bank_read_address);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      forward_q <= 1'b0;
+    end else begin
+      forward_q <= forward;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (forward) begin
+      forward_data_q <= stage_data_q[read_bank];
+    end
+  end
+
+  assign refill_data = forward_q ? forward_data_q : bank_read_data[refill_bank_q];
 
   // Count the pushes of each cycle in the next one
   // The push count settles late in the cycle, so it is only registered, and every pointer and
@@ -279,6 +332,9 @@ module gfh_dgram_queue
   `GFH_ASSERT(total_matches, 32'(total) == 32'(front_count) + 32'(back_count) + 32'(refill_q))
   `GFH_ASSERT(head_copied, head_valid_o |-> head_q == front_q[front_read_q])
   `GFH_ASSERT(next_copied, next_valid_o |-> next_q == front_q[front_read_q+1'b1])
+  `GFH_ASSERT(
+      refill_after_push,
+      refill && bank_write[read_bank] |-> bank_write_address[read_bank] != bank_read_address)
   `GFH_ASSERT(order_kept, front_count == '0 && !refill_q |-> back_count == '0 || refill)
 
   if (PUSHES < 3 || BACK % PUSHES != 0 || (1 << BackWidth) != BACK || (1 << FrontWidth) != FRONT) begin : g_size_check

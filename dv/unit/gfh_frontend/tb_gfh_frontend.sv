@@ -258,6 +258,8 @@ module tb_gfh_frontend;
   int cover_backlog;
   int cover_queued;
   int cover_double_beat;
+  int cover_queue_forward;
+  int cover_header_forward;
   int cover_first_wait[WaitLimit+1];
 
   // Record one check
@@ -1051,6 +1053,8 @@ module tb_gfh_frontend;
         if (msg_valid[c]) check_beat(c, msg[c]);
         if (done_valid[c]) check_done(c, done[c]);
         if (events[c] != '0) check_events(c, events[c]);
+        if (g_chain[c].u_dgram.u_queue.forward) cover_queue_forward++;
+        if (g_chain[c].u_dgram.header_forward) cover_header_forward++;
       end
       late_next_seen[c] = late_next[c];
     end
@@ -1656,6 +1660,8 @@ module tb_gfh_frontend;
     check(cover_overflow != 0, "no queue overflow seen");
     check(cover_backlog != 0, "no frame waited behind the messages of earlier frames");
     check(cover_double_beat != 0, "no input beat that completed two output beats");
+    check(cover_queue_forward != 0, "no queue refill read an entry from the write stage");
+    check(cover_header_forward != 0, "no header read from the write stage");
     check(latency_count != 0, "no latency measured");
 
     $display("latency: %0d messages, worst %0d cycles, worst for 6 to 512 bytes %0d,",
@@ -1667,6 +1673,8 @@ module tb_gfh_frontend;
     end
     $display("  queued behind a predecessor: %0d, double output beats: %0d", cover_queued,
              cover_double_beat);
+    $display("  refills from the queue write stage: %0d, headers from the write stage: %0d",
+             cover_queue_forward, cover_header_forward);
     $display("gfh_frontend: %0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "gfh_frontend failed");
     $finish;
