@@ -206,7 +206,7 @@ module gfh_dgram_queue
 
   // Count the pushes of each cycle in the next one
   // The push count settles late in the cycle, so it is only registered, and every pointer and
-  // count is formed from flops. The entries themselves are written at once.
+  // count is formed from flops. The entries themselves enter the write stage at once.
   assign pushed = push_valid_i ? push_count_i : '0;
   assign front_write = front_write_q + FrontWidth'(front_pending_q);
   assign front_count = front_count_q + FrontCountWidth'(front_pending_q);

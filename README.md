@@ -111,7 +111,7 @@ You synthesize a unit with `make synth DESIGN_NAME=<unit> UNIT_FILES="..." SYNTH
 | gfh_merge | -30.8 ps | 39,162 | 5,209 | 0 | from hold's write ready (`hold_live_ready_i`, arriving at 870 ps) 19 cells deep into the first spilled sequence |
 | gfh_hold | -166.5 ps after sizing | 75,912 | 47,942 | 64 | from `drain_ready_i` into a free list's write pointer. The write ready misses its share by 132.7 ps from the cell offer of the free lists |
 | gfh_arb | -113.5 ps after sizing | 153,548 | 55,790 | 128 | from line A's intake through its take and the choice of the entry to present into the output queue, 35 cells deep |
-| gfh_dgram | +29.1 ps after sizing | 33,996 | 7,561 | 12 | from the tkeep of the arriving beat into the end of the datagram record, 24 cells deep |
+| gfh_dgram | +61.3 ps after sizing | 35,084 | 7,806 | 12 | from the tkeep of the arriving beat through the parser into the framing flag of a datagram record, 25 cells deep |
 | gfh_rcv | -3.2 ps on one endpoint, before the setup uncertainty | 72,530 | 9,653 | 0 | from `learn_valid_i` through the cancel into a retire-check flag of the request table, 13 cells deep |
 | gfh_spill with gfh_axi | +55.3 ps, before the setup uncertainty | 101,919 | 22,498 | 29 | from the writer's published count into the index ring count, 28 cells deep |
 | gfh_rply_u | +580.3 ps | 21,560 | 4,694 | 6 | from `replay_ready_i` to `refusing_o` |
