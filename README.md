@@ -111,8 +111,8 @@ You synthesize a unit with `make synth DESIGN_NAME=<unit> UNIT_FILES="..." SYNTH
 | gfh_merge | -25.5 ps | 38,148 | 5,151 | 0 | internal, from next (`next_q`) through the record unit's range compare and the choice of the start, 33 cells deep into the output register. No path from a port, hold's write ready among them, is among the ten worst |
 | gfh_hold | -22.6 ps after sizing | 75,323 | 48,030 | 64 | from `drain_ready_i` 11 cells deep into the head beat register of the drain, where synthesis moves the pop into the index of the beat buffer read (`make synth DESIGN_NAME=gfh_hold` with the files above). The write readies meet their share by 80.5 ps and the refusals theirs by 61.8 ps |
 | gfh_arb | +2.4 ps after sizing (`make synth DESIGN_NAME=gfh_arb`) | 156,519 | 56,056 | 128 | from the join session (`join_session_i`) through line A's join compare to the learned session (`learn_o`), 13 cells deep |
-| gfh_dgram | +29.1 ps after sizing | 33,996 | 7,561 | 12 | from the tkeep of the arriving beat into the end of the datagram record, 24 cells deep |
-| gfh_rcv | +104.5 ps (`make synth DESIGN_NAME=gfh_rcv`) | 73,177 | 9,742 | 0 | from `learn_valid_i` into the epoch of the init, 9 cells deep, and internally +203.5 ps from the age of the retry work into the registered pick of the oldest entry, 29 cells deep |
+| gfh_dgram | +61.3 ps after sizing (`make synth DESIGN_NAME=gfh_dgram`) | 35,084 | 7,806 | 12 | from the tkeep of the arriving beat through the parser into the framing flag of a datagram record, 25 cells deep |
+| gfh_rcv | +157.3 ps (`make synth DESIGN_NAME=gfh_rcv`) | 75,695 | 10,103 | 0 | from `learn_valid_i` into the epoch of the init, 7 cells deep, and internally +208.2 ps from the offsets of the retry work into the registered pick of the oldest entry, 26 cells deep |
 | gfh_spill with gfh_axi | +55.3 ps, before the setup uncertainty | 101,919 | 22,498 | 29 | from the writer's published count into the index ring count, 28 cells deep |
 | gfh_rply_u | +580.3 ps | 21,560 | 4,694 | 6 | from `replay_ready_i` to `refusing_o` |
 | gfh_rply_t | +75.3 ps | 61,857 | 13,079 | 18 | inside its decoder, 28 cells deep |
