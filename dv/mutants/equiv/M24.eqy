@@ -5,7 +5,9 @@
 # ever increments, and a flush leaves it where it is. Starting head_q at 7 rather than 0 runs
 # the same ring turned by one slot, so the gate copy's slots are renamed one up to line up
 # with the gold copy's. head_q, the slot pointers and the per-slot flags are left unmatched,
-# and the partitions that hold them are proved from reset by PDR.
+# and the partitions that hold them are proved from reset by PDR. The same holds for the
+# views of map_pending_q and entry_loaded_q that the registered flush clears. A cut at
+# map_pending would let a load land in slot 0 at reset while the two heads differ.
 
 [gold]
 read_slang -D SYNTHESIS -I gold gold/gfh_pkg.sv gold/gfh_hold_drain.sv --top gfh_hold_drain
@@ -58,6 +60,10 @@ gold-nomatch read_slot
 gate-nomatch read_slot
 gold-nomatch map_pending_q
 gate-nomatch map_pending_q
+gold-nomatch map_pending
+gate-nomatch map_pending
+gold-nomatch entry_loaded
+gate-nomatch entry_loaded
 
 [strategy simple]
 use sat
