@@ -1,7 +1,7 @@
 Design review
 =============
 
-The plan was reviewed before any design work by reviewers who had only the requirements and the plan. They worked concrete cases through it and reported only faults that they could show, each with its failing case. Rows R1 to R14 are their findings, and rows S1 to S6 are six further cases found by a later reading of the plan. Rows F1 to F20 are faults that tests, proofs and synthesis runs found in the design later, each reduced to its failing case in the same way. Every fix below is in the architecture or the interface specification. The status column gives the result of the covering test in ``make test`` as it stands.
+The plan was reviewed before any design work by reviewers who had only the requirements and the plan. They worked concrete cases through it and reported only faults that they could show, each with its failing case. Rows R1 to R14 are their findings, and rows S1 to S6 are six further cases found by a later reading of the plan. Rows F1 to F30 are faults that tests, proofs and synthesis runs found in the design later, each reduced to its failing case in the same way. Every fix below is in the architecture or the interface specification. The status column gives the result of the covering test in ``make test`` as it stands.
 
 .. list-table::
    :header-rows: 1
@@ -274,6 +274,42 @@ The plan was reviewed before any design work by reviewers who had only the requi
    * - F24
      - The hold write and its answer make one round trip within a cycle, which neither gfh_merge nor gfh_hold can meet at 600 MHz.
      - medium
-     - gfh_hold decides the admission of each head the merge can offer a cycle ahead and picks by the merge's moved flag, so the refusal meets its share. The write ready still comes from the cell offer of the cycle.
+     - gfh_hold decides the admission of each head the merge can offer a cycle ahead and picks by the merge's moved flag, so the refusal meets its share. The write ready comes from a free cell fetched a cycle ahead (F29).
      - ``make synth`` of gfh_merge and gfh_hold, the store unit testbench and its assertions that each decision equals the direct lookup.
-     - gfh_merge -30.8 ps, gfh_hold -166.5 ps (not met)
+     - gfh_hold -22.6 ps and gfh_merge -25.5 ps, on paths inside each unit (not met)
+   * - F25
+     - With PACE_OUTSTANDING at 1, an entry whose retry work lay above N always found a count of one and kept the only request slot, while the entry whose retry work held N was never picked. The output waited at one sequence for 1.5 million cycles.
+     - high
+     - Retry work that holds N is picked before any other work, and while it waits and no request in flight covers N, parts above N and fresh parts leave the last request slot free.
+     - Top test ``next_part_first`` (build U), and the gfh_rcv unit testbench.
+     - passes
+   * - F26
+     - The retry at N went to the last server its range had left, and its answer waited on the one replay port behind another server's answers to earlier requests. Those fills pushed only the deadlines of requests to their own server, so the retry timed out as its last attempt and the range was declared lost although the server had sent it.
+     - high
+     - A fill inside any request sent earlier also pushes the deadline of the request that covers N, and a request from whose range a store refused a message while it lay above N counts no attempt at its timeout.
+     - Top tests ``refused_time_no_attempt`` and ``relist_in_retry`` of both builds.
+     - passes
+   * - F27
+     - The failure of a frame whose speculative message was leaving hold waited until the whole record had left, so ``next`` reached the sequencer 7 cycles after the failure. A message that its frame cut short also left hold padded to its full length without the aborted flag.
+     - high
+     - The merge shows ``next`` back to the sequencer as soon as the open run's frame fails, and the RETRACT still follows the record's last beat. A record from hold ends at the cut with the bytes there and flags.aborted, and the padding is discarded.
+     - Top tests ``retract_hold_record`` and ``retract_hold_cut`` of both builds and ``retract_behind_hold_record`` of build T, the ``NextBack`` assertion, and the ``seq_once`` and ``merge_order`` proofs.
+     - see ``make test``
+   * - F28
+     - When two entries of the gap table merged, the merged entry kept only the lower entry's ready verdict, so a due gap merged with a younger entry below it waited two more cycles. Property 4 was checked only for 11 cycles from reset.
+     - medium
+     - A joined gap keeps the first sighting of the gap it joins and stays requestable if either part was. Property 4 is proved by k-induction.
+     - The gfh_seq unit testbench (relists into a gap falling due) and the ``seq_request`` proof.
+     - passes
+   * - F29
+     - gfh_arb missed 600 MHz by 113.5 ps from a line's intake into the output queue, gfh_hold by 166.5 ps from its free lists and drain ready, gfh_rcv by 82.5 ps from the learn input, and gfh_merge by 30.8 ps from hold's write ready.
+     - medium
+     - Copies of the intake's read data valid, a free cell fetched a cycle ahead for each hold write port, a registered drain flush, a registered pick of the oldest retry work, and the merge's spill start taken off hold's ready.
+     - ``make synth`` of each unit.
+     - gfh_arb +2.4 ps, gfh_rcv +157.3 ps, gfh_hold -22.6 ps, gfh_merge -25.5 ps
+   * - F30
+     - The layout of gfh_dgram missed setup by 8.9 ps on paths from ``beat_i`` through the parser into the write data of the message queue's RAM macros, whose clock pins see a later clock.
+     - medium
+     - The message queue and the datagram header RAM are written from a register stage, and a read of a word still in the stage takes a registered copy of it.
+     - ``make pnr`` of gfh_dgram, and the gfh_frontend unit testbench, which requires both forwarding cases to occur.
+     - layout not rerun
