@@ -148,20 +148,26 @@ The whole block maps to about 800,000 cells, far more than the OpenROAD flow can
 | gfh_out | 8,839 | 2,504.3 | 5 | 43.4 % | +223.5 ps | +34.5 ps | +543.6 ps | +11.3 ps | 0 | 1,418 s | passed |
 | gfh_csr | 27,651 | 3,808.4 | 0 | 46.4 % | +81.5 ps | +25.1 ps | +596.2 ps | +7.6 ps | 0 | 3,068 s | passed |
 | gfh_rply_release | 19,092 | 4,394.1 | 6 | 41.6 % | +206.3 ps | +28.5 ps | +564.5 ps | +7.5 ps | 0 | 2,515 s | passed |
+| gfh_dgram, before the RAM write stage | 36,560 | 7,846.2 | 12 | 41.7 % | -8.9 ps | +4.8 ps | +543.4 ps | +4.2 ps | 0 | 5,067 s | failed |
+| gfh_rply_u | 23,724 | 4,983.9 | 6 | 41.8 % | +277.3 ps | +18.0 ps | +544.2 ps | -6.2 ps | 0 | 2,909 s | failed |
 
-Recovery and removal of the reset release are met at both corners in every run, the least margin being +7.5 ps of removal in gfh_rx at the fast corner. Cells leave out fillers, decaps and tap cells, and slack is the worst over every timed path, ports included. Each run used 2 cores on a host shared with simulations and unit synthesis (a load of 4 to 9 on 8 cores). No ECO or metal change was made to any layout, so the tree holds no such script.
+Recovery and removal of the reset release are met at both corners in every run, the least margin being +7.5 ps of removal in gfh_rx at the fast corner. Cells leave out fillers, decaps and tap cells, and slack is the worst over every timed path, ports included. The runs of gfh_rx, gfh_out, gfh_csr and gfh_rply_release used 2 cores and those of gfh_dgram and gfh_rply_u 3 cores, on a host shared with simulations and unit synthesis (a load of 4 to 11 on 8 cores). No ECO or metal change was made to any layout, so the tree holds no such script.
 
-gfh_hold carries 64 macros at full size. For its layout you set a reduced hold of 256 sequences and 256 cells with `UNIT_DEFINES="-D GFH_HOLD_REDUCED"`, which leaves 14 macros. gfh_seq, gfh_arb, gfh_merge and gfh_hold have not been laid out because they miss 600 MHz in synthesis. gfh_dgram, gfh_rcv, gfh_rply_u and gfh_rply_t meet it but have not been laid out yet, and a layout of gfh_spill with gfh_axi has not finished.
+The layout of gfh_dgram missed setup at the slow corner on 15 endpoints (-71.9 ps in all), every one a path from `beat_i` through the parser into the write data of a message queue RAM macro, whose clock pin sees the clock later than the flops and which adds 50 ps of setup. The queue and the datagram header RAM are now written from a register stage, which the layout has not yet been run on. The layout of gfh_rply_u missed hold at the fast corner on 6 endpoints, from the read pointer of its release buffer into the read address of a `fakeregfile_128x64` macro, whose clock reaches it through a heavily loaded leaf about 35 ps later than the flop's, after hold repair that the flow makes on global-route parasitics.
+
+gfh_hold carries 64 macros at full size. For its layout you set a reduced hold of 256 sequences and 256 cells with `UNIT_DEFINES="-D GFH_HOLD_REDUCED"`, which leaves 14 macros. gfh_seq, gfh_merge and gfh_hold have not been laid out because they miss 600 MHz in synthesis. gfh_arb, gfh_rcv and gfh_rply_t meet it but have not been laid out yet, and a layout of gfh_spill with gfh_axi has not finished.
 
 ## Known issues
 
-The block is not ready for a release. Recovery still loses data that a server could supply, hangs and miscounts under random traffic, two live latency cases miss the 10-cycle target, and timing at 600 MHz is not met in four units. The tests that fail on the design as it stands are listed in `dv/known_failures.txt` with their reasons, and the items below give what is known of each cause, then the limits that no test shows.
+The block is not ready for a release. Recovery still loses data that a server could supply, hangs and miscounts under random traffic, two live latency cases miss the 10-cycle target, and timing at 600 MHz is not met in three units. The tests that fail on the design as it stands are listed in `dv/known_failures.txt` with their reasons, and the items below give what is known of each cause, then the limits that no test shows.
 
-- A sweep of `random` and `random_all` on 260 seeds outside the suite (65 of each test in each build) failed on 115: 52 end in a LOSS that the reference model rejects, 44 in a counter outside the counter model's bounds (DUPLICATES in 33, TIMEOUTS in 8), 16 stop with no output record for 100,000 cycles and 3 fail an assertion (`query_ordered` of gfh_seq's table once, and twice the testbench check against asking again for a range in flight). Six of them, whose first failures differ, are in the suites as known failures (`random.12`, `random_all.13` and `random_all.20` of build U, `random.12`, `random_all.13` and `random_all.41` of build T), as is `random.3` of both builds. None of these causes is traced to the end.
-- `refused_time_no_attempt` of both builds ends with a LOSS of sequences that the servers sent, after the one LOSS of 5 (28 to 31 in build U, 161 in build T). In build U the retry of 28+4 went to the last server the range had left, and its answer waited on the one replay port behind the answers to seven earlier requests above N, whose fills pushed only the deadlines of requests to their own server, so the retry timed out as an attempt. A request whose answers hold refuses still counts an attempt when it covers N. The same pattern (answers refused or dropped as splits of a full gap table, which push no deadline, until the request at N times out) is the likely cause of `top_u.random.3` (a LOSS of 659 to 796) and `top_u.relist_beside_flight_full` (a LOSS of 385 to 398). A rule that spares such a timeout without asking forever for a sequence at N that no server has is not written.
+- A sweep, on an earlier RTL, of `random` and `random_all` on 260 seeds outside the suite (65 of each test in each build) failed on 115: 52 end in a LOSS that the reference model rejects, 44 in a counter outside the counter model's bounds (DUPLICATES in 33, TIMEOUTS in 8), 16 stop with no output record for 100,000 cycles and 3 fail an assertion (`query_ordered` of gfh_seq's table once, and twice the testbench check against asking again for a range in flight). Six of them, whose first failures differ, are in the suites as known failures (`random.12`, `random_all.13` and `random_all.20` of build U, `random.12`, `random_all.13` and `random_all.41` of build T), as is `random.3` of build U. The stop of `random_all.20` at 352 was traced to an entry that starts its next level over N only once its current level is spent, so it kept asking a server that no longer answered. The run now stops at 601. None of the other causes is traced to the end.
+- Answers that hold refuses above N, or that are dropped as splits of a full gap table, are the likely cause of `top_u.random.3` (a LOSS of 816 to 834) and `top_u.relist_beside_flight_full` (a LOSS of 513). The timeout of a request from whose range a store refused a message while it lay above N counts no attempt. The refusal that marks the request also covers a line copy that hold refused, so a request can be spared in that way although its server never answered.
+- `reordered_answers_attempts` (both servers answer every request with each answer datagram delayed by up to 3,000 cycles in shuffled order, ATTEMPTS 3) fails in both builds. Build U ends with FAILOVER and a LOSS of 140 to 148 on seed 3, and build T logs out of server 0 although it answered every request and stops at 187. Neither cause is traced.
 - The gap table merges a range listed again after a refused fill with a touching entry that is already requested, clears its requested mark and offers the merged range again at once, and gfh_rcv can then hold one range as retry work in two entries, each counting its own attempts. gfh_rcv holds back a part that starts inside a request in flight until that request has ended, and both top-level testbenches fail a request that asks again for a sequence while an earlier request covering it is within its REQUEST_TIMEOUT (`top_t.random.16`, outside the suite, fails that check). A new gap at the head that meets a full table merges into the top entry in the same way.
 - A timeout is spared as no attempt when any cycle of its deadline ran while hold had no cell and no request in flight covered N. A dead server can then be asked again without limit while hold stays full in that way. `dead_server_hold_full` of both builds, in which the other server is alive, passes.
-- `top_t.random.3` reads line B DUPLICATES 1,174 against the counter model's 1,178 to 1,202. Line B's buffer fills to 906 of its 1,024 beats while the merge takes no live message for hundreds of cycles, and the arbiter drops 15 of line B's copies with their refused frames unclassified, so they count under no counter. The Counters section does not say where a copy lost to a full line buffer is counted.
+- The Counters section does not say where a copy that a full line buffer loses is counted. `top_t.random.3`, whose line B DUPLICATES fell 4 short of the counter model's bound for that reason, passes on the current design.
+- The reference model takes a copy that hold refused as stored when it judges a LOSS, where the rule of Ordering guarantees needs only the sequences stored nowhere. No run has shown a LOSS that this alone rejects.
 - `latency_two_lines` of both builds meets the live latency target with line B 5 to 1,500 cycles behind, but with line B 2 cycles behind, 13 of 751 messages of 17 bytes take 11 to 22 cycles. Line B's copy of a datagram is stamped a cycle before line A's and wins it but ends 12 cycles later, and the tracker answers line A's next datagram PENDING until line B's frame resolves, as Speculation and failed frames requires. Meeting the target needs the tracker to classify a copy while the other line's frame is open.
 - `latency_short_runs` of both builds (runs of 1 to 5-byte messages on line A, line B 1 to 40 cycles behind) passes, but with no margin on two messages on seed 1. Its bound adds to the 10 cycles the decoder and arbiter waits that the Arbitration and Short messages sections allow, including the wait behind the other line's copies of a datagram already delivered while that line has taken a later datagram, so it does not show the miss of `latency_two_lines`. The ports do not show when a copy leaves a line buffer, so the test stands in the other line's next header step for it.
 - The claim-once proof of property 2 assumes two rules of the neighbours. A retract reaches the sequencer within 4 cycles of the failure, and a line that asks without the speculative mark while its frame is open then commits that frame. `NextBack` and `PassedFrameCommits` in `gfh_sva_once` check both in every top-level run.
