@@ -26,10 +26,10 @@ Every unit of both builds is written and wired into `gfh_top_u` and `gfh_top_t`,
 - Ethernet, 802.1Q, IPv4 (with options) and UDP parsing on both lines, with group, port and VLAN filters and the IPv4 header checksum checked before any payload passes.
 - House datagram decoding into 128-bit message-aligned beats, heartbeats and end of session. A message whose length prefix overruns its datagram leaves with the bytes that are there and the aborted flag on every beat. A message whose frame ends before its UDP length closes with the bytes received and the aborted flag on its closing beat, or is dropped if none of it has left, and a zero length prefix fails its datagram. Each decoder queues up to 520 parsed messages and the 512 line beats behind them in RAM, and keeps 32 datagram records, so a full-size datagram of one-byte messages is taken whole.
 - First-copy-wins arbitration with 16 KiB line buffers, the skew window, PENDING copies, duplicate drop and whole-frame skip. The line whose copy of a datagram's first message came first delivers the whole datagram, also when its copies wait behind a held message or for room to leave while the other line's later copies arrive. Line A wins on equal arrival stamps whatever the framing of the two lines, because a first message that leaves its decoder a cycle late is stamped with the cycle of its line beat.
-- Speculative release before a frame ends, with COMMIT and RETRACT records and refill from the other line when a frame fails its FCS or UDP checksum, or carries a corrupted sequence.
+- Speculative release before a frame ends, with COMMIT and RETRACT records and refill from the other line when a frame fails its FCS or UDP checksum, or carries a corrupted sequence. A speculative record that leaves hold while its frame fails ends at the frame's cut with the aborted flag, and `next` returns to the sequencer at once while the RETRACT follows the record.
 - Gap recovery. Copies are looked up in the gap table inside a sequence window of two aligned 4,096-sequence blocks around `next`, and a copy outside it is classified against `next` and the head alone. The gap table offers each gap once it is due, answers retries with the parts still listed, relists what the stores refuse and what a DRAM error loses, and hands every lost range to the merge. The merge delivers what hold or spill has, waits for a fill that a line holds claimed anywhere in its buffer, and sends LOSS for the rest.
 - Late join from any sequence, with the live feed spilled to DRAM, paced replay, the drain of the spill and the switch to cut-through at the live head.
-- Requests with a token bucket, deadlines that stop only for the block's own refusals as the specification gives them, backoff that doubles with each attempt, failover through the servers for exactly the unfilled range, and loss once every usable server has used its attempts.
+- Requests with a token bucket, deadlines that stop only for the block's own refusals as the specification gives them, backoff that doubles with each attempt, failover through the servers for exactly the unfilled range, and loss once every usable server has used its attempts. The retry work that holds N is sent before any part above it, and a fill inside any earlier request also pushes the deadline of the request that covers N, since every answer shares the one replay port.
 - A full spill ring reported as LOSS from the first dropped sequence.
 - A session change drains the old session, with its stored messages delivered and LOSS for the rest, while the new session is tracked and spilled. The new session is adopted only from a frame that passed every check, once every line that is up has shown it or the skew window has passed. A further session that appears during the drain is dropped and counted until the drain ends.
 - END_OF_SESSION with the time and line of the datagram that fixed the end, and the return to IDLE after it. LEAVE stops the output at a record boundary and discards the spill ring by reading it back, and STATE and LEAVING hold until the output is empty and the DRAM has answered every burst.
