@@ -167,6 +167,18 @@ Directed tests
      - As ``late_first_message_stamp``, with 12, 20, 28 and 36 one-byte messages ahead, so that the first message of the second datagram waits up to 12 cycles in line A's decoder, and line B's beats from one cycle before to three cycles after line A's. Line A wins from equal stamps on, by the exact winners of the reference model. Build T has the same test.
    * - ``retract_both_checksum``
      - In LIVE, both copies of a datagram of one message of 200 to 480 bytes fail their UDP checksum, line B 18 cycles behind line A, in eight rounds. Line B's copy refills the sequence after line A's RETRACT and is still leaving when its own frame fails. Every retract moves ``next`` back within the 4 cycles that ``NextBack`` allows, the message is recovered from replay with no LOSS, and the block is back in LIVE before each round.
+   * - ``next_part_first``
+     - A late join of 105 messages of 700 bytes, with the answers to the first and third requests lost, the first datagram of the retry of the first lost too, and PACE_OUTSTANDING lowered from 2 to 1. N is asked for again after at most two parts above it, and every message is delivered with no LOSS.
+   * - ``next_part_first_outstanding_1``
+     - Build T. A late join of about 1,100 messages of 100 to 700 bytes, line B 2,498 cycles behind, loss and failed frames on both lines, servers that lose or corrupt some answers, and PACE_OUTSTANDING lowered from 2 to 1 during the catch-up. Every message is delivered with no LOSS, and the output never waits at one sequence longer than a bound made of GAP_WAIT, the skew, REQUEST_TIMEOUT, the backoffs, the round trips and the answers owed on the connection.
+   * - ``retract_hold_record``, ``retract_hold_cut``
+     - Both builds. The output is held off so that line B's message goes through hold, and line B's frame of one 342-byte message then fails its FCS, or a framing fault cuts the message at 288 bytes. The record from hold ends at the cut with the aborted flag, RETRACT follows it, line A's copy is delivered, and ``NextBack`` holds in every round.
+   * - ``retract_behind_hold_record``
+     - Build T. A sequence lost on both lines keeps the merge holding while line B's frame of one 342-byte message, cut 300 bytes in, is released and drained from hold as a speculative record. The RETRACT follows the record, line A's copy is delivered and no assertion fires.
+   * - ``refusal_inside_flight``
+     - Both builds. Hold refuses an answer above N from a request still in flight. The refused sequence is asked for again only after that request has ended, no two requests in flight overlap, and nothing is lost.
+   * - ``reordered_answers_attempts``
+     - Both builds. A late join of 600 to 1,400-byte messages with both servers answering every request, each answer datagram delayed by up to 3,000 cycles in shuffled order, ATTEMPTS 3. Every message is delivered with no LOSS and no FAILOVER.
 
 Corner cases of the requirements
 --------------------------------
