@@ -149,11 +149,11 @@ The whole block maps to about 800,000 cells, far more than the OpenROAD flow can
 | gfh_csr | 27,651 | 3,808.4 | 0 | 46.4 % | +81.5 ps | +25.1 ps | +596.2 ps | +7.6 ps | 0 | 3,068 s | passed |
 | gfh_rply_release | 19,092 | 4,394.1 | 6 | 41.6 % | +206.3 ps | +28.5 ps | +564.5 ps | +7.5 ps | 0 | 2,515 s | passed |
 | gfh_dgram, before the RAM write stage | 36,560 | 7,846.2 | 12 | 41.7 % | -8.9 ps | +4.8 ps | +543.4 ps | +4.2 ps | 0 | 5,067 s | failed |
-| gfh_rply_u | 23,724 | 4,983.9 | 6 | 41.8 % | +277.3 ps | +18.0 ps | +544.2 ps | -6.2 ps | 0 | 2,909 s | failed |
+| gfh_rply_u, with `HOLD_SLACK_MARGIN=25` | 24,408 | 5,033.8 | 6 | 42.2 % | +253.2 ps | +49.1 ps | +530.1 ps | +13.4 ps | 0 | 2,449 s | passed |
 
-Recovery and removal of the reset release are met at both corners in every run, the least margin being +7.5 ps of removal in gfh_rx at the fast corner. Cells leave out fillers, decaps and tap cells, and slack is the worst over every timed path, ports included. The runs of gfh_rx, gfh_out, gfh_csr and gfh_rply_release used 2 cores and those of gfh_dgram and gfh_rply_u 3 cores, on a host shared with simulations and unit synthesis (a load of 4 to 11 on 8 cores). No ECO or metal change was made to any layout, so the tree holds no such script.
+Recovery and removal of the reset release are met at both corners in every run, the least margin being +4.2 ps of removal in gfh_dgram at the fast corner. Cells leave out fillers, decaps and tap cells, and slack is the worst over every timed path, ports included. The runs of gfh_rx, gfh_out, gfh_csr and gfh_rply_release used 2 cores and those of gfh_dgram and gfh_rply_u 3 cores, on a host shared with simulations and unit synthesis (a load of 4 to 11 on 8 cores). No ECO or metal change was made to any layout, so the tree holds no such script.
 
-The layout of gfh_dgram missed setup at the slow corner on 15 endpoints (-71.9 ps in all), every one a path from `beat_i` through the parser into the write data of a message queue RAM macro, whose clock pin sees the clock later than the flops and which adds 50 ps of setup. The queue and the datagram header RAM are now written from a register stage, which the layout has not yet been run on. The layout of gfh_rply_u missed hold at the fast corner on 6 endpoints, from the read pointer of its release buffer into the read address of a `fakeregfile_128x64` macro, whose clock reaches it through a heavily loaded leaf about 35 ps later than the flop's, after hold repair that the flow makes on global-route parasitics.
+The layout of gfh_dgram missed setup at the slow corner on 15 endpoints (-71.9 ps in all), every one a path from `beat_i` through the parser into the write data of a message queue RAM macro, whose clock pin sees the clock later than the flops and which adds 50 ps of setup. The queue and the datagram header RAM are now written from a register stage, which the layout has not yet been run on. A first layout of gfh_rply_u with the default hold repair margin of 10 ps missed hold at the fast corner by 6.2 ps on 6 endpoints, from the read pointer of its release buffer into the read address of a `fakeregfile_128x64` macro, whose clock reaches it through a heavily loaded leaf about 35 ps later than the flop's. Repair runs on global-route parasitics, so the passing run repairs hold to 25 ps (`make pnr DESIGN_NAME=gfh_rply_u UNIT_FILES="rtl/gfh_rply_release.sv rtl/gfh_rply_u.sv" HOLD_SLACK_MARGIN=25`).
 
 gfh_hold carries 64 macros at full size. For its layout you set a reduced hold of 256 sequences and 256 cells with `UNIT_DEFINES="-D GFH_HOLD_REDUCED"`, which leaves 14 macros. gfh_seq, gfh_merge and gfh_hold have not been laid out because they miss 600 MHz in synthesis. gfh_arb, gfh_rcv and gfh_rply_t meet it but have not been laid out yet, and a layout of gfh_spill with gfh_axi has not finished.
 
@@ -178,7 +178,7 @@ The block is not ready for a release. Recovery still loses data that a server co
 - No test holds an AHEAD message while its line buffer fills to the release level of 768 beats or entries.
 - gfh_rply_release writes its buffer from a register stage and waits a cycle to read a beat still in that stage. The decoder never sends a beat and its datagram's end in one cycle, so no test reaches the wait.
 - Timing at 600 MHz is not met in gfh_seq (-769.0 ps, on the full-width compares of the gap table), gfh_hold (-22.6 ps, from the drain ready into the head beat register of its drain) and gfh_merge (-25.5 ps, from next through the choice of the start into the output register). gfh_arb meets it by 2.4 ps only, on the learned session, whose share of the period the join compare nearly fills. The whole-block figures are of an earlier RTL and took longer than the 30 minutes budgeted for `make synth`.
-- Layout passes on gfh_rx, gfh_out, gfh_csr and gfh_rply_release only. The hold budget of the ports is paid in hold buffers, which the flow's repair inserted 1,706 times in gfh_out and 1,987 times in gfh_csr.
+- Layout passes on gfh_rx, gfh_out, gfh_csr, gfh_rply_release and gfh_rply_u only. gfh_dgram missed setup by 8.9 ps before its RAM write stage and has not been laid out since. The hold budget of the ports is paid in hold buffers, which the flow's repair inserted 1,706 times in gfh_out and 1,987 times in gfh_csr.
 - `gfh_merge.sv` (about 1,050 lines), `gfh_rcv.sv` (741) and `gfh_arb_line.sv` (670) stay past the house size, mostly in ports, declarations and instance connections.
 - The pipeline model of gfh_seq with the relist of refused fills ran past five minutes (851 s loaded, 2,999 s on two threads with the hold of rule 17), so `make model` cuts it.
 
