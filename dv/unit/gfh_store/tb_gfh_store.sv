@@ -450,8 +450,55 @@ module tb_gfh_store;
   int unsigned frame_gap;
   int unsigned frames_sent;
 
+  // Hand each frame to a driver process
+  // The simulator compiler inlines a task at every call, and the frame body reached from
+  // every scenario made the testbench take minutes to compile, so calls post the frame to
+  // one of a few drivers, which let frames of both lines go out side by side.
+  localparam int unsigned FrameDrivers = 4;
+
+  source_e     post_src    [FrameDrivers];
+  u64_t        post_seqs   [FrameDrivers][$];
+  bit          post_commit [FrameDrivers];
+  bit          post_spec   [FrameDrivers];
+  bit          post_abort  [FrameDrivers];
+  int unsigned post_delay  [FrameDrivers];
+  bit          post_busy   [FrameDrivers];
+
   task automatic send_frame(input source_e src, input u64_t seqs[$], input bit commit,
                             input bit spec, input bit abort_last, input int unsigned event_delay);
+    int slot;
+    slot = -1;
+    for (int d = 0; d < FrameDrivers; d++) begin
+      if (!post_busy[d]) begin
+        slot = d;
+        break;
+      end
+    end
+    if (slot < 0) $fatal(1, "more than %0d frames sent at once", FrameDrivers);
+    post_src[slot]    = src;
+    post_seqs[slot]   = seqs;
+    post_commit[slot] = commit;
+    post_spec[slot]   = spec;
+    post_abort[slot]  = abort_last;
+    post_delay[slot]  = event_delay;
+    post_busy[slot]   = 1'b1;
+    wait (!post_busy[slot]);
+  endtask
+
+  for (genvar d = 0; d < FrameDrivers; d++) begin : g_frame_driver
+    initial begin
+      post_busy[d] = 1'b0;
+      forever begin
+        wait (post_busy[d]);
+        drive_frame(post_src[d], post_seqs[d], post_commit[d], post_spec[d], post_abort[d],
+                    post_delay[d]);
+        post_busy[d] = 1'b0;
+      end
+    end
+  end
+
+  task automatic drive_frame(input source_e src, input u64_t seqs[$], input bit commit,
+                             input bit spec, input bit abort_last, input int unsigned event_delay);
     int           uid;
     frame_id_t    fid;
     class_e       cls;
