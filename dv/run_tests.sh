@@ -101,7 +101,8 @@ for name in "${units[@]}"; do
 done
 
 # Run every top-level test once its testbench is built. The longest runs start first, so
-# that none of them is left to run alone at the end.
+# that none of them is left to run alone at the end, and so do the listed known failures,
+# since a hang runs until the cycle watchdog stops it.
 for pid in "${top_builds[@]}"; do wait "$pid" 2>/dev/null; done
 first=()
 later=()
@@ -112,7 +113,11 @@ for entry in "${tops[@]}"; do
     case "$test" in "" | \#*) continue ;; esac
     id="$top.$test.${seed:-1}"
     ids+=("$id")
-    if [[ "$long" == *" $test "* ]]; then first+=("$id"); else later+=("$id"); fi
+    if [[ "$long" == *" $test "* ]] || known "$top.$test" || known "$id"; then
+      first+=("$id")
+    else
+      later+=("$id")
+    fi
   done <"$dir/tests.txt"
 done
 for id in "${first[@]}" "${later[@]}"; do
