@@ -100,7 +100,7 @@ Every figure in this section comes from the OpenROAD flow at the slow corner (AS
 | gfh_rply_t | the gfh_dgram files, then `rtl/gfh_rply_release.sv rtl/gfh_rply_t_rx.sv rtl/gfh_rply_t.sv` |
 | gfh_rply_release, gfh_csr, gfh_rx, gfh_out | `rtl/<unit>.sv` |
 
-You synthesize a unit with `make synth DESIGN_NAME=<unit> UNIT_FILES="..." SYNTH_CORES=1` and lay it out with `make pnr DESIGN_NAME=<unit> UNIT_FILES="..."`. An input or output of a unit run carries 30 percent of the period as external delay, counted from the clock at the unit's registers. A port on a path kept between units carries the other unit's share of the period instead, as the timing section of the specification gives it. The clock carries 50 ps of setup and 20 ps of hold uncertainty. Three rows below were measured before the setup uncertainty was added, and each would lose about 50 ps under it.
+You synthesize a unit with `make synth DESIGN_NAME=<unit> UNIT_FILES="..." SYNTH_CORES=1` and lay it out with `make pnr DESIGN_NAME=<unit> UNIT_FILES="..."`. An input or output of a unit run carries 30 percent of the period as external delay, counted from the clock at the unit's registers. A port on a path kept between units carries the other unit's share of the period instead, as the timing section of the specification gives it. The clock carries 50 ps of setup and 20 ps of hold uncertainty. Two rows below were measured before the setup uncertainty was added, and each would lose about 50 ps under it.
 
 | unit | worst setup slack | cells | area (um2) | macros | worst path |
 |---|---|---|---|---|---|
@@ -113,7 +113,7 @@ You synthesize a unit with `make synth DESIGN_NAME=<unit> UNIT_FILES="..." SYNTH
 | gfh_arb | +2.4 ps after sizing (`make synth DESIGN_NAME=gfh_arb`) | 156,519 | 56,056 | 128 | from the join session (`join_session_i`) through line A's join compare to the learned session (`learn_o`), 13 cells deep |
 | gfh_dgram | +61.3 ps after sizing (`make synth DESIGN_NAME=gfh_dgram`) | 35,084 | 7,806 | 12 | from the tkeep of the arriving beat through the parser into the framing flag of a datagram record, 25 cells deep |
 | gfh_rcv | +157.3 ps (`make synth DESIGN_NAME=gfh_rcv`) | 75,695 | 10,103 | 0 | from `learn_valid_i` into the epoch of the init, 7 cells deep, and internally +208.2 ps from the offsets of the retry work into the registered pick of the oldest entry, 26 cells deep |
-| gfh_spill with gfh_axi | +55.3 ps, before the setup uncertainty | 101,919 | 22,498 | 29 | from the writer's published count into the index ring count, 28 cells deep |
+| gfh_spill with gfh_axi | +39.5 ps (`make synth DESIGN_NAME=gfh_spill`) | 102,473 | 22,584 | 29 | from the writer's published count into the last sequence register of the spill front end, 31 cells deep |
 | gfh_rply_u | +580.3 ps | 21,560 | 4,694 | 6 | from `replay_ready_i` to `refusing_o` |
 | gfh_rply_t | +75.3 ps | 61,857 | 13,079 | 18 | inside its decoder, 28 cells deep |
 | gfh_rply_release | +519.2 ps | 18,045 | 4,241 | 6 | from the read pointer to `space_o` |
@@ -149,11 +149,12 @@ The whole block maps to about 800,000 cells, far more than the OpenROAD flow can
 | gfh_csr | 27,651 | 3,808.4 | 0 | 46.4 % | +81.5 ps | +25.1 ps | +596.2 ps | +7.6 ps | 0 | 3,068 s | passed |
 | gfh_rply_release | 19,092 | 4,394.1 | 6 | 41.6 % | +206.3 ps | +28.5 ps | +564.5 ps | +7.5 ps | 0 | 2,515 s | passed |
 | gfh_dgram, before the RAM write stage | 36,560 | 7,846.2 | 12 | 41.7 % | -8.9 ps | +4.8 ps | +543.4 ps | +4.2 ps | 0 | 5,067 s | failed |
+| gfh_dgram | 39,067 | 8,203.7 | 12 | 42.2 % | +14.7 ps | +48.1 ps | +583.6 ps | -5.8 ps | 0 | 5,864 s | failed |
 | gfh_rply_u, with `HOLD_SLACK_MARGIN=25` | 24,408 | 5,033.8 | 6 | 42.2 % | +253.2 ps | +49.1 ps | +530.1 ps | +13.4 ps | 0 | 2,449 s | passed |
 
 Recovery and removal of the reset release are met at both corners in every run, the least margin being +4.2 ps of removal in gfh_dgram at the fast corner. Cells leave out fillers, decaps and tap cells, and slack is the worst over every timed path, ports included. The runs of gfh_rx, gfh_out, gfh_csr and gfh_rply_release used 2 cores and those of gfh_dgram and gfh_rply_u 3 cores, on a host shared with simulations and unit synthesis (a load of 4 to 11 on 8 cores). No ECO or metal change was made to any layout, so the tree holds no such script.
 
-The layout of gfh_dgram missed setup at the slow corner on 15 endpoints (-71.9 ps in all), every one a path from `beat_i` through the parser into the write data of a message queue RAM macro, whose clock pin sees the clock later than the flops and which adds 50 ps of setup. The queue and the datagram header RAM are now written from a register stage, which the layout has not yet been run on. A first layout of gfh_rply_u with the default hold repair margin of 10 ps missed hold at the fast corner by 6.2 ps on 6 endpoints, from the read pointer of its release buffer into the read address of a `fakeregfile_128x64` macro, whose clock reaches it through a heavily loaded leaf about 35 ps later than the flop's. Repair runs on global-route parasitics, so the passing run repairs hold to 25 ps (`make pnr DESIGN_NAME=gfh_rply_u UNIT_FILES="rtl/gfh_rply_release.sv rtl/gfh_rply_u.sv" HOLD_SLACK_MARGIN=25`).
+The first layout of gfh_dgram missed setup at the slow corner on 15 endpoints (-71.9 ps in all), every one a path from `beat_i` through the parser into the write data of a message queue RAM macro, whose clock pin sees the clock later than the flops and which adds 50 ps of setup. The queue and the datagram header RAM are now written from a register stage, and the second layout (`make pnr DESIGN_NAME=gfh_dgram UNIT_FILES="<gfh_dgram row>" PNR_CORES=3`) meets setup at both corners. It misses hold at the fast corner by 5.8 ps on 4 endpoints, each from `beat_i` into the write data of a `fakeregfile_128x64` macro of the beat buffer, whose clock pin sees the clock 93 ps after its leaf buffer. This is the miss that the margin below cured in gfh_rply_u, and a run of gfh_dgram with that margin has not been made. A first layout of gfh_rply_u with the default hold repair margin of 10 ps missed hold at the fast corner by 6.2 ps on 6 endpoints, from the read pointer of its release buffer into the read address of a `fakeregfile_128x64` macro, whose clock reaches it through a heavily loaded leaf about 35 ps later than the flop's. Repair runs on global-route parasitics, so the passing run repairs hold to 25 ps (`make pnr DESIGN_NAME=gfh_rply_u UNIT_FILES="rtl/gfh_rply_release.sv rtl/gfh_rply_u.sv" HOLD_SLACK_MARGIN=25`).
 
 gfh_hold carries 64 macros at full size. For its layout you set a reduced hold of 256 sequences and 256 cells with `UNIT_DEFINES="-D GFH_HOLD_REDUCED"`, which leaves 14 macros. gfh_seq, gfh_merge and gfh_hold have not been laid out because they miss 600 MHz in synthesis. gfh_arb, gfh_rcv and gfh_rply_t meet it but have not been laid out yet, and a layout of gfh_spill with gfh_axi has not finished.
 
@@ -178,7 +179,7 @@ The block is not ready for a release. Recovery still loses data that a server co
 - No test holds an AHEAD message while its line buffer fills to the release level of 768 beats or entries.
 - gfh_rply_release writes its buffer from a register stage and waits a cycle to read a beat still in that stage. The decoder never sends a beat and its datagram's end in one cycle, so no test reaches the wait.
 - Timing at 600 MHz is not met in gfh_seq (-769.0 ps, on the full-width compares of the gap table), gfh_hold (-22.6 ps, from the drain ready into the head beat register of its drain) and gfh_merge (-25.5 ps, from next through the choice of the start into the output register). gfh_arb meets it by 2.4 ps only, on the learned session, whose share of the period the join compare nearly fills. The whole-block figures are of an earlier RTL and took longer than the 30 minutes budgeted for `make synth`.
-- Layout passes on gfh_rx, gfh_out, gfh_csr, gfh_rply_release and gfh_rply_u only. gfh_dgram missed setup by 8.9 ps before its RAM write stage and has not been laid out since. The hold budget of the ports is paid in hold buffers, which the flow's repair inserted 1,706 times in gfh_out and 1,987 times in gfh_csr.
+- Layout passes on gfh_rx, gfh_out, gfh_csr, gfh_rply_release and gfh_rply_u only. gfh_dgram, laid out twice, missed setup by 8.9 ps before its RAM write stage and then hold at the fast corner by 5.8 ps, from `beat_i` into its beat buffer macros (`make pnr`). The hold budget of the ports is paid in hold buffers, which the flow's repair inserted 1,706 times in gfh_out and 1,987 times in gfh_csr.
 - `gfh_merge.sv` (about 1,050 lines), `gfh_rcv.sv` (741) and `gfh_arb_line.sv` (670) stay past the house size, mostly in ports, declarations and instance connections.
 - The pipeline model of gfh_seq with the relist of refused fills ran past five minutes (851 s loaded, 2,999 s on two threads with the hold of rule 17), so `make model` cuts it.
 
