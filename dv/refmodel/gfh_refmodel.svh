@@ -65,9 +65,13 @@ class gfh_refmodel;
   bit allow_spill_loss;
   u64_t loss_margin;
   u64_t join_margin;
+  int unsigned attempts;
 
-  // Log every record with the copy it came from (+record_log)
+  // Log every record with the copy it came from (+record_log), and every frame and request
+  // as it starts (+stimulus_log)
   bit log_records;
+  bit log_stimulus;
+  int logged_requests;
 
   // Spill ring sizes as written, for the room bound of a full-ring drop
   u64_t spill_data_bytes;
@@ -153,10 +157,13 @@ class gfh_refmodel;
     allow_spill_loss = 1'b0;
     loss_margin = 64;
     join_margin = 8;
+    attempts = 3;
     stamp_slack = 0;
     decided_sources = 0;
     undecided_sources = 0;
     log_records = $test$plusargs("record_log");
+    log_stimulus = $test$plusargs("stimulus_log");
+    logged_requests = 0;
     errors = 0;
     reset();
   endfunction
@@ -272,6 +279,7 @@ class gfh_refmodel;
 
   // Index a received frame's messages by session and wire sequence
   function void frame_received(gfh_frame frame);
+    if (log_stimulus) log_frame(frame);
     if (frame.cut_by_reset) return;
     frames.push_back(frame);
     if (!frame.releases_messages() || frame.dgram.kind != DG_DATA) return;
@@ -347,6 +355,45 @@ class gfh_refmodel;
     return 1'b0;
   endfunction
 
+  // Whether a good line copy of seq that no store could refuse had ended clearly before a cycle.
+  // The ports do not show which copies hold refused, nor which a full gap table dropped as
+  // splits, so only a copy that came as NEW or AHEAD counts. Such a copy needs no listed gap and
+  // is stored in hold or in the spill ring. A replay copy or a line fill can find hold without a
+  // cell, and its sequence then stays stored nowhere.
+  localparam int unsigned CLASSIFY_MARGIN = 64;
+
+  function bit surely_stored(session_t id, u64_t seq, u64_t cycle);
+    if (!copies.exists(id) || !copies[id].exists(seq)) return 1'b0;
+    foreach (copies[id][seq][i]) begin
+      gfh_copy copy = copies[id][seq][i];
+      if (copy.frame.source == SRC_REPLAY || !copy.frame.good() || !copy.frame.ended()
+          || copy.frame.last_cycle + loss_margin >= cycle || !arrived_live(copy))
+        continue;
+      if (arrived_new(copy)) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  // No line frame had shown a higher sequence by the copy's stamp, give or take the margin
+  function bit arrived_new(gfh_copy copy);
+    u64_t stamp = copy.stamp();
+    session_t id = copy.frame.dgram.session;
+    foreach (frames[i]) begin
+      gfh_frame frame = frames[i];
+      if (frame.source == SRC_REPLAY || !frame.releases_messages() || frame.dgram.session != id)
+        continue;
+      if (frame.dgram.kind == DG_DATA) begin
+        foreach (frame.dgram.messages[m])
+        if (frame.wire_seq + u64_t'(m) > copy.seq
+              && frame.message_stamp_cycle(m) <= stamp + CLASSIFY_MARGIN)
+          return 1'b0;
+      end else if (frame.dgram.seq > copy.seq && frame.ended()
+                   && frame.last_cycle <= stamp + CLASSIFY_MARGIN)
+        return 1'b0;
+    end
+    return 1'b1;
+  endfunction
+
   function u64_t highest_good_before(session_t id, u64_t cycle);
     u64_t highest = 0;
     foreach (frames[i])
@@ -416,10 +463,26 @@ class gfh_refmodel;
     return record.valid_cycles[record.beats()-1];
   endfunction
 
+  // Print a frame as it starts, with the requests sent since the last one printed
+  function void log_frame(gfh_frame frame);
+    log_requests();
+    $display("[%0d] stimulus log: %s time %0d", frame.first_cycle, frame.describe(),
+             frame.ingress_time);
+  endfunction
+
+  function void log_requests();
+    if (farm == null) return;
+    for (; logged_requests < farm.log.size(); logged_requests++)
+    $display("[%0d] stimulus log: request %0d+%0d to server %0d", farm.log[logged_requests].cycle,
+             farm.log[logged_requests].first, farm.log[logged_requests].count,
+             farm.log[logged_requests].server);
+  endfunction
+
   // Check one output record against the prediction
   function void record(gfh_record record);
     out_user_t user = record.user;
     last_record_cycle = record.taken_cycle;
+    if (log_stimulus) log_requests();
     if (log_records)
       $display("[%0d] record log: %s from %s", valid_cycle(record), record.describe(),
                user.kind == REC_MESSAGE ? describe_copy(user) : "-");
@@ -646,6 +709,7 @@ class gfh_refmodel;
   function void check_loss(gfh_record record);
     out_user_t user = record.user;
     u64_t last = record.word();
+    string why_supply;
     check_single_beat(record, 16'h00ff);
     if (user.seq != next_seq || last < user.seq) begin
       fail($sformatf("%s: expected a range from %0d", record.describe(), next_seq));
@@ -657,13 +721,15 @@ class gfh_refmodel;
     losses++;
     lost_messages += last - user.seq + 1;
     for (u64_t seq = user.seq; seq <= last && seq - user.seq < 100_000; seq++) lost_seq[seq] = 1'b1;
-    if (!allow_spill_loss && !changing && farm.can_supply(join_servers, user.seq, last))
-      fail($sformatf("%s: a server could still supply the range", record.describe()));
+    if (!allow_spill_loss && !changing && supply_left(user.seq, last, why_supply))
+      fail($sformatf("%s: a server could still supply the range (%s)", record.describe(),
+                     why_supply));
     for (u64_t seq = user.seq; seq <= last; seq++) begin
       u64_t  seen_by = changing ? change_cycle : valid_cycle(record);
       string why;
       if (stored_before(session, seq, seen_by)) begin
         if (!allow_spill_loss) begin
+          if (!surely_stored(session, seq, seen_by)) continue;
           fail($sformatf("%s: sequence %0d had arrived and was lost", record.describe(), seq));
           break;
         end
@@ -676,7 +742,7 @@ class gfh_refmodel;
       end else if (allow_spill_loss && !changing) begin
         // A line copy that came just before the record may still have been dropped
         if (spill_drop_possible(seq, valid_cycle(record), why)) spill_lost[seq] = 1'b1;
-        else if (farm.can_supply(join_servers, seq, seq)) begin
+        else if (supply_left(seq, seq, why_supply)) begin
           fail($sformatf(
                "%s: sequence %0d was not dropped for a full spill ring (%s) and a server could still supply it",
                record.describe(),
@@ -694,6 +760,32 @@ class gfh_refmodel;
       spill_resume_seq = last + 1;
     end
     next_seq = last + 1;
+  endfunction
+
+  // Whether a server that answers every request had not yet been used up for a sequence of a
+  // range. A server is used up only after ATTEMPTS timeouts of requests covering the sequence,
+  // and a timeout counts even when hold refused the server's answer inside the request that
+  // covers N. The ports do not show those refusals, so a server counts as used up once it has
+  // been asked ATTEMPTS times for the sequence since the join.
+  function bit supply_left(u64_t first, u64_t last, output string why);
+    why = "";
+    if (!farm.can_supply(join_servers, first, last)) return 1'b0;
+    for (u64_t seq = first; seq <= last && seq - first < 10_000; seq++)
+      foreach (farm.servers[s]) begin
+        int asked = 0;
+        if (!join_servers[s] || !farm.servers[s].reliable()) continue;
+        for (int i = log_start; i < farm.log.size(); i++)
+        if (farm.log[i].valid && farm.log[i].server == s && farm.log[i].cycle >= join_cycle
+              && farm.log[i].session == session && farm.log[i].first <= seq
+              && seq < farm.log[i].first + u64_t'(farm.log[i].count))
+          asked++;
+        if (asked < int'(attempts)) begin
+          why = $sformatf("server %0d answers every request and was asked for %0d %0d times of %0d",
+                          s, seq, asked, attempts);
+          return 1'b1;
+        end
+      end
+    return 1'b0;
   endfunction
 
   // A live message can be dropped for a full spill ring only if it arrived on a line after the
