@@ -426,3 +426,18 @@ task test_p7_same_cycle_copies();
   expect_complete(100_000);
   expect_no_recovery("P7");
 endtask
+
+// Build U parts of the reduced random cases: no engine, and answer frames with FCS and checksum
+// faults
+task reduced_engine(reduced_knobs_t knobs);
+endtask
+
+task reduced_answers(reduced_knobs_t knobs);
+  foreach (farm.servers[i]) begin
+    farm.servers[i].fcs_per_mille = 20;
+    farm.servers[i].checksum_next = 2;
+  end
+endtask
+
+task reduced_dying(int dying);
+endtask

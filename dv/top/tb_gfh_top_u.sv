@@ -138,6 +138,7 @@ module tb_gfh_top_u;
   // Tests live in a class so that the simulator keeps each one a separate routine
   class gfh_top_u_tests;
     `include "gfh_top_u_steps.svh"
+    `include "gfh_top_reduced_tests.svh"
     `include "gfh_top_u_tests.svh"
     `include "gfh_top_u_model_tests.svh"
     `include "gfh_top_counter_tests.svh"
@@ -155,7 +156,8 @@ module tb_gfh_top_u;
     env = new();
     $display("test %s seed %0d", test_name, seed);
     power_up();
-    env.run();
+    if (env.reduced_case(test_name)) env.run_reduced();
+    else env.run();
   end
 
 endmodule

@@ -1,0 +1,187 @@
+// Reduced random cases
+
+// Faults of the random test that a reduced case keeps. Every draw of the random test is still
+// made, so the stream of each model stays that of the random run while a fault is left out.
+typedef struct {
+  int  datagrams;
+  int  prepublished;
+  bit  line_faults;
+  bit  output_stalls;
+  bit  dram_stalls;
+  bit  answer_faults;
+  bit  shuffle;
+  bit  paths;
+  bit  engine_stalls;
+} reduced_knobs_t;
+
+function automatic reduced_knobs_t random_knobs();
+  reduced_knobs_t knobs;
+  knobs.datagrams = 400;
+  knobs.prepublished = -1;
+  knobs.line_faults = 1'b1;
+  knobs.output_stalls = 1'b1;
+  knobs.dram_stalls = 1'b1;
+  knobs.answer_faults = 1'b1;
+  knobs.shuffle = 1'b1;
+  knobs.paths = 1'b1;
+  knobs.engine_stalls = 1'b1;
+  return knobs;
+endfunction
+
+// Take the knobs from the command line, to search for the smallest case
+function automatic reduced_knobs_t command_knobs();
+  reduced_knobs_t knobs = random_knobs();
+  int value;
+  if ($value$plusargs("datagrams=%d", value)) knobs.datagrams = value;
+  if ($value$plusargs("prepublished=%d", value)) knobs.prepublished = value;
+  if ($test$plusargs("no_line_faults")) knobs.line_faults = 1'b0;
+  if ($test$plusargs("no_output_stalls")) knobs.output_stalls = 1'b0;
+  if ($test$plusargs("no_dram_stalls")) knobs.dram_stalls = 1'b0;
+  if ($test$plusargs("no_answer_faults")) knobs.answer_faults = 1'b0;
+  if ($test$plusargs("no_shuffle")) knobs.shuffle = 1'b0;
+  if ($test$plusargs("no_paths")) knobs.paths = 1'b0;
+  if ($test$plusargs("no_engine_stalls")) knobs.engine_stalls = 1'b0;
+  return knobs;
+endfunction
+
+// The random test of every build with the faults that the knobs leave in
+task reduced_random(reduced_knobs_t knobs, bit all_faults, output int both_lost);
+  int prepublished;
+  gfh_impairments_t faults;
+  both_lost = 0;
+  start(all_faults ? 4'b0111 : 4'b0011);
+  publisher.min_length = 1;
+  publisher.max_length = rng.chance(50) ? 64 : 600;
+  faults = '{
+      loss: 20,
+      duplicate: 20,
+      reorder: 20,
+      fcs: 10,
+      checksum: 10,
+      overrun: 5,
+      corrupt_seq: 3,
+      header_checksum: 5,
+      foreign: 5
+  };
+  model_b.skew = rng.range(0, 800);
+  out.ready_percent = rng.range(50, 100);
+  out.stall_per_mille = 2;
+  out.stall_max = 3_000;
+  dram.set_backpressure(rng.range(60, 100), rng.range(70, 100), 1, 200);
+  foreach (farm.servers[i]) begin
+    farm.servers[i].drop_per_mille = 50;
+    farm.servers[i].duplicate_per_mille = 50;
+    farm.servers[i].shuffle = 1'b1;
+    farm.servers[i].jitter = 400;
+  end
+  reduced_engine(knobs);
+  line_a.duty_percent = rng.range(50, 90);
+  line_b.duty_percent = rng.range(50, 90);
+  model_a.path.vlan = rng.chance(50) ? rng.range(0, 4095) : -1;
+  model_b.path.vlan = rng.chance(50) ? rng.range(0, 4095) : -1;
+  model_a.path.option_words = rng.chance(50) ? rng.range(0, 10) : 0;
+  model_b.path.option_words = rng.chance(50) ? rng.range(0, 10) : 0;
+  reduced_answers(knobs);
+  if (all_faults) begin
+    int dying = rng.range(0, 2);
+    faults.loss = 30;
+    faults.reorder = 40;
+    faults.duplicate = 40;
+    model_b.skew = rng.range(400, 1_100);
+    out.ready_percent = rng.range(40, 90);
+    out.stall_per_mille = 3;
+    farm.servers[dying].answer_limit = rng.range(3, 40);
+    farm.servers[(dying+1)%3].silent = 1'b1;
+    reduced_dying(dying);
+  end
+
+  // Leave out what the knobs drop
+  if (!knobs.line_faults) faults = '{default: 0};
+  model_a.per_mille = faults;
+  model_b.per_mille = faults;
+  if (!knobs.output_stalls) begin
+    out.ready_percent = 100;
+    out.stall_per_mille = 0;
+  end
+  if (!knobs.dram_stalls) dram.set_backpressure(100, 100, 0, 0);
+  if (!knobs.answer_faults)
+    foreach (farm.servers[i]) begin
+      farm.servers[i].drop_per_mille = 0;
+      farm.servers[i].duplicate_per_mille = 0;
+      farm.servers[i].fcs_per_mille = 0;
+      farm.servers[i].checksum_next = 0;
+      farm.servers[i].overrun_next = 0;
+    end
+  if (!knobs.shuffle)
+    foreach (farm.servers[i]) begin
+      farm.servers[i].shuffle = 1'b0;
+      farm.servers[i].jitter = 0;
+    end
+  if (!knobs.paths) begin
+    model_a.path.vlan = -1;
+    model_b.path.vlan = -1;
+    model_a.path.option_words = 0;
+    model_b.path.option_words = 0;
+  end
+  publisher.option_words = model_a.path.option_words > model_b.path.option_words ?
+      model_a.path.option_words : model_b.path.option_words;
+
+  prepublished = rng.range(0, 2_000);
+  if (knobs.prepublished >= 0) prepublished = knobs.prepublished;
+  prepublish(prepublished);
+  join_session(1'b1, '0, 1, all_faults ? 4'b0111 : 4'b0011);
+  for (int i = 0; i < knobs.datagrams; i++) begin
+    gfh_datagram dgram = publisher.datagram(rng.range(1, 12));
+    if (all_faults && rng.chance_per_mille(15)) both_lost++;
+    else send_both(dgram, cycle);
+    wait_cycles(rng.range(20, 400));
+  end
+  model_a.per_mille = '{default: 0};
+  model_b.per_mille = '{default: 0};
+  $display("[%0d] traffic done, %0d datagrams lost on both lines", cycle, both_lost);
+endtask
+
+// Search run: the random test with the knobs of the command line
+task test_reduce_search(bit all_faults);
+  int both_lost;
+  if ($test$plusargs("strict_source")) refmodel.strict_source = 1'b1;
+  reduced_random(command_knobs(), all_faults, both_lost);
+  expect_complete(1_200_000);
+  check_random_counters(new_counter_model().tcp_replay);
+  if (all_faults) check(refmodel.losses == 0, "no LOSS while a server stays reliable");
+endtask
+
+// Late join with line A 900 cycles behind line B and a DRAM that takes 80 percent of its
+// beats, with nothing else impaired. Line B's copy of each message comes first, so it wins.
+task test_first_copy_slow_dram();
+  start();
+  refmodel.strict_source = 1'b1;
+  publisher.min_length = 1;
+  publisher.max_length = 600;
+  model_a.skew = 900;
+  dram.set_backpressure(80, 80, 1, 200);
+  prepublish(600);
+  join_session(1'b1, '0, 1, 4'b0011);
+  for (int i = 0; i < 200; i++) begin
+    send_both(publisher.datagram(rng.range(1, 12)), cycle);
+    wait_cycles(rng.range(20, 400));
+  end
+  $display("[%0d] 200 datagrams on both lines, line A 900 cycles behind", cycle);
+  expect_complete(1_200_000);
+  check_random_counters(new_counter_model().tcp_replay);
+endtask
+
+// Dispatch of the reduced cases, ahead of the test table of the build
+function automatic bit reduced_case(string name);
+  return name inside {"reduce_search", "reduce_search_all", "first_copy_slow_dram"};
+endfunction
+
+task run_reduced();
+  case (test_name)
+    "reduce_search": test_reduce_search(1'b0);
+    "reduce_search_all": test_reduce_search(1'b1);
+    "first_copy_slow_dram": test_first_copy_slow_dram();
+    default: ;
+  endcase
+  end_test();
+endtask
