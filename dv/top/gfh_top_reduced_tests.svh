@@ -171,9 +171,26 @@ task test_first_copy_slow_dram();
   check_random_counters(new_counter_model().tcp_replay);
 endtask
 
+// The random test of 200 datagrams with only the faults of the servers' answers and, in build
+// T, the pace and stalls of the TCP engine
+task test_random_answer_faults();
+  reduced_knobs_t knobs = random_knobs();
+  int both_lost;
+  knobs.datagrams = 200;
+  knobs.line_faults = 1'b0;
+  knobs.output_stalls = 1'b0;
+  knobs.dram_stalls = 1'b0;
+  knobs.paths = 1'b0;
+  reduced_random(knobs, 1'b0, both_lost);
+  expect_complete(1_200_000);
+  check_random_counters(new_counter_model().tcp_replay);
+endtask
+
 // Dispatch of the reduced cases, ahead of the test table of the build
 function automatic bit reduced_case(string name);
-  return name inside {"reduce_search", "reduce_search_all", "first_copy_slow_dram"};
+  return name inside {
+    "reduce_search", "reduce_search_all", "first_copy_slow_dram", "random_answer_faults"
+  };
 endfunction
 
 task run_reduced();
@@ -181,6 +198,7 @@ task run_reduced();
     "reduce_search": test_reduce_search(1'b0);
     "reduce_search_all": test_reduce_search(1'b1);
     "first_copy_slow_dram": test_first_copy_slow_dram();
+    "random_answer_faults": test_random_answer_faults();
     default: ;
   endcase
   end_test();

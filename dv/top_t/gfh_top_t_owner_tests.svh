@@ -335,3 +335,27 @@ task test_next_part_first_outstanding_1();
   check(refmodel.losses == 0, "no LOSS");
   check(over == 0, $sformatf("no wait at one sequence over its bound (%0d were)", over));
 endtask
+
+// Build T parts of the reduced random cases: the engine's pace and stalls, an overrun in each
+// server's first answer, and the connection faults of the dying server and the one after it
+task reduced_engine(reduced_knobs_t knobs);
+  tcp.rx_valid_percent = rng.range(60, 100);
+  tcp.tx_ready_percent = rng.range(50, 100);
+  tcp.stall_per_mille = 1;
+  tcp.stall_max = 300;
+  tcp.heartbeat_per_mille = 1;
+  if (!knobs.engine_stalls) begin
+    tcp.rx_valid_percent = 100;
+    tcp.tx_ready_percent = 100;
+    tcp.stall_per_mille = 0;
+  end
+endtask
+
+task reduced_answers(reduced_knobs_t knobs);
+  foreach (farm.servers[i]) farm.servers[i].overrun_next = 1;
+endtask
+
+task reduced_dying(int dying);
+  tcp.drop_after_data[(dying+2)%3] = rng.range(1, 20);
+  tcp.reject_logins[dying] = 1;
+endtask

@@ -142,6 +142,7 @@ module tb_gfh_top_t;
   // Tests live in a class so that the simulator keeps each one a separate routine
   class gfh_top_t_tests;
     `include "gfh_top_t_steps.svh"
+    `include "gfh_top_reduced_tests.svh"
     `include "gfh_top_t_tests.svh"
     `include "gfh_top_u_reg_tests.svh"
     `include "gfh_top_t_reg_tests.svh"
@@ -165,7 +166,8 @@ module tb_gfh_top_t;
     env = new();
     $display("test %s seed %0d", test_name, seed);
     power_up();
-    env.run();
+    if (env.reduced_case(test_name)) env.run_reduced();
+    else env.run();
   end
 
 endmodule
