@@ -186,10 +186,26 @@ task test_random_answer_faults();
   check_random_counters(new_counter_model().tcp_replay);
 endtask
 
+// The random test with every fault, cut to its first 125 datagrams and with the DRAM always
+// ready. On seed 41 in build T the connection to server 2 drops inside a Data message.
+task test_random_all_short();
+  reduced_knobs_t knobs = random_knobs();
+  int both_lost;
+  knobs.datagrams = 125;
+  knobs.dram_stalls = 1'b0;
+  reduced_random(knobs, 1'b1, both_lost);
+  expect_complete(1_200_000);
+  check_random_counters(new_counter_model().tcp_replay);
+endtask
+
 // Dispatch of the reduced cases, ahead of the test table of the build
 function automatic bit reduced_case(string name);
   return name inside {
-    "reduce_search", "reduce_search_all", "first_copy_slow_dram", "random_answer_faults"
+    "reduce_search",
+    "reduce_search_all",
+    "first_copy_slow_dram",
+    "random_answer_faults",
+    "random_all_short"
   };
 endfunction
 
@@ -199,6 +215,7 @@ task run_reduced();
     "reduce_search_all": test_reduce_search(1'b1);
     "first_copy_slow_dram": test_first_copy_slow_dram();
     "random_answer_faults": test_random_answer_faults();
+    "random_all_short": test_random_all_short();
     default: ;
   endcase
   end_test();
