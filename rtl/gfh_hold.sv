@@ -165,7 +165,7 @@ module gfh_hold
   logic     [1:0][1:0]      pending_q;
   logic     [1:0][1:0]      room_q;
   logic     [1:0][1:0]      room_more_q;
-  logic                     drain_free_q;
+  logic                     drain_free;
   logic     [1:0][1:0]      same_q;
   logic     [1:0]           moved;
   logic                     drain_take_first;
@@ -232,16 +232,8 @@ module gfh_hold
     end
   end
 
-  // Count the cell the drain frees a cycle late, since the drain decides it late in the cycle
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      drain_free_q <= 1'b0;
-    end else begin
-      drain_free_q <= free[0];
-    end
-  end
-
-  // Pick the decision of the head offered by the moved flags, which come late. Once live is
+  // Pick the decision of the head offered by the moved flags, which come late. The cell the
+  // drain freed counts a cycle late, since the drain decides it late in the cycle. Once live is
   // admitted the reserve still holds the largest replay message, so the replay port need not
   // wait for the live decision of the same cycle.
   logic [1:0] wr_ok;
@@ -252,9 +244,9 @@ module gfh_hold
     logic [1:0] ok;
 
     assign ok[0] = !held_q[p][0] && !pending_q[p][0] &&
-        (drain_free_q ? room_more_q[p][0] : room_q[p][0]);
+        (drain_free ? room_more_q[p][0] : room_q[p][0]);
     assign ok[1] = !held_q[p][1] && !pending_q[p][1] &&
-        (drain_free_q ? room_more_q[p][1] : room_q[p][1]);
+        (drain_free ? room_more_q[p][1] : room_q[p][1]);
     assign wr_ok[p] = moved[p] ? ok[1] : ok[0];
     assign wr_held[p] = moved[p] ? held_q[p][1] : held_q[p][0];
     assign pending_hit[p] = moved[p] ? pending_q[p][1] : pending_q[p][0];
@@ -374,6 +366,7 @@ module gfh_hold
       .take_i       (cell_take),
       .free_i       (free),
       .free_cell_i  (free_cell),
+      .return_o     (drain_free),
       .free_count_o (free_count)
   );
 
@@ -495,9 +488,13 @@ module gfh_hold
   logic   drain_idle;
   logic   drain_own_step;
   logic   drain_fetch_valid;
+  logic   drain_offer_first;
+  logic   drain_offer_free;
 
   assign next_idx = next_i[HOLD_INDEX_WIDTH-1:0];
   assign drain_fetch_valid = valid_q[drain_fetch_idx] && !slot_taken(drain_fetch_idx);
+  assign drain_take_first = drain_ready_i && drain_offer_first;
+  assign free[0] = drain_ready_i && drain_offer_free;
   assign drain_own_step = drain_take_first;
   assign drain_flush = (step_i && !drain_own_step) || load_i || retract_i || flush_i;
 
@@ -530,9 +527,9 @@ module gfh_hold
       .out_valid_o  (drain_valid_o),
       .out_ready_i  (drain_ready_i),
       .out_o        (drain_o),
-      .take_first_o (drain_take_first),
+      .offer_first_o(drain_offer_first),
       .take_idx_o   (drain_take_idx),
-      .free_o       (free[0]),
+      .offer_free_o (drain_offer_free),
       .free_cell_o  (free_cell[0]),
       .idle_o       (drain_idle)
   );
@@ -540,6 +537,7 @@ module gfh_hold
   // Discards: a copy passed over at next, the entries of a retracted frame, or every entry
   logic   pending_next;
   logic   sweep;
+  logic   sweep_at_next;
   logic   walk_all_q;
   logic   walk_q;
   index_t walk_idx_q;
@@ -558,12 +556,15 @@ module gfh_hold
 
   assign next_valid = valid_q[next_idx] && !slot_taken(next_idx);
   assign walk_valid = valid_q[walk_idx_q] && !slot_taken(walk_idx_q);
-  assign sweep = step_i && !drain_own_step && (next_valid || pending_next);
+  assign sweep_at_next = step_i && (next_valid || pending_next);
+  assign sweep = sweep_at_next && !drain_own_step;
   assign pending_next = map_pending(next_idx);
   assign walk_hit = walk_q && walk_valid && (spec_q[walk_idx_q] || walk_all_q);
-  assign walk_step = walk_q && (!walk_hit || (discard_ready && !sweep));
+  // A walk runs only while the drain is flushed and blocked, so the drain's late take picks
+  // neither the pushed index nor the step of the walk
+  assign walk_step = walk_q && (!walk_hit || (discard_ready && !sweep_at_next));
   assign discard_push = sweep || (walk_hit && discard_ready);
-  assign discard_push_idx = sweep ? next_idx : walk_idx_q;
+  assign discard_push_idx = sweep_at_next ? next_idx : walk_idx_q;
 
   gfh_hold_discard u_discard (
       .clk_i         (clk_i),
@@ -737,6 +738,7 @@ module gfh_hold
               mw_q[1] |-> !valid_q[mw_idx_q[1]] || slot_taken(mw_idx_q[1]))
   `GFH_ASSERT(avail_covers_pending, avail_free <= {1'b0, avail_q})
   `GFH_ASSERT(sweep_has_room, sweep |-> discard_ready)
+  `GFH_ASSERT(walk_without_drain, walk_q |-> !drain_offer_first)
   `GFH_ASSERT(
       drain_at_next,
       drain_valid_o && drain_o.first && !retract_busy_q |-> (drain_o.desc.seq == next_i) || step_i || load_i)

@@ -41,9 +41,11 @@ module gfh_hold_drain
     output logic                                                         out_valid_o,
     input  logic                                                         out_ready_i,
     output msg_beat_t                                                    out_o,
-    output logic                                                         take_first_o,
+    // The parent takes a first beat or a freed cell by the ready itself, so the late ready
+    // reaches the sweep at next and the free count without the buffers of the head selects
+    output logic                                                         offer_first_o,
     output logic        [    HOLD_INDEX_WIDTH-1:0]                       take_idx_o,
-    output logic                                                         free_o,
+    output logic                                                         offer_free_o,
     output logic        [     HOLD_CELL_WIDTH-1:0]                       free_cell_o,
     output logic                                                         idle_o
 );
@@ -168,7 +170,9 @@ module gfh_hold_drain
 
   // Keep room for a whole word in the beat buffer, counting the beats of the read in flight
   count_t buffer_count_q;
+  count_t buffer_fill;
   logic [1:0] push_count;
+  logic out_valid_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -232,7 +236,7 @@ module gfh_hold_drain
   assign buffer_tail = next_slot(buffer_head_q, 3'(buffer_count));
   assign pop = out_valid_o && out_ready_i;
 
-  assign out_valid_o = buffer_count != '0;
+  assign out_valid_o = out_valid_q;
   always_comb begin
     out_o                        = '0;
     out_o.first                  = head_beat_q.first;
@@ -243,17 +247,29 @@ module gfh_hold_drain
     out_o.desc.flags.stored      = 1'b1;
   end
 
-  assign take_first_o = pop && out_o.first;
-  assign take_idx_o   = entry_idx_q[head_q];
-  assign free_o       = pop && head_beat_q.free;
-  assign free_cell_o  = head_beat_q.owner;
+  assign offer_first_o = out_valid_o && head_beat_q.first;
+  assign take_idx_o    = entry_idx_q[head_q];
+  assign offer_free_o  = out_valid_o && head_beat_q.free;
+  assign free_cell_o   = head_beat_q.owner;
+
+  // Keep the valid in a flop of its own, since the registered flush reaches every control
+  // register and its buffers would otherwise delay the output
+  assign buffer_fill = buffer_count + count_t'(push_count);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      out_valid_q <= 1'b0;
+    end else begin
+      out_valid_q <= !flush_i && (pop ? (buffer_fill > count_t'(1)) : (buffer_fill != '0));
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       buffer_count_q <= '0;
       buffer_head_q  <= '0;
     end else begin
-      buffer_count_q <= buffer_count + count_t'(push_count) - count_t'(pop);
+      buffer_count_q <= buffer_fill - count_t'(pop);
       if (pop) begin
         buffer_head_q <= next_slot(buffer_head_q, 3'd1);
       end
@@ -364,16 +380,16 @@ module gfh_hold_drain
 
   // Head beat and head entry in registers of their own, so the output leaves from flops. Each
   // takes what its slot will hold in the next cycle, and the late pop only selects the slot. The
-  // entry after the head has a register too, because synthesis would otherwise move the late
-  // retire into the index of the entry read.
-  function automatic drain_beat_t beat_next(beat_slot_t slot);
+  // beat and the entry after the head have registers too, because synthesis would otherwise move
+  // the late pop and retire into the index of the buffer read.
+  function automatic drain_beat_t beat_next(beat_slot_t slot, drain_beat_t held);
     if (read_pending && (slot == buffer_tail)) begin
       return low_beat;
     end
     if (read_pending && read_pair_q && (slot == next_slot(buffer_tail, 3'd1))) begin
       return high_beat;
     end
-    return buffer_q[slot];
+    return held;
   endfunction
 
   function automatic hold_entry_t entry_next(slot_t slot);
@@ -390,8 +406,12 @@ module gfh_hold_drain
     return entry_spec_q[slot];
   endfunction
 
+  drain_beat_t second_beat_q;
+  beat_slot_t  second_slot;
+  beat_slot_t  third_slot;
   drain_beat_t beat_stay;
   drain_beat_t beat_step;
+  drain_beat_t third_beat;
   hold_entry_t second_entry_q;
   hold_entry_t entry_stay;
   hold_entry_t entry_step;
@@ -401,8 +421,11 @@ module gfh_hold_drain
   logic        spec_step;
   logic        retire;
 
-  assign beat_stay  = beat_next(buffer_head_q);
-  assign beat_step  = beat_next(next_slot(buffer_head_q, 3'd1));
+  assign second_slot = next_slot(buffer_head_q, 3'd1);
+  assign third_slot  = next_slot(buffer_head_q, 3'd2);
+  assign beat_stay   = beat_next(buffer_head_q, head_beat_q);
+  assign beat_step   = beat_next(second_slot, second_beat_q);
+  assign third_beat  = beat_next(third_slot, buffer_q[third_slot]);
   assign entry_stay  = (map_pending && (map_slot_q == head_q)) ? map_data_i : head_entry_q;
   assign entry_step  = (map_pending && (map_slot_q == head_q + 1'b1)) ? map_data_i :
       second_entry_q;
@@ -422,6 +445,7 @@ module gfh_hold_drain
 
   always_ff @(posedge clk_i) begin
     head_beat_q    <= pop ? beat_step : beat_stay;
+    second_beat_q  <= pop ? third_beat : beat_step;
     head_entry_q   <= retire ? entry_step : entry_stay;
     second_entry_q <= retire ? second_step : second_stay;
   end
@@ -432,6 +456,7 @@ module gfh_hold_drain
   // Checks
   `GFH_ASSERT(fetch_bound, count <= count_t'(Entries))
   `GFH_ASSERT(buffer_bound, buffer_count <= count_t'(Beats))
+  `GFH_ASSERT(valid_follows_count, out_valid_q == (buffer_count != '0))
   `GFH_ASSERT(no_flush_on_take, flush_i |-> !pop)
   `GFH_ASSERT(
       entry_at_next,
@@ -441,6 +466,8 @@ module gfh_hold_drain
   `GFH_ASSERT(head_copy,
               out_valid_o |-> (head_beat_q == buffer_q[buffer_head_q]) &&
                   (head_entry_q == entry_q[head_q]) && (head_spec_q == entry_spec_q[head_q]))
+  `GFH_ASSERT(second_beat_copy,
+              buffer_count >= count_t'(2) |-> second_beat_q == buffer_q[second_slot])
   `GFH_ASSERT(second_entry_copy,
               entry_loaded[head_q+1'b1] |-> second_entry_q == entry_q[head_q+1'b1])
   // A waiting beat stays until taken or flushed, though a commit may clear its speculative mark

@@ -15,6 +15,8 @@ module gfh_hold_free
     // Cells given back, 0 by the drain and 1 by the discard engine
     input  logic [                 1:0]                      free_i,
     input  logic [                 1:0][HOLD_CELL_WIDTH-1:0] free_cell_i,
+    // Cell freed by the drain in the last cycle, still on its way to a list
+    output logic                                             return_o,
     output logic [HOLD_COUNT_WIDTH-1:0]                      free_count_o
 );
 
@@ -170,6 +172,7 @@ module gfh_hold_free
 
   assign offer_valid_o = offer_q;
   assign offer_cell_o  = offer_cell_q;
+  assign return_o      = return_q;
 
   // Return a lone cell to the shorter list
   logic lone_high;
