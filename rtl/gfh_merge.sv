@@ -461,7 +461,6 @@ module gfh_merge
   logic        record_run;
   logic        record_room;
   logic        record_bar;
-  logic        record_settle;
   logic        record_in_range;
   logic        jump_now;
   out_item_t   record_item;
@@ -532,8 +531,8 @@ module gfh_merge
   // candidate, so a start is barred whenever a run is open and a record could be taken.
   assign record_room = chan_free && !fe_arrive && !bar_q && !resolve_pending_q && !stop_q &&
       (credit_q != '0);
-  assign record_take = record_room && (record_due || (record_run && candidate));
-  assign record_bar = record_room && (record_settle || record_run);
+  assign record_take = record_room && (record_due || jump_now || (record_run && candidate));
+  assign record_bar = record_room && (record_due || record_run);
 
   // Work out the jump here as well, so the start and the load of next see it without the
   // fanout of the record fields
@@ -545,8 +544,8 @@ module gfh_merge
   logic skip_ok;
   logic skip_armed_q;
 
-  assign skip_ok = skip && chan_free && !fe_arrive && !(record_room && record_due) && !candidate &&
-      !bar_q && !resolve_pending_q && !stop_q && !rejoin_start && !claim_wait_i;
+  assign skip_ok = skip && chan_free && !fe_arrive && !(record_room && (record_due || jump_now)) &&
+      !candidate && !bar_q && !resolve_pending_q && !stop_q && !rejoin_start && !claim_wait_i;
   assign skip_take = skip_armed_q && skip_ok;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -567,6 +566,13 @@ module gfh_merge
   ) && !pos_before(
       spill_pos
   )) || ((spill_held_q == '0) && !hold_empty_i) || (spill_dry_q && below_head);
+
+  // Session event against next
+  localparam int unsigned NextValues = 6;
+
+  seq_t                  event_seq_d;
+  logic [NextValues-1:0] event_match;
+  logic [NextValues-1:0] next_pick;
 
   gfh_merge_record u_record (
       .clk_i             (clk_i),
@@ -595,13 +601,15 @@ module gfh_merge
       .next_hi_minus_i   (next_hi_minus_q),
       .next_step_i       (next_step),
       .next_load_i       (next_load),
+      .event_seq_d_o     (event_seq_d),
+      .next_match_i      (event_match),
+      .next_pick_i       (next_pick),
       .candidate_i       (candidate),
       .spill_at_next_i   (spill_at_next),
       .missing_i         (missing),
       .quiet_i           (quiet),
       .record_valid_o    (record_valid),
       .record_due_o      (record_due),
-      .record_settle_o   (record_settle),
       .run_o             (record_run),
       .in_range_o        (record_in_range),
       .record_o          (record_item),
@@ -1010,8 +1018,15 @@ module gfh_merge
   assign lane_next_step = next_step && !draining_q;
   assign lane_next_load = next_load || drain_lane_load;
 
-  // Move next
+  // Move next. The load is worked out here rather than taken from the next unit, where it
+  // selects every bit of next and would leave from the end of its buffers.
+  logic next_jump;
+  logic next_retract;
+
   assign next_step = start_live || start_hold || start_spill || start_replay || skip_take;
+  assign next_jump = record_room && jump_now;
+  assign next_retract = frame_record && !frame_i.commit;
+  assign next_load = join_i || rejoin || next_jump || next_retract;
 
   gfh_merge_next u_next (
       .clk_i          (clk_i),
@@ -1023,19 +1038,21 @@ module gfh_merge
       .new_first_i    (new_first_q),
       .new_plus_i     (new_plus_q),
       .new_minus_i    (new_minus_q),
-      .jump_i         (record_room && jump_now),
+      .jump_i         (next_jump),
       .jump_value_i   (jump_value),
       .jump_plus_i    (jump_hi_plus),
       .jump_minus_i   (jump_hi_minus),
-      .retract_i      (frame_record && !frame_i.commit),
+      .retract_i      (next_retract),
       .back_i         (fe_back),
       .retract_first_i(bar_first_q),
       .retract_plus_i (bar_first_plus_q),
       .retract_minus_i(bar_first_minus_q),
       .draining_d_i   (draining_d),
       .new_first_d_i  (new_first_d),
+      .match_seq_d_i  (event_seq_d),
+      .match_each_o   (event_match),
+      .match_pick_o   (next_pick),
       .out_o          (next_out),
-      .load_o         (next_load),
       .next_o         (next_q),
       .next_hi_plus_o (next_hi_plus_q),
       .next_hi_minus_o(next_hi_minus_q)

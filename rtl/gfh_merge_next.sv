@@ -2,38 +2,45 @@
 
 module gfh_merge_next
   import gfh_pkg::*;
-(
-    input  logic      clk_i,
+#(
+    // Values next can take: join, rejoin, jump, retract, step and stay
+    localparam int unsigned NextValues = 6
+) (
+    input  logic                       clk_i,
     // Assertions sample rst_ni in disable iff
     /* verilator lint_off SYNCASYNCNET */
-    input  logic      rst_ni,
+    input  logic                       rst_ni,
     /* verilator lint_on SYNCASYNCNET */
-    input  logic      step_i,
+    input  logic                       step_i,
     // Loads, highest priority first
-    input  logic      join_i,
-    input  seq_t      join_first_i,
-    input  logic      rejoin_i,
-    input  seq_t      new_first_i,
-    input  seq_half_t new_plus_i,
-    input  seq_half_t new_minus_i,
-    input  logic      jump_i,
-    input  seq_t      jump_value_i,
-    input  seq_half_t jump_plus_i,
-    input  seq_half_t jump_minus_i,
-    input  logic      retract_i,
+    input  logic                       join_i,
+    input  seq_t                       join_first_i,
+    input  logic                       rejoin_i,
+    input  seq_t                       new_first_i,
+    input  seq_half_t                  new_plus_i,
+    input  seq_half_t                  new_minus_i,
+    input  logic                       jump_i,
+    input  seq_t                       jump_value_i,
+    input  seq_half_t                  jump_plus_i,
+    input  seq_half_t                  jump_minus_i,
+    input  logic                       retract_i,
     // Show the retract's first sequence on out_o ahead of its load
-    input  logic      back_i,
-    input  seq_t      retract_first_i,
-    input  seq_half_t retract_plus_i,
-    input  seq_half_t retract_minus_i,
+    input  logic                       back_i,
+    input  seq_t                       retract_first_i,
+    input  seq_half_t                  retract_plus_i,
+    input  seq_half_t                  retract_minus_i,
     // Registered next_o, the new session's first sequence while the old one drains
-    input  logic      draining_d_i,
-    input  seq_t      new_first_d_i,
-    output seq_t      out_o,
-    output logic      load_o,
-    output seq_t      next_o,
-    output seq_half_t next_hi_plus_o,
-    output seq_half_t next_hi_minus_o
+    input  logic                       draining_d_i,
+    input  seq_t                       new_first_d_i,
+    // Compares of a sequence against every value next can take, and the value it takes. The
+    // taker picks the compare, so synthesis cannot move the late step into the compare.
+    input  seq_t                       match_seq_d_i,
+    output logic      [NextValues-1:0] match_each_o,
+    output logic      [NextValues-1:0] match_pick_o,
+    output seq_t                       out_o,
+    output seq_t                       next_o,
+    output seq_half_t                  next_hi_plus_o,
+    output seq_half_t                  next_hi_minus_o
 );
 
   `include "gfh_assert.svh"
@@ -47,6 +54,7 @@ module gfh_merge_next
   seq_half_t load_hi_minus;
   seq_half_t join_hi;
   seq_t      next_d;
+  seq_t      next_up;
   seq_t      out_q;
 
   assign join_hi = join_first_i[SEQ_WIDTH-1:SEQ_HALF];
@@ -75,17 +83,42 @@ module gfh_merge_next
 
   // Step in halves, with the high half's neighbours kept ready
   always_comb begin
+    next_up = next_q;
+    if (&next_q[SEQ_HALF-1:0]) begin
+      next_up = {next_hi_plus_q, {SEQ_HALF{1'b0}}};
+    end else begin
+      next_up[SEQ_HALF-1:0] = next_q[SEQ_HALF-1:0] + 1'b1;
+    end
+  end
+
+  always_comb begin
     next_d = next_q;
     if (load) begin
       next_d = load_value;
     end else if (step_i) begin
-      if (&next_q[SEQ_HALF-1:0]) begin
-        next_d = {next_hi_plus_q, {SEQ_HALF{1'b0}}};
-      end else begin
-        next_d[SEQ_HALF-1:0] = next_q[SEQ_HALF-1:0] + 1'b1;
-      end
+      next_d = next_up;
     end
   end
+
+  // Compare against every value next can take
+  assign match_each_o = {
+    match_seq_d_i == join_first_i,
+    match_seq_d_i == new_first_i,
+    match_seq_d_i == jump_value_i,
+    match_seq_d_i == retract_first_i,
+    match_seq_d_i == next_up,
+    match_seq_d_i == next_q
+  };
+
+  // Name the value next takes
+  assign match_pick_o = {
+    join_i,
+    !join_i && rejoin_i,
+    !join_i && !rejoin_i && jump_i,
+    !join_i && !rejoin_i && !jump_i && retract_i,
+    !load && step_i,
+    !load && !step_i
+  };
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -107,7 +140,6 @@ module gfh_merge_next
   end
 
   assign out_o = out_q;
-  assign load_o = load;
   assign next_o = next_q;
   assign next_hi_plus_o = next_hi_plus_q;
   assign next_hi_minus_o = next_hi_minus_q;

@@ -2,60 +2,67 @@
 
 module gfh_merge_record
   import gfh_pkg::*;
-(
-    input  logic           clk_i,
+#(
+    // Values next can take: join, rejoin, jump, retract, step and stay
+    localparam int unsigned NextValues = 6
+) (
+    input  logic                            clk_i,
     // Assertions sample rst_ni in disable iff
     /* verilator lint_off SYNCASYNCNET */
-    input  logic           rst_ni,
+    input  logic                            rst_ni,
     /* verilator lint_on SYNCASYNCNET */
-    input  logic           loss_valid_i,
-    output logic           loss_ready_o,
-    input  loss_range_t    loss_i,
-    input  logic           session_valid_i,
-    output logic           session_ready_o,
-    input  session_event_t session_i,
+    input  logic                            loss_valid_i,
+    output logic                            loss_ready_o,
+    input  loss_range_t                     loss_i,
+    input  logic                            session_valid_i,
+    output logic                            session_ready_o,
+    input  session_event_t                  session_i,
     // First sequences of runs the spill ring dropped, and the end of the session or a leave
-    input  logic           spill_loss_valid_i,
-    input  seq_t           spill_loss_seq_i,
-    input  epoch_t         spill_loss_epoch_i,
-    input  logic           spill_beyond_i,
+    input  logic                            spill_loss_valid_i,
+    input  seq_t                            spill_loss_seq_i,
+    input  epoch_t                          spill_loss_epoch_i,
+    input  logic                            spill_beyond_i,
     // Each message sent to the spill ring, and the return to the new session after a drain
-    input  logic           spill_write_i,
-    input  seq_t           spill_write_seq_i,
-    input  epoch_t         spill_write_epoch_i,
-    input  logic           rejoin_i,
-    input  logic           clear_i,
-    input  logic           at_head_i,
+    input  logic                            spill_write_i,
+    input  seq_t                            spill_write_seq_i,
+    input  epoch_t                          spill_write_epoch_i,
+    input  logic                            rejoin_i,
+    input  logic                            clear_i,
+    input  logic                            at_head_i,
     // SESSION waits while the old session drains
-    input  logic           session_hold_i,
-    output logic           busy_o,
-    output logic           spill_step_o,
+    input  logic                            session_hold_i,
+    output logic                            busy_o,
+    output logic                            spill_step_o,
     // next as kept by the merge
-    input  seq_t           next_i,
-    input  seq_half_t      next_hi_plus_i,
-    input  seq_half_t      next_hi_minus_i,
-    input  logic           next_step_i,
-    input  logic           next_load_i,
+    input  seq_t                            next_i,
+    input  seq_half_t                       next_hi_plus_i,
+    input  seq_half_t                       next_hi_minus_i,
+    input  logic                            next_step_i,
+    input  logic                            next_load_i,
+    // Sequence the session event will hold next cycle, its compares with every value next can
+    // take and the value next takes
+    output seq_t                            event_seq_d_o,
+    input  logic           [NextValues-1:0] next_match_i,
+    input  logic           [NextValues-1:0] next_pick_i,
     // What the merge sees at next
-    input  logic           candidate_i,
-    input  logic           spill_at_next_i,
-    input  logic           missing_i,
-    input  logic           quiet_i,
+    input  logic                            candidate_i,
+    input  logic                            spill_at_next_i,
+    input  logic                            missing_i,
+    input  logic                            quiet_i,
     // Requests to the merge
-    output logic           record_valid_o,
-    output logic           record_due_o,
-    output logic           record_settle_o,
-    output logic           run_o,
-    output logic           in_range_o,
-    output out_item_t      record_o,
-    input  logic           record_take_i,
-    output logic           skip_o,
-    input  logic           skip_take_i,
-    output logic           jump_o,
-    output seq_t           jump_value_o,
-    output seq_half_t      jump_hi_plus_o,
-    output seq_half_t      jump_hi_minus_o,
-    output epoch_t         epoch_o
+    output logic                            record_valid_o,
+    output logic                            record_due_o,
+    output logic                            run_o,
+    output logic                            in_range_o,
+    output out_item_t                       record_o,
+    input  logic                            record_take_i,
+    output logic                            skip_o,
+    input  logic                            skip_take_i,
+    output logic                            jump_o,
+    output seq_t                            jump_value_o,
+    output seq_half_t                       jump_hi_plus_o,
+    output seq_half_t                       jump_hi_minus_o,
+    output epoch_t                          epoch_o
 );
 
   `include "gfh_assert.svh"
@@ -248,9 +255,24 @@ module gfh_merge_record
   assign skip_o = ((in_range && !quiet_i) || (in_spill && spill_beyond_i)) && missing_i &&
       !session_open;
 
+  // Match the event against next a cycle ahead, as the late step of next would otherwise
+  // wait on a compare of the whole sequence
+  logic event_at_next_q;
+
+  assign event_seq_d_o = (!clear_i && session_valid_i && session_ready_o) ? session_i.seq :
+      event_q.seq;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      event_at_next_q <= 1'b1;
+    end else begin
+      event_at_next_q <= |(next_match_i & next_pick_i);
+    end
+  end
+
   // Flush a held run when next reaches the end. The step onto the end hides the head compare
   // for a cycle, and END_OF_SESSION would otherwise leave ahead of the run's LOSS.
-  assign end_due = session_q && event_q.end_of_session && (event_q.seq == next_i);
+  assign end_due = session_q && event_q.end_of_session && event_at_next_q;
   assign session_open = session_q && !event_q.end_of_session && !session_hold_i;
   assign session_due = end_due || session_open;
   assign epoch_load = record_take_i && !flush_run && !jump && session_due &&
@@ -276,9 +298,9 @@ module gfh_merge_record
   end
 
   assign record_valid_o = flush_run || jump || session_due;
-  // Offer the record without the candidate term, so the merge can weigh a start against it early
-  assign record_due_o = (run_q && (past_range || at_head_i || end_due)) || jump || session_due;
-  assign record_settle_o = (run_q && (past_range || at_head_i || end_due)) || session_due;
+  // Offer the record without the candidate and jump terms, so the merge can weigh a start
+  // against it early. The merge works out the jump itself, away from the fanout of the fields.
+  assign record_due_o = (run_q && (past_range || at_head_i || end_due)) || session_due;
   assign run_o = run_q;
   assign in_range_o = in_range;
   // A run held below a range goes out with it as one LOSS, and next moves past both
@@ -367,9 +389,11 @@ module gfh_merge_record
   end
 
   // Checks
+  `GFH_ASSERT(event_match_exact, event_at_next_q == (event_q.seq == next_i))
+  `GFH_ASSERT_ONEHOT0(one_next_pick, next_pick_i)
   `GFH_ASSERT(skip_only_missing, skip_take_i |-> skip_o)
   `GFH_ASSERT(take_only_offered, record_take_i |-> record_valid_o)
-  `GFH_ASSERT(due_and_run, record_valid_o == (record_due_o || (run_q && candidate_i)))
+  `GFH_ASSERT(due_and_run, record_valid_o == (record_due_o || jump || (run_q && candidate_i)))
   `GFH_ASSERT(spill_runs_fit, spill_push |-> (spill_count_q < (SpillPtrWidth + 1)'(SpillRuns)))
   `GFH_ASSERT(parked_not_in_spill, spill_pos_valid_q |-> !spill_wait_q[spill_head_q])
   `GFH_ASSERT(range_ordered, loss_valid_i && loss_ready_o |-> !seq_greater(
