@@ -108,8 +108,8 @@ You synthesize a unit with `make synth DESIGN_NAME=<unit> UNIT_FILES="..." SYNTH
 | gfh_seq_table | +103.4 ps, before the setup uncertainty | 110,316 | 13,216 | 0 | the 128 full-width compares of the entries, in a run before the refusal of splits in a full table |
 | gfh_seq_lost | +261.4 ps | 33,727 | 4,015 | 0 | from the cursor into the run length, 26 cells deep |
 | gfh_seq_offer | +379.4 ps | 10,659 | 1,610 | 0 | from the stamp input into the elapsed count, 18 cells deep |
-| gfh_merge | -25.5 ps | 38,148 | 5,151 | 0 | internal, from next (`next_q`) through the record unit's range compare and the choice of the start, 33 cells deep into the output register. No path from a port, hold's write ready among them, is among the ten worst |
-| gfh_hold | -22.6 ps after sizing | 75,323 | 48,030 | 64 | from `drain_ready_i` 11 cells deep into the head beat register of the drain, where synthesis moves the pop into the index of the beat buffer read (`make synth DESIGN_NAME=gfh_hold` with the files above). The write readies meet their share by 80.5 ps and the refusals theirs by 61.8 ps |
+| gfh_merge | +31.2 ps (+73.6 ps internal) | 38,585 | 5,203 | 0 | from the replay head (`replay_i`) 4 cells deep to the head offered to hold (`hold_replay_ahead_o`), and internally from the live lane spare 32 cells deep into the output credit. The session end is matched against next a cycle ahead, for every value next can take, so the step only picks a registered compare. No path from hold's write ready is among the ten worst |
+| gfh_hold | +44.8 ps after sizing | 77,998 | 48,301 | 64 | from `replay_i` 8 cells deep to the live write ready (`live_ready_o`) (`make synth DESIGN_NAME=gfh_hold` with the files above). The write readies meet their share by 44.8 ps and the refusals theirs by 57.9 ps. `drain_ready_i` meets its share by 69.6 ps, 9 cells deep into the free cell count, because the drain keeps the beat after the head in a register and only selects between registers with the pop |
 | gfh_arb | +2.4 ps after sizing (`make synth DESIGN_NAME=gfh_arb`) | 156,519 | 56,056 | 128 | from the join session (`join_session_i`) through line A's join compare to the learned session (`learn_o`), 13 cells deep |
 | gfh_dgram | +61.3 ps after sizing (`make synth DESIGN_NAME=gfh_dgram`) | 35,084 | 7,806 | 12 | from the tkeep of the arriving beat through the parser into the framing flag of a datagram record, 25 cells deep |
 | gfh_rcv | +157.3 ps (`make synth DESIGN_NAME=gfh_rcv`) | 75,695 | 10,103 | 0 | from `learn_valid_i` into the epoch of the init, 7 cells deep, and internally +208.2 ps from the offsets of the retry work into the registered pick of the oldest entry, 26 cells deep |
@@ -177,7 +177,7 @@ The block is not ready for a release. Recovery still loses data that a server co
 - `top_u.random_all.7` passes, but a request for a range that a line filled after the offer was made has no check of the new part against the gap table, so that fault may return on another seed.
 - No test holds an AHEAD message while its line buffer fills to the release level of 768 beats or entries.
 - gfh_rply_release writes its buffer from a register stage and waits a cycle to read a beat still in that stage. The decoder never sends a beat and its datagram's end in one cycle, so no test reaches the wait.
-- Timing at 600 MHz is not met in gfh_seq (-769.0 ps, on the full-width compares of the gap table), gfh_hold (-22.6 ps, from the drain ready into the head beat register of its drain) and gfh_merge (-25.5 ps, from next through the choice of the start into the output register). gfh_arb meets it by 2.4 ps only, on the learned session, whose share of the period the join compare nearly fills. The whole-block figures are of an earlier RTL and took longer than the 30 minutes budgeted for `make synth`.
+- Timing at 600 MHz is not met in gfh_seq (-769.0 ps, on the full-width compares of the gap table). gfh_hold meets it in its unit run by 44.8 ps and gfh_merge by 31.2 ps, and neither has been laid out. gfh_arb meets it by 2.4 ps only, on the learned session, whose share of the period the join compare nearly fills. The whole-block figures are of an earlier RTL and took longer than the 30 minutes budgeted for `make synth`.
 - Layout passes on gfh_rx, gfh_out, gfh_csr, gfh_rply_release and gfh_rply_u only. gfh_dgram missed setup by 8.9 ps before its RAM write stage and has not been laid out since. The hold budget of the ports is paid in hold buffers, which the flow's repair inserted 1,706 times in gfh_out and 1,987 times in gfh_csr.
 - `gfh_merge.sv` (about 1,050 lines), `gfh_rcv.sv` (741) and `gfh_arb_line.sv` (670) stay past the house size, mostly in ports, declarations and instance connections.
 - The pipeline model of gfh_seq with the relist of refused fills ran past five minutes (851 s loaded, 2,999 s on two threads with the hold of rule 17), so `make model` cuts it.
