@@ -327,6 +327,7 @@ module gfh_seq_table
       .clk_i            (clk_i),
       .rst_ni           (rst_ni),
       .undo_i           (undo_i),
+      .undo_relist_i    (!undo_clear_i),
       .undo_runs_i      (undo_runs_i),
       .undo_run_count_i (undo_run_count_i),
       .undo_cut_i       (undo_cut_i),
