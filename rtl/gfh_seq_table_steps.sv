@@ -65,6 +65,7 @@ module gfh_seq_table_steps
     output logic        opened_o,
     output logic        merged_o,
     output logic        joins_o,
+    output logic        relist_wait_o,
     output logic        busy_o,
     output logic        query_apply_o
 );
@@ -230,6 +231,9 @@ module gfh_seq_table_steps
   assign query_apply_o = step_q == STEP_QUERY_APPLY;
 
   // A merge of two entries, from flops so that the offer marks stay off the compare paths
+  // A relisted range that is not due at once waits the gap wait in the entry it takes
+  assign relist_wait_o = relist_q && !run_immediate_q;
+
   assign joins_o = step_q == STEP_RUN_APPLY && touch_any_q && second_q && !marked_since &&
       !overlap_above;
 

@@ -14,6 +14,8 @@ class gfh_seq_model;
     bit          speculative;
     bit          immediate;
     bit          requested;
+    // Listed again after a refusal, so it waits the gap wait although both lines are past it
+    bit          relisted;
   } gap_s;
 
   typedef struct {
@@ -160,7 +162,8 @@ class gfh_seq_model;
         detected: stamp,
         speculative: speculative,
         immediate: immediate,
-        requested: 0
+        requested: 0,
+        relisted: relist && !immediate
     };
     for (int i = gaps.size() - 1; i >= 0; i--) begin
       if (append && gaps[i].requested && gaps[i].last + 1 == first && i == gaps.size() - 1 &&
@@ -175,6 +178,7 @@ class gfh_seq_model;
         if (gaps[i].last > entry.last) entry.last = gaps[i].last;
         entry.speculative |= gaps[i].speculative;
         entry.immediate |= gaps[i].immediate;
+        entry.relisted &= gaps[i].relisted;
         gaps.delete(i);
         touched = 1;
       end
@@ -211,6 +215,7 @@ class gfh_seq_model;
     gaps[best].speculative |= speculative;
     gaps[best].immediate |= immediate;
     if (!relist) gaps[best].requested = 0;
+    if (!relist || immediate) gaps[best].relisted = 0;
   endfunction
 
   // Whether a fill falls inside an entry of a full table, away from both ends
@@ -328,7 +333,8 @@ class gfh_seq_model;
           detected: 0,
           speculative: 0,
           immediate: 1,
-          requested: 0
+          requested: 0,
+          relisted: 0
       };
       gaps.push_back(entry);
     end
@@ -348,7 +354,7 @@ class gfh_seq_model;
   function bit entry_offerable(gap_s gap, int unsigned now, int unsigned gap_wait);
     return !gap.requested && !gap.speculative && gap.first < next + seq_u'(HOLD_WINDOW) &&
         (gap.immediate || hurry || now - gap.detected >= gap_wait ||
-         (seen[0] > gap.last && seen[1] > gap.last));
+         (seen[0] > gap.last && seen[1] > gap.last && !gap.relisted));
   endfunction
 
   function bit mark(seq_u first, seq_u last);

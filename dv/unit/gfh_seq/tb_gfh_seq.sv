@@ -1129,8 +1129,14 @@ module tb_gfh_seq;
     start_cycle[0] = cycle;
     add_frame(0, 1, 4);
     add_frame(0, 20, 4);
+    // Line B shows the same frames, so both lines are past every range listed below
+    start_cycle[1] = cycle;
+    add_frame(1, 1, 4);
+    add_frame(1, 20, 4);
+    add_frame(0, 30, 2);
+    add_frame(1, 30, 2);
     wait_idle(gap_wait + 40);
-    check(model.gaps.size() == 1 && model.gaps[0].first == 5 && model.gaps[0].last == 19 &&
+    check(model.gaps.size() == 2 && model.gaps[0].first == 5 && model.gaps[0].last == 19 &&
           model.gaps[0].requested, $sformatf("relist beside requested: gap offered, %s",
                                              model.show()));
 
@@ -1149,7 +1155,7 @@ module tb_gfh_seq;
       @(posedge clk);
     end
     relist_eager = 0;
-    check(model.gaps.size() == 3 && model.gaps[1].first == 5 && model.gaps[1].last == 19 &&
+    check(model.gaps.size() == 4 && model.gaps[1].first == 5 && model.gaps[1].last == 19 &&
           model.gaps[1].requested, $sformatf(
           "relist beside requested: the requested gap keeps its bounds and mark, %s",
           model.show()));
@@ -1164,7 +1170,7 @@ module tb_gfh_seq;
     relists.push_back('{first: 8, last: 10});
     while (relists.size() != 0) @(posedge clk);
     wait_idle(SettleCycles + 20);
-    check(model.gaps.size() == 3 && offers == count,
+    check(model.gaps.size() == 4 && offers == count,
           $sformatf("relist beside requested: a range inside it is dropped, %s", model.show()));
   endtask
 
