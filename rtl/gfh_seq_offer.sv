@@ -113,9 +113,7 @@ module gfh_seq_offer
       for (int slot = 0; slot < Entries; slot++) begin
         eligible_q[slot] <= gaps_i[slot].valid && !gaps_i[slot].speculative &&
             !gaps_i[slot].gap.requested;
-        // A range listed again after a refusal waits the gap wait although both lines are past it
-        early_q[slot] <= gaps_i[slot].immediate || hurry_i ||
-            (past_i[slot] && gaps_i[slot].source != SRC_REPLAY);
+        early_q[slot] <= gaps_i[slot].immediate || past_i[slot] || hurry_i;
       end
       ready_q <= follow(follow(aged, down_q, up_q, joined_q, renewed_q), moved_down_i, moved_up_i,
                         joined_i, renewed_i) | (quiet ? hastened : '0);

@@ -92,9 +92,6 @@ module gfh_seq_table
   logic                      step_opened;
   logic                      step_merged;
   logic                      step_joins;
-  logic                      step_relist_wait;
-  logic        [Entries-1:0] relisted_q;
-  logic        [Entries-1:0] relisted_d;
   table_edit_t               edit;
   logic                      mark;
   gap_index_t                edit_place;
@@ -283,43 +280,6 @@ module gfh_seq_table
     end
   end
 
-  // Follow the entries listed again after a refusal through the edits, as the entries move. Both
-  // lines are past such a range, so it would be due at once, but it waits the gap wait like a
-  // new gap. A merge or an append with any other range makes the entry due by the usual rules.
-  always_comb begin
-    relisted_d = relisted_q;
-    for (int slot = 0; slot < Entries; slot++) begin
-      gap_index_t below;
-      below = gap_index_t'(slot) - 1'b1;
-      if (edit.remove && slot >= int'(edit.remove_index)) begin
-        relisted_d[slot] = slot + 1 < Entries ? relisted_q[(slot+1)%Entries] : 1'b0;
-      end else if (edit.insert && slot > int'(edit.insert_index)) begin
-        relisted_d[slot] = relisted_q[below];
-      end else if (edit.insert && slot == int'(edit.insert_index)) begin
-        relisted_d[slot] = edit.insert_local ? relisted_q[below] : !core_change && step_relist_wait;
-      end
-      if (edit.modify && slot == int'(edit.modify_index)) begin
-        if (!edit.modify_local) begin
-          relisted_d[slot] = !core_change && step_relist_wait && relisted_q[slot] &&
-              (!joins || relisted_q[(slot+1)%Entries]);
-        end else if ((core_change && change_i.op == TABLE_APPEND) ||
-                     (!core_change && step_merged && !step_relist_wait)) begin
-          relisted_d[slot] = 1'b0;
-        end
-      end
-    end
-    if (edit.clear_all) relisted_d = '0;
-    if (core_cancel) relisted_d = relisted_q;
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      relisted_q <= '0;
-    end else begin
-      relisted_q <= init_i ? '0 : relisted_d;
-    end
-  end
-
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       touch_q     <= 1'b0;
@@ -367,7 +327,6 @@ module gfh_seq_table
       .clk_i            (clk_i),
       .rst_ni           (rst_ni),
       .undo_i           (undo_i),
-      .undo_relist_i    (!undo_clear_i),
       .undo_runs_i      (undo_runs_i),
       .undo_run_count_i (undo_run_count_i),
       .undo_cut_i       (undo_cut_i),
@@ -410,7 +369,6 @@ module gfh_seq_table
       .opened_o         (step_opened),
       .merged_o         (step_merged),
       .joins_o          (step_joins),
-      .relist_wait_o    (step_relist_wait),
       .busy_o           (busy_o),
       .query_apply_o    (query_apply)
   );
@@ -447,8 +405,7 @@ module gfh_seq_table
     assign gaps_o[slot].valid       = count_t'(slot) < count;
     assign gaps_o[slot].speculative = speculative[slot];
     assign gaps_o[slot].immediate   = immediate[slot];
-    // An entry listed again after a refusal is named by the replay source
-    assign gaps_o[slot].source      = relisted_q[slot] ? SRC_REPLAY : SRC_LINE_A;
+    assign gaps_o[slot].source      = SRC_LINE_A;
     assign gaps_o[slot].frame       = '0;
     assign gaps_o[slot].gap         = entry[slot];
   end

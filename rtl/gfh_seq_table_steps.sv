@@ -11,7 +11,6 @@ module gfh_seq_table_steps
 
     // Failed frame or relisted range
     input logic                                undo_i,
-    input logic                                undo_relist_i,
     input fill_run_t [          FILL_RUNS-1:0] undo_runs_i,
     input logic      [$clog2(FILL_RUNS+1)-1:0] undo_run_count_i,
     input logic                                undo_cut_i,
@@ -65,7 +64,6 @@ module gfh_seq_table_steps
     output logic        opened_o,
     output logic        merged_o,
     output logic        joins_o,
-    output logic        relist_wait_o,
     output logic        busy_o,
     output logic        query_apply_o
 );
@@ -143,7 +141,6 @@ module gfh_seq_table_steps
   run_count_t                 run_at_q;
   logic                       cut_q;
   logic                       run_immediate_q;
-  logic                       relist_q;
   seq_t                       bound_q;
   stamp_t                     stamp_q;
   seq_t                       range_first_q;
@@ -169,25 +166,12 @@ module gfh_seq_table_steps
   logic                       near_has_above_q;
   logic       [  Entries-1:0] valid;
   logic       [  Entries-1:0] touching;
-  logic       [  Entries-1:0] owned;
-  logic       [  Entries-1:0] joinable;
   logic       [  Entries-1:0] below;
-  logic       [  Entries-1:0] placed_below;
-  logic                       inside_owned;
-  logic                       marked_since;
-  logic       [  Entries-1:0] requested;
-  logic       [  Entries-1:0] join_slots;
-  logic       [  Entries-1:0] join_slots_q;
-  logic       [  Entries-1:0] top_join;
-  seq_t                       above_first;
-  logic                       inner_owned_q;
-  logic                       above_owned_q;
-  logic                       overlap_above;
   logic       [  Entries-1:0] keep;
   gap_index_t                 lowest_touch;
   logic                       second_touch;
   logic                       more_touch;
-  count_t                     placed_count;
+  count_t                     below_count;
   count_t                     keep_count;
   logic                       near_take_below;
   gap_t                       merged_entry;
@@ -195,13 +179,10 @@ module gfh_seq_table_steps
   gap_index_t                 kept_index;
   logic                       kept_straddles;
   logic                       touch_any_q;
-  logic                       inside_owned_q;
-  count_t                     placed_count_q;
-  logic                       near_below_owned_q;
-  logic                       near_above_owned_q;
   logic                       second_q;
   logic                       more_q;
   gap_index_t                 lowest_q;
+  count_t                     below_count_q;
   gap_t                       merged_q;
   stamp_t                     upper_detected_q;
   logic                       upper_older;
@@ -213,14 +194,6 @@ module gfh_seq_table_steps
   half_t                      first_minus_high;
   seq_t                       range_last_plus;
   seq_t                       range_first_minus;
-  half_t                      first_plus_low;
-  logic                       first_plus_carry;
-  half_t                      last_minus_low;
-  logic                       last_minus_borrow;
-  half_t                      first_plus_high;
-  half_t                      last_minus_high;
-  seq_t                       range_first_plus;
-  seq_t                       range_last_minus;
   seq_t                       cut_last_q;
   half_t                      head_high_minus;
   half_t                      operand_high_minus;
@@ -231,63 +204,21 @@ module gfh_seq_table_steps
   assign query_apply_o = step_q == STEP_QUERY_APPLY;
 
   // A merge of two entries, from flops so that the offer marks stay off the compare paths
-  // A relisted range that is not due at once waits the gap wait in the entry it takes
-  assign relist_wait_o = relist_q && !run_immediate_q;
+  assign joins_o = step_q == STEP_RUN_APPLY && touch_any_q && second_q;
 
-  assign joins_o = step_q == STEP_RUN_APPLY && touch_any_q && second_q && !marked_since &&
-      !overlap_above;
-
-  // Place the range. A relisted range never joins a requested entry, which belongs to a request
-  // of the recovery engine, so it takes an entry of its own beside it.
+  // Place the range
   always_comb begin
-    placed_count = '0;
-    keep_count   = '0;
+    below_count = '0;
+    keep_count  = '0;
     for (int slot = 0; slot < Entries; slot++) begin
       valid[slot] = count_t'(slot) < count_i;
-      joinable[slot] = valid[slot] && first_b_at_most_i[slot] && !last_c_less_i[slot];
-      owned[slot] = relist_q && entry_i[slot].requested;
-      touching[slot] = joinable[slot] && !owned[slot];
+      touching[slot] = valid[slot] && first_b_at_most_i[slot] && !last_c_less_i[slot];
       below[slot] = valid[slot] && last_c_less_i[slot];
-      placed_below[slot] = below[slot] || (valid[slot] && last_c_same_i[slot] && owned[slot]);
       keep[slot] = valid[slot] && first_a_less_i[slot];
-      placed_count += count_t'(placed_below[slot]);
+      below_count += count_t'(below[slot]);
       keep_count += count_t'(keep[slot]);
     end
   end
-
-  // A relisted range that a requested entry already covers is listed and owned, so it is dropped.
-  // Only a full-table merge can cover it, and that covers the whole run. The compares run on the
-  // range narrowed by one, so first_a_less and last_d_more read at most and at least here.
-  assign inside_owned = |(joinable & owned & first_a_less_i & last_d_more_i);
-
-  // An offer may mark an entry that a relist was to join after the compare, so the relist
-  // compares again
-  always_comb begin
-    for (int slot = 0; slot < Entries; slot++) begin
-      requested[slot] = entry_i[slot].requested;
-      join_slots[slot] = touching[slot] &&
-          (slot == int'(lowest_touch) || (second_touch && slot == int'(lowest_touch) + 1));
-    end
-  end
-
-  assign marked_since = step_q == STEP_RUN_APPLY && relist_q && touch_any_q &&
-      (join_slots_q & requested) != '0;
-
-  // The compares cannot tell a requested entry right above the range from one that overlaps it.
-  // Entries that touch the range are neighbours, so every one above its first but the highest
-  // overlaps it, and the pair compare checks the highest. One that starts at or below its first
-  // and ends inside it overlaps it too. A relisted range that overlaps a requested entry, which
-  // refused fills alone never bring about, is merged again as a failed frame's range would be.
-  always_comb begin
-    top_join    = joinable & ~(joinable >> 1);
-    above_first = '0;
-    for (int slot = 0; slot < Entries; slot++) begin
-      if (top_join[slot]) above_first = above_first | entry_i[slot].first;
-    end
-  end
-
-  assign overlap_above = step_q == STEP_RUN_APPLY &&
-      (inner_owned_q || (above_owned_q && !pair_less_i)) && !marked_since;
 
   gfh_lowest_index #(
       .WIDTH(Entries)
@@ -322,17 +253,12 @@ module gfh_seq_table_steps
 
   // Keep the union for the next step, so the edit starts at a flop
   always_ff @(posedge clk_i) begin
-    touch_any_q <= touching != '0 && !inside_owned;
-    inside_owned_q <= inside_owned;
-    join_slots_q <= join_slots;
-    inner_owned_q    <= relist_q && (joinable & requested &
-        ((~first_a_less_i & ~top_join) | (first_a_less_i & ~last_d_more_i & ~last_c_same_i))) != '0;
-    above_owned_q <= relist_q && (top_join & ~first_a_less_i & requested) != '0;
-    placed_count_q <= placed_count;
-    second_q <= second_touch;
-    more_q <= more_touch;
-    lowest_q <= lowest_touch;
-    merged_q <= merged_entry;
+    touch_any_q   <= touching != '0;
+    second_q      <= second_touch;
+    more_q        <= more_touch;
+    lowest_q      <= lowest_touch;
+    below_count_q <= below_count;
+    merged_q      <= merged_entry;
     upper_detected_q <= entry_i[lowest_touch+1].detected;
   end
 
@@ -349,19 +275,6 @@ module gfh_seq_table_steps
   };
   assign range_first_minus = {
     first_minus_borrow ? first_minus_high : range_first_q[SEQ_WIDTH-1:Half], first_minus_low
-  };
-
-  // Narrow the range by one at each end, so that the compares tell an entry that contains the
-  // range, which a merge takes the same way as one that overlaps it
-  assign {first_plus_carry, first_plus_low} = plus_one(range_first_q[Half-1:0]);
-  assign {last_minus_borrow, last_minus_low} = minus_one(range_last_q[Half-1:0]);
-  assign first_plus_high = Half'(plus_one(range_first_q[SEQ_WIDTH-1:Half]));
-  assign last_minus_high = Half'(minus_one(range_last_q[SEQ_WIDTH-1:Half]));
-  assign range_first_plus = {
-    first_plus_carry ? first_plus_high : range_first_q[SEQ_WIDTH-1:Half], first_plus_low
-  };
-  assign range_last_minus = {
-    last_minus_borrow ? last_minus_high : range_last_q[SEQ_WIDTH-1:Half], last_minus_low
   };
 
   // Find the top kept entry. The kept entries are always the lowest ones.
@@ -428,9 +341,7 @@ module gfh_seq_table_steps
         end
         STEP_RUN_APPLY: begin
           change_o = 1'b1;
-          if (marked_since || overlap_above) begin
-            change_o = 1'b0;
-          end else if (touch_any_q) begin
+          if (touch_any_q) begin
             edit_o.modify = 1'b1;
             edit_o.modify_index = lowest_q;
             edit_o.modify_entry = merged_q;
@@ -443,12 +354,10 @@ module gfh_seq_table_steps
               edit_o.remove       = 1'b1;
               edit_o.remove_index = lowest_q + 1'b1;
             end
-          end else if (inside_owned_q) begin
-            change_o = 1'b0;
           end else if (count_i != count_t'(Entries)) begin
             opened_o                     = 1'b1;
             edit_o.insert                = 1'b1;
-            edit_o.insert_index          = gap_index_t'(placed_count_q);
+            edit_o.insert_index          = gap_index_t'(below_count_q);
             edit_o.insert_entry.first    = range_first_q;
             edit_o.insert_entry.last     = range_last_q;
             edit_o.insert_entry.detected = range_stamp_q;
@@ -461,18 +370,12 @@ module gfh_seq_table_steps
           merged_o = 1'b1;
           change_o = 1'b1;
           near_take_below = near_has_below_q && (!near_has_above_q || pair_less_i || pair_same_i);
-          // Keep a relisted range away from a requested entry where the other side has none
-          if (relist_q && near_has_below_q && near_has_above_q &&
-              near_below_owned_q != near_above_owned_q) begin
-            near_take_below = near_above_owned_q;
-          end
           edit_o.modify = 1'b1;
           edit_o.modify_index = near_take_below ? near_below_index_q : near_index_q;
           edit_o.modify_local = 1'b1;
           edit_o.modify_immediate = run_immediate_q;
-          // Offer the whole entry again, because its new part was never requested. A relisted
-          // range that meets only requested entries stays with the request it joins.
-          edit_o.modify_unrequest = !relist_q;
+          // Offer the whole entry again, because its new part was never requested
+          edit_o.modify_unrequest = 1'b1;
           edit_o.modify_entry.first = range_first_q;
           edit_o.modify_entry.last = range_last_q;
           edit_o.modify_last = near_take_below;
@@ -511,7 +414,6 @@ module gfh_seq_table_steps
       run_at_q           <= '0;
       cut_q              <= 1'b0;
       run_immediate_q    <= 1'b0;
-      relist_q           <= 1'b0;
       dirty_q            <= 1'b0;
       near_has_below_q   <= 1'b0;
       near_has_above_q   <= 1'b0;
@@ -524,7 +426,6 @@ module gfh_seq_table_steps
         run_at_q <= '0;
         cut_q <= undo_cut_i;
         run_immediate_q <= undo_immediate_i;
-        relist_q <= undo_relist_i;
         step_q      <= undo_run_count_i != '0 ? STEP_RUN_PREPARE :
             (undo_cut_i ? STEP_CUT_PREPARE : STEP_TOUCH_PREPARE);
       end else begin
@@ -552,17 +453,14 @@ module gfh_seq_table_steps
           STEP_RUN_COMPARE:   step_q <= STEP_RUN_SELECT;
           STEP_RUN_SELECT:    step_q <= STEP_RUN_APPLY;
           STEP_RUN_APPLY: begin
-            if (marked_since || overlap_above || (touch_any_q && more_q)) begin
-              // Merge again with the grown range, or compare again after a mark or an overlap
+            if (touch_any_q && more_q) begin
+              // Merge again with the grown range
               step_q <= STEP_RUN_PREPARE;
-              // Once a merge has grown the range into an entry, the entries left inside it are
-              // taken in as for any range
-              if (!marked_since) relist_q <= 1'b0;
-            end else if (!touch_any_q && !inside_owned_q && count_i == count_t'(Entries)) begin
-              near_has_below_q   <= placed_count_q != '0;
-              near_has_above_q   <= placed_count_q != count_t'(Entries);
-              near_index_q       <= gap_index_t'(placed_count_q);
-              near_below_index_q <= gap_index_t'(placed_count_q - 1'b1);
+            end else if (!touch_any_q && count_i == count_t'(Entries)) begin
+              near_has_below_q   <= below_count_q != '0;
+              near_has_above_q   <= below_count_q != count_t'(Entries);
+              near_index_q       <= gap_index_t'(below_count_q);
+              near_below_index_q <= gap_index_t'(below_count_q - 1'b1);
               step_q             <= STEP_NEAR_LOW;
             end else if (runs_left_q > 1) begin
               runs_left_q <= runs_left_q - 1'b1;
@@ -611,21 +509,19 @@ module gfh_seq_table_steps
         operand_d_q <= ask_range_i.last;
       end
       STEP_RUN_PREPARE: begin
-        operand_a_q <= range_first_plus;
+        operand_a_q <= range_first_q;
         operand_b_q <= range_last_plus;
         operand_c_q <= range_first_minus;
-        operand_d_q <= range_last_minus;
+        operand_d_q <= range_last_q;
       end
       STEP_RUN_APPLY: begin
-        if (touch_any_q && !marked_since && !overlap_above) begin
+        if (touch_any_q) begin
           range_first_q <= merged_q.first;
           range_last_q  <= merged_q.last;
           range_stamp_q <= merged_q.detected;
         end
       end
       STEP_NEAR_LOW: begin
-        near_below_owned_q <= entry_i[near_below_index_q].requested;
-        near_above_owned_q <= entry_i[near_index_q].requested;
         {near_below_borrow_q, near_below_low_q} <= {1'b0, range_first_q[Half-1:0]} -
             {1'b0, entry_i[near_below_index_q].last[Half-1:0]};
         {near_above_borrow_q, near_above_low_q} <= {1'b0,
@@ -674,9 +570,8 @@ module gfh_seq_table_steps
       range_first_q <= undo_runs_i[0].first;
       range_last_q  <= undo_runs_i[0].last;
       range_stamp_q <= undo_stamp_i;
-    end else if ((step_q == STEP_RUN_APPLY && !marked_since && !overlap_above &&
-                  !(touch_any_q && more_q) &&
-                  !(!touch_any_q && !inside_owned_q && count_i == count_t'(Entries))) ||
+    end else if ((step_q == STEP_RUN_APPLY && !(touch_any_q && more_q) &&
+                  !(!touch_any_q && count_i == count_t'(Entries))) ||
                  step_q == STEP_NEAR_APPLY) begin
       range_first_q <= runs_q[run_at_q+1'b1].first;
       range_last_q  <= runs_q[run_at_q+1'b1].last;
@@ -684,24 +579,9 @@ module gfh_seq_table_steps
     end
   end
 
-  // One pair compare serves the join, the relist overlap and the nearest-entry choice, each read
-  // a step later
-  always_comb begin
-    unique case (step_q)
-      STEP_INIT_PREPARE: begin
-        pair_value_o = init_next_q;
-        pair_bound_o = operand_a_q;
-      end
-      STEP_RUN_SELECT: begin
-        pair_value_o = range_last_q;
-        pair_bound_o = above_first;
-      end
-      default: begin
-        pair_value_o = near_below_q;
-        pair_bound_o = near_above_q;
-      end
-    endcase
-  end
+  // One pair compare serves the join and the nearest-entry choice, each read a step later
+  assign pair_value_o = step_q == STEP_INIT_PREPARE ? init_next_q : near_below_q;
+  assign pair_bound_o = step_q == STEP_INIT_PREPARE ? operand_a_q : near_above_q;
 
   assign operand_a_o = operand_a_q;
   assign operand_b_o = operand_b_q;
@@ -719,11 +599,8 @@ module gfh_seq_table_steps
   `GFH_ASSERT(cut_last_exact, $past(step_q == STEP_CUT_COMPARE || step_q == STEP_INIT_PREPARE)
                               |-> cut_last_q == $past(operand_a_q) - 1'b1)
   `GFH_ASSERT(runs_within_limit, runs_left_q <= run_count_t'(FILL_RUNS))
-  `GFH_ASSERT(
-      touching_packed,
-      step_q == STEP_RUN_SELECT && touching != '0 && !inside_owned |-> count_t'(lowest_touch) == placed_count)
-  `GFH_ASSERT(narrow_exact,
-              range_first_plus == range_first_q + 1'b1 && range_last_minus == range_last_q - 1'b1)
+  `GFH_ASSERT(touching_packed,
+              step_q == STEP_RUN_SELECT && touching != '0 |-> count_t'(lowest_touch) == below_count)
   `GFH_ASSERT(kept_top_found,
               step_q == STEP_CUT_APPLY && keep != '0 |-> count_t'(kept_index) == keep_count - 1'b1)
   `GFH_ASSERT(cut_keeps_prefix,

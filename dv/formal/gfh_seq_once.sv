@@ -431,31 +431,19 @@ module gfh_seq_once
         end
       end
 
-      // A relisted range is one run with no cut
-      if (in_undo && u_seq.u_table.u_steps.relist_q) begin
-        assert (u_seq.u_table.u_steps.runs_left_q == 1);
-        assert (u_seq.u_table.u_steps.run_at_q == 0);
-        assert (!u_seq.u_table.u_steps.cut_q);
-      end
-
       // Operands of a run, and a run that no entry touches in a full table
       if (step == StepRunPrepare + 5'd1) begin
-        assert (u_seq.u_table.u_steps.operand_a_q == u_seq.u_table.u_steps.range_first_q + 1'b1);
+        assert (u_seq.u_table.u_steps.operand_a_q == u_seq.u_table.u_steps.range_first_q);
         assert (u_seq.u_table.u_steps.operand_b_q == u_seq.u_table.u_steps.range_last_q + 1'b1);
         assert (u_seq.u_table.u_steps.operand_c_q == u_seq.u_table.u_steps.range_first_q - 1'b1);
-        assert (u_seq.u_table.u_steps.operand_d_q == u_seq.u_table.u_steps.range_last_q - 1'b1);
+        assert (u_seq.u_table.u_steps.operand_d_q == u_seq.u_table.u_steps.range_last_q);
       end
       if (in_near) begin
         automatic int below = 0;
         assert (u_seq.table_count == Entries);
         for (int slot = 0; slot < Entries; slot++) begin
-          // A relisted range may touch a requested entry, which it keeps away from
           assert (u_seq.table_gaps[slot].gap.last + 1'b1 < u_seq.u_table.u_steps.range_first_q ||
-                  u_seq.table_gaps[slot].gap.first > u_seq.u_table.u_steps.range_last_q + 1'b1 ||
-                  (u_seq.u_table.u_steps.relist_q && u_seq.table_gaps[slot].gap.requested &&
-                   (u_seq.table_gaps[slot].gap.last + 1'b1 == u_seq.u_table.u_steps.range_first_q ||
-                    u_seq.table_gaps[slot].gap.first ==
-                        u_seq.u_table.u_steps.range_last_q + 1'b1)));
+                  u_seq.table_gaps[slot].gap.first > u_seq.u_table.u_steps.range_last_q + 1'b1);
           if (u_seq.table_gaps[slot].gap.last < u_seq.u_table.u_steps.range_first_q) below++;
         end
         assert (u_seq.u_table.u_steps.near_index_q == gap_index_t'(below));
@@ -470,7 +458,7 @@ module gfh_seq_once
 
       // Entries well formed, ordered and below the head, except those a join is about to clear.
       // Within a merge of several entries the grown entry may overlap the next one until the
-      // merge is repeated, which a relisted range leaves to a plain merge.
+      // merge is repeated.
       for (int slot = 0; slot < Entries; slot++) begin
         if (u_seq.table_gaps[slot].valid) begin
           assert (u_seq.table_gaps[slot].gap.first <= u_seq.table_gaps[slot].gap.last);
@@ -482,7 +470,7 @@ module gfh_seq_once
           assert (u_seq.table_gaps[slot].valid);
           assert (u_seq.table_gaps[slot].gap.first < u_seq.table_gaps[slot+1].gap.first);
           assert (u_seq.table_gaps[slot].gap.last < u_seq.table_gaps[slot+1].gap.first ||
-                  (in_runs && !in_near && !u_seq.u_table.u_steps.relist_q &&
+                  (in_runs && !in_near &&
                    u_seq.table_gaps[slot].gap.first == u_seq.u_table.u_steps.range_first_q &&
                    u_seq.table_gaps[slot].gap.last == u_seq.u_table.u_steps.range_last_q));
         end

@@ -25,9 +25,6 @@ type
   claim_t: enum { CLAIM_NONE, CLAIM_NEW, CLAIM_AHEAD, CLAIM_FILL };
   event_t: enum { EVENT_NONE, EVENT_LOSS, EVENT_PASS_A, EVENT_FAIL_A, EVENT_PASS_B, EVENT_FAIL_B };
 
-  -- where a listed range comes from: a new gap, a refused fill listed again, or a failed frame
-  listing_t: enum { LIST_GAP, LIST_RELIST, LIST_RETRACT };
-
   -- line input: idle, one or two past the last sequence sent, in the
   -- current frame or starting one, or a corrupted field
   choice_t: enum { SEND_IDLE, SEND_NEXT, SEND_SKIP, SEND_NEXT_FRAME, SEND_SKIP_FRAME, SEND_CORRUPT };
@@ -56,7 +53,6 @@ type
     valid: boolean;
     first: sequence_t;
     last: sequence_t;
-    requested: boolean;
   end;
 
   open_t: record
@@ -143,97 +139,56 @@ begin
   gap[g].valid := false;
   undefine gap[g].first;
   undefine gap[g].last;
-  undefine gap[g].requested;
 end;
 
--- Place a range in the first free entry
-procedure gap_place(first: sequence_t; last: sequence_t; requested: boolean);
-var
-  best: gap_index_t;
-begin
-  best := 0;
-  for g: gap_index_t do
-    if !gap[GAP_ENTRIES - 1 - g].valid then
-      best := GAP_ENTRIES - 1 - g;
-    end;
-  end;
-  gap[best].valid := true;
-  gap[best].first := first;
-  gap[best].last := last;
-  gap[best].requested := requested;
-end;
-
--- A requested entry belongs to a request of the recovery engine. A relisted range never joins
--- one, and a new gap at the head keeps an entry of its own above a requested top entry, so the
--- two touch. A failed frame joins whatever it touches and is offered again whole.
-procedure gap_insert(first: sequence_t; last: sequence_t; listing: listing_t);
+procedure gap_insert(first: sequence_t; last: sequence_t);
 var
   low: sequence_t;
   high: sequence_t;
   merged: boolean;
   best: gap_index_t;
-  below: gap_index_t;
-  above: gap_index_t;
-  has_below: boolean;
-  has_above: boolean;
+  distance: sequence_t;
+  best_distance: sequence_t;
 begin
   low := first;
   high := last;
   merged := false;
 
-  -- a relisted range inside a requested entry is listed and owned already
-  for g: gap_index_t do
-    if listing = LIST_RELIST & gap[g].valid & gap[g].requested
-       & gap[g].first <= first & last <= gap[g].last then
-      return;
-    end;
-  end;
-
-  -- merge with every entry it overlaps or touches, apart from requested ones for a new gap or a
-  -- relist
+  -- merge with every entry it overlaps or touches
   for g: gap_index_t do
     if gap[g].valid & gap[g].first <= last + 1 & first <= gap[g].last + 1 then
-      if listing != LIST_RETRACT & gap[g].requested then
-        assert "a listed range never overlaps a requested entry"
-          gap[g].last < first | last < gap[g].first;
-      else
-        if gap[g].first < low then low := gap[g].first; end;
-        if gap[g].last > high then high := gap[g].last; end;
-        gap_clear(g);
-        merged := true;
-      end;
+      if gap[g].first < low then low := gap[g].first; end;
+      if gap[g].last > high then high := gap[g].last; end;
+      gap_clear(g);
+      merged := true;
     end;
   end;
 
   if merged | gap_free() then
-    gap_place(low, high, false);
-  else
-    -- merge a full table with the nearest entry, ties to the lower one. A relist takes the
-    -- nearer entry on the side without a request where only one of the two has one, and never
-    -- clears a request.
-    has_below := false;
-    has_above := false;
-    below := 0;
-    above := 0;
+    -- place in the first free entry
+    best := 0;
     for g: gap_index_t do
-      if gap[g].last < first then
-        has_below := true;
-        below := g;
-      elsif !has_above then
-        has_above := true;
-        above := g;
+      if !gap[GAP_ENTRIES - 1 - g].valid then
+        best := GAP_ENTRIES - 1 - g;
       end;
     end;
-    if !has_below then
-      best := above;
-    elsif !has_above then
-      best := below;
-    elsif listing = LIST_RELIST & gap[below].requested != gap[above].requested then
-      best := gap[below].requested ? above : below;
-    elsif first - gap[below].last <= gap[above].first - last then
-      best := below;
-    else
-      best := above;
+    gap[best].valid := true;
+    gap[best].first := low;
+    gap[best].last := high;
+  else
+    -- merge a full table with the nearest entry, ties to the lower one
+    best_distance := SEQUENCE_TOP;
+    best := 0;
+    for g: gap_index_t do
+      if gap[g].last < first then
+        distance := first - gap[g].last;
+      else
+        distance := gap[g].first - last;
+      end;
+      if distance < best_distance then
+        best_distance := distance;
+        best := g;
+      end;
     end;
     cover "full table merges with its nearest entry" true;
     for s: sequence_t do
@@ -243,9 +198,6 @@ begin
     end;
     if first < gap[best].first then gap[best].first := first; end;
     if last > gap[best].last then gap[best].last := last; end;
-    if listing != LIST_RELIST then
-      gap[best].requested := false;
-    end;
   end;
   gap_sort();
 end;
@@ -272,8 +224,7 @@ begin
     cover "fill splits an entry" true;
     tail := gap[target].last;
     gap[target].last := s - 1;
-    -- the upper part keeps the request of the entry it comes from
-    gap_place(s + 1, tail, gap[target].requested);
+    gap_insert(s + 1, tail);
   end;
   gap_sort();
 end;
@@ -329,23 +280,6 @@ begin
     end;
   end;
   gap_sort();
-end;
-
--- Offer the lowest unrequested entry to the recovery engine, which marks it requested. An
--- entry that the open frame listed waits for the frame to resolve.
-procedure gap_offer();
-begin
-  for g: gap_index_t do
-    if gap[g].valid & !gap[g].requested then
-      if open.valid then
-        if gap[g].last >= open.head then
-          return;
-        end;
-      end;
-      gap[g].requested := true;
-      return;
-    end;
-  end;
 end;
 
 -- Stage 1
@@ -589,7 +523,7 @@ begin
     head := s + 1;
   case RESULT_AHEAD:
     record_claim(p, s, speculative, CLAIM_AHEAD);
-    gap_insert(head, s - 1, LIST_GAP);
+    gap_insert(head, s - 1);
     head := s + 1;
   case RESULT_FILL:
     record_claim(p, s, speculative, CLAIM_FILL);
@@ -645,7 +579,7 @@ begin
   for s: sequence_t do
     if claim[s] = CLAIM_FILL then
       claimed[s] := false;
-      gap_insert(s, s, LIST_RETRACT);
+      gap_insert(s, s);
     end;
     if claim[s] = CLAIM_NEW | claim[s] = CLAIM_AHEAD then
       claimed[s] := false;
@@ -849,7 +783,7 @@ begin
 end;
 
 ruleset choice_a: choice_t; choice_b: choice_t; replay: boolean; event: event_t;
-        refuse: boolean; offer: boolean do
+        refuse: boolean do
   rule "cycle"
     event_ready(event)
     & (!refuse | (refusals < REFUSALS & losses = 0 & refused = 0 & !open.valid
@@ -857,7 +791,6 @@ ruleset choice_a: choice_t; choice_b: choice_t; replay: boolean; event: event_t;
     & line_ready(0, choice_a) & line_ready(1, choice_b)
     & !(choice_a = SEND_CORRUPT & choice_b = SEND_CORRUPT)
     & (!replay | replay_sequence() != 0)
-    & (!offer | exists g: gap_index_t do gap[g].valid & !gap[g].requested end)
   ==>
   var
     current: array[port_t] of outcome_t;
@@ -914,7 +847,7 @@ ruleset choice_a: choice_t; choice_b: choice_t; replay: boolean; event: event_t;
     -- list a refused sequence again a cycle after the refusal, after this cycle's claims; the
     -- messages that stage 1 compared before it go back to their streams
     if relisting then
-      gap_insert(refused, refused, LIST_RELIST);
+      gap_insert(refused, refused);
       refused := 0;
       relisting := false;
       for p: port_t do
@@ -926,11 +859,6 @@ ruleset choice_a: choice_t; choice_b: choice_t; replay: boolean; event: event_t;
       relisting := true;
     end;
     refusing := false;
-
-    -- offer a gap once this cycle's edits are in
-    if offer then
-      gap_offer();
-    end;
 
     -- send next as soon as it is claimed, one step of next per cycle, and
     -- nothing but the open frame after a speculative message
@@ -991,14 +919,11 @@ invariant "nothing listed below next"
     s < next -> !listed(s)
   end;
 
-invariant "gap entries are ordered, apart unless one is requested, and within next to head"
+invariant "gap entries are ordered, apart and within next to head"
   forall g: gap_index_t do
     gap[g].valid ->
       (gap[g].first <= gap[g].last & gap[g].first >= next & gap[g].last < head
-       & (g + 1 < GAP_ENTRIES -> (gap[g + 1].valid ->
-            (gap[g].last + 1 < gap[g + 1].first
-             | (gap[g].last + 1 = gap[g + 1].first
-                & (gap[g].requested | gap[g + 1].requested))))))
+       & (g + 1 < GAP_ENTRIES -> (gap[g + 1].valid -> gap[g].last + 1 < gap[g + 1].first)))
   end;
 
 invariant "claims of the open frame lie at or above its lowest claim"

@@ -14,8 +14,6 @@ class gfh_seq_model;
     bit          speculative;
     bit          immediate;
     bit          requested;
-    // Listed again after a refusal, so it waits the gap wait although both lines are past it
-    bit          relisted;
   } gap_s;
 
   typedef struct {
@@ -132,29 +130,15 @@ class gfh_seq_model;
   // List a range, merging with every entry it overlaps or touches; a full table merges it with
   // the nearest entry, the lower one on a tie. A merged entry keeps the age of the oldest entry
   // it joins and is offered again whole. A range listed above a requested entry that it only
-  // touches gets an entry of its own. A relisted range does not join a requested entry: it is
-  // dropped inside one, takes an entry of its own beside one, and in a full table joins the
-  // nearer neighbour without a request where only one of the two has one, never clearing a
-  // request. A relisted range that overlaps a requested entry it does not lie inside is listed
-  // as any other range.
+  // touches gets an entry of its own.
   function void insert(seq_u first, seq_u last, int unsigned stamp, bit speculative,
-                       bit append = 0, bit immediate = 0, bit relist = 0);
+                       bit append = 0, bit immediate = 0);
     gap_s entry;
     int   position;
     int   best;
-    int   below;
-    int   above;
     seq_u distance;
     seq_u best_distance;
     bit   touched = 0;
-    if (relist) begin
-      foreach (gaps[i]) begin
-        if (gaps[i].requested && gaps[i].first <= first && last <= gaps[i].last) return;
-      end
-      foreach (gaps[i]) begin
-        if (gaps[i].requested && gaps[i].first <= last && first <= gaps[i].last) relist = 0;
-      end
-    end
     opened++;
     entry = '{
         first: first,
@@ -162,15 +146,13 @@ class gfh_seq_model;
         detected: stamp,
         speculative: speculative,
         immediate: immediate,
-        requested: 0,
-        relisted: relist && !immediate
+        requested: 0
     };
     for (int i = gaps.size() - 1; i >= 0; i--) begin
       if (append && gaps[i].requested && gaps[i].last + 1 == first && i == gaps.size() - 1 &&
           gaps.size() < capacity) begin
         continue;
       end
-      if (relist && gaps[i].requested) continue;
       if (gaps[i].first <= last + 1 && first <= gaps[i].last + 1) begin
         // The merged entry keeps the age of the oldest entry it joins
         if (!touched || gaps[i].detected < entry.detected) entry.detected = gaps[i].detected;
@@ -178,7 +160,6 @@ class gfh_seq_model;
         if (gaps[i].last > entry.last) entry.last = gaps[i].last;
         entry.speculative |= gaps[i].speculative;
         entry.immediate |= gaps[i].immediate;
-        entry.relisted &= gaps[i].relisted;
         gaps.delete(i);
         touched = 1;
       end
@@ -197,25 +178,18 @@ class gfh_seq_model;
     merged++;
     best = 0;
     best_distance = '1;
-    below = -1;
-    above = -1;
     foreach (gaps[i]) begin
       distance = gaps[i].last < first ? first - gaps[i].last : gaps[i].first - last;
-      if (gaps[i].last < first) below = i;
-      else if (above < 0) above = i;
       if (distance < best_distance) begin
         best_distance = distance;
         best = i;
       end
     end
-    if (relist && below >= 0 && above >= 0 && gaps[below].requested != gaps[above].requested)
-      best = gaps[below].requested ? above : below;
     if (first < gaps[best].first) gaps[best].first = first;
     if (last > gaps[best].last) gaps[best].last = last;
     gaps[best].speculative |= speculative;
     gaps[best].immediate |= immediate;
-    if (!relist) gaps[best].requested = 0;
-    if (!relist || immediate) gaps[best].relisted = 0;
+    gaps[best].requested = 0;
   endfunction
 
   // Whether a fill falls inside an entry of a full table, away from both ends
@@ -333,8 +307,7 @@ class gfh_seq_model;
           detected: 0,
           speculative: 0,
           immediate: 1,
-          requested: 0,
-          relisted: 0
+          requested: 0
       };
       gaps.push_back(entry);
     end
@@ -354,7 +327,7 @@ class gfh_seq_model;
   function bit entry_offerable(gap_s gap, int unsigned now, int unsigned gap_wait);
     return !gap.requested && !gap.speculative && gap.first < next + seq_u'(HOLD_WINDOW) &&
         (gap.immediate || hurry || now - gap.detected >= gap_wait ||
-         (seen[0] > gap.last && seen[1] > gap.last && !gap.relisted));
+         (seen[0] > gap.last && seen[1] > gap.last));
   endfunction
 
   function bit mark(seq_u first, seq_u last);

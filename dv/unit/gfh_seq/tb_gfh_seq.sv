@@ -488,9 +488,8 @@ module tb_gfh_seq;
       foreach (model.gaps[i]) begin
         if (model.gaps[i].first == offer.first && model.gaps[i].last == offer.last) offer_index = i;
       end
-      // An entry marked while a relist taken a few cycles before is still being placed is
-      // offered with its old bounds. The relist then keeps away from it, so the model places
-      // the relist again beside the marked entry.
+      // An entry marked while a relist taken a few cycles before is still being merged into it
+      // is offered with its old bounds, and the merge then offers the whole entry again
       if (offer_index < 0 && since_reset - relist_taken_at <= RelistMergeCycles) begin
         foreach (before_relist[i]) begin
           if (before_relist[i].first == offer.first && before_relist[i].last == offer.last &&
@@ -498,21 +497,6 @@ module tb_gfh_seq;
             offer_stale = 1;
           end
         end
-      end
-      if (offer_stale) begin
-        model.gaps   = before_relist;
-        model.opened = opened_before_relist;
-        model.merged = merged_before_relist;
-        void'(model.mark(offer.first, offer.last));
-        model.insert(relist_taken.first, relist_taken.last, relist_stamp, 0, 0,
-                     relist_immediate_taken, 1);
-        offer_stale = 0;
-        foreach (model.gaps[i]) begin
-          if (model.gaps[i].first == offer.first && model.gaps[i].last == offer.last) begin
-            offer_index = i;
-          end
-        end
-        if (offer_index >= 0) model.gaps[offer_index].requested = 0;
       end
       check(offer_stale || (offer_index >= 0 &&
                             model.offerable(offer_index, int'(since_reset), gap_wait)),
@@ -665,13 +649,8 @@ module tb_gfh_seq;
       // A relist taken at this edge follows the answers of this cycle
       if (relist_valid && relist_ready) begin
         before_relist  = model.gaps;
-        opened_before_relist = model.opened;
-        merged_before_relist = model.merged;
-        relist_taken = relist;
-        relist_stamp = int'(since_reset);
-        relist_immediate_taken = relist_immediate;
         relist_taken_at = since_reset;
-        model.insert(relist.first, relist.last, int'(since_reset), 0, 0, relist_immediate, 1);
+        model.insert(relist.first, relist.last, int'(since_reset), 0, 0, relist_immediate);
         void'(relists.pop_front());
         last_unsettled = cycle;
       end
@@ -697,11 +676,6 @@ module tb_gfh_seq;
   bit running;
   bit relist_eager;
   gfh_seq_model::gap_s before_relist[$];
-  int unsigned opened_before_relist;
-  int unsigned merged_before_relist;
-  seq_range_t relist_taken;
-  int unsigned relist_stamp;
-  bit relist_immediate_taken;
   longint relist_taken_at = -100;
   u64 last_next;
   seq_range_t relists[$];
@@ -1116,64 +1090,6 @@ module tb_gfh_seq;
     wait_idle(SettleCycles);
   endtask
 
-  // A range listed again beside a requested gap keeps an entry of its own and waits the gap wait,
-  // and one listed again inside a requested gap is dropped
-  task automatic test_relist_beside_requested();
-    longint listed_at;
-    longint rise_below = -1;
-    longint rise_above = -1;
-    int count;
-    $display("test relist beside a requested gap");
-    reset_all();
-    gap_wait = stamp_t'(60);
-    start_cycle[0] = cycle;
-    add_frame(0, 1, 4);
-    add_frame(0, 20, 4);
-    // Line B shows the same frames, so both lines are past every range listed below
-    start_cycle[1] = cycle;
-    add_frame(1, 1, 4);
-    add_frame(1, 20, 4);
-    add_frame(0, 30, 2);
-    add_frame(1, 30, 2);
-    wait_idle(gap_wait + 40);
-    check(model.gaps.size() == 2 && model.gaps[0].first == 5 && model.gaps[0].last == 19 &&
-          model.gaps[0].requested, $sformatf("relist beside requested: gap offered, %s",
-                                             model.show()));
-
-    // Hand back the sequences right below and right above the requested gap
-    count = offers;
-    relist_eager = 1;
-    relists.push_back('{first: 4, last: 4});
-    relists.push_back('{first: 20, last: 21});
-    while (relists.size() != 0) @(posedge clk);
-    listed_at = since_reset;
-    while (since_reset < listed_at + longint'(gap_wait) + 40) begin
-      if (offer_valid && offer.first == 4 && offer.last == 4 && rise_below < 0)
-        rise_below = since_reset;
-      if (offer_valid && offer.first == 20 && offer.last == 21 && rise_above < 0)
-        rise_above = since_reset;
-      @(posedge clk);
-    end
-    relist_eager = 0;
-    check(model.gaps.size() == 4 && model.gaps[1].first == 5 && model.gaps[1].last == 19 &&
-          model.gaps[1].requested, $sformatf(
-          "relist beside requested: the requested gap keeps its bounds and mark, %s",
-          model.show()));
-    check(offers == count + 2 && rise_below - longint'(model.gaps[0].detected) >= gap_wait &&
-          rise_above - longint'(model.gaps[2].detected) >= gap_wait, $sformatf(
-          "relist beside requested: each relisted range offered alone after the gap wait (%0d offers, %0d and %0d cycles after listing)",
-          offers - count, rise_below - longint'(model.gaps[0].detected),
-          rise_above - longint'(model.gaps[2].detected)));
-
-    // A range inside the requested gap is listed already
-    count = offers;
-    relists.push_back('{first: 8, last: 10});
-    while (relists.size() != 0) @(posedge clk);
-    wait_idle(SettleCycles + 20);
-    check(model.gaps.size() == 4 && offers == count,
-          $sformatf("relist beside requested: a range inside it is dropped, %s", model.show()));
-  endtask
-
   // A gap that is already due is offered in time while a relist merges into it every few cycles
   task automatic test_relist_while_due();
     longint detected;
@@ -1388,7 +1304,6 @@ module tb_gfh_seq;
     test_offer_under_fills();
     test_relist_due();
     test_relist_while_due();
-    test_relist_beside_requested();
     test_window();
     test_beyond_window();
     test_answers();
