@@ -82,6 +82,9 @@ module gfh_rcv_deadline
   logic [OffsetWidth-1:0] refuse_low_q;
   logic [OffsetWidth-1:0] refuse_offset_q[ENTRIES];
   logic [    ENTRIES-1:0] refuse_hit_q;
+  logic [    ENTRIES-1:0] refused_inside_q;
+  logic [OffsetWidth-1:0] refused_low_q  [ENTRIES];
+  logic [    ENTRIES-1:0] reached_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -122,22 +125,39 @@ module gfh_rcv_deadline
   // no result from the request it replaces.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      covers_next_q <= '0;
-      passed_q      <= '0;
-      fill_hit_q    <= '0;
-      refuse_hit_q  <= '0;
+      covers_next_q    <= '0;
+      passed_q         <= '0;
+      fill_hit_q       <= '0;
+      refuse_hit_q     <= '0;
+      refused_inside_q <= '0;
+      reached_q        <= '0;
+      for (int entry = 0; entry < ENTRIES; entry++) refused_low_q[entry] <= '0;
     end else begin
       for (int entry = 0; entry < ENTRIES; entry++) begin
         logic fresh;
         logic covers;
+        logic refused;
         fresh  = settled_q[entry] && !(write_i && write_slot_i == ENTRY_WIDTH'(entry));
         covers = next_offset_q[entry] < OffsetWidth'(req_count_i[entry]);
+        refused = fresh && refuse_valid_qq &&
+            refuse_offset_q[entry] < OffsetWidth'(req_count_i[entry]);
         covers_next_q[entry] <= fresh && covers;
         passed_q[entry] <= fresh && !next_offset_q[entry][OffsetWidth-1] && !covers;
         fill_hit_q[entry] <= fresh && fill_valid_qq &&
             fill_offset_q[entry] < OffsetWidth'(req_count_i[entry]);
-        refuse_hit_q[entry] <= fresh && refuse_valid_qq &&
-            refuse_offset_q[entry] < OffsetWidth'(req_count_i[entry]);
+        refuse_hit_q[entry] <= refused;
+
+        // Keep the lowest refused sequence of each request
+        if (refused && in_flight_i[entry] &&
+            (!refused_inside_q[entry] || refuse_offset_q[entry] < refused_low_q[entry])) begin
+          refused_inside_q[entry] <= 1'b1;
+          refused_low_q[entry]    <= refuse_offset_q[entry];
+        end
+        if (!fresh || !in_flight_i[entry]) refused_inside_q[entry] <= 1'b0;
+
+        // Next has reached a sequence that a store refused from the request's own answer
+        reached_q[entry] <= fresh && in_flight_i[entry] && covers && refused_inside_q[entry] &&
+            next_offset_q[entry] >= refused_low_q[entry];
       end
     end
   end
@@ -212,6 +232,36 @@ module gfh_rcv_deadline
     end
   end
 
+  // Mark the request at next once next reaches a sequence that a store refused from its answer.
+  // Its server has sent that message and sends it again only when asked, so the timeout is no
+  // attempt, and the request ends REQUEST_TIMEOUT after it was sent however often fills pushed
+  // its deadline. A sequence that no server has stops next below every refused one, so it is
+  // still given up.
+  logic [ENTRIES-1:0] refused_reached_q;
+  logic [ENTRIES-1:0] unpushed_spent_q;
+  logic [31:0] unpushed_q[ENTRIES];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      refused_reached_q <= '0;
+      unpushed_spent_q  <= '0;
+      for (int entry = 0; entry < ENTRIES; entry++) unpushed_q[entry] <= '0;
+    end else begin
+      refused_reached_q <= (refused_reached_q | reached_q) & in_flight_i;
+      for (int entry = 0; entry < ENTRIES; entry++) begin
+        if (unpushed_q[entry] != '0 && !output_stalled_i) begin
+          unpushed_q[entry] <= unpushed_q[entry] - 32'd1;
+        end
+        unpushed_spent_q[entry] <= unpushed_q[entry] == '0;
+      end
+      if (write_i) begin
+        refused_reached_q[write_slot_i] <= 1'b0;
+        unpushed_q[write_slot_i]        <= request_timeout_i;
+        unpushed_spent_q[write_slot_i]  <= 1'b0;
+      end
+    end
+  end
+
   // Count each deadline down. A local refusal freezes it, except for the request that next
   // waits on.
   logic [31:0] remaining_q[ENTRIES];
@@ -244,14 +294,14 @@ module gfh_rcv_deadline
   always_comb begin
     for (int entry = 0; entry < ENTRIES; entry++) begin
       due_o[entry] = settled_q[entry] && !fill_hit_q[entry] && !pushed_q[entry] &&
-          remaining_q[entry] == '0;
+          (remaining_q[entry] == '0 || (refused_reached_q[entry] && unpushed_spent_q[entry]));
     end
   end
 
   assign covers_next_o = covers_next_q;
   assign passed_o      = passed_q;
   assign fill_hit_o    = fill_hit_q;
-  assign refused_time_o = refused_time_q | refused_answer_q;
+  assign refused_time_o = refused_time_q | refused_answer_q | refused_reached_q;
 
   // Low parts compared only
   /* verilator lint_off UNUSEDSIGNAL */

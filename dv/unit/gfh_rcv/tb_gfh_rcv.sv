@@ -107,6 +107,10 @@ module tb_gfh_rcv;
     longint unsigned               drained_at;
     span_t                         pending     [$];
     bit                            old;
+    bit                            refused_in;
+    seq_t                          refused_low;
+    bit                            reached;
+    longint unsigned               unpushed;
   endclass
 
   // Answer given to one query
@@ -806,6 +810,9 @@ module tb_gfh_rcv;
     item.failover = 1'b0;
     item.sent = cycle;
     item.remaining = cfg.request_timeout;
+    item.unpushed = cfg.request_timeout;
+    item.refused_in = 1'b0;
+    item.reached = 1'b0;
     item.spared = 1'b0;
     item.seen = 1'b0;
     item.empty = 1'b0;
@@ -1011,6 +1018,14 @@ module tb_gfh_rcv;
         foreach (answered[j]) begin
           if (answered[j].server == item.server && answered[j].id < item.id) pushed = 1'b1;
         end
+
+        // Every answer shares the replay port, so a fill in any earlier request also pushes the
+        // request at next. The block sees next a few cycles late, so either view pushes it.
+        if (covers_next || (seen_next >= item.first && seen_next <= item.last)) begin
+          foreach (answered[j]) begin
+            if (answered[j].id < item.id) pushed = 1'b1;
+          end
+        end
         if (fill_valid && fill_seq >= item.first && fill_seq <= item.last) begin
           item.remaining = cfg.request_timeout;
           item.spared = 1'b0;
@@ -1021,7 +1036,27 @@ module tb_gfh_rcv;
           if (item.remaining != 0) item.remaining--;
           if ((store_refused || refusal_latched) && !next_covered) item.spared = 1'b1;
         end
-        if (item.remaining == 0) flight_timeout(item, listed);
+
+        // Once next reaches a sequence that a store refused from the request's answer, the request
+        // ends when its deadline has run REQUEST_TIMEOUT since it was sent, pushed or not, and the
+        // timeout is no attempt
+        if (!output_stalled && item.unpushed != 0) item.unpushed--;
+        if (store_refused && refused_seq >= item.first && refused_seq <= item.last &&
+            (!item.refused_in || refused_seq < item.refused_low)) begin
+          item.refused_in  = 1'b1;
+          item.refused_low = refused_seq;
+        end
+        if (item.refused_in && seen_next >= item.refused_low && seen_next <= item.last) begin
+          item.reached = 1'b1;
+        end
+        if (item.reached && item.remaining != 0 && item.unpushed == 0) begin
+          item.spared = 1'b1;
+          item.remaining = 0;
+        end
+        if (item.remaining == 0) begin
+          if (item.reached) item.spared = 1'b1;
+          flight_timeout(item, listed);
+        end
       end else if (item.phase == FlightResend) begin
         longint unsigned limit;
         if (!item.parts_known && cycle > item.due + 40) derive_parts(item);
