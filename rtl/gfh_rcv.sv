@@ -344,6 +344,8 @@ module gfh_rcv
 
   // Queries
   logic                                expand;
+  logic                                expand_fresh;
+  seq_range_t                          expand_range;
   logic                                result_valid;
   logic                                result_any;
   logic                                result_multi;
@@ -557,6 +559,8 @@ module gfh_rcv
       .low_last_i    (low_last),
       .expand_i      (expand),
       .expand_slot_i (hold_slot),
+      .expand_fresh_i(expand_fresh),
+      .expand_range_i(expand_range),
       .scan_i        (scan),
       .scan_range_i  (scan_range),
       .scan_taken_o  (scan_taken),
@@ -643,6 +647,8 @@ module gfh_rcv
       .free_exists_i     (free_exists),
       .free_index_i      (free_index),
       .expand_o          (expand),
+      .expand_fresh_o    (expand_fresh),
+      .expand_range_o    (expand_range),
       .result_valid_i    (result_valid),
       .result_any_i      (result_any),
       .result_multi_i    (result_multi),

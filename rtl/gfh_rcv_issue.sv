@@ -57,8 +57,10 @@ module gfh_rcv_issue
     input logic                              free_exists_i,
     input logic      [ENTRY_WIDTH-1:0]       free_index_i,
 
-    // Parts of a retry range
+    // Parts of a retry range, or of a fresh part that has waited
     output logic       expand_o,
+    output logic       expand_fresh_o,
+    output seq_range_t expand_range_o,
     input  logic       result_valid_i,
     input  logic       result_any_i,
     input  logic       result_multi_i,
@@ -251,6 +253,27 @@ module gfh_rcv_issue
 
   assign fresh_available = fresh_valid_q || offer_valid_i;
   assign from_hold = source_q == SOURCE_BOTTOM || source_q == SOURCE_TOP;
+
+  // Age of the fresh part. An offer can wait behind the part before it for a long time, and a
+  // line may fill its range meanwhile, so a part that has waited is first checked against the
+  // gap table and only its listed parts are sent.
+  logic [4:0] offer_age_q;
+  logic [4:0] fresh_age_q;
+  logic       fresh_stale;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      offer_age_q <= '0;
+      fresh_age_q <= '0;
+    end else begin
+      if (!offer_valid_i || offer_ready_o) offer_age_q <= '0;
+      else if (!offer_age_q[4]) offer_age_q <= offer_age_q + 5'd1;
+      if (offer_ready_o) fresh_age_q <= offer_age_q;
+      else if (fresh_valid_q && !fresh_age_q[4]) fresh_age_q <= fresh_age_q + 5'd1;
+    end
+  end
+
+  assign fresh_stale = fresh_valid_q && fresh_age_q[4];
 
   // Sequence of each entry's retry work, as an offset from next. The offsets only order the
   // work, so they take next a cycle late rather than from the input.
@@ -568,20 +591,22 @@ module gfh_rcv_issue
             rotate_q     <= hold_pick_slot;
             issue_slot_q <= hold_pick_top ? free_index_q : hold_pick_slot;
           end else if (select_fresh_open) begin
-            issue_q      <= ISSUE_OFFSET;
+            issue_q      <= fresh_stale ? ISSUE_QUERY : ISSUE_OFFSET;
             source_q     <= SOURCE_FRESH;
             issue_slot_q <= free_index_q;
           end
         end
         ISSUE_QUERY: begin
           if (result_valid_i) issue_q <= result_any_i ? ISSUE_OFFSET : ISSUE_IDLE;
+          // Drop a fresh part of which nothing is listed any more
+          if (result_valid_i && !result_any_i && source_q == SOURCE_FRESH) fresh_valid_q <= 1'b0;
         end
         ISSUE_OFFSET: issue_q <= ISSUE_LENGTH;
         ISSUE_LENGTH: begin
           // Drop a part below next
           if (last_offset_q[31]) begin
             issue_q <= ISSUE_IDLE;
-            if (source_q == SOURCE_FRESH) fresh_valid_q <= 1'b0;
+            if (source_q == SOURCE_FRESH && part_single_q) fresh_valid_q <= 1'b0;
           end else begin
             issue_q <= ISSUE_COUNT;
           end
@@ -601,7 +626,7 @@ module gfh_rcv_issue
         ISSUE_LOW: issue_q <= ISSUE_HIGH;
         ISSUE_HIGH: begin
           issue_q <= ISSUE_IDLE;
-          if (source_q == SOURCE_FRESH && consumed_q) fresh_valid_q <= 1'b0;
+          if (source_q == SOURCE_FRESH && consumed_q && part_single_q) fresh_valid_q <= 1'b0;
         end
         default: issue_q <= ISSUE_IDLE;
       endcase
@@ -699,7 +724,7 @@ module gfh_rcv_issue
       end
       ISSUE_LOW: begin
         // Rest starts after the request
-        if (source_q == SOURCE_FRESH && !consumed_q) begin
+        if (source_q == SOURCE_FRESH && !(consumed_q && part_single_q)) begin
           fresh_q.first <= {
             issue_first_q[SEQ_WIDTH-1:32] + (SEQ_WIDTH - 32)'(after_low_q[32]), after_low_q[31:0]
           };
@@ -828,7 +853,7 @@ module gfh_rcv_issue
   assign rest_last_o = {
     issue_first_q[SEQ_WIDTH-1:32] - (SEQ_WIDTH - 32)'(before_low_q[32]), before_low_q[31:0]
   };
-  assign no_parts_o = issue_q == ISSUE_QUERY && result_valid_i && !result_any_i;
+  assign no_parts_o = issue_q == ISSUE_QUERY && from_hold && result_valid_i && !result_any_i;
   assign blocked_o = issue_q == ISSUE_CLAMP && source_q == SOURCE_BOTTOM && count_zero_q &&
       cells_bind_q;
   // The table opens the parked entry whatever the cancel, which clears the entry after it
@@ -845,6 +870,8 @@ module gfh_rcv_issue
   assign bottom_o = issue_q != ISSUE_IDLE && source_q == SOURCE_BOTTOM;
   assign hold_slot_o = hold_slot_q;
   assign expand_o = issue_q == ISSUE_QUERY;
+  assign expand_fresh_o = source_q == SOURCE_FRESH;
+  assign expand_range_o = fresh_q;
   assign idle_o = issue_q == ISSUE_IDLE && !fresh_valid_q;
 
   // Assertions

@@ -22,6 +22,8 @@ module gfh_rcv_query
     input seq_t [    ENTRIES-1:0] low_last_i,
     input logic                   expand_i,
     input logic [ENTRY_WIDTH-1:0] expand_slot_i,
+    input logic                   expand_fresh_i,
+    input seq_range_t             expand_range_i,
 
     // Listed parts from next
     input  logic       scan_i,
@@ -201,7 +203,10 @@ module gfh_rcv_query
   always_ff @(posedge clk_i) begin
     if (query_q == QUERY_SETUP) begin
       unique case (ask_q)
-        ASK_EXPAND: query_range_q <= '{low_first_i[query_slot_q], low_last_i[query_slot_q]};
+        ASK_EXPAND: begin
+          query_range_q <= expand_fresh_i ? expand_range_i :
+              '{low_first_i[query_slot_q], low_last_i[query_slot_q]};
+        end
         ASK_SCAN:   query_range_q <= scan_range_i;
         default:    query_range_q <= '{req_first_i[query_slot_q], req_last_i[query_slot_q]};
       endcase
