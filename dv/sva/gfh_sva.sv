@@ -6,6 +6,7 @@
 `include "sva/gfh_sva_merge_env.svh"
 `include "sva/gfh_sva_once.svh"
 `include "sva/gfh_sva_offer.svh"
+`include "sva/gfh_sva_owner.svh"
 
 bind gfh_rcv gfh_sva_pacing #(
     .ENTRIES(ENTRIES)
@@ -18,6 +19,26 @@ bind gfh_rcv gfh_sva_pacing #(
     .req_i      (req_o),
     .tick_i     (tick_q),
     .in_flight_i(in_flight_o)
+);
+
+bind gfh_rcv gfh_sva_owner #(
+    .ENTRIES(ENTRIES)
+) u_sva_owner (
+    .clk_i         (clk_i),
+    .rst_ni        (rst_ni),
+    .valid_i       (valid),
+    .in_flight_i   (in_flight),
+    .req_first_i   (req_first),
+    .req_last_i    (req_last),
+    .req_count_i   (req_count),
+    .low_valid_i   (low_valid),
+    .low_first_i   (low_first),
+    .low_last_i    (low_last),
+    .high_valid_i  (u_table.high_valid_q),
+    .high_first_i  (u_table.high_first_q),
+    .high_last_i   (u_table.high_last_q),
+    .lost_pending_i(lost_pending),
+    .issue_owns_i  (issue_owns)
 );
 
 bind gfh_merge gfh_sva_switch u_sva_switch (
