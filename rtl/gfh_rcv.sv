@@ -197,16 +197,21 @@ module gfh_rcv
     else if (settle_q != '0) settle_q <= settle_q - 2'd1;
   end
 
+  // Finish the init. A learn or an adoption is taken only at init step 0, so the learn input is
+  // left out of the condition, which keeps it off the epoch and the init outputs.
+  logic init_done;
+
+  assign init_done = init_step_q == 2'd2 && !cmd_q.join_session && !cmd_q.leave_session &&
+      !session_end;
+
   // Follow join, learn and leave
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       state_q             <= RCV_IDLE;
-      session_q           <= '0;
       join_session_q      <= '0;
       join_any_q          <= 1'b0;
       join_first_q        <= '0;
       servers_q           <= '0;
-      epoch_q             <= '0;
       init_step_q         <= '0;
       learned_q           <= '0;
       init_first_q        <= '0;
@@ -214,11 +219,9 @@ module gfh_rcv
       head_high_equal_q   <= 1'b0;
       head_low_greater_q  <= 1'b0;
       init_valid_o        <= 1'b0;
-      init_next_o         <= '0;
-      init_head_o         <= '0;
       leave_o             <= 1'b0;
     end else begin
-      init_valid_o <= 1'b0;
+      init_valid_o <= init_done;
       leave_o      <= 1'b0;
 
       if (cmd_q.join_session) begin
@@ -250,13 +253,6 @@ module gfh_rcv
         head_low_greater_q <= learned_q.seq[SEQ_WIDTH/2-1:0] >= init_first_q[SEQ_WIDTH/2-1:0];
         init_step_q <= 2'd2;
       end else if (init_step_q == 2'd2) begin
-        // Move the epoch only here, since a leave during the init leaves the session unadopted
-        epoch_q <= epoch_q + 1'b1;
-        init_valid_o <= 1'b1;
-        init_next_o <= init_first_q;
-        init_head_o <= (head_high_greater_q || (head_high_equal_q && head_low_greater_q)) ?
-            learned_q.seq : init_first_q;
-        session_q <= learned_q.session;
         state_q <= RCV_CATCHUP;
         init_step_q <= '0;
       end else if (state_q == RCV_CATCHUP && mode_i == MODE_CUT_THROUGH && settle_q == '0 &&
@@ -265,6 +261,22 @@ module gfh_rcv
       end else if (state_q == RCV_LIVE && mode_i != MODE_CUT_THROUGH) begin
         state_q <= RCV_CATCHUP;
       end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      epoch_q     <= '0;
+      session_q   <= '0;
+      init_next_o <= '0;
+      init_head_o <= '0;
+    end else if (init_done) begin
+      // Move the epoch only here, since a leave during the init leaves the session unadopted
+      epoch_q <= epoch_q + 1'b1;
+      init_next_o <= init_first_q;
+      init_head_o <= (head_high_greater_q || (head_high_equal_q && head_low_greater_q)) ?
+          learned_q.seq : init_first_q;
+      session_q <= learned_q.session;
     end
   end
 
