@@ -163,15 +163,9 @@ gfh_hold carries 64 macros at full size. For its layout you set a reduced hold o
 The block is not ready for a release. Recovery still loses data that a server could supply, hangs and miscounts under random traffic, two live latency cases miss the 10-cycle target, and timing at 600 MHz is not met in gfh_seq. The tests that fail on the design as it stands are listed in `dv/known_failures.txt` with their reasons, and the items below give what is known of each cause, then the limits that no test shows.
 
 - A sweep, on an earlier RTL, of `random` and `random_all` on 260 seeds outside the suite (65 of each test in each build) failed on 115: 52 end in a LOSS that the reference model rejects, 44 in a counter outside the counter model's bounds (DUPLICATES in 33, TIMEOUTS in 8), 16 stop with no output record for 100,000 cycles and 3 fail an assertion (`query_ordered` of gfh_seq's table once, and twice the testbench check against asking again for a range in flight). Six of them, whose first failures differ, are in the suites as known failures (`random.12`, `random_all.13` and `random_all.20` of build U, `random.12`, `random_all.13` and `random_all.41` of build T), as is `random.3` of build U. The stop of `random_all.20` at 352 was traced to an entry that starts its next level over N only once its current level is spent, so it kept asking a server that no longer answered. The run now stops at 601. None of the other causes is traced to the end.
-<<<<<<< HEAD
 - Answers dropped as splits of a full gap table cause the LOSS of `top_u.random.3` (816 to 834) and of `top_u.relist_beside_flight_full` (513). The servers answer a request out of order while the table is full, so each answer inside an entry is dropped and only the one at the front of the entry is taken. Such a drop neither pushes the deadline nor spares the attempt, as Full gap table states, so the range runs out of servers although every server answered (in `relist_beside_flight_full`, 513+1 is asked six times of servers 0 and 1 and each answer is dropped inside 449 to 1,024). Keeping a relisted range out of requested entries, with the gap wait held for it, made `relist_beside_flight_full` of build U pass but stopped `blocked_parts_gap_at_next` of both builds and `top_t.random.3`, so it was taken back. The timeout of a request from whose range a store refused a message while it lay above N counts no attempt. The refusal that marks the request also covers a line copy that hold refused, so a request can be spared in that way although its server never answered.
-- `reordered_answers_attempts` (both servers answer every request with each answer datagram delayed by up to 3,000 cycles in shuffled order, ATTEMPTS 3) fails in both builds. Build U ends with FAILOVER and a LOSS of 140 to 148 on seed 3, and build T logs out of server 0 although it answered every request and stops at 187. Neither cause is traced. Seed 1 of build U stops at 216, and `top_u.random_all.7` reads one TIMEOUT above the counter model's bound. Both pass with the gfh_hold change alone and fail once the request engine change that sends the retry work holding N first is added, yet they still fail with that change taken back out of the whole tree, so a later change causes them too. The cause is not traced.
-- The gap table merges a range listed again after a refused fill with a touching entry that is already requested, clears its requested mark and offers the merged range again at once, and gfh_rcv can then hold one range as retry work in two entries, each counting its own attempts. gfh_rcv holds back a part that starts inside a request in flight until that request has ended, and both top-level testbenches fail a request that asks again for a sequence while an earlier request covering it is within its REQUEST_TIMEOUT (`top_t.random.16`, outside the suite, fails that check). A new gap at the head that meets a full table merges into the top entry in the same way.
-=======
-- Answers that hold refuses above N, or that are dropped as splits of a full gap table, are the likely cause of `top_u.random.3` (a LOSS of 816 to 834) and `top_u.relist_beside_flight_full` (a LOSS of 513). The timeout of a request from whose range a store refused a message while it lay above N counts no attempt. The refusal that marks the request also covers a line copy that hold refused, so a request can be spared in that way although its server never answered.
 - `reordered_answers_attempts` (both servers answer every request with each answer datagram delayed by up to 3,000 cycles in shuffled order, ATTEMPTS 3) failed in both builds because hold refused answers above N that came ahead of the answer at N, and the request at N then timed out and counted an attempt each time until the range failed over. Such a timeout is now no attempt once N has reached a refused sequence (see Gaps and requests). With the range checker `OneOwner` bound in, every run of this test in both builds now stops first on two entries that hold one range (see the next item). With a change that also keeps one owner for each range, which is not in this tree because it missed 600 MHz by 425.6 ps in synthesis, build U passed seed 3, seed 1 passed at about cycle 900,000 of the 1,000,000 the test allows on one RTL and fell short of the limit on the next, and build T stopped at 175.
 - The gap table merges a range listed again after a refused fill with a touching entry that is already requested, clears its requested mark and offers the merged range again at once, and gfh_rcv can then hold one range as retry work in two entries, each counting its own attempts, so one can declare a range lost that the other still asks for. `OneOwner` (`dv/sva/gfh_sva_owner.svh`), bound into gfh_rcv in every top-level run of both builds, fails when two entries hold overlapping ranges (a request in flight, retry work, a next level or a range being declared lost), and the runs where it fails are listed as known failures. gfh_rcv holds back a part that starts inside a request in flight until that request has ended, but it checks a part against no other entry's retry work, and a fresh part that cannot be sent is parked whole. Both top-level testbenches fail a request that asks again for a sequence while an earlier request covering it is within its REQUEST_TIMEOUT (`top_t.random.16`, outside the suite, failed that check on an earlier RTL). A new gap at the head that meets a full table merges into the top entry in the same way.
->>>>>>> w/rcv
 - A timeout is spared as no attempt when any cycle of its deadline ran while hold had no cell and no request in flight covered N. A dead server can then be asked again without limit while hold stays full in that way. `dead_server_hold_full` of both builds, in which the other server is alive, passes.
 - The Counters section does not say where a copy that a full line buffer loses is counted. `top_t.random.3`, whose line B DUPLICATES fell 4 short of the counter model's bound for that reason, passes on the current design.
 - The reference model takes a copy that hold refused as stored when it judges a LOSS, where the rule of Ordering guarantees needs only the sequences stored nowhere. No run has shown a LOSS that this alone rejects.
