@@ -105,6 +105,16 @@ module gfh_seq
   logic                                  table_grows;
   logic                                  table_changed;
   logic                                  table_edit;
+  logic                                  table_mark_edited;
+  logic                                  table_mark_kept;
+  seq_range_t                            range_edited;
+  seq_range_t                            range_kept;
+  logic          [          Entries-1:0] down_edited;
+  logic          [          Entries-1:0] up_edited;
+  logic          [          Entries-1:0] renewed_edited;
+  logic          [          Entries-1:0] down_kept;
+  logic          [          Entries-1:0] up_kept;
+  logic          [          Entries-1:0] renewed_kept;
 
   // Compare stage
   seq_query_t    [            Ports-1:0] query_q;
@@ -321,48 +331,53 @@ module gfh_seq
   end
 
   gfh_seq_table u_table (
-      .clk_i           (clk_i),
-      .rst_ni          (rst_ni),
-      .change_i        (chosen.accepted ? chosen.change : '0),
-      .cancel_i        (hold),
-      .undo_i          (undo),
-      .undo_clear_i    (fail),
-      .undo_runs_i     (fail ? runs_q : {FILL_RUNS{relist_run}}),
-      .undo_run_count_i(fail ? run_count_q : run_count_t'(1)),
-      .undo_cut_i      (fail && open_top_q),
-      .undo_immediate_i(!fail && relist_immediate_i),
-      .undo_bound_i    (open_head_q),
-      .undo_stamp_i    (fail ? query_q[decide_port].stamp : stamp_q),
-      .init_i          (init_valid_i || leave_i),
-      .init_next_i     (leave_i ? head_q : init_next_i),
-      .init_head_i     (leave_i ? head_q : init_head_i),
-      .next_i          (next_i),
-      .head_i          (head_q),
-      .head_moved_i    (chosen.head_moved && changed),
-      .mark_valid_i    (mark_valid_i),
-      .mark_index_i    (mark_index_i),
-      .mark_taken_o    (mark_taken_o),
-      .mark_range_o    (mark_range_o),
-      .query_valid_i   (ask_valid_i),
-      .query_ready_o   (ask_ready_o),
-      .query_i         (ask_i),
-      .answer_valid_o  (answer_valid_o),
-      .answer_ready_i  (answer_ready_i),
-      .answer_part_o   (answer_part_o),
-      .answer_o        (answer_o),
-      .answer_end_o    (answer_end_o),
-      .gaps_o          (table_gaps),
-      .count_o         (table_count),
-      .full_o          (table_full),
-      .edit_o          (table_edit),
-      .moved_down_o    (moved_down_o),
-      .moved_up_o      (moved_up_o),
-      .renewed_o       (renewed_o),
-      .joined_o        (joined_o),
-      .grows_o         (table_grows),
-      .busy_o          (table_busy),
-      .changed_o       (table_changed),
-      .events_o        (events_o)
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .change_i         (chosen.accepted ? chosen.change : '0),
+      .cancel_i         (hold),
+      .undo_i           (undo),
+      .undo_clear_i     (fail),
+      .undo_runs_i      (fail ? runs_q : {FILL_RUNS{relist_run}}),
+      .undo_run_count_i (fail ? run_count_q : run_count_t'(1)),
+      .undo_cut_i       (fail && open_top_q),
+      .undo_immediate_i (!fail && relist_immediate_i),
+      .undo_bound_i     (open_head_q),
+      .undo_stamp_i     (fail ? query_q[decide_port].stamp : stamp_q),
+      .init_i           (init_valid_i || leave_i),
+      .init_next_i      (leave_i ? head_q : init_next_i),
+      .init_head_i      (leave_i ? head_q : init_head_i),
+      .next_i           (next_i),
+      .head_i           (head_q),
+      .head_moved_i     (chosen.head_moved && changed),
+      .mark_valid_i     (mark_valid_i),
+      .mark_index_i     (mark_index_i),
+      .mark_taken_o     (table_mark_edited),
+      .mark_range_o     (range_edited),
+      .mark_kept_o      (table_mark_kept),
+      .range_kept_o     (range_kept),
+      .query_valid_i    (ask_valid_i),
+      .query_ready_o    (ask_ready_o),
+      .query_i          (ask_i),
+      .answer_valid_o   (answer_valid_o),
+      .answer_ready_i   (answer_ready_i),
+      .answer_part_o    (answer_part_o),
+      .answer_o         (answer_o),
+      .answer_end_o     (answer_end_o),
+      .gaps_o           (table_gaps),
+      .count_o          (table_count),
+      .full_o           (table_full),
+      .edit_o           (table_edit),
+      .moved_down_o     (down_edited),
+      .moved_up_o       (up_edited),
+      .renewed_o        (renewed_edited),
+      .moved_down_kept_o(down_kept),
+      .moved_up_kept_o  (up_kept),
+      .renewed_kept_o   (renewed_kept),
+      .joined_o         (joined_o),
+      .grows_o          (table_grows),
+      .busy_o           (table_busy),
+      .changed_o        (table_changed),
+      .events_o         (events_o)
   );
 
   // Name the open frame in its entries
@@ -375,6 +390,13 @@ module gfh_seq
       end
     end
   end
+
+  // Pick the offer marks and moves by the hold, which the gap table takes as a late cancel
+  assign mark_taken_o = hold ? table_mark_kept : table_mark_edited;
+  assign mark_range_o = hold ? range_kept : range_edited;
+  assign moved_down_o = hold ? down_kept : down_edited;
+  assign moved_up_o   = hold ? up_kept : up_edited;
+  assign renewed_o    = hold ? renewed_kept : renewed_edited;
 
   assign head_o       = head_q;
   assign gaps_empty_o = table_count == '0;

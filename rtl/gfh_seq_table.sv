@@ -33,11 +33,14 @@ module gfh_seq_table
     input seq_t head_i,
     input logic head_moved_i,
 
-    // Offer marks
+    // Offer marks, and below the moves, given once as the edit of the cycle leaves the table
+    // and once as a cancelled classified change leaves it. The caller picks by its late cancel.
     input  logic       mark_valid_i,
     input  gap_index_t mark_index_i,
     output logic       mark_taken_o,
     output seq_range_t mark_range_o,
+    output logic       mark_kept_o,
+    output seq_range_t range_kept_o,
 
     // Listed parts of a range
     input  logic       query_valid_i,
@@ -56,6 +59,9 @@ module gfh_seq_table
     output logic        [  GAP_ENTRIES-1:0] moved_down_o,
     output logic        [  GAP_ENTRIES-1:0] moved_up_o,
     output logic        [  GAP_ENTRIES-1:0] renewed_o,
+    output logic        [  GAP_ENTRIES-1:0] moved_down_kept_o,
+    output logic        [  GAP_ENTRIES-1:0] moved_up_kept_o,
+    output logic        [  GAP_ENTRIES-1:0] renewed_kept_o,
     output logic        [  GAP_ENTRIES-1:0] joined_o,
     output logic                            grows_o,
     output logic                            busy_o,
@@ -94,12 +100,46 @@ module gfh_seq_table
   logic                      step_joins;
   table_edit_t               edit;
   logic                      mark;
-  gap_index_t                edit_place;
+  logic                      top_extends;
+  logic                      core_extend;
+  logic                      core_fold;
+  logic                      core_insert;
+  logic                      core_remove;
+  logic                      core_first;
+  logic                      core_last;
+  logic                      core_split;
+  gap_index_t                split_index;
+  logic                      mark_at_index;
+  logic                      mark_above_index;
+  logic                      mark_above_split;
+  logic                      mark_below_index;
+  logic                      mark_at_top;
+  logic                      mark_at_end;
+  logic                      mark_above_count;
+  gap_index_t                core_place;
+  gap_index_t                step_place;
+  gap_index_t                mark_minus;
+  gap_index_t                mark_plus;
+  logic                      step_lowers;
+  logic                      step_raises;
+  logic                      step_at_modify;
+  logic                      step_past_count;
   gap_index_t                mark_place;
-  logic                      edit_drops_mark;
-  logic                      rewrites;
+  logic                      core_rewrites;
+  logic                      core_drops;
+  logic                      step_rewrites;
+  logic                      step_drops;
+  logic                      core_takes_first;
+  logic                      core_takes_last;
+  logic                      step_takes;
+  seq_range_t                listed_range;
+  seq_range_t                step_range;
+  seq_range_t                core_range;
   logic                      joins;
-  logic                      mark_lost;
+  logic                      mark_edited;
+  logic                      mark_kept;
+  gap_index_t                place_edited;
+  gap_index_t                place_kept;
   seq_t                      operand_a;
   seq_t                      operand_b;
   seq_t                      operand_c;
@@ -131,7 +171,7 @@ module gfh_seq_table
       TABLE_APPEND: begin
         core_events.opened = 1'b1;
         core_touch = change_i.touch;
-        if (touch_q && count != '0 && !entry[gap_index_t'(count-1'b1)].requested) begin
+        if (top_extends) begin
           // Extend the touching top entry
           core_edit.modify             = 1'b1;
           core_edit.modify_index       = gap_index_t'(count - 1'b1);
@@ -228,39 +268,96 @@ module gfh_seq_table
   // A merge of two entries widens the lower one and removes the upper one
   assign joins = !core_change && step_joins;
 
-  // Find where the asked entry stands after the edit of the cycle. A cancelled edit leaves
-  // every entry in place, and the cancel comes late, so it picks between the two places last.
-  // An entry merged into the one below is marked there, so that the merge never costs the
-  // offer a cycle.
+  // Find where the asked entry stands after the edit of the cycle. The classified change and
+  // its cancel settle late, so the place, the loss of the mark and the moves are worked out for
+  // the classified change and for the steps apart, and picked by the source of the edit last.
+  // The steps never edit in a cycle with a classified change. An entry merged into the one
+  // below is marked there, so that the merge never costs the offer a cycle.
+  assign top_extends = touch_q && count != '0 && !entry[gap_index_t'(count-1'b1)].requested;
+  assign core_extend = change_i.op == TABLE_APPEND && top_extends;
+  assign core_fold = change_i.op == TABLE_APPEND && !top_extends && full;
+  assign core_insert = change_i.op == TABLE_APPEND && !top_extends && !full;
+  assign core_remove = change_i.op == TABLE_FILL_REMOVE;
+  assign core_first = change_i.op == TABLE_FILL_FIRST;
+  assign core_last = change_i.op == TABLE_FILL_LAST;
+  assign core_split = change_i.op == TABLE_FILL_SPLIT && !full;
+  assign split_index = change_i.index + 1'b1;
+
+  // Compare the asked entry with the places a classified change can edit
+  assign mark_at_index = mark_index_i == change_i.index;
+  assign mark_above_index = mark_index_i > change_i.index;
+  assign mark_above_split = mark_index_i >= split_index;
+  assign mark_below_index = gap_index_t'(mark_index_i + 1'b1) == change_i.index;
+  assign mark_at_top = mark_index_i == gap_index_t'(count - 1'b1);
+  assign mark_at_end = mark_index_i == gap_index_t'(Entries - 1);
+  assign mark_above_count = mark_index_i >= gap_index_t'(count);
+
+  // Compare each place the asked entry can take under a step edit with the entry it modifies,
+  // beside the choice of the place rather than after it
+  assign mark_minus = mark_index_i - 1'b1;
+  assign mark_plus = mark_index_i + 1'b1;
+  assign step_lowers = step_edit.remove && (mark_index_i > step_edit.remove_index ||
+                                            (step_joins && mark_index_i == step_edit.remove_index));
+  assign step_raises = step_edit.insert && mark_index_i >= step_edit.insert_index;
+  assign step_at_modify = step_raises ? mark_plus == step_edit.modify_index :
+      (step_lowers ? mark_minus == step_edit.modify_index :
+       mark_index_i == step_edit.modify_index);
+  assign step_past_count = step_raises ? count_t'(mark_plus) >= step_edit.new_count :
+      (step_lowers ? count_t'(mark_minus) >= step_edit.new_count :
+       count_t'(mark_index_i) >= step_edit.new_count);
+
   always_comb begin
-    edit_place = mark_index_i;
-    if (edit.remove && (mark_index_i > edit.remove_index ||
-                        (joins && mark_index_i == edit.remove_index))) begin
-      edit_place = mark_index_i - 1'b1;
+    core_place = mark_index_i;
+    if (core_remove && mark_above_index) core_place = mark_index_i - 1'b1;
+    if ((core_split && mark_above_split) || (core_insert && mark_above_count)) begin
+      core_place = mark_index_i + 1'b1;
     end
-    if (edit.insert && mark_index_i >= edit.insert_index) edit_place = mark_index_i + 1'b1;
+    step_place = mark_index_i;
+    if (step_lowers) step_place = mark_minus;
+    if (step_raises) step_place = mark_plus;
   end
 
-  assign mark_place = core_cancel ? mark_index_i : edit_place;
+  assign place_edited = core_change ? core_place : step_place;
+  assign place_kept = core_change ? mark_index_i : step_place;
+  assign mark_place = cancel_i ? place_kept : place_edited;
 
   // Mark the asked entry whatever else the cycle edits, unless the edit drops it, ages it afresh
   // or tags it speculative. New bounds alone are taken into the offer, also from a merge, which
   // keeps the age of the entries it joins.
-  assign rewrites = edit.modify && (edit.modify_detected || edit.modify_speculative);
-  assign edit_drops_mark = edit.clear_all ||
-      (edit.remove && !joins && mark_index_i == edit.remove_index) ||
-      (rewrites && edit.modify_index == edit_place) ||
-      (edit.set_count && count_t'(edit_place) >= edit.new_count);
-  assign mark_lost = init_i || (edit_drops_mark && !core_cancel);
-  assign mark = mark_valid_i && !mark_lost;
+  assign core_rewrites = change_i.speculative && (core_extend || core_fold);
+  assign core_drops = (core_remove && mark_at_index) ||
+      (core_rewrites && (core_extend ? mark_at_top : mark_at_end));
+  assign step_rewrites = step_edit.modify &&
+      (step_edit.modify_detected || step_edit.modify_speculative);
+  assign step_drops = step_edit.clear_all ||
+      (step_edit.remove && !step_joins && mark_index_i == step_edit.remove_index) ||
+      (step_rewrites && step_at_modify) || (step_edit.set_count && step_past_count);
+  assign mark_edited = mark_valid_i && !init_i && !(core_change ? core_drops : step_drops);
+  assign mark_kept = mark_valid_i && !init_i && !(!core_change && step_drops);
+  assign mark = cancel_i ? mark_kept : mark_edited;
+
+  // Take the new bounds of the asked entry
+  assign core_takes_first = core_first && mark_at_index;
+  assign core_takes_last = (core_last && mark_at_index) || (core_extend && mark_at_top) ||
+      (core_fold && mark_at_end) ||
+      (core_split && (mark_above_split ? mark_below_index : mark_at_index));
+  assign step_takes = step_edit.modify && step_at_modify;
+
+  assign listed_range.first = entry[mark_index_i].first;
+  assign listed_range.last = entry[mark_index_i].last;
 
   always_comb begin
-    mark_range_o.first = entry[mark_index_i].first;
-    mark_range_o.last  = entry[mark_index_i].last;
-    if (!core_cancel && edit.modify && edit.modify_index == edit_place) begin
-      if (edit.modify_first || !edit.modify_local) mark_range_o.first = edit.modify_entry.first;
-      if (edit.modify_last || !edit.modify_local) mark_range_o.last = edit.modify_entry.last;
+    step_range = listed_range;
+    if (step_takes && (step_edit.modify_first || !step_edit.modify_local)) begin
+      step_range.first = step_edit.modify_entry.first;
     end
+    if (step_takes && (step_edit.modify_last || !step_edit.modify_local)) begin
+      step_range.last = step_edit.modify_entry.last;
+    end
+    core_range.first = core_takes_first ? change_i.first : listed_range.first;
+    core_range.last = core_takes_last ? change_i.last : listed_range.last;
+    mark_range_o = core_change ? core_range : step_range;
+    range_kept_o = core_change ? listed_range : step_range;
   end
 
   // Tell the offer unit how the entries move, and which ones it must judge again. The upper
@@ -268,15 +365,34 @@ module gfh_seq_table
   // An entry that takes in the one above it keeps the older age, so it is due when either was.
   always_comb begin
     for (int slot = 0; slot < Entries; slot++) begin
-      joined_o[slot] = !core_cancel && joins && slot == int'(edit.modify_index);
-      moved_down_o[slot] = !core_cancel && edit.remove && slot >= int'(edit.remove_index);
-      moved_up_o[slot] = !core_cancel && edit.insert &&
-          (slot > int'(edit.insert_index) ||
-           (edit.insert_local && slot == int'(edit.insert_index)));
-      renewed_o[slot] = init_i || (!core_cancel && (edit.clear_all ||
-          (edit.set_count && count_t'(slot) >= edit.new_count) ||
-          (edit.insert && !edit.insert_local && slot == int'(edit.insert_index)) ||
-          (rewrites && slot == int'(edit.modify_index)))) || (mark && slot == int'(mark_place));
+      logic core_down;
+      logic core_up;
+      logic core_renewed;
+      logic step_down;
+      logic step_up;
+      logic step_renewed;
+      core_down = core_remove && slot >= int'(change_i.index);
+      core_up = (core_insert && slot > int'(gap_index_t'(count))) ||
+          (core_split && slot >= int'(split_index));
+      core_renewed = (core_insert && slot == int'(gap_index_t'(count))) ||
+          (core_rewrites && slot == (core_extend ? int'(gap_index_t'(count - 1'b1)) :
+                                     Entries - 1));
+      step_down = step_edit.remove && slot >= int'(step_edit.remove_index);
+      step_up = step_edit.insert && (slot > int'(step_edit.insert_index) ||
+                                     (step_edit.insert_local && slot == int'(step_edit.insert_index)));
+      step_renewed = step_edit.clear_all ||
+          (step_edit.set_count && count_t'(slot) >= step_edit.new_count) ||
+          (step_edit.insert && !step_edit.insert_local && slot == int'(step_edit.insert_index)) ||
+          (step_rewrites && slot == int'(step_edit.modify_index));
+      joined_o[slot] = !core_change && step_joins && slot == int'(step_edit.modify_index);
+      moved_down_o[slot] = core_change ? core_down : step_down;
+      moved_up_o[slot] = core_change ? core_up : step_up;
+      renewed_o[slot] = init_i || (core_change ? core_renewed : step_renewed) ||
+          (mark_edited && slot == int'(place_edited));
+      moved_down_kept_o[slot] = !core_change && step_down;
+      moved_up_kept_o[slot] = !core_change && step_up;
+      renewed_kept_o[slot] = init_i || (!core_change && step_renewed) ||
+          (mark_kept && slot == int'(place_kept));
     end
   end
 
@@ -413,7 +529,8 @@ module gfh_seq_table
   assign count_o = count;
   assign full_o = full;
   assign edit_o = edits;
-  assign mark_taken_o = mark;
+  assign mark_taken_o = mark_edited;
+  assign mark_kept_o = mark_kept;
   assign grows_o = (touch_q && count != '0) || full;
   assign changed_o = step_change;
 
@@ -430,7 +547,7 @@ module gfh_seq_table
       edits == (edit.modify || edit.insert || edit.remove || edit.set_count || edit.clear_all))
   `GFH_ASSERT(no_core_change_while_busy, busy_o |-> !core_change)
   `GFH_ASSERT(mark_only_listed, mark_valid_i |-> count_t'(mark_index_i) < count)
-  `GFH_ASSERT(mark_not_speculative, mark_taken_o |-> !speculative[mark_index_i])
+  `GFH_ASSERT(mark_not_speculative, mark |-> !speculative[mark_index_i])
   `GFH_ASSERT(joins_two_entries,
               joins |-> edit.modify && edit.remove && edit.remove_index == edit.modify_index + 1'b1)
 

@@ -173,6 +173,7 @@ module gfh_seq_table_steps
   logic                       more_touch;
   count_t                     below_count;
   count_t                     keep_count;
+  logic       [  Entries+1:0] keep_bounds;
   logic                       near_take_below;
   gap_t                       merged_entry;
   logic       [  Entries-1:0] kept_top;
@@ -209,14 +210,23 @@ module gfh_seq_table_steps
   // Place the range
   always_comb begin
     below_count = '0;
-    keep_count  = '0;
     for (int slot = 0; slot < Entries; slot++) begin
       valid[slot] = count_t'(slot) < count_i;
       touching[slot] = valid[slot] && first_b_at_most_i[slot] && !last_c_less_i[slot];
       below[slot] = valid[slot] && last_c_less_i[slot];
       keep[slot] = valid[slot] && first_a_less_i[slot];
       below_count += count_t'(below[slot]);
-      keep_count += count_t'(keep[slot]);
+    end
+  end
+
+  // Count the kept entries from where they end rather than by an adder tree, since the cut
+  // reads the count in the cycle's edit and the kept entries are always the lowest ones
+  assign keep_bounds = {1'b0, keep, 1'b1};
+
+  always_comb begin
+    keep_count = '0;
+    for (int kept = 0; kept <= Entries; kept++) begin
+      if (keep_bounds[kept] && !keep_bounds[kept+1]) keep_count |= count_t'(kept);
     end
   end
 
@@ -306,101 +316,109 @@ module gfh_seq_table_steps
     merged_o        = 1'b0;
     near_take_below = 1'b0;
 
-    if (!core_change_i) begin
-      unique case (step_q)
-        STEP_TRIM_APPLY: begin
-          if (!dirty_q && count_i != '0) begin
-            if (last_c_less_i[0]) begin
-              edit_o.remove = 1'b1;
-              change_o      = 1'b1;
-              touch_valid_o = 1'b1;
-              touch_o       = touch_i && count_i != count_t'(1);
-            end else if (first_a_less_i[0]) begin
-              edit_o.modify             = 1'b1;
-              edit_o.modify_local       = 1'b1;
-              edit_o.modify_first       = 1'b1;
-              edit_o.modify_entry.first = operand_a_q;
-              change_o                  = 1'b1;
-            end
-          end
-        end
-        STEP_INIT_APPLY: begin
-          edit_o.clear_all  = 1'b1;
-          edit_o.clear_tags = 1'b1;
-          edit_o.new_count  = pair_less_i ? count_t'(1) : '0;
-          change_o          = 1'b1;
-          touch_valid_o     = 1'b1;
-          touch_o           = pair_less_i;
-          if (pair_less_i) begin
-            opened_o                  = 1'b1;
+    unique case (step_q)
+      STEP_TRIM_APPLY: begin
+        if (!dirty_q && count_i != '0) begin
+          if (last_c_less_i[0]) begin
+            edit_o.remove = 1'b1;
+            change_o      = 1'b1;
+            touch_valid_o = 1'b1;
+            touch_o       = touch_i && count_i != count_t'(1);
+          end else if (first_a_less_i[0]) begin
             edit_o.modify             = 1'b1;
-            edit_o.modify_entry.first = init_next_q;
-            edit_o.modify_entry.last  = cut_last_q;
-            edit_o.modify_immediate   = 1'b1;
+            edit_o.modify_local       = 1'b1;
+            edit_o.modify_first       = 1'b1;
+            edit_o.modify_entry.first = operand_a_q;
+            change_o                  = 1'b1;
           end
         end
-        STEP_RUN_APPLY: begin
-          change_o = 1'b1;
-          if (touch_any_q) begin
-            edit_o.modify = 1'b1;
-            edit_o.modify_index = lowest_q;
-            edit_o.modify_entry = merged_q;
-            if (upper_older) edit_o.modify_entry.detected = upper_detected_q;
-            edit_o.modify_speculative = speculative_i[lowest_q] ||
-                (second_q && speculative_i[lowest_q+1]);
-            edit_o.modify_immediate = immediate_i[lowest_q] || run_immediate_q ||
-                (second_q && immediate_i[lowest_q+1]);
-            if (second_q) begin
-              edit_o.remove       = 1'b1;
-              edit_o.remove_index = lowest_q + 1'b1;
-            end
-          end else if (count_i != count_t'(Entries)) begin
-            opened_o                     = 1'b1;
-            edit_o.insert                = 1'b1;
-            edit_o.insert_index          = gap_index_t'(below_count_q);
-            edit_o.insert_entry.first    = range_first_q;
-            edit_o.insert_entry.last     = range_last_q;
-            edit_o.insert_entry.detected = range_stamp_q;
-            edit_o.insert_immediate      = run_immediate_q;
-          end else begin
-            change_o = 1'b0;
-          end
+      end
+      STEP_INIT_APPLY: begin
+        edit_o.clear_all  = 1'b1;
+        edit_o.clear_tags = 1'b1;
+        edit_o.new_count  = pair_less_i ? count_t'(1) : '0;
+        change_o          = 1'b1;
+        touch_valid_o     = 1'b1;
+        touch_o           = pair_less_i;
+        if (pair_less_i) begin
+          opened_o                  = 1'b1;
+          edit_o.modify             = 1'b1;
+          edit_o.modify_entry.first = init_next_q;
+          edit_o.modify_entry.last  = cut_last_q;
+          edit_o.modify_immediate   = 1'b1;
         end
-        STEP_NEAR_APPLY: begin
-          merged_o = 1'b1;
-          change_o = 1'b1;
-          near_take_below = near_has_below_q && (!near_has_above_q || pair_less_i || pair_same_i);
+      end
+      STEP_RUN_APPLY: begin
+        change_o = 1'b1;
+        if (touch_any_q) begin
           edit_o.modify = 1'b1;
-          edit_o.modify_index = near_take_below ? near_below_index_q : near_index_q;
-          edit_o.modify_local = 1'b1;
-          edit_o.modify_immediate = run_immediate_q;
-          // Offer the whole entry again, because its new part was never requested
-          edit_o.modify_unrequest = 1'b1;
-          edit_o.modify_entry.first = range_first_q;
-          edit_o.modify_entry.last = range_last_q;
-          edit_o.modify_last = near_take_below;
-          edit_o.modify_first = !near_take_below;
-        end
-        STEP_CUT_APPLY: begin
-          // Entries at or above the bound are the top ones, and the last kept may straddle it
-          edit_o.set_count = 1'b1;
-          edit_o.new_count = keep_count;
-          change_o         = 1'b1;
-          if (kept_straddles) begin
-            edit_o.modify            = 1'b1;
-            edit_o.modify_index      = kept_index;
-            edit_o.modify_local      = 1'b1;
-            edit_o.modify_last       = 1'b1;
-            edit_o.modify_entry.last = cut_last_q;
+          edit_o.modify_index = lowest_q;
+          edit_o.modify_entry = merged_q;
+          if (upper_older) edit_o.modify_entry.detected = upper_detected_q;
+          edit_o.modify_speculative = speculative_i[lowest_q] ||
+              (second_q && speculative_i[lowest_q+1]);
+          edit_o.modify_immediate = immediate_i[lowest_q] || run_immediate_q ||
+              (second_q && immediate_i[lowest_q+1]);
+          if (second_q) begin
+            edit_o.remove       = 1'b1;
+            edit_o.remove_index = lowest_q + 1'b1;
           end
+        end else if (count_i != count_t'(Entries)) begin
+          opened_o                     = 1'b1;
+          edit_o.insert                = 1'b1;
+          edit_o.insert_index          = gap_index_t'(below_count_q);
+          edit_o.insert_entry.first    = range_first_q;
+          edit_o.insert_entry.last     = range_last_q;
+          edit_o.insert_entry.detected = range_stamp_q;
+          edit_o.insert_immediate      = run_immediate_q;
+        end else begin
+          change_o = 1'b0;
         end
-        STEP_TOUCH_APPLY: begin
-          touch_valid_o = 1'b1;
-          touch_o       = count_i != '0 && last_c_same_i[gap_index_t'(count_i-1'b1)];
+      end
+      STEP_NEAR_APPLY: begin
+        merged_o = 1'b1;
+        change_o = 1'b1;
+        near_take_below = near_has_below_q && (!near_has_above_q || pair_less_i || pair_same_i);
+        edit_o.modify = 1'b1;
+        edit_o.modify_index = near_take_below ? near_below_index_q : near_index_q;
+        edit_o.modify_local = 1'b1;
+        edit_o.modify_immediate = run_immediate_q;
+        // Offer the whole entry again, because its new part was never requested
+        edit_o.modify_unrequest = 1'b1;
+        edit_o.modify_entry.first = range_first_q;
+        edit_o.modify_entry.last = range_last_q;
+        edit_o.modify_last = near_take_below;
+        edit_o.modify_first = !near_take_below;
+      end
+      STEP_CUT_APPLY: begin
+        // Entries at or above the bound are the top ones, and the last kept may straddle it
+        edit_o.set_count = 1'b1;
+        edit_o.new_count = keep_count;
+        change_o         = 1'b1;
+        if (kept_straddles) begin
+          edit_o.modify            = 1'b1;
+          edit_o.modify_index      = kept_index;
+          edit_o.modify_local      = 1'b1;
+          edit_o.modify_last       = 1'b1;
+          edit_o.modify_entry.last = cut_last_q;
         end
-        default: begin
-        end
-      endcase
+      end
+      STEP_TOUCH_APPLY: begin
+        touch_valid_o = 1'b1;
+        touch_o       = count_i != '0 && last_c_same_i[gap_index_t'(count_i-1'b1)];
+      end
+      default: begin
+      end
+    endcase
+
+    // A classified change takes the cycle. The table picks its edit over this one, so the
+    // edit itself stays off the late change and only the flags yield here.
+    if (core_change_i) begin
+      change_o      = 1'b0;
+      touch_valid_o = 1'b0;
+      touch_o       = 1'b0;
+      opened_o      = 1'b0;
+      merged_o      = 1'b0;
     end
   end
 
