@@ -84,15 +84,19 @@ module gfh_seq
   seq_t                                  run_next_q;
   logic          [            Ports-1:0] held_q;
   logic          [            Ports-1:0] kill_q;
-  seq_change_e                           last_kind_q;
-  gap_index_t                            last_index_q;
   logic                                  last_port_valid_q;
-  logic          [                  1:0] last_port_q;
   logic                                  last_opened_q;
   logic                                  last_raised_q;
   logic                                  last_run_q;
-  table_op_e                             last_table_q;
   logic                                  last_grew_q;
+  logic                                  follow_head_q;
+  logic                                  follow_beat_q;
+  logic                                  follow_append_q;
+  logic                                  follow_copy_q;
+  logic                                  follow_remove_q;
+  logic                                  follow_first_q;
+  logic                                  follow_last_q;
+  logic                                  follow_split_q;
   logic                                  barrier_q;
   stamp_t                                stamp_q;
   seq_state_t                            state;
@@ -121,6 +125,13 @@ module gfh_seq
   seq_compare_t  [            Ports-1:0] compare;
   seq_t          [            Ports-1:0] plus;
   seq_t          [            Ports-1:0] minus;
+  seq_order_t    [            Ports-1:0] older_last;
+  logic          [            Ports-1:0] older_plus_last;
+  logic          [                  1:0] last_port_d;
+  gap_index_t                            last_index_d;
+  logic          [            Ports-1:0] index_above_last;
+  logic          [            Ports-1:0] index_at_last;
+  gap_index_t    [            Ports-1:0] index_below;
   logic                                  top_listed;
   logic                                  next_stable;
   logic                                  next_step;
@@ -144,24 +155,31 @@ module gfh_seq
   logic          [$clog2(FILL_RUNS)-1:0] run_slot;
 
   gfh_seq_compare u_compare (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
-      .query_i      (query_i),
-      .next_i       (next_i),
-      .head_i       (head_q),
-      .open_low_i   (open_low_q),
-      .open_head_i  (open_head_q),
-      .run_next_i   (run_next_q),
-      .gaps_i       (table_gaps),
-      .count_i      (table_count),
-      .query_o      (query_q),
-      .compare_o    (compare),
-      .plus_o       (plus),
-      .minus_o      (minus),
-      .top_listed_o (top_listed),
-      .next_stable_o(next_stable),
-      .next_step_o  (next_step),
-      .near_o       (near_o)
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .query_i           (query_i),
+      .next_i            (next_i),
+      .head_i            (head_q),
+      .open_low_i        (open_low_q),
+      .open_head_i       (open_head_q),
+      .run_next_i        (run_next_q),
+      .last_port_i       (last_port_d),
+      .last_index_i      (last_index_d),
+      .gaps_i            (table_gaps),
+      .count_i           (table_count),
+      .query_o           (query_q),
+      .compare_o         (compare),
+      .plus_o            (plus),
+      .minus_o           (minus),
+      .older_last_o      (older_last),
+      .older_plus_last_o (older_plus_last),
+      .index_above_last_o(index_above_last),
+      .index_at_last_o   (index_at_last),
+      .index_below_o     (index_below),
+      .top_listed_o      (top_listed),
+      .next_stable_o     (next_stable),
+      .next_step_o       (next_step),
+      .near_o            (near_o)
   );
 
   always_comb begin
@@ -172,32 +190,41 @@ module gfh_seq
     state.open_top        = open_top_q;
     state.open_head       = open_head_q;
     state.run_count       = run_count_q;
-    state.last_kind       = last_kind_q;
-    state.last_index      = last_index_q;
     state.last_port_valid = last_port_valid_q;
-    state.last_port       = last_port_q;
     state.last_opened     = last_opened_q;
     state.last_raised     = last_raised_q;
     state.last_run        = last_run_q;
-    state.last_table      = last_table_q;
     state.last_grew       = last_grew_q;
     state.barrier         = barrier_q;
   end
 
   gfh_seq_decide u_decide (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
-      .active_i     (held_q & ~kill_q),
-      .query_i      (query_q),
-      .compare_i    (compare),
-      .plus_i       (plus),
-      .minus_i      (minus),
-      .top_listed_i (top_listed),
-      .state_i      (state),
-      .table_full_i (table_full),
-      .table_busy_i (table_busy),
-      .table_grows_i(table_grows),
-      .outcome_o    (outcome)
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .active_i          (held_q & ~kill_q),
+      .query_i           (query_q),
+      .compare_i         (compare),
+      .plus_i            (plus),
+      .minus_i           (minus),
+      .older_last_i      (older_last),
+      .older_plus_last_i (older_plus_last),
+      .index_above_last_i(index_above_last),
+      .index_at_last_i   (index_at_last),
+      .index_below_i     (index_below),
+      .follow_head_i     (follow_head_q),
+      .follow_beat_i     (follow_beat_q),
+      .follow_append_i   (follow_append_q),
+      .follow_copy_i     (follow_copy_q),
+      .follow_remove_i   (follow_remove_q),
+      .follow_first_i    (follow_first_q),
+      .follow_last_i     (follow_last_q),
+      .follow_split_i    (follow_split_q),
+      .top_listed_i      (top_listed),
+      .state_i           (state),
+      .table_full_i      (table_full),
+      .table_busy_i      (table_busy),
+      .table_grows_i     (table_grows),
+      .outcome_o         (outcome)
   );
 
   // Hold every port when next moved by more than one, or moved past a message that claims the
@@ -221,6 +248,8 @@ module gfh_seq
   end
 
   assign decide_port      = outcome.port;
+  assign last_port_d      = hold ? 2'd0 : decide_port;
+  assign last_index_d     = hold ? '0 : chosen.index;
   assign chosen           = outcome.chosen;
   assign result_o         = result;
   assign changed          = chosen.accepted && !hold;
@@ -258,14 +287,18 @@ module gfh_seq
       open_top_q        <= 1'b0;
       run_count_q       <= '0;
       run_next_q        <= '0;
-      last_kind_q       <= CHANGE_NONE;
-      last_index_q      <= '0;
       last_port_valid_q <= 1'b0;
-      last_port_q       <= '0;
+      follow_head_q     <= 1'b0;
+      follow_beat_q     <= 1'b0;
+      follow_append_q   <= 1'b0;
+      follow_copy_q     <= 1'b0;
+      follow_remove_q   <= 1'b0;
+      follow_first_q    <= 1'b0;
+      follow_last_q     <= 1'b0;
+      follow_split_q    <= 1'b0;
       last_opened_q     <= 1'b0;
       last_raised_q     <= 1'b0;
       last_run_q        <= 1'b0;
-      last_table_q      <= TABLE_NONE;
       last_grew_q       <= 1'b0;
       barrier_q         <= 1'b0;
     end else begin
@@ -280,13 +313,25 @@ module gfh_seq
                                        chosen.kind == CHANGE_AHEAD ||
                                        chosen.kind == CHANGE_BEAT ||
                                        chosen.kind == CHANGE_FILL);
-      last_kind_q <= changed ? chosen.kind : CHANGE_NONE;
-      last_port_q <= hold ? 2'd0 : decide_port;
-      last_index_q <= hold ? '0 : chosen.index;
+
+      // Decode the change for the view of the next cycle
+      follow_head_q <= changed && (chosen.kind == CHANGE_NEW || chosen.kind == CHANGE_AHEAD);
+      follow_beat_q <= changed && chosen.kind == CHANGE_BEAT;
+      follow_append_q <= changed && (chosen.kind == CHANGE_AHEAD || chosen.kind == CHANGE_BEAT);
+      follow_copy_q <= changed && (chosen.kind == CHANGE_NEW || chosen.kind == CHANGE_AHEAD ||
+                                   chosen.kind == CHANGE_FILL) &&
+          chosen.change.op != TABLE_FILL_REFUSED;
+      follow_remove_q <= changed && chosen.kind == CHANGE_FILL &&
+          chosen.change.op == TABLE_FILL_REMOVE;
+      follow_first_q <= changed && chosen.kind == CHANGE_FILL &&
+          chosen.change.op == TABLE_FILL_FIRST;
+      follow_last_q <= changed && chosen.kind == CHANGE_FILL && chosen.change.op == TABLE_FILL_LAST;
+      follow_split_q <= changed && chosen.kind == CHANGE_FILL &&
+          chosen.change.op == TABLE_FILL_SPLIT;
+
       last_opened_q <= changed && chosen.opened;
       last_raised_q <= changed && chosen.raised;
       last_run_q <= changed && (chosen.run_extend || chosen.run_start);
-      last_table_q <= hold ? TABLE_NONE : chosen.change.op;
       last_grew_q <= changed && chosen.change.op == TABLE_APPEND && table_grows;
       barrier_q <= table_changed || init_valid_i || fail;
 
@@ -333,7 +378,7 @@ module gfh_seq
   gfh_seq_table u_table (
       .clk_i            (clk_i),
       .rst_ni           (rst_ni),
-      .change_i         (chosen.accepted ? chosen.change : '0),
+      .change_i         (chosen.change),
       .cancel_i         (hold),
       .undo_i           (undo),
       .undo_clear_i     (fail),

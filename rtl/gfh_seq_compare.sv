@@ -17,6 +17,8 @@ module gfh_seq_compare
     input seq_t                           open_low_i,
     input seq_t                           open_head_i,
     input seq_t                           run_next_i,
+    input logic       [              1:0] last_port_i,
+    input gap_index_t                     last_index_i,
     input seq_gap_t   [  GAP_ENTRIES-1:0] gaps_i,
     input logic       [GAP_INDEX_WIDTH:0] count_i,
 
@@ -25,6 +27,11 @@ module gfh_seq_compare
     output seq_compare_t [  SEQ_PORTS-1:0] compare_o,
     output seq_t         [  SEQ_PORTS-1:0] plus_o,
     output seq_t         [  SEQ_PORTS-1:0] minus_o,
+    output seq_order_t   [  SEQ_PORTS-1:0] older_last_o,
+    output logic         [  SEQ_PORTS-1:0] older_plus_last_o,
+    output logic         [  SEQ_PORTS-1:0] index_above_last_o,
+    output logic         [  SEQ_PORTS-1:0] index_at_last_o,
+    output gap_index_t   [  SEQ_PORTS-1:0] index_below_o,
     output logic                           top_listed_o,
     output logic                           next_stable_o,
     output logic                           next_step_o,
@@ -42,6 +49,13 @@ module gfh_seq_compare
   seq_query_t    [                    Ports-1:0]            query_q;
   seq_compare_t  [                    Ports-1:0]            compare_q;
   seq_order_t    [                    Ports-1:0][Ports-1:0] peer_order;
+  seq_order_t    [                    Ports-1:0][Ports-1:0] older_order;
+  logic          [                    Ports-1:0][Ports-1:0] older_plus;
+  seq_order_t    [                    Ports-1:0]            older_last_q;
+  logic          [                    Ports-1:0]            older_plus_last_q;
+  logic          [                    Ports-1:0]            index_above_last_q;
+  logic          [                    Ports-1:0]            index_at_last_q;
+  gap_index_t    [                    Ports-1:0]            index_below_q;
   logic          [                  Entries-1:0]            listed_first_below;
   logic                                                     first_below;
   gap_index_t                                               top;
@@ -95,6 +109,18 @@ module gfh_seq_compare
         assign peer_order[port][other] = mirror(peer_order[other][port]);
       end else begin : g_self
         assign peer_order[port][other] = '0;
+      end
+    end
+  end
+
+  // Compare each port with the messages deciding now, and keep apart the one whose change the
+  // next decision follows, so the decision reads it without a select. The entry each port hits
+  // is compared with the entry of that change for the same reason.
+  always_comb begin
+    for (int port = 0; port < Ports; port++) begin
+      for (int older = 0; older < Ports; older++) begin
+        older_order[port][older] = order_of(query_i[port].seq, query_q[older].seq);
+        older_plus[port][older]  = query_i[port].seq == plus_o[older];
       end
     end
   end
@@ -194,8 +220,8 @@ module gfh_seq_compare
       compare_q[port].top_past       <= found[port].top_past;
       compare_q[port].intersects     <= found[port].intersects;
       for (int older = 0; older < Ports; older++) begin
-        compare_q[port].older[older]      <= order_of(query_i[port].seq, query_q[older].seq);
-        compare_q[port].older_plus[older] <= query_i[port].seq == plus_o[older];
+        compare_q[port].older[older]      <= older_order[port][older];
+        compare_q[port].older_plus[older] <= older_plus[port][older];
         compare_q[port].peer[older]       <= peer_order[port][older];
       end
       {plus_carry_q[port], plus_low_q[port]} <= {1'b0, query_i[port].seq[Half-1:0]} + 1'b1;
@@ -210,6 +236,17 @@ module gfh_seq_compare
     next_held_q <= next_i;
     {next_carry_q, next_low_plus_q} <= {1'b0, next_i[Half-1:0]} + 1'b1;
     next_high_plus_q <= next_i[SEQ_WIDTH-1:Half] + 1'b1;
+  end
+
+  // Keep the compares with the change that the next decision follows
+  always_ff @(posedge clk_i) begin
+    for (int port = 0; port < Ports; port++) begin
+      older_last_q[port]       <= older_order[port][last_port_i];
+      older_plus_last_q[port]  <= older_plus[port][last_port_i];
+      index_above_last_q[port] <= found[port].index > last_index_i;
+      index_at_last_q[port]    <= found[port].index == last_index_i;
+      index_below_q[port]      <= found[port].index - 1'b1;
+    end
   end
 
   assign next_stable_o = next_i == next_held_q;
@@ -228,10 +265,17 @@ module gfh_seq_compare
     end
   end
 
-  assign query_o      = query_q;
-  assign compare_o    = compare_q;
-  assign top_listed_o = top_listed_q;
-  assign near_o       = near_q;
+  assign query_o            = query_q;
+  assign compare_o          = compare_q;
+  assign top_listed_o       = top_listed_q;
+  assign near_o             = near_q;
+
+  // Compares with the last change
+  assign older_last_o       = older_last_q;
+  assign older_plus_last_o  = older_plus_last_q;
+  assign index_above_last_o = index_above_last_q;
+  assign index_at_last_o    = index_at_last_q;
+  assign index_below_o      = index_below_q;
 
   // Checks
   if (HOLD_WINDOW > 2 ** BlockBits) begin : g_window_check

@@ -16,10 +16,28 @@ module gfh_seq_decide
     input seq_compare_t [SEQ_PORTS-1:0] compare_i,
     input seq_t         [SEQ_PORTS-1:0] plus_i,
     input seq_t         [SEQ_PORTS-1:0] minus_i,
+    input seq_order_t   [SEQ_PORTS-1:0] older_last_i,
+    input logic         [SEQ_PORTS-1:0] older_plus_last_i,
+    input logic         [SEQ_PORTS-1:0] index_above_last_i,
+    input logic         [SEQ_PORTS-1:0] index_at_last_i,
+    input gap_index_t   [SEQ_PORTS-1:0] index_below_i,
     input logic                         top_listed_i,
 
-    // State and gap table
+    // Change of the previous cycle, decoded as it was registered
+    input logic follow_head_i,
+    input logic follow_beat_i,
+    input logic follow_append_i,
+    input logic follow_copy_i,
+    input logic follow_remove_i,
+    input logic follow_first_i,
+    input logic follow_last_i,
+    input logic follow_split_i,
+
+    // State and gap table. The kind, operation, port and entry of the last change reach the
+    // view decoded and through the compare stage instead, so those fields are left unread.
+    /* verilator lint_off UNUSEDSIGNAL */
     input seq_state_t                     state_i,
+    /* verilator lint_on UNUSEDSIGNAL */
     input logic                           table_full_i,
     input logic                           table_busy_i,
     input logic                           table_grows_i,
@@ -86,25 +104,23 @@ module gfh_seq_decide
       if (active_i[port]) begin
         // Apply the change of the previous cycle
         after_older = state_i.last_port_valid;
-        older_less  = less(compare.older[state_i.last_port]);
-        older_same  = same(compare.older[state_i.last_port]);
+        older_less  = less(older_last_i[port]);
+        older_same  = same(older_last_i[port]);
         older_more  = !older_less && !older_same;
         head_less   = less(compare.head);
         head_same   = same(compare.head);
         head_more   = !head_less && !head_same;
-        if (after_older && (state_i.last_kind == CHANGE_NEW ||
-                            state_i.last_kind == CHANGE_AHEAD)) begin
-          head_same = compare.older_plus[state_i.last_port];
+        if (follow_head_i) begin
+          head_same = older_plus_last_i[port];
           head_less = !older_more;
-          head_more = older_more && !compare.older_plus[state_i.last_port];
-        end else if (after_older && state_i.last_kind == CHANGE_BEAT) begin
+          head_more = older_more && !older_plus_last_i[port];
+        end else if (follow_beat_i) begin
           head_same = older_same;
           head_less = older_less;
           head_more = older_more;
         end
         // A refused fill leaves its sequence listed, so a later copy may fill it
-        copy = after_older && older_same && state_i.last_kind != CHANGE_BEAT &&
-            state_i.last_table != TABLE_FILL_REFUSED;
+        copy = follow_copy_i && older_same;
 
         low_reached = state_i.last_opened ? !older_less : !less(compare.low);
         pending = state_i.open_valid && (port == Replay || state_i.open_line != port[0]) &&
@@ -116,36 +132,17 @@ module gfh_seq_decide
         hit = compare.hit && !copy;
         at_first = compare.at_first;
         at_last = compare.at_last;
-        in_new = after_older && (state_i.last_kind == CHANGE_AHEAD ||
-                                 state_i.last_kind == CHANGE_BEAT) &&
-            !less(compare.head) && older_less && !compare.outside;
+        in_new = follow_append_i && !less(compare.head) && older_less && !compare.outside;
         unsure = in_new;
         moved_index = compare.index;
-        if (after_older && state_i.last_kind == CHANGE_FILL) begin
-          unique case (state_i.last_table)
-            TABLE_FILL_REMOVE: begin
-              if (compare.index > state_i.last_index) moved_index = compare.index - 1'b1;
-            end
-            TABLE_FILL_FIRST: begin
-              if (compare.index == state_i.last_index)
-                at_first = compare.older_plus[state_i.last_port];
-            end
-            TABLE_FILL_LAST: begin
-              if (compare.index == state_i.last_index) unsure = hit;
-            end
-            TABLE_FILL_SPLIT: begin
-              if (compare.index >= state_i.last_index) unsure = hit;
-            end
-            default: begin
-            end
-          endcase
+        if (follow_remove_i && index_above_last_i[port]) moved_index = index_below_i[port];
+        if (follow_first_i && index_at_last_i[port]) at_first = older_plus_last_i[port];
+        if ((follow_last_i && index_at_last_i[port]) ||
+            (follow_split_i && (index_above_last_i[port] || index_at_last_i[port]))) begin
+          unsure = hit;
         end
         // Doubt a top entry that may have grown
-        if (after_older && (state_i.last_kind == CHANGE_AHEAD ||
-                            state_i.last_kind == CHANGE_BEAT) &&
-            compare.at_top) begin
-          unsure = unsure || hit;
-        end
+        if (follow_append_i && compare.at_top) unsure = unsure || hit;
         // A full table grew its top entry over everything up to the new range
         top_past = compare.top_past;
         if (after_older && state_i.last_grew && top_listed_i && older_less && top_past) begin
@@ -279,7 +276,7 @@ module gfh_seq_decide
       // Keep fills of an open frame as a few runs, and hold one more until the frame resolves
       if (cls == CLS_FILL && !refused && query.speculative && line) begin
         if (state_i.run_count != '0 && (state_i.last_run ?
-                                        compare.older_plus[state_i.last_port] :
+                                        older_plus_last_i[port] :
                                         compare.run_next_equal)) begin
           extend_here = 1'b1;
         end else begin
@@ -391,15 +388,22 @@ module gfh_seq_decide
   /* verilator lint_on UNUSEDSIGNAL */
 
   // Decide every port for each change an earlier port may make, then pick by the ports before
-  // it. Only one port changes the state in a cycle.
+  // it. Only one port changes the state in a cycle, so a port after one that changes is never
+  // accepted, and the change is picked from the ports decided alone. That keeps the change off
+  // the decisions that follow an earlier port, which only the results and stops need.
   seq_decision_t first_port;
   seq_decision_t second_alone;
+  seq_decision_t third_alone;
+  // Only the results, stops and claims are read from the decisions after an earlier port
+  /* verilator lint_off UNUSEDSIGNAL */
   seq_decision_t second_port;
   seq_decision_t third_port;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   always_comb begin
     first_port = decide(0, views[0], '0);
     second_alone = decide(1, views[1], '0);
+    third_alone = decide(2, views[2], '0);
     second_port = first_port.accepted ? decide(1, views[1], earlier_of(2'd0, first_port)) :
         second_alone;
     if (first_port.accepted) begin
@@ -407,13 +411,14 @@ module gfh_seq_decide
     end else if (second_alone.accepted) begin
       third_port = decide(2, views[2], earlier_of(2'd1, second_alone));
     end else begin
-      third_port = decide(2, views[2], '0);
+      third_port = third_alone;
     end
     outcome_o.chosen = first_port.accepted ? first_port :
-        (second_port.accepted ? second_port : third_port);
+        (second_alone.accepted ? second_alone : third_alone);
     outcome_o.results = {third_port.result, second_port.result, first_port.result};
     outcome_o.stops = {third_port.stop, second_port.stop, first_port.stop};
-    outcome_o.port = second_port.accepted ? 2'd1 : (third_port.accepted ? 2'd2 : 2'd0);
+    outcome_o.port = first_port.accepted ? 2'd0 :
+        (second_alone.accepted ? 2'd1 : (third_alone.accepted ? 2'd2 : 2'd0));
     outcome_o.claims_next = first_port.claims_next || second_port.claims_next ||
         third_port.claims_next;
   end
@@ -423,6 +428,9 @@ module gfh_seq_decide
               $onehot0({outcome_o.chosen.commit, outcome_o.chosen.fail,
                         outcome_o.chosen.accepted && !outcome_o.chosen.commit &&
                         !outcome_o.chosen.fail}))
+  `GFH_ASSERT(later_port_waits,
+              !(first_port.accepted && (second_port.accepted || third_port.accepted)) &&
+              !(second_port.accepted && third_port.accepted))
   `GFH_ASSERT(change_only_accepted,
               !outcome_o.chosen.accepted |-> outcome_o.chosen.change.op == TABLE_NONE)
   `GFH_ASSERT(claims_next_at_next,
