@@ -100,11 +100,11 @@ Every figure in this section comes from the OpenROAD flow at the slow corner (AS
 | gfh_rply_t | the gfh_dgram files, then `rtl/gfh_rply_release.sv rtl/gfh_rply_t_rx.sv rtl/gfh_rply_t.sv` |
 | gfh_rply_release, gfh_csr, gfh_rx, gfh_out | `rtl/<unit>.sv` |
 
-You synthesize a unit with `make synth DESIGN_NAME=<unit> UNIT_FILES="..." SYNTH_CORES=1` and lay it out with `make pnr DESIGN_NAME=<unit> UNIT_FILES="..."`. An input or output of a unit run carries 30 percent of the period as external delay, counted from the clock at the unit's registers. A port on a path kept between units carries the other unit's share of the period instead, as the timing section of the specification gives it. The clock carries 50 ps of setup and 20 ps of hold uncertainty. Three rows below were measured before the setup uncertainty was added, and each would lose about 50 ps under it.
+You synthesize a unit with `make synth DESIGN_NAME=<unit> UNIT_FILES="..." SYNTH_CORES=1` and lay it out with `make pnr DESIGN_NAME=<unit> UNIT_FILES="..."`. An input or output of a unit run carries 30 percent of the period as external delay, counted from the clock at the unit's registers. A port on a path kept between units carries the other unit's share of the period instead, as the timing section of the specification gives it. The clock carries 50 ps of setup and 20 ps of hold uncertainty. Two rows below were measured before the setup uncertainty was added, and each would lose about 50 ps under it.
 
 | unit | worst setup slack | cells | area (um2) | macros | worst path |
 |---|---|---|---|---|---|
-| gfh_seq | -769.0 ps (-550.1 ps internal), before the setup uncertainty | 186,598 | 22,124 | 0 | from the kind of the last decision (`last_kind_q`) 44 cells deep out on the mark range to the offer, and internally 50 cells deep into the gap table entries, in a run before the refusal of splits in a full table |
+| gfh_seq | -272.4 ps (+2.0 ps internal) | 189,380 | 22,268 | 0 | from the index of the entry below a listed range (`near_below_index_q` of the gap table steps) 30 cells deep out on the mark range to the offer, 13 of them a chain of buffers that synthesis builds on that index. Every path between registers meets the period, and 272 endpoints at the ports miss it |
 | gfh_seq_table | +103.4 ps, before the setup uncertainty | 110,316 | 13,216 | 0 | the 128 full-width compares of the entries, in a run before the refusal of splits in a full table |
 | gfh_seq_lost | +261.4 ps | 33,727 | 4,015 | 0 | from the cursor into the run length, 26 cells deep |
 | gfh_seq_offer | +379.4 ps | 10,659 | 1,610 | 0 | from the stamp input into the elapsed count, 18 cells deep |
@@ -177,7 +177,8 @@ The block is not ready for a release. Recovery still loses data that a server co
 - `top_u.random_all.7` passes, but a request for a range that a line filled after the offer was made has no check of the new part against the gap table, so that fault may return on another seed.
 - No test holds an AHEAD message while its line buffer fills to the release level of 768 beats or entries.
 - gfh_rply_release writes its buffer from a register stage and waits a cycle to read a beat still in that stage. The decoder never sends a beat and its datagram's end in one cycle, so no test reaches the wait.
-- Timing at 600 MHz is not met in gfh_seq (-769.0 ps, on the full-width compares of the gap table), gfh_hold (-22.6 ps, from the drain ready into the head beat register of its drain) and gfh_merge (-25.5 ps, from next through the choice of the start into the output register). gfh_arb meets it by 2.4 ps only, on the learned session, whose share of the period the join compare nearly fills. The whole-block figures are of an earlier RTL and took longer than the 30 minutes budgeted for `make synth`.
+- Timing at 600 MHz is not met in gfh_seq (-272.4 ps, at its ports only), gfh_hold (-22.6 ps, from the drain ready into the head beat register of its drain) and gfh_merge (-25.5 ps, from next through the choice of the start into the output register). gfh_arb meets it by 2.4 ps only, on the learned session, whose share of the period the join compare nearly fills. The whole-block figures are of an earlier RTL and took longer than the 30 minutes budgeted for `make synth`.
+- The ports of gfh_seq that miss 600 MHz all carry the port budget of 500 ps. The mark, the mark range and the moves to the offer unit leave as late as 1,390 ps. The worst of them start at the index of the entry below a listed range (-272.4 ps), through a chain of buffers on that index, and at the busy steps of the gap table, which stall a classified change (-260.5 ps to the renewed entries). The asked index reaches the renewed entries 79.7 ps late. The table events miss by 109.0 ps, `leave_i` into the decrement of the join head in the gap table steps by 119.5 ps, and the query into the compare of each port's entry with the entry of the last change by 26.9 ps. The results miss by 41.5 ps from next, whose hold now also picks the offer outputs, where they met by 79.1 ps before.
 - Layout passes on gfh_rx, gfh_out, gfh_csr, gfh_rply_release and gfh_rply_u only. gfh_dgram missed setup by 8.9 ps before its RAM write stage and has not been laid out since. The hold budget of the ports is paid in hold buffers, which the flow's repair inserted 1,706 times in gfh_out and 1,987 times in gfh_csr.
 - `gfh_merge.sv` (about 1,050 lines), `gfh_rcv.sv` (741) and `gfh_arb_line.sv` (670) stay past the house size, mostly in ports, declarations and instance connections.
 - The pipeline model of gfh_seq with the relist of refused fills ran past five minutes (851 s loaded, 2,999 s on two threads with the hold of rule 17), so `make model` cuts it.
