@@ -155,6 +155,8 @@ module gfh_seq_table_steps
   logic                       dirty_q;
   seq_t                       init_next_q;
   seq_t                       near_below_q;
+  seq_t                       near_below_last_q;
+  seq_t                       near_above_first_q;
   seq_t                       near_above_q;
   logic       [     Half-1:0] near_below_low_q;
   logic       [     Half-1:0] near_above_low_q;
@@ -412,13 +414,12 @@ module gfh_seq_table_steps
     endcase
 
     // A classified change takes the cycle. The table picks its edit over this one, so the
-    // edit itself stays off the late change and only the flags yield here.
+    // edit itself stays off the late change and only the flags of a trim yield here. No
+    // classified change comes while the table is busy, which covers every other step.
     if (core_change_i) begin
       change_o      = 1'b0;
       touch_valid_o = 1'b0;
       touch_o       = 1'b0;
-      opened_o      = 1'b0;
-      merged_o      = 1'b0;
     end
   end
 
@@ -538,21 +539,25 @@ module gfh_seq_table_steps
           range_last_q  <= merged_q.last;
           range_stamp_q <= merged_q.detected;
         end
+        // Take the bounds beside the range, which stay until the nearest entry is chosen, so
+        // the near indices drive the edit alone and no wide select
+        near_below_last_q  <= entry_i[gap_index_t'(below_count_q-1'b1)].last;
+        near_above_first_q <= entry_i[gap_index_t'(below_count_q)].first;
       end
       STEP_NEAR_LOW: begin
         {near_below_borrow_q, near_below_low_q} <= {1'b0, range_first_q[Half-1:0]} -
-            {1'b0, entry_i[near_below_index_q].last[Half-1:0]};
-        {near_above_borrow_q, near_above_low_q} <= {1'b0,
-            entry_i[near_index_q].first[Half-1:0]} - {1'b0, range_last_q[Half-1:0]};
+            {1'b0, near_below_last_q[Half-1:0]};
+        {near_above_borrow_q, near_above_low_q} <= {1'b0, near_above_first_q[Half-1:0]} -
+            {1'b0, range_last_q[Half-1:0]};
       end
       STEP_NEAR_HIGH: begin
         near_below_q <= {
-          range_first_q[SEQ_WIDTH-1:Half] - entry_i[near_below_index_q].last[SEQ_WIDTH-1:Half] -
+          range_first_q[SEQ_WIDTH-1:Half] - near_below_last_q[SEQ_WIDTH-1:Half] -
               Half'(near_below_borrow_q),
           near_below_low_q
         };
         near_above_q <= {
-          entry_i[near_index_q].first[SEQ_WIDTH-1:Half] - range_last_q[SEQ_WIDTH-1:Half] -
+          near_above_first_q[SEQ_WIDTH-1:Half] - range_last_q[SEQ_WIDTH-1:Half] -
               Half'(near_above_borrow_q),
           near_above_low_q
         };
