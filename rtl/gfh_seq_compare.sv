@@ -61,6 +61,7 @@ module gfh_seq_compare
   gap_index_t                                               top;
   logic                                                     top_listed_q;
   seq_compare_t  [                    Ports-1:0]            found;
+  gap_index_t    [                    Ports-1:0]            found_below;
   window_place_t [                  Entries-1:0]            first_place;
   window_place_t [                  Entries-1:0]            last_place;
   window_place_t [                    Ports-1:0]            seq_place;
@@ -189,6 +190,8 @@ module gfh_seq_compare
       found[port].below_window = seq_place[port].below;
       found[port].hit = hits != '0;
       found[port].index = index_of(lowest);
+      // Take the entry below from the hit turned down by one slot, beside the index
+      found_below[port] = index_of({lowest[0], lowest[Entries-1:1]});
       found[port].at_first = hits == '0 ? first_same[0] : |(lowest & first_same);
       found[port].at_last = hits == '0 ? last_same[0] : |(lowest & last_same);
       found[port].at_top = hits == '0 ? top_side[0] : |(lowest & top_side);
@@ -245,7 +248,7 @@ module gfh_seq_compare
       older_plus_last_q[port]  <= older_plus[port][last_port_i];
       index_above_last_q[port] <= found[port].index > last_index_i;
       index_at_last_q[port]    <= found[port].index == last_index_i;
-      index_below_q[port]      <= found[port].index - 1'b1;
+      index_below_q[port]      <= found_below[port];
     end
   end
 
@@ -287,6 +290,7 @@ module gfh_seq_compare
   for (genvar port = 0; port < Ports; port++) begin : g_check
     `GFH_ASSERT(hit_listed, found[port].hit |-> gaps_i[found[port].index].valid)
     `GFH_ASSERT(hit_inside, found[port].hit |-> !found[port].outside)
+    `GFH_ASSERT(below_hit, found[port].hit |-> found_below[port] == found[port].index - 1'b1)
   end
 
 endmodule
