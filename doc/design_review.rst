@@ -1,7 +1,7 @@
 Design review
 =============
 
-The plan was reviewed before any design work by reviewers who had only the requirements and the plan. They worked concrete cases through it and reported only faults that they could show, each with its failing case. Rows R1 to R14 are their findings, and rows S1 to S6 are six further cases found by a later reading of the plan. Rows F1 to F30 are faults that tests, proofs and synthesis runs found in the design later, each reduced to its failing case in the same way. Every fix below is in the architecture or the interface specification. The status column gives the result of the covering test in ``make test`` as it stands.
+The plan was reviewed before any design work by reviewers who had only the requirements and the plan. They worked concrete cases through it and reported only faults that they could show, each with its failing case. Rows R1 to R14 are their findings, and rows S1 to S6 are six further cases found by a later reading of the plan. Rows F1 to F35 are faults that tests, proofs and synthesis runs found in the design later, each reduced to its failing case in the same way. Every fix below is in the architecture or the interface specification. The status column gives the result of the covering test in ``make test`` as it stands.
 
 .. list-table::
    :header-rows: 1
@@ -306,10 +306,40 @@ The plan was reviewed before any design work by reviewers who had only the requi
      - medium
      - Copies of the intake's read data valid, a free cell fetched a cycle ahead for each hold write port, a registered drain flush, a registered pick of the oldest retry work, and the merge's spill start taken off hold's ready.
      - ``make synth`` of each unit.
-     - gfh_arb +2.4 ps, gfh_rcv +157.3 ps, gfh_hold -22.6 ps, gfh_merge -25.5 ps
+     - gfh_arb +2.4 ps, gfh_rcv +173.6 ps; gfh_hold and gfh_merge see F34
    * - F30
      - The layout of gfh_dgram missed setup by 8.9 ps on paths from ``beat_i`` through the parser into the write data of the message queue's RAM macros, whose clock pins see a later clock.
      - medium
      - The message queue and the datagram header RAM are written from a register stage, and a read of a word still in the stage takes a registered copy of it.
      - ``make pnr`` of gfh_dgram, and the gfh_frontend unit testbench, which requires both forwarding cases to occur.
-     - layout not rerun
+     - setup met at both corners (+14.7 ps slow), hold see F35
+   * - F31
+     - An offer of 937 to 945 waited in the offer register of gfh_rcv behind the join backlog for about 133,000 cycles while line A filled those sequences. The two requests then sent for them timed out with no fill, and TIMEOUTS read one above the counter model's bound.
+     - medium
+     - A fresh part that has waited more than 16 cycles since its offer asks the gap table for its listed parts, as retry work does, and only listed parts are sent.
+     - ``top_u.random_all.7``.
+     - passes
+   * - F32
+     - Servers that reorder their answer datagrams by up to 3,000 cycles sent answers above N ahead of the answer at N. Hold refused them, so each retry of the range at N got one message through and each timeout counted an attempt, until the range failed over from a server that had answered every request.
+     - high
+     - The request that covers N keeps the lowest sequence a store refused from its answer. Once N reaches it, the timeout counts no attempt and fires REQUEST_TIMEOUT after the send, however often fills pushed the deadline. A sequence that no server has holds N below every refused one, so it is still given up.
+     - ``reordered_answers_attempts`` of both builds, and the gfh_rcv unit testbench, whose model takes the rule.
+     - fails, listed: stopped first by ``OneOwner`` (F33)
+   * - F33
+     - A range listed again after a refused fill joined an entry already requested, and gfh_rcv checked a new part only against the other entries' requests in flight, so two entries could hold one range and one could declare it lost while the other still asked for it.
+     - high
+     - Each range has one owner: a part is clipped against the other entries' ranges before it is parked or sent.
+     - ``OneOwner`` in ``dv/sva/gfh_sva_owner.svh``, bound into gfh_rcv in every top-level run of both builds.
+     - fails, listed: the checker stops the runs named in ``dv/known_failures.txt``
+   * - F34
+     - gfh_hold missed 600 MHz by 22.6 ps from its drain ready into the drain's head beat register, gfh_merge by 25.5 ps from next through the session end compare, and gfh_seq by 947.5 ps, 662.7 ps of it between registers.
+     - medium
+     - The hold drain keeps the beat after the head in a register. The merge matches the session end against every value next can take a cycle early. gfh_seq picks each cycle's change from the ports decided alone, registers the last change already decoded, works out the table's offer outputs for both outcomes of a classified change, and registers the bounds beside a placed range.
+     - ``make synth`` of each unit.
+     - gfh_hold +44.8 ps, gfh_merge +31.2 ps, gfh_seq -243.4 ps at its ports and +19.8 ps between registers
+   * - F35
+     - The second layout of gfh_dgram met setup at both corners but missed hold at the fast corner by 5.8 ps on 4 paths from ``beat_i`` into the write data of the beat buffer's RAM macros, whose clock pins see the clock 93 ps after their leaf buffer.
+     - medium
+     - Hold repair with a margin of 25 ps, as the layout of gfh_rply_u needed for the same kind of path.
+     - ``make pnr`` of gfh_dgram.
+     - not rerun

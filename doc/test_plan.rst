@@ -179,6 +179,12 @@ Directed tests
      - Both builds. Hold refuses an answer above N from a request still in flight. The refused sequence is asked for again only after that request has ended, no two requests in flight overlap, and nothing is lost.
    * - ``reordered_answers_attempts``
      - Both builds. A late join of 600 to 1,400-byte messages with both servers answering every request, each answer datagram delayed by up to 3,000 cycles in shuffled order, ATTEMPTS 3. Every message is delivered with no LOSS and no FAILOVER.
+   * - ``first_copy_slow_dram``
+     - Both builds. A late join of 600 messages with both lines carrying 200 datagrams, line A 900 cycles behind line B and the DRAM ready on 80 percent of cycles, nothing else impaired. Every message comes from line B's copy, which arrives first, by the exact winners of the reference model.
+   * - ``random_answer_faults``
+     - Build T. The random test of 200 datagrams on seed 12 with only the servers' answer faults and the pace and stalls of the TCP engine. Every message is delivered, and a LOSS is accepted only where no server that answers every request is left with attempts.
+   * - ``random_all_short``
+     - Build T. The random test with every fault on seed 41, cut to its first 125 datagrams and with the DRAM always ready, so that the connection to server 2 drops inside a Data message. The block reconnects and delivers every message.
 
 Corner cases of the requirements
 --------------------------------
