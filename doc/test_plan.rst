@@ -29,7 +29,7 @@ Testbench
    * - Reference model (``gfh_refmodel``)
      - Predicts the record stream and checks each record as it arrives (see below).
 
-The reference model predicts which sequences each epoch delivers and which it reports lost, in order, the bytes of every message, and every field of SESSION, END_OF_SESSION and LOSS. It predicts the source of each message where the winner follows from the arrival stamps alone, which a test asks for (the live and latency tests). Where the specification leaves timing free, it checks the record against the rules instead: a message comes from a copy that arrived before it left with the ``source`` and ``ingress_time`` of that copy, a message that is not speculative comes from a frame that ended and passed, a speculative run contains only its frame's messages and ends with exactly one COMMIT (alone or riding) or RETRACT covering exactly the run, and a LOSS covers only sequences that no server could give and that never arrived in a good frame.
+The reference model predicts which sequences each epoch delivers and which it reports lost, in order, the bytes of every message, and every field of SESSION, END_OF_SESSION and LOSS. It predicts the source of each message where the winner follows from the arrival stamps alone, which a test asks for (the live and latency tests). Where the specification leaves timing free, it checks the record against the rules instead: a message comes from a copy that arrived before it left with the ``source`` and ``ingress_time`` of that copy, a message that is not speculative comes from a frame that ended and passed, a speculative run contains only its frame's messages and ends with exactly one COMMIT (alone or riding) or RETRACT covering exactly the run, and a LOSS covers only sequences that no server could still give and that never arrived in a good frame. The ports do not show hold's refusals, so a sequence counts as arrived only through a good line copy classified NEW or AHEAD, and a server that answers every request can still give a sequence until it has been asked for it ATTEMPTS times since the join.
 
 A test that lets the spill ring overflow may also see a LOSS of sequences that arrived. The model accepts one only if no replay copy of it came, the ring may have lacked room for it when its first good line copy arrived, and that copy was a live message of the epoch. After a join, a live message is one whose last byte came after the join. After a session change it is any copy in the datagram that started the change or in a later frame, because that datagram waits with the frames behind it until the adoption and its messages are then spilled.
 
