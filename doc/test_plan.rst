@@ -298,6 +298,8 @@ Random tests
 
 ``random`` runs on seeds 1 to 4, ``random_reset`` on seeds 5 and 6 and ``random_all`` on seeds 7 to 9, each from random initial state. They join late with a random backlog and use every line fault above at a few per thousand, a random 802.1Q tag and random IPv4 options on each line, line B skew up to 800 cycles, random duty on each line, output back-pressure with stalls of up to 3,000 cycles, DRAM back-pressure and stalls, and servers that drop, repeat and shuffle datagrams and send some with a bad FCS or UDP checksum. ``random_reset`` also resets the block twice under traffic and joins again. ``random_all`` turns every fault on together: datagrams lost on both lines at once (15 per thousand), more loss, reordering and duplicates on each line, line B 400 to 1,100 cycles behind, heavier output back-pressure, three servers of which one dies after a few answers and one stays silent. It expects no LOSS, since one server stays reliable. ``random_first_answer_lost`` on seed 1, in both builds, joins late with a backlog of 2,000 to 4,000 64-byte messages at PACE_OUTSTANDING 8 and PACE_BURST 512, while every server leaves out the first datagram of each answer (once for each sequence) and the lines lose a few datagrams. Every message is delivered with no LOSS. ``random_live`` on seed 10 joins at the live head, reaches LIVE and then runs random faults there, datagrams lost on both lines among them, and checks that messages are cut through under the faults, that every lost datagram comes back from replay without a LOSS, and that the block returns to LIVE once the faults stop.
 
+``reduce_search`` and ``reduce_search_all`` (both builds, outside the suites) run the random test and ``random_all`` with the faults that plusargs name left out, while every random draw is still made, so that a failing seed can be cut down to the fault that matters. They check the same as the random tests.
+
 At the end of every random test of both builds, once the lines have gone quiet and two passes over the counters 1,000 cycles apart agree, every counter is compared with the counter model, which counts from the last reset. Run a test with ``+counter_trace=ADDRESS`` (in hexadecimal) to print each change of one counter with the frames that ended just before it. The receiver counters other than DUPLICATES, and LOSSES, LOST_MESSAGES, SPILL_DROPS, RETRACTS, REQUESTS, GAP_MERGES, GAP_SPLITS_REFUSED, DRAM_ERRORS and SESSION_CHANGES must match exactly. The counters below depend on timing that the model does not follow, so each is checked against bounds instead.
 
 .. list-table::
