@@ -323,6 +323,9 @@ module gfh_rcv
   seq_t       [     ENTRIES-1:0]       low_first;
   seq_t       [     ENTRIES-1:0]       low_last;
   rcv_meta_t  [     ENTRIES-1:0]       meta;
+  logic       [     ENTRIES-1:0]       high_valid;
+  seq_t       [     ENTRIES-1:0]       high_first;
+  seq_t       [     ENTRIES-1:0]       high_last;
   logic       [     ENTRIES-1:0]       lost_pending;
   logic       [     ENTRIES-1:0]       merge_valid;
   seq_t       [     ENTRIES-1:0]       merge_last;
@@ -333,6 +336,7 @@ module gfh_rcv
   server_t                             next_server;
   logic       [  EntryWidth-1:0]       next_owner;
   logic                                move;
+  logic                                level_join;
   logic       [  EntryWidth-1:0]       move_slot;
   logic                                split;
   logic       [    EntryWidth:0]       in_flight_count;
@@ -503,6 +507,7 @@ module gfh_rcv
       .blocked_i        (blocked),
       .park_i           (park),
       .move_i           (move),
+      .join_i           (level_join),
       .move_slot_i      (move_slot),
       .park_range_i     (park_range),
       .park_meta_i      (park_meta),
@@ -520,6 +525,9 @@ module gfh_rcv
       .low_first_o      (low_first),
       .low_last_o       (low_last),
       .meta_o           (meta),
+      .high_valid_o     (high_valid),
+      .high_first_o     (high_first),
+      .high_last_o      (high_last),
       .lost_pending_o   (lost_pending),
       .merge_valid_o    (merge_valid),
       .merge_last_o     (merge_last),
@@ -641,6 +649,10 @@ module gfh_rcv
       .req_count_i       (req_count),
       .low_valid_i       (low_valid),
       .lost_pending_i    (lost_pending),
+      .req_last_i        (req_last),
+      .high_valid_i      (high_valid),
+      .high_first_i      (high_first),
+      .high_last_i       (high_last),
       .meta_i            (meta),
       .merge_valid_i     (merge_valid),
       .merge_last_i      (merge_last),
@@ -693,6 +705,7 @@ module gfh_rcv
       .park_range_o      (park_range),
       .park_meta_o       (park_meta),
       .move_o            (move),
+      .join_o            (level_join),
       .move_slot_o       (move_slot),
       .owns_o            (issue_owns),
       .bottom_o          (issue_bottom),

@@ -39,6 +39,10 @@ module gfh_rcv_issue
     input count_t    [    ENTRIES-1:0]       req_count_i,
     input logic      [    ENTRIES-1:0]       low_valid_i,
     input logic      [    ENTRIES-1:0]       lost_pending_i,
+    input seq_t      [    ENTRIES-1:0]       req_last_i,
+    input logic      [    ENTRIES-1:0]       high_valid_i,
+    input seq_t      [    ENTRIES-1:0]       high_first_i,
+    input seq_t      [    ENTRIES-1:0]       high_last_i,
     input rcv_meta_t [    ENTRIES-1:0]       meta_i,
     input logic      [    ENTRIES-1:0]       merge_valid_i,
     input seq_t      [    ENTRIES-1:0]       merge_last_i,
@@ -50,7 +54,7 @@ module gfh_rcv_issue
     input logic                              next_held_i,
     input logic                              next_due_i,
     input server_t                           next_server_i,
-    input logic      [  ENTRY_WIDTH-1:0]     next_owner_i,
+    input logic      [ENTRY_WIDTH-1:0]       next_owner_i,
     input logic                              split_i,
     input logic      [  ENTRY_WIDTH:0]       in_flight_count_i,
     input logic      [  ENTRY_WIDTH:0]       free_count_i,
@@ -99,6 +103,7 @@ module gfh_rcv_issue
     output seq_range_t                   park_range_o,
     output rcv_meta_t                    park_meta_o,
     output logic                         move_o,
+    output logic                         join_o,
     output logic       [ENTRY_WIDTH-1:0] move_slot_o,
     output logic       [    ENTRIES-1:0] owns_o,
     output logic                         bottom_o,
@@ -109,6 +114,24 @@ module gfh_rcv_issue
   `include "gfh_assert.svh"
 
   localparam int unsigned AttemptWidth = $bits(meta_i[0].attempts);
+
+  // Ranges an entry owns besides its request in flight
+  localparam int unsigned OwnedLow = 0;
+  localparam int unsigned OwnedHigh = 1;
+  localparam int unsigned OwnedLost = 2;
+  localparam int unsigned OwnedKinds = 3;
+
+  // Ranges that limit a part's count: the request range, in flight or being declared lost, the
+  // retry work and the next level
+  localparam int unsigned RoomRequest = 0;
+  localparam int unsigned RoomLow = 1;
+  localparam int unsigned RoomHigh = 2;
+  localparam int unsigned RoomKinds = 3;
+
+  // Room from a start to a range's first sequence, saturated to a count
+  function automatic count_t room_of(logic valid, logic [31:0] distance);
+    return (!valid || distance[31] || distance[31:16] != '0) ? '1 : count_t'(distance);
+  endfunction
 
   typedef enum logic [3:0] {
     ISSUE_IDLE     = 4'd0,
@@ -197,59 +220,75 @@ module gfh_rcv_issue
   end
 
   // Issue pipeline
-  issue_e                       issue_q;
-  source_e                      source_q;
-  logic       [ENTRY_WIDTH-1:0] hold_slot_q;
-  logic       [ENTRY_WIDTH-1:0] rotate_q;
-  logic                         hold_blocked_q;
-  logic                         fresh_blocked_q;
-  seq_range_t                   fresh_q;
-  logic                         fresh_valid_q;
-  logic                         fresh_available;
-  seq_range_t                   part_q;
-  logic                         part_single_q;
-  rcv_meta_t                    issue_meta_q;
-  seq_t                         issue_next_q;
-  logic       [           31:0] first_offset_q;
-  logic       [           31:0] last_offset_q;
-  seq_t                         issue_first_q;
-  logic       [           31:0] span_q;
-  logic                         count_zero_q;
-  logic       [           31:0] window_room_q;
-  logic                         covers_next_q;
-  count_t                       limit_part_q;
-  count_t                       limit_pace_q;
-  count_t                       limit_cells_q;
-  count_t                       limit_guard_q;
-  logic                         cells_bind_q;
-  logic       [           31:0] merge_offset_q;
-  logic       [           31:0] merge_first_q;
-  logic                         merge_beyond_q;
-  logic                         merge_hit;
-  logic                         clamped_q;
-  logic                         room_bind_q;
-  logic       [           31:0] flight_offset_q [ENTRIES];
-  logic                         inside_q;
-  count_t                       ahead_q         [ENTRIES];
-  count_t                       guard_room;
-  logic       [    ENTRIES-1:0] span_below;
-  logic       [    ENTRIES-1:0] burst_below;
-  logic       [    ENTRIES-1:0] room_zero;
-  logic                         span_fits;
-  logic                         burst_fits;
-  logic                         guard_veto;
-  logic       [           32:0] last_low_q;
-  logic       [           32:0] after_low_q;
-  logic       [           32:0] before_low_q;
-  logic                         consumed_q;
-  logic       [  ENTRY_WIDTH:0] issue_limit_q;
-  logic                         hold_pick;
-  logic       [ENTRY_WIDTH-1:0] hold_pick_slot;
-  logic                         hold_pick_top;
-  logic                         select_hold;
-  logic                         select_fresh;
-  logic                         from_hold;
-  count_t                       count_limit;
+  issue_e                                             issue_q;
+  source_e                                            source_q;
+  logic       [ENTRY_WIDTH-1:0]                       hold_slot_q;
+  logic       [ENTRY_WIDTH-1:0]                       rotate_q;
+  logic                                               hold_blocked_q;
+  logic                                               fresh_blocked_q;
+  seq_range_t                                         fresh_q;
+  logic                                               fresh_valid_q;
+  logic                                               fresh_available;
+  seq_range_t                                         part_q;
+  logic                                               part_single_q;
+  rcv_meta_t                                          issue_meta_q;
+  seq_t                                               issue_next_q;
+  logic       [           31:0]                       first_offset_q;
+  logic       [           31:0]                       last_offset_q;
+  seq_t                                               issue_first_q;
+  logic       [           31:0]                       span_q;
+  logic                                               count_zero_q;
+  logic       [           31:0]                       window_room_q;
+  logic                                               covers_next_q;
+  count_t                                             limit_part_q;
+  count_t                                             limit_pace_q;
+  count_t                                             limit_cells_q;
+  count_t                                             limit_guard_q;
+  logic                                               cells_bind_q;
+  logic       [           31:0]                       merge_offset_q;
+  logic       [           31:0]                       merge_first_q;
+  logic                                               merge_beyond_q;
+  logic                                               merge_hit;
+  logic                                               clamped_q;
+  logic                                               room_bind_q;
+  logic       [           31:0]                       flight_offset_q [ENTRIES];
+  logic                                               inside_q;
+  logic       [    ENTRIES-1:0][OwnedKinds-1:0][31:0] owned_first_q;
+  logic       [    ENTRIES-1:0][OwnedKinds-1:0][31:0] owned_last_q;
+  count_t     [    ENTRIES-1:0][ RoomKinds-1:0]       room_next_q;
+  count_t     [    ENTRIES-1:0][ RoomKinds-1:0]       room_part_q;
+  logic       [    ENTRIES-1:0][OwnedKinds-1:0]       owned_pick_q;
+  logic       [    ENTRIES-1:0][OwnedKinds-1:0]       owned_valid_q;
+  logic       [    ENTRIES-1:0]                       flight_valid_q;
+  logic                                               owned_inside_q;
+  seq_t                                               skip_next_q;
+  logic                                               skip_beyond_q;
+  logic       [           31:0]                       fresh_offset_q;
+  seq_range_t                                         park_part_q;
+  seq_t                                               park_next_q;
+  logic                                               park_whole_q;
+  logic                                               guard_bind_q;
+  logic                                               fresh_guarded_q;
+  count_t                                             room_q          [ENTRIES];
+  count_t                                             guard_room;
+  logic       [    ENTRIES-1:0]                       span_below;
+  logic       [    ENTRIES-1:0]                       burst_below;
+  logic       [    ENTRIES-1:0]                       room_zero;
+  logic                                               span_fits;
+  logic                                               burst_fits;
+  logic                                               guard_veto;
+  logic       [           32:0]                       last_low_q;
+  logic       [           32:0]                       after_low_q;
+  logic       [           32:0]                       before_low_q;
+  logic                                               consumed_q;
+  logic       [  ENTRY_WIDTH:0]                       issue_limit_q;
+  logic                                               hold_pick;
+  logic       [ENTRY_WIDTH-1:0]                       hold_pick_slot;
+  logic                                               hold_pick_top;
+  logic                                               select_hold;
+  logic                                               select_fresh;
+  logic                                               from_hold;
+  count_t                                             count_limit;
 
   assign fresh_available = fresh_valid_q || offer_valid_i;
   assign from_hold = source_q == SOURCE_BOTTOM || source_q == SOURCE_TOP;
@@ -326,32 +365,37 @@ module gfh_rcv_issue
   assign hold_ready = (below_limit ? (bottom_ready & at_next_q) : '0) |
       (above_open ? (bottom_ready | (free_spare_q ? top_ready : '0)) : '0);
 
+  // Compare every pair of keys at once rather than through a tree of compares and muxes, which
+  // keeps the pick to one compare deep. An entry wins when it beats every other ready entry, and
+  // of equal keys the lower index wins.
   always_comb begin
-    logic                   level_valid[2*ENTRIES];
-    logic [           48:0] level_key  [2*ENTRIES];
-    logic [ENTRY_WIDTH-1:0] level_slot [2*ENTRIES];
+    logic [48:0] key[ENTRIES];
+    logic [ENTRIES-1:0][ENTRIES-1:0] lower_first;
+    logic [ENTRIES-1:0] wins;
     for (int entry = 0; entry < ENTRIES; entry++) begin
-      level_valid[ENTRIES+entry] = hold_ready[entry];
-      level_key[ENTRIES+entry]   = {at_next_q[entry], age_i[entry], ~offset_q[entry]};
-      level_slot[ENTRIES+entry]  = ENTRY_WIDTH'(entry);
+      key[entry] = {at_next_q[entry], age_i[entry], ~offset_q[entry]};
     end
-    for (int node = ENTRIES - 1; node >= 1; node--) begin
-      if (level_valid[2*node] && (!level_valid[2*node+1] ||
-                                  level_key[2*node] >= level_key[2*node+1])) begin
-        level_valid[node] = 1'b1;
-        level_key[node]   = level_key[2*node];
-        level_slot[node]  = level_slot[2*node];
-      end else begin
-        level_valid[node] = level_valid[2*node+1];
-        level_key[node]   = level_key[2*node+1];
-        level_slot[node]  = level_slot[2*node+1];
+
+    // Lower index of each pair goes first on a key at least as high
+    lower_first = '0;
+    for (int low = 0; low < ENTRIES; low++) begin
+      for (int high = low + 1; high < ENTRIES; high++) begin
+        lower_first[low][high] = key[low] >= key[high];
       end
     end
-    level_valid[0] = 1'b0;
-    level_key[0]   = '0;
-    level_slot[0]  = '0;
-    oldest_slot    = level_slot[1];
-    oldest_valid   = level_valid[1];
+
+    for (int entry = 0; entry < ENTRIES; entry++) begin
+      wins[entry] = hold_ready[entry];
+      for (int other = 0; other < ENTRIES; other++) begin
+        if (other < entry && hold_ready[other] && lower_first[other][entry]) wins[entry] = 1'b0;
+        if (other > entry && hold_ready[other] && !lower_first[entry][other]) wins[entry] = 1'b0;
+      end
+    end
+    oldest_slot = '0;
+    for (int entry = 0; entry < ENTRIES; entry++) begin
+      if (wins[entry]) oldest_slot = oldest_slot | ENTRY_WIDTH'(entry);
+    end
+    oldest_valid = hold_ready != '0;
   end
 
   // Register the oldest work. The pick reads it a cycle later and takes it only while its entry
@@ -522,6 +566,14 @@ module gfh_rcv_issue
       free_exists_q;
   assign lane_go = select_next_open || lane_move_open;
 
+  // An armed part at next takes the next slot that frees, and a next level over next waits for
+  // a free entry, or joins its own entry's retry work once that entry has nothing in flight.
+  // Retry work above next that times out on refusals alone would otherwise take each slot back
+  // as it frees.
+  logic lane_armed;
+
+  assign lane_armed = lane_go || lane_q == LANE_ARMED || lane_q == LANE_MOVE;
+
   // Retry work goes before fresh parts. Work that found no count gives one turn to the fresh
   // part, which may lie at next and need no cells. The cancel carries late inputs, so the pick
   // loads the pipeline's fields without it, and the cancel returns the pipeline to idle, where
@@ -530,19 +582,21 @@ module gfh_rcv_issue
   logic select_fresh_open;
 
   assign select_hold_open = issue_q == ISSUE_IDLE && recovering_i && !park_open &&
-      !lane_go && hold_pick &&
+      !lane_armed && hold_pick &&
       !(hold_blocked_q && fresh_available && free_exists_q && above_open);
   assign select_fresh_open = issue_q == ISSUE_IDLE && recovering_i && !park_open &&
-      !lane_go && fresh_available && free_exists_q && above_open &&
+      !lane_armed && fresh_available && free_exists_q && above_open &&
       (hold_ready == '0 || hold_blocked_q);
   assign select_hold = select_hold_open && !cancel_i;
   assign select_fresh = select_fresh_open && !cancel_i;
 
   // Park a fresh part that hold cells or the window hold back in a free entry as retry work, so
   // the offer behind it is taken. That offer may be a gap listed again at next, which needs no
-  // cells, and hold frees no cell before next moves. One free entry is kept for the offer.
+  // cells, and hold frees no cell before next moves. One free entry is kept for the offer. Only
+  // the part last checked is parked, and only when no other entry's range cuts it short, so the
+  // parked range has no other owner.
   assign park_open = issue_q == ISSUE_IDLE && recovering_i && fresh_valid_q && fresh_blocked_q &&
-      offer_valid_i && free_spare_q && !lane_go;
+      !fresh_guarded_q && offer_valid_i && free_spare_q && !lane_armed;
   assign park = park_open && !cancel_i;
   assign offer_ready_o = !fresh_valid_q && offer_valid_i && taking_offers_i;
 
@@ -567,6 +621,7 @@ module gfh_rcv_issue
       rotate_q        <= '0;
       hold_blocked_q  <= 1'b0;
       fresh_blocked_q <= 1'b0;
+      fresh_guarded_q <= 1'b0;
       turn_mode_q     <= 1'b0;
       issue_limit_q   <= '0;
     end else begin
@@ -574,7 +629,10 @@ module gfh_rcv_issue
         fresh_valid_q   <= 1'b1;
         fresh_blocked_q <= 1'b0;
       end
-      if (park) fresh_valid_q <= 1'b0;
+      if (park) begin
+        fresh_blocked_q <= 1'b0;
+        if (park_whole_q) fresh_valid_q <= 1'b0;
+      end
 
       unique case (issue_q)
         ISSUE_IDLE: begin
@@ -617,7 +675,11 @@ module gfh_rcv_issue
           else if (source_q == SOURCE_TOP) issue_q <= ISSUE_TOP_LOW;
           else issue_q <= ISSUE_SEND;
           hold_blocked_q <= from_hold && count_zero_q;
-          if (source_q == SOURCE_FRESH) fresh_blocked_q <= count_zero_q && room_bind_q;
+          if (source_q == SOURCE_FRESH) begin
+            fresh_blocked_q <= count_zero_q && room_bind_q && !owned_inside_q;
+            fresh_guarded_q <= guard_bind_q;
+            if (owned_inside_q && skip_beyond_q) fresh_valid_q <= 1'b0;
+          end
           if (from_hold) turn_mode_q <= count_zero_q;
         end
         ISSUE_TOP_LOW: issue_q <= ISSUE_TOP_HIGH;
@@ -640,9 +702,21 @@ module gfh_rcv_issue
     end
   end
 
+  // Retry work, next levels and ranges being declared lost of the other entries. Each range has
+  // one owner, so a part stops below such a range, and a fresh part that starts inside one moves
+  // past it, since the owner asks for what is listed there. The entry whose work the pipeline
+  // sends is left out. The flags are taken with the offsets, so a request that times out while
+  // the part is checked still counts as in flight rather than being missed in both forms.
+  logic [ENTRIES-1:0][OwnedKinds-1:0] owned_valid;
+
   // Issue datapath
   always_ff @(posedge clk_i) begin
-    if (offer_ready_o) fresh_q <= offer_i;
+    // Load the offer whenever no fresh part is held, which keeps the offer handshake off the wide
+    // load enable
+    if (!fresh_valid_q) fresh_q <= offer_i;
+
+    // Keep the rest of a fresh part whose lower part is parked
+    if (park && !park_whole_q) fresh_q.first <= park_next_q;
 
     unique case (issue_q)
       ISSUE_IDLE: begin
@@ -670,12 +744,44 @@ module gfh_rcv_issue
           };
         end
         first_offset_q <= part_q.first[31:0] - issue_next_q[31:0];
+        fresh_offset_q <= fresh_q.last[31:0] - issue_next_q[31:0];
         last_offset_q  <= part_q.last[31:0] - issue_next_q[31:0];
         merge_offset_q <= merge_last_i[hold_slot_q][31:0] - issue_next_q[31:0];
         merge_first_q  <= part_q.first[31:0] - merge_last_i[hold_slot_q][31:0];
         merge_beyond_q <= $signed(merge_last_i[hold_slot_q][31:0] - part_q.last[31:0]) < 0;
         for (int entry = 0; entry < ENTRIES; entry++) begin
           flight_offset_q[entry] <= req_first_i[entry][31:0] - issue_next_q[31:0];
+          flight_valid_q[entry] <= in_flight_i[entry];
+          owned_valid_q[entry] <= owned_valid[entry];
+          owned_first_q[entry][OwnedLow] <= low_first_i[entry][31:0] - issue_next_q[31:0];
+          owned_last_q[entry][OwnedLow] <= low_last_i[entry][31:0] - issue_next_q[31:0];
+          owned_first_q[entry][OwnedHigh] <= high_first_i[entry][31:0] - issue_next_q[31:0];
+          owned_last_q[entry][OwnedHigh] <= high_last_i[entry][31:0] - issue_next_q[31:0];
+          owned_first_q[entry][OwnedLost] <= req_first_i[entry][31:0] - issue_next_q[31:0];
+          owned_last_q[entry][OwnedLost] <= req_last_i[entry][31:0] - issue_next_q[31:0];
+
+          // Room to each range from next and from the part's first sequence. The length stage
+          // takes the one that matches the start, which keeps the subtracts off the count.
+          room_next_q[entry][RoomRequest] <= room_of(
+              in_flight_i[entry] || owned_valid[entry][OwnedLost],
+              req_first_i[entry][31:0] - issue_next_q[31:0]
+          );
+          room_part_q[entry][RoomRequest] <= room_of(
+              in_flight_i[entry] || owned_valid[entry][OwnedLost],
+              req_first_i[entry][31:0] - part_q.first[31:0]
+          );
+          room_next_q[entry][RoomLow] <= room_of(
+              owned_valid[entry][OwnedLow], low_first_i[entry][31:0] - issue_next_q[31:0]
+          );
+          room_part_q[entry][RoomLow] <= room_of(
+              owned_valid[entry][OwnedLow], low_first_i[entry][31:0] - part_q.first[31:0]
+          );
+          room_next_q[entry][RoomHigh] <= room_of(
+              owned_valid[entry][OwnedHigh], high_first_i[entry][31:0] - issue_next_q[31:0]
+          );
+          room_part_q[entry][RoomHigh] <= room_of(
+              owned_valid[entry][OwnedHigh], high_first_i[entry][31:0] - part_q.first[31:0]
+          );
         end
       end
       ISSUE_LENGTH: begin
@@ -706,7 +812,16 @@ module gfh_rcv_issue
         limit_cells_q <= (covers_next_q || admission_i > RESERVE_WIDTH'(count_t'('1))) ? '1 :
             count_t'(admission_i);
       end
-      ISSUE_CLAMP: count_q <= count_limit;
+      ISSUE_CLAMP: begin
+        count_q <= count_limit;
+        if (source_q == SOURCE_FRESH) begin
+          park_part_q  <= part_q;
+          park_next_q  <= part_q.last + seq_t'(1);
+          park_whole_q <= last_offset_q == fresh_offset_q;
+        end
+        // Move a fresh part that starts in another entry's range past that range
+        if (source_q == SOURCE_FRESH && owned_inside_q) fresh_q.first <= skip_next_q;
+      end
       ISSUE_TOP_LOW: begin
         // Align the top part's end
         before_low_q <= 33'(part_q.last[31:0]) - 33'(count_q) + 33'd1;
@@ -746,20 +861,87 @@ module gfh_rcv_issue
       inside_q <= 1'b0;
       for (int entry = 0; entry < ENTRIES; entry++) begin
         logic [31:0] into;
-        logic [31:0] ahead;
-        into  = start - flight_offset_q[entry];
-        ahead = flight_offset_q[entry] - start;
-        if (in_flight_i[entry] && into < 32'(req_count_i[entry])) inside_q <= 1'b1;
-        ahead_q[entry] <= (!in_flight_i[entry] || ahead[31] || ahead[31:16] != '0) ? '1 :
-            count_t'(ahead);
+        into = start - flight_offset_q[entry];
+        if (flight_valid_q[entry] && into < 32'(req_count_i[entry])) inside_q <= 1'b1;
       end
     end
   end
 
-  // Nearest request in flight above the start
+  // Ranges owned by the other entries
+  always_comb begin
+    for (int entry = 0; entry < ENTRIES; entry++) begin
+      logic other;
+      other = !(from_hold && hold_slot_q == ENTRY_WIDTH'(entry));
+      owned_valid[entry][OwnedLow] = other && valid_i[entry] && low_valid_i[entry];
+      owned_valid[entry][OwnedHigh] = other && valid_i[entry] && high_valid_i[entry];
+      owned_valid[entry][OwnedLost] = other && valid_i[entry] && lost_pending_i[entry];
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (issue_q == ISSUE_LENGTH) begin
+      logic [31:0] start;
+      start = first_offset_q[31] ? '0 : first_offset_q;
+      owned_inside_q <= 1'b0;
+      owned_pick_q   <= '0;
+      for (int entry = 0; entry < ENTRIES; entry++) begin
+        for (int kind = 0; kind < OwnedKinds; kind++) begin
+          logic holds_start;
+          holds_start = owned_valid_q[entry][kind] && $signed(owned_first_q[entry][kind]) <=
+              $signed(start) && $signed(owned_last_q[entry][kind]) >= $signed(start);
+          if (holds_start) owned_inside_q <= 1'b1;
+          owned_pick_q[entry][kind] <= holds_start;
+        end
+      end
+    end
+  end
+
+  // Room of each entry above the start, the nearest of its ranges
+  always_ff @(posedge clk_i) begin
+    if (issue_q == ISSUE_LENGTH) begin
+      for (int entry = 0; entry < ENTRIES; entry++) begin
+        count_t room;
+        room = '1;
+        for (int kind = 0; kind < RoomKinds; kind++) begin
+          count_t candidate;
+          candidate = first_offset_q[31] ? room_next_q[entry][kind] : room_part_q[entry][kind];
+          if (candidate < room) room = candidate;
+        end
+        room_q[entry] <= room;
+      end
+    end
+  end
+
+  // End of the owned range that the start lies in
+  always_ff @(posedge clk_i) begin
+    if (issue_q == ISSUE_COUNT) begin
+      seq_t        last;
+      logic [31:0] last_offset;
+      last = '0;
+      last_offset = '0;
+      for (int entry = 0; entry < ENTRIES; entry++) begin
+        if (owned_pick_q[entry][OwnedLow]) begin
+          last = last | low_last_i[entry];
+          last_offset = last_offset | owned_last_q[entry][OwnedLow];
+        end
+        if (owned_pick_q[entry][OwnedHigh]) begin
+          last = last | high_last_i[entry];
+          last_offset = last_offset | owned_last_q[entry][OwnedHigh];
+        end
+        if (owned_pick_q[entry][OwnedLost]) begin
+          last = last | req_last_i[entry];
+          last_offset = last_offset | owned_last_q[entry][OwnedLost];
+        end
+      end
+      skip_next_q   <= last + seq_t'(1);
+      skip_beyond_q <= $signed(last_offset) >= $signed(fresh_offset_q);
+    end
+  end
+
+  // Nearest request in flight or owned range above the start
   always_comb begin
     count_t level_room[2*ENTRIES];
-    for (int entry = 0; entry < ENTRIES; entry++) level_room[ENTRIES+entry] = ahead_q[entry];
+    for (int entry = 0; entry < ENTRIES; entry++) level_room[ENTRIES+entry] = room_q[entry];
     for (int node = ENTRIES - 1; node >= 1; node--) begin
       level_room[node] = (level_room[2*node] < level_room[2*node+1]) ? level_room[2*node] :
           level_room[2*node+1];
@@ -772,20 +954,22 @@ module gfh_rcv_issue
   // feeds only a flop
   always_comb begin
     for (int entry = 0; entry < ENTRIES; entry++) begin
-      span_below[entry]  = span_q < 32'(ahead_q[entry]);
-      burst_below[entry] = pace_burst_i < ahead_q[entry];
-      room_zero[entry]   = ahead_q[entry] == '0;
+      span_below[entry]  = span_q < 32'(room_q[entry]);
+      burst_below[entry] = pace_burst_i < room_q[entry];
+      room_zero[entry]   = room_q[entry] == '0;
     end
   end
 
-  assign span_fits  = span_below == '1;
+  assign span_fits = span_below == '1;
   assign burst_fits = burst_below == '1;
-  assign guard_veto = inside_q || room_zero != '0 || (source_q == SOURCE_TOP && !span_fits);
+  assign guard_veto = inside_q || owned_inside_q || room_zero != '0 ||
+      (source_q == SOURCE_TOP && !span_fits);
 
   always_ff @(posedge clk_i) begin
     if (issue_q == ISSUE_COUNT) begin
       cells_bind_q <= !covers_next_q && admission_i == '0;
       room_bind_q <= window_room_q == '0 || (!covers_next_q && admission_i == '0) || guard_veto;
+      guard_bind_q <= guard_veto || !span_fits;
       count_zero_q <= pace_burst_i == '0 || tokens_i == '0 || window_room_q == '0 ||
           (!covers_next_q && admission_i == '0) || guard_veto;
     end
@@ -858,7 +1042,7 @@ module gfh_rcv_issue
       cells_bind_q;
   // The table opens the parked entry whatever the cancel, which clears the entry after it
   assign park_o = park_open;
-  assign park_range_o = fresh_q;
+  assign park_range_o = park_part_q;
   assign park_meta_o = '{
           server: server_i,
           attempts: AttemptWidth'(1),
@@ -866,6 +1050,7 @@ module gfh_rcv_issue
       };
   assign owns_o = issue_owns;
   assign move_o = lane_move_open;
+  assign join_o = lane_q == LANE_MOVE && !free_exists_q;
   assign move_slot_o = lane_owner_q;
   assign bottom_o = issue_q != ISSUE_IDLE && source_q == SOURCE_BOTTOM;
   assign hold_slot_o = hold_slot_q;
@@ -880,8 +1065,9 @@ module gfh_rcv_issue
   `GFH_ASSERT_ONEHOT0(OneSelect, {select_hold, select_fresh, park, select_next, lane_move_open})
   `GFH_ASSERT(LanePartAtNext, select_next |-> lane_part_q.first <= lane_next_q)
   `GFH_ASSERT(OfferNotCancelled, offer_ready_o |-> !cancel_i)
-  `GFH_ASSERT(OwnsHeld, owns_q == ((issue_q != ISSUE_IDLE && source_q != SOURCE_FRESH) ?
-                                    ENTRIES'(1) << hold_slot_q : '0))
+  `GFH_ASSERT(
+      OwnsHeld,
+      owns_q == ((issue_q != ISSUE_IDLE && source_q != SOURCE_FRESH) ? ENTRIES'(1) << hold_slot_q : '0))
   `GFH_ASSERT_HANDSHAKE(RequestStable, req_valid_o, req_ready_i, req_o)
 
 endmodule

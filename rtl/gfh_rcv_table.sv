@@ -50,6 +50,7 @@ module gfh_rcv_table
     input logic                         blocked_i,
     input logic                         park_i,
     input logic                         move_i,
+    input logic                         join_i,
     input logic       [ENTRY_WIDTH-1:0] move_slot_i,
     input seq_range_t                   park_range_i,
     input rcv_meta_t                    park_meta_i,
@@ -69,6 +70,9 @@ module gfh_rcv_table
     output seq_t      [ENTRIES-1:0]       low_first_o,
     output seq_t      [ENTRIES-1:0]       low_last_o,
     output rcv_meta_t [ENTRIES-1:0]       meta_o,
+    output logic      [ENTRIES-1:0]       high_valid_o,
+    output seq_t      [ENTRIES-1:0]       high_first_o,
+    output seq_t      [ENTRIES-1:0]       high_last_o,
     output logic      [ENTRIES-1:0]       lost_pending_o,
     output logic      [ENTRIES-1:0]       merge_valid_o,
     output seq_t      [ENTRIES-1:0]       merge_last_o,
@@ -155,12 +159,14 @@ module gfh_rcv_table
   end
 
   // Start the next level once the current one has nothing in flight. In a full table, parts that
-  // full hold holds back are joined by the next level, so the part at next can go. The joined
+  // full hold holds back are joined by the next level, so the part at next can go, and so is
+  // retry work above a next level over next that finds no free entry to move to. The joined
   // range keeps its own attempts, and the parts held back keep theirs.
   always_comb begin
     for (int entry = 0; entry < ENTRIES; entry++) begin
       level_start[entry] = level_ready[entry] &&
-          (!low_valid_q[entry] || (low_blocked_q[entry] && valid_q == '1));
+          (!low_valid_q[entry] || (low_blocked_q[entry] && valid_q == '1) ||
+           (join_i && move_slot_i == ENTRY_WIDTH'(entry)));
     end
   end
 
@@ -438,6 +444,9 @@ module gfh_rcv_table
   assign low_first_o    = low_first_q;
   assign low_last_o     = low_last_q;
   assign meta_o         = meta_q;
+  assign high_valid_o   = high_valid_q;
+  assign high_first_o   = high_first_q;
+  assign high_last_o    = high_last_q;
   assign lost_pending_o = lost_pending_q;
   assign merge_valid_o  = merge_valid_q;
   assign merge_last_o   = merge_last_q;

@@ -112,7 +112,7 @@ You synthesize a unit with `make synth DESIGN_NAME=<unit> UNIT_FILES="..." SYNTH
 | gfh_hold | -22.6 ps after sizing | 75,323 | 48,030 | 64 | from `drain_ready_i` 11 cells deep into the head beat register of the drain, where synthesis moves the pop into the index of the beat buffer read (`make synth DESIGN_NAME=gfh_hold` with the files above). The write readies meet their share by 80.5 ps and the refusals theirs by 61.8 ps |
 | gfh_arb | +2.4 ps after sizing (`make synth DESIGN_NAME=gfh_arb`) | 156,519 | 56,056 | 128 | from the join session (`join_session_i`) through line A's join compare to the learned session (`learn_o`), 13 cells deep |
 | gfh_dgram | +61.3 ps after sizing (`make synth DESIGN_NAME=gfh_dgram`) | 35,084 | 7,806 | 12 | from the tkeep of the arriving beat through the parser into the framing flag of a datagram record, 25 cells deep |
-| gfh_rcv | +173.6 ps (`make synth DESIGN_NAME=gfh_rcv`) | 79,531 | 10,654 | 0 | from `learn_valid_i` into the learned session and sequence, 8 cells deep, and internally +217.0 ps from the age of the retry work into the registered pick of the oldest entry, 27 cells deep |
+| gfh_rcv | +174.9 ps (`make synth DESIGN_NAME=gfh_rcv`) | 110,058 | 14,649 | 0 | from `learn_valid_i` into the learned session and sequence, 8 cells deep, and internally +369.4 ps from the end of a top part's rest (`before_low_q`) into the retry range of its entry, 19 cells deep |
 | gfh_spill with gfh_axi | +55.3 ps, before the setup uncertainty | 101,919 | 22,498 | 29 | from the writer's published count into the index ring count, 28 cells deep |
 | gfh_rply_u | +580.3 ps | 21,560 | 4,694 | 6 | from `replay_ready_i` to `refusing_o` |
 | gfh_rply_t | +75.3 ps | 61,857 | 13,079 | 18 | inside its decoder, 28 cells deep |
@@ -163,8 +163,8 @@ The block is not ready for a release. Recovery still loses data that a server co
 
 - A sweep, on an earlier RTL, of `random` and `random_all` on 260 seeds outside the suite (65 of each test in each build) failed on 115: 52 end in a LOSS that the reference model rejects, 44 in a counter outside the counter model's bounds (DUPLICATES in 33, TIMEOUTS in 8), 16 stop with no output record for 100,000 cycles and 3 fail an assertion (`query_ordered` of gfh_seq's table once, and twice the testbench check against asking again for a range in flight). Six of them, whose first failures differ, are in the suites as known failures (`random.12`, `random_all.13` and `random_all.20` of build U, `random.12`, `random_all.13` and `random_all.41` of build T), as is `random.3` of build U. The stop of `random_all.20` at 352 was traced to an entry that starts its next level over N only once its current level is spent, so it kept asking a server that no longer answered. The run now stops at 601. None of the other causes is traced to the end.
 - Answers that hold refuses above N, or that are dropped as splits of a full gap table, are the likely cause of `top_u.random.3` (a LOSS of 816 to 834) and `top_u.relist_beside_flight_full` (a LOSS of 513). The timeout of a request from whose range a store refused a message while it lay above N counts no attempt. The refusal that marks the request also covers a line copy that hold refused, so a request can be spared in that way although its server never answered.
-- `reordered_answers_attempts` (both servers answer every request with each answer datagram delayed by up to 3,000 cycles in shuffled order, ATTEMPTS 3) failed in both builds because hold refused answers above N that came ahead of the answer at N, and the request at N then timed out and counted an attempt each time until the range failed over. Such a timeout is now no attempt once N has reached a refused sequence (see Gaps and requests). With the range checker `OneOwner` bound in, every run of this test in both builds now stops first on two entries that hold one range (see the next item). With a change that also keeps one owner for each range, which is not in this tree because it missed 600 MHz by 425.6 ps in synthesis, build U passed seed 3, seed 1 passed at about cycle 900,000 of the 1,000,000 the test allows on one RTL and fell short of the limit on the next, and build T stopped at 175.
-- The gap table merges a range listed again after a refused fill with a touching entry that is already requested, clears its requested mark and offers the merged range again at once, and gfh_rcv can then hold one range as retry work in two entries, each counting its own attempts, so one can declare a range lost that the other still asks for. `OneOwner` (`dv/sva/gfh_sva_owner.svh`), bound into gfh_rcv in every top-level run of both builds, fails when two entries hold overlapping ranges (a request in flight, retry work, a next level or a range being declared lost), and the runs where it fails are listed as known failures. gfh_rcv holds back a part that starts inside a request in flight until that request has ended, but it checks a part against no other entry's retry work, and a fresh part that cannot be sent is parked whole. Both top-level testbenches fail a request that asks again for a sequence while an earlier request covering it is within its REQUEST_TIMEOUT (`top_t.random.16`, outside the suite, failed that check on an earlier RTL). A new gap at the head that meets a full table merges into the top entry in the same way.
+- `reordered_answers_attempts` (both servers answer every request with each answer datagram delayed by up to 3,000 cycles in shuffled order, ATTEMPTS 3) failed in both builds because hold refused answers above N that came ahead of the answer at N, and the request at N then timed out and counted an attempt each time until the range failed over. Such a timeout is now no attempt once N has reached a refused sequence (see Gaps and requests). With one owner for each range (see the next item) build U passes seed 3. Seed 1 of build U stops on `OneOwner` at cycle 713,799, and build T stops at 175 of 501, a cause that is not traced.
+- The gap table merges a range listed again after a refused fill with a touching entry that is already requested, clears its requested mark and offers the merged range again at once. gfh_rcv therefore gives each sequence one owner among its entries (see Gaps and requests). A part stops below another entry's range, a fresh part that starts inside another entry's retry work, next level or lost range moves past it, and a fresh part that another entry's range cuts short is not parked, so the offer behind it waits until the part is sent. `OneOwner` (`dv/sva/gfh_sva_owner.svh`) checks in every top-level run of both builds that no two entries hold overlapping ranges. It still fails in `top_u.reordered_answers_attempts.1`. In a full table an entry's next level joins its retry work into one range, and that range also spans the sequences between the two, which another entry may have taken since. Both top-level testbenches fail a request that asks again for a sequence while an earlier request covering it is within its REQUEST_TIMEOUT (`top_t.random.16`, outside the suite, failed that check on an earlier RTL). A new gap at the head that meets a full table merges into the top entry in the same way.
 - A timeout is spared as no attempt when any cycle of its deadline ran while hold had no cell and no request in flight covered N. A dead server can then be asked again without limit while hold stays full in that way. `dead_server_hold_full` of both builds, in which the other server is alive, passes.
 - The Counters section does not say where a copy that a full line buffer loses is counted. `top_t.random.3`, whose line B DUPLICATES fell 4 short of the counter model's bound for that reason, passes on the current design.
 - The reference model takes a copy that hold refused as stored when it judges a LOSS, where the rule of Ordering guarantees needs only the sequences stored nowhere. No run has shown a LOSS that this alone rejects.
