@@ -77,7 +77,7 @@ The proofs of `make formal`, at an 8-bit sequence with the formal sizes of the p
 |---|---|---|---|
 | 1, output order between recovery records | `merge_order` | gfh_merge | proved, k-induction at depth 12, 11 s |
 | 2, every accepted message delivered once or dropped as a copy | `seq_once` | gfh_seq | proved, k-induction at depth 6, 113 s |
-| 3, token bucket, tick period and requests in flight (R9, R14) | `rcv_bucket` | gfh_rcv, at the full sequence width | proved, 29 s |
+| 3, token bucket, tick period and requests in flight (R9, R14) | `rcv_bucket` | gfh_rcv, at the full sequence width | proved, 192 s |
 | 4, gap requested within GAP_WAIT + 16 cycles | `seq_request` | gfh_seq_offer, and gfh_seq with it | the offer bound of 4 quiet cycles proved, and on gfh_seq a due gap offered within 8 cycles whatever the table edits, proved by k-induction at depth 6, 226 s |
 | 5, switch to cut-through | `merge_switch` | gfh_merge | proved, 4 s |
 
@@ -166,7 +166,8 @@ The block is not ready for a release. Recovery still loses data that a server co
 - `reordered_answers_attempts` (both servers answer every request with each answer datagram delayed by up to 3,000 cycles in shuffled order, ATTEMPTS 3) failed in both builds because hold refused answers above N that came ahead of the answer at N, and the request at N then timed out and counted an attempt each time until the range failed over. Such a timeout is now no attempt once N has reached a refused sequence (see Gaps and requests). With one owner for each range (see the next item) build U passes seed 3. Seed 1 of build U stops on `OneOwner` at cycle 713,799, and build T stops at 175 of 501, a cause that is not traced.
 - The gap table merges a range listed again after a refused fill with a touching entry that is already requested, clears its requested mark and offers the merged range again at once. gfh_rcv therefore gives each sequence one owner among its entries (see Gaps and requests). A part stops below another entry's range, a fresh part that starts inside another entry's retry work, next level or lost range moves past it, and a fresh part that another entry's range cuts short is not parked, so the offer behind it waits until the part is sent. `OneOwner` (`dv/sva/gfh_sva_owner.svh`) checks in every top-level run of both builds that no two entries hold overlapping ranges. It still fails in `top_u.reordered_answers_attempts.1`. In a full table an entry's next level joins its retry work into one range, and that range also spans the sequences between the two, which another entry may have taken since. Both top-level testbenches fail a request that asks again for a sequence while an earlier request covering it is within its REQUEST_TIMEOUT (`top_t.random.16`, outside the suite, failed that check on an earlier RTL). A new gap at the head that meets a full table merges into the top entry in the same way.
 - A timeout is spared as no attempt when any cycle of its deadline ran while hold had no cell and no request in flight covered N. A dead server can then be asked again without limit while hold stays full in that way. `dead_server_hold_full` of both builds, in which the other server is alive, passes.
-- The Counters section does not say where a copy that a full line buffer loses is counted. `top_t.random.3`, whose line B DUPLICATES fell 4 short of the counter model's bound for that reason, passes on the current design.
+- The Counters section does not say where a copy that a full line buffer loses is counted. `top_t.random.3`, whose line B DUPLICATES fell 4 short of the counter model's bound for that reason on an earlier RTL, now stops before its counters are read (see the next item).
+- Two build T runs stop with no output record for 100,000 cycles. In `random.3` the retry work of one entry holds the whole catch-up gap from 161 to 565, so its bottom part at N needs no cells and goes as one request for up to 405 messages. The server shuffles its answer, hold refuses every answer above N, and each spared timeout moves N by two to eight sequences. In `next_part_first_outstanding_1` the retry at N lost its slot, during its BACKOFF, to a top part above N, and once sent, its answer queued on the connection behind the answers owed to two long requests. It failed over, and the test's corrupted answers then hit the first answer of server 1 twice. The part at N keeps the last slot only while its retry work is ready, not during its BACKOFF. The same test stopped at 524 on the tree before each range had one owner.
 - The reference model takes a copy that hold refused as stored when it judges a LOSS, where the rule of Ordering guarantees needs only the sequences stored nowhere. No run has shown a LOSS that this alone rejects.
 - `latency_two_lines` of both builds meets the live latency target with line B 5 to 1,500 cycles behind, but with line B 2 cycles behind, 13 of 751 messages of 17 bytes take 11 to 22 cycles. Line B's copy of a datagram is stamped a cycle before line A's and wins it but ends 12 cycles later, and the tracker answers line A's next datagram PENDING until line B's frame resolves, as Speculation and failed frames requires. Meeting the target needs the tracker to classify a copy while the other line's frame is open.
 - `latency_short_runs` of both builds (runs of 1 to 5-byte messages on line A, line B 1 to 40 cycles behind) passes, but with no margin on two messages on seed 1. Its bound adds to the 10 cycles the decoder and arbiter waits that the Arbitration and Short messages sections allow, including the wait behind the other line's copies of a datagram already delivered while that line has taken a later datagram, so it does not show the miss of `latency_two_lines`. The ports do not show when a copy leaves a line buffer, so the test stands in the other line's next header step for it.
@@ -179,7 +180,7 @@ The block is not ready for a release. Recovery still loses data that a server co
 - gfh_rply_release writes its buffer from a register stage and waits a cycle to read a beat still in that stage. The decoder never sends a beat and its datagram's end in one cycle, so no test reaches the wait.
 - Timing at 600 MHz is not met in gfh_seq (-769.0 ps, on the full-width compares of the gap table), gfh_hold (-22.6 ps, from the drain ready into the head beat register of its drain) and gfh_merge (-25.5 ps, from next through the choice of the start into the output register). gfh_arb meets it by 2.4 ps only, on the learned session, whose share of the period the join compare nearly fills. The whole-block figures are of an earlier RTL and took longer than the 30 minutes budgeted for `make synth`.
 - Layout passes on gfh_rx, gfh_out, gfh_csr, gfh_rply_release and gfh_rply_u only. gfh_dgram missed setup by 8.9 ps before its RAM write stage and has not been laid out since. The hold budget of the ports is paid in hold buffers, which the flow's repair inserted 1,706 times in gfh_out and 1,987 times in gfh_csr.
-- `gfh_merge.sv` (about 1,050 lines), `gfh_rcv.sv` (741) and `gfh_arb_line.sv` (670) stay past the house size, mostly in ports, declarations and instance connections.
+- `gfh_merge.sv` (about 1,050 lines), `gfh_rcv.sv` (774) and `gfh_arb_line.sv` (670) stay past the house size, mostly in ports, declarations and instance connections. `gfh_rcv_issue.sv` (1,073) holds the whole request issue pipeline with its checks against the other entries.
 - The pipeline model of gfh_seq with the relist of refused fills ran past five minutes (851 s loaded, 2,999 s on two threads with the hold of rule 17), so `make model` cuts it.
 
 ## Running the checks
