@@ -112,13 +112,8 @@ You synthesize a unit with `make synth DESIGN_NAME=<unit> UNIT_FILES="..." SYNTH
 | gfh_hold | +44.8 ps after sizing | 77,998 | 48,301 | 64 | from `replay_i` 8 cells deep to the live write ready (`live_ready_o`) (`make synth DESIGN_NAME=gfh_hold` with the files above). The write readies meet their share by 44.8 ps and the refusals theirs by 57.9 ps. `drain_ready_i` meets its share by 69.6 ps, 9 cells deep into the free cell count, because the drain keeps the beat after the head in a register and only selects between registers with the pop |
 | gfh_arb | +2.4 ps after sizing (`make synth DESIGN_NAME=gfh_arb`) | 156,519 | 56,056 | 128 | from the join session (`join_session_i`) through line A's join compare to the learned session (`learn_o`), 13 cells deep |
 | gfh_dgram | +61.3 ps after sizing (`make synth DESIGN_NAME=gfh_dgram`) | 35,084 | 7,806 | 12 | from the tkeep of the arriving beat through the parser into the framing flag of a datagram record, 25 cells deep |
-<<<<<<< HEAD
-| gfh_rcv | +173.6 ps (`make synth DESIGN_NAME=gfh_rcv`) | 79,531 | 10,654 | 0 | from `learn_valid_i` into the learned session and sequence, 8 cells deep, and internally +217.0 ps from the age of the retry work into the registered pick of the oldest entry, 27 cells deep |
-| gfh_spill with gfh_axi | +39.5 ps (`make synth DESIGN_NAME=gfh_spill`) | 102,473 | 22,584 | 29 | from the writer's published count into the last sequence register of the spill front end, 31 cells deep |
-=======
 | gfh_rcv | +174.9 ps (`make synth DESIGN_NAME=gfh_rcv`) | 110,058 | 14,649 | 0 | from `learn_valid_i` into the learned session and sequence, 8 cells deep, and internally +369.4 ps from the end of a top part's rest (`before_low_q`) into the retry range of its entry, 19 cells deep |
-| gfh_spill with gfh_axi | +55.3 ps, before the setup uncertainty | 101,919 | 22,498 | 29 | from the writer's published count into the index ring count, 28 cells deep |
->>>>>>> w/rcv
+| gfh_spill with gfh_axi | +39.5 ps (`make synth DESIGN_NAME=gfh_spill`) | 102,473 | 22,584 | 29 | from the writer's published count into the last sequence register of the spill front end, 31 cells deep |
 | gfh_rply_u | +580.3 ps | 21,560 | 4,694 | 6 | from `replay_ready_i` to `refusing_o` |
 | gfh_rply_t | +75.3 ps | 61,857 | 13,079 | 18 | inside its decoder, 28 cells deep |
 | gfh_rply_release | +519.2 ps | 18,045 | 4,241 | 6 | from the read pointer to `space_o` |
@@ -168,24 +163,14 @@ gfh_hold carries 64 macros at full size. For its layout you set a reduced hold o
 The block is not ready for a release. Recovery still loses data that a server could supply, hangs and miscounts under random traffic, two live latency cases miss the 10-cycle target, and timing at 600 MHz is not met in gfh_seq. The tests that fail on the design as it stands are listed in `dv/known_failures.txt` with their reasons, and the items below give what is known of each cause, then the limits that no test shows.
 
 - A sweep, on an earlier RTL, of `random` and `random_all` on 260 seeds outside the suite (65 of each test in each build) failed on 115: 52 end in a LOSS that the reference model rejects, 44 in a counter outside the counter model's bounds (DUPLICATES in 33, TIMEOUTS in 8), 16 stop with no output record for 100,000 cycles and 3 fail an assertion (`query_ordered` of gfh_seq's table once, and twice the testbench check against asking again for a range in flight). Six of them, whose first failures differ, are in the suites as known failures (`random.12`, `random_all.13` and `random_all.20` of build U, `random.12`, `random_all.13` and `random_all.41` of build T), as is `random.3` of build U. The stop of `random_all.20` at 352 was traced to an entry that starts its next level over N only once its current level is spent, so it kept asking a server that no longer answered. The run now stops at 601. None of the other causes is traced to the end.
-<<<<<<< HEAD
 - Answers dropped as splits of a full gap table cause the LOSS of `top_u.random.3` (816 to 834) and of `top_u.relist_beside_flight_full` (513). The servers answer a request out of order while the table is full, so each answer inside an entry is dropped and only the one at the front of the entry is taken. Such a drop neither pushes the deadline nor spares the attempt, as Full gap table states, so the range runs out of servers although every server answered (in `relist_beside_flight_full`, 513+1 is asked six times of servers 0 and 1 and each answer is dropped inside 449 to 1,024). Keeping a relisted range out of requested entries, with the gap wait held for it, made `relist_beside_flight_full` of build U pass but stopped `blocked_parts_gap_at_next` of both builds and `top_t.random.3`, so it was taken back. The timeout of a request from whose range a store refused a message while it lay above N counts no attempt. The refusal that marks the request also covers a line copy that hold refused, so a request can be spared in that way although its server never answered.
-- `reordered_answers_attempts` (both servers answer every request with each answer datagram delayed by up to 3,000 cycles in shuffled order, ATTEMPTS 3) failed in both builds because hold refused answers above N that came ahead of the answer at N, and the request at N then timed out and counted an attempt each time until the range failed over. Such a timeout is now no attempt once N has reached a refused sequence (see Gaps and requests). With the range checker `OneOwner` bound in, every run of this test in both builds now stops first on two entries that hold one range (see the next item). With a change that also keeps one owner for each range, which is not in this tree because it missed 600 MHz by 425.6 ps in synthesis, build U passed seed 3, seed 1 passed at about cycle 900,000 of the 1,000,000 the test allows on one RTL and fell short of the limit on the next, and build T stopped at 175.
-- The gap table merges a range listed again after a refused fill with a touching entry that is already requested, clears its requested mark and offers the merged range again at once, and gfh_rcv can then hold one range as retry work in two entries, each counting its own attempts, so one can declare a range lost that the other still asks for. `OneOwner` (`dv/sva/gfh_sva_owner.svh`), bound into gfh_rcv in every top-level run of both builds, fails when two entries hold overlapping ranges (a request in flight, retry work, a next level or a range being declared lost), and the runs where it fails are listed as known failures. gfh_rcv holds back a part that starts inside a request in flight until that request has ended, but it checks a part against no other entry's retry work, and a fresh part that cannot be sent is parked whole. Both top-level testbenches fail a request that asks again for a sequence while an earlier request covering it is within its REQUEST_TIMEOUT (`top_t.random.16`, outside the suite, failed that check on an earlier RTL). A new gap at the head that meets a full table merges into the top entry in the same way.
-- A timeout is spared as no attempt when any cycle of its deadline ran while hold had no cell and no request in flight covered N. A dead server can then be asked again without limit while hold stays full in that way. `dead_server_hold_full` of both builds, in which the other server is alive, passes.
-- The Counters section does not say where a copy that a full line buffer loses is counted. `top_t.random.3`, whose line B DUPLICATES fell 4 short of the counter model's bound for that reason, passes on the current design.
-- The ports show neither which copies hold refused nor which answers a full gap table dropped as splits, so the reference model judges a LOSS conservatively. A sequence counts as having arrived only through a good line copy that came as NEW or AHEAD, which needs no listed gap and is always stored. A server that answers every request counts as able to supply a sequence only until it has been asked for it ATTEMPTS times since the join, because a refusal inside the request that covers N still counts an attempt. A LOSS of a sequence that a refused replay copy or line fill had brought is therefore accepted.
-- `latency_two_lines` of both builds meets the live latency target with line B 5 to 1,500 cycles behind, but with line B 2 cycles behind, 13 of 751 messages of 17 bytes take 11 to 22 cycles. Line B's copy of the datagram 262 to 265 is stamped a cycle before line A's and wins it, but its frame ends 12 cycles after line A's. Its frame result reaches the arbiter 6 cycles after its tlast, and the tracker answers line A's next datagram PENDING until line B's frame resolves, as Speculation and failed frames requires, so 266 is classified 11 cycles after that result. The arbiter alone cannot meet the target here. Only line B's run may be on the output until its COMMIT, which leaves the output 3 cycles after its frame event leaves the arbiter, and that event leaves a register a cycle after the frame result at the earliest. Line A's 267 has its last byte 3 cycles after line B's tlast, so behind the COMMIT and the two beats of 266 it leaves 11 cycles after its last byte at best, even if the tracker classified line A's next datagram while line B's frame is open. In runs of the same test outside the suite with line B 1 to 4 cycles behind, line A's messages complete up to 24 cycles before line B's winning frame of the previous datagram ends and take up to 47 cycles.
-=======
-- Answers that hold refuses above N, or that are dropped as splits of a full gap table, are the likely cause of `top_u.random.3` (a LOSS of 816 to 834) and `top_u.relist_beside_flight_full` (a LOSS of 513). The timeout of a request from whose range a store refused a message while it lay above N counts no attempt. The refusal that marks the request also covers a line copy that hold refused, so a request can be spared in that way although its server never answered.
 - `reordered_answers_attempts` (both servers answer every request with each answer datagram delayed by up to 3,000 cycles in shuffled order, ATTEMPTS 3) failed in both builds because hold refused answers above N that came ahead of the answer at N, and the request at N then timed out and counted an attempt each time until the range failed over. Such a timeout is now no attempt once N has reached a refused sequence (see Gaps and requests). With one owner for each range (see the next item) build U passes seed 3. Seed 1 of build U stops on `OneOwner` at cycle 713,799, and build T stops at 175 of 501, a cause that is not traced.
 - The gap table merges a range listed again after a refused fill with a touching entry that is already requested, clears its requested mark and offers the merged range again at once. gfh_rcv therefore gives each sequence one owner among its entries (see Gaps and requests). A part stops below another entry's range, a fresh part that starts inside another entry's retry work, next level or lost range moves past it, and a fresh part that another entry's range cuts short is not parked, so the offer behind it waits until the part is sent. `OneOwner` (`dv/sva/gfh_sva_owner.svh`) checks in every top-level run of both builds that no two entries hold overlapping ranges. It still fails in `top_u.reordered_answers_attempts.1`. In a full table an entry's next level joins its retry work into one range, and that range also spans the sequences between the two, which another entry may have taken since. Both top-level testbenches fail a request that asks again for a sequence while an earlier request covering it is within its REQUEST_TIMEOUT (`top_t.random.16`, outside the suite, failed that check on an earlier RTL). A new gap at the head that meets a full table merges into the top entry in the same way.
 - A timeout is spared as no attempt when any cycle of its deadline ran while hold had no cell and no request in flight covered N. A dead server can then be asked again without limit while hold stays full in that way. `dead_server_hold_full` of both builds, in which the other server is alive, passes.
 - The Counters section does not say where a copy that a full line buffer loses is counted. `top_t.random.3`, whose line B DUPLICATES fell 4 short of the counter model's bound for that reason on an earlier RTL, now stops before its counters are read (see the next item).
 - Two build T runs stop with no output record for 100,000 cycles. In `random.3` the retry work of one entry holds the whole catch-up gap from 161 to 565, so its bottom part at N needs no cells and goes as one request for up to 405 messages. The server shuffles its answer, hold refuses every answer above N, and each spared timeout moves N by two to eight sequences. In `next_part_first_outstanding_1` the retry at N lost its slot, during its BACKOFF, to a top part above N, and once sent, its answer queued on the connection behind the answers owed to two long requests. It failed over, and the test's corrupted answers then hit the first answer of server 1 twice. The part at N keeps the last slot only while its retry work is ready, not during its BACKOFF. The same test stopped at 524 on the tree before each range had one owner.
-- The reference model takes a copy that hold refused as stored when it judges a LOSS, where the rule of Ordering guarantees needs only the sequences stored nowhere. No run has shown a LOSS that this alone rejects.
-- `latency_two_lines` of both builds meets the live latency target with line B 5 to 1,500 cycles behind, but with line B 2 cycles behind, 13 of 751 messages of 17 bytes take 11 to 22 cycles. Line B's copy of a datagram is stamped a cycle before line A's and wins it but ends 12 cycles later, and the tracker answers line A's next datagram PENDING until line B's frame resolves, as Speculation and failed frames requires. Meeting the target needs the tracker to classify a copy while the other line's frame is open.
->>>>>>> w/rcv
+- The ports show neither which copies hold refused nor which answers a full gap table dropped as splits, so the reference model judges a LOSS conservatively. A sequence counts as having arrived only through a good line copy that came as NEW or AHEAD, which needs no listed gap and is always stored. A server that answers every request counts as able to supply a sequence only until it has been asked for it ATTEMPTS times since the join, because a refusal inside the request that covers N still counts an attempt. A LOSS of a sequence that a refused replay copy or line fill had brought is therefore accepted.
+- `latency_two_lines` of both builds meets the live latency target with line B 5 to 1,500 cycles behind, but with line B 2 cycles behind, 13 of 751 messages of 17 bytes take 11 to 22 cycles. Line B's copy of the datagram 262 to 265 is stamped a cycle before line A's and wins it, but its frame ends 12 cycles after line A's. Its frame result reaches the arbiter 6 cycles after its tlast, and the tracker answers line A's next datagram PENDING until line B's frame resolves, as Speculation and failed frames requires, so 266 is classified 11 cycles after that result. The arbiter alone cannot meet the target here. Only line B's run may be on the output until its COMMIT, which leaves the output 3 cycles after its frame event leaves the arbiter, and that event leaves a register a cycle after the frame result at the earliest. Line A's 267 has its last byte 3 cycles after line B's tlast, so behind the COMMIT and the two beats of 266 it leaves 11 cycles after its last byte at best, even if the tracker classified line A's next datagram while line B's frame is open. In runs of the same test outside the suite with line B 1 to 4 cycles behind, line A's messages complete up to 24 cycles before line B's winning frame of the previous datagram ends and take up to 47 cycles.
 - `latency_short_runs` of both builds (runs of 1 to 5-byte messages on line A, line B 1 to 40 cycles behind) passes, but with no margin on two messages on seed 1. Its bound adds to the 10 cycles the decoder and arbiter waits that the Arbitration and Short messages sections allow, including the wait behind the other line's copies of a datagram already delivered while that line has taken a later datagram, so it does not show the miss of `latency_two_lines`. The ports do not show when a copy leaves a line buffer, so the test stands in the other line's next header step for it.
 - The claim-once proof of property 2 assumes two rules of the neighbours. A retract reaches the sequencer within 4 cycles of the failure, and a line that asks without the speculative mark while its frame is open then commits that frame. `NextBack` and `PassedFrameCommits` in `gfh_sva_once` check both in every top-level run.
 - The gap request proof of property 4 on gfh_seq runs inside the claim-once harness of property 2 and takes its rules, so every message carries stamp 0 and a gap listed by a message is first seen at stamp 0. It also keeps every entry younger than half the 8-bit stamp range (the table compares ages only within that range) and GAP_WAIT below 64. The request window starts at the lowest next of the last three cycles, since the offer unit judges an entry against next as it stood two cycles earlier. The count of the bound starts again while a merge of several entries holds the widened entry over the ones it has yet to take in, and it pauses in a cycle in which a lower part of a gap split by a fill is offered.
@@ -194,16 +179,10 @@ The block is not ready for a release. Recovery still loses data that a server co
 - A fresh part that has waited more than 16 cycles since its offer is checked against the gap table before it is sent. `top_u.random_all.7` asked for 937 to 945 at cycle 135,000 from an offer that gfh_seq had made at cycle 1,143, which waited behind the join backlog while line A filled those sequences. A part sent within 16 cycles of its offer is not checked.
 - No test holds an AHEAD message while its line buffer fills to the release level of 768 beats or entries.
 - gfh_rply_release writes its buffer from a register stage and waits a cycle to read a beat still in that stage. The decoder never sends a beat and its datagram's end in one cycle, so no test reaches the wait.
-<<<<<<< HEAD
 - Timing at 600 MHz is not met in gfh_seq (-243.4 ps, at its ports only). gfh_hold meets it in its unit run by 44.8 ps and gfh_merge by 31.2 ps, and neither has been laid out. gfh_arb meets it by 2.4 ps only, on the learned session, whose share of the period the join compare nearly fills. The whole-block figures are of an earlier RTL and took longer than the 30 minutes budgeted for `make synth`.
 - The ports of gfh_seq that miss 600 MHz all carry the port budget of 500 ps. The mark, the mark range and the moves to the offer unit leave as late as 1,360 ps. The worst of them start at the step of the gap table steps, whose busy state stalls a classified change (-243.4 ps to the renewed entries, -234.1 ps to the mark range), and the asked index reaches the mark range 79.8 ps late. The table events miss by 92.6 ps from next, `leave_i` into the decrement of the join head in the gap table steps by 61.3 ps, and the query into the compare of each port's hit entry with the entry of the last change by 37.2 ps. The results miss by 28.4 ps from next, whose hold now also picks the offer outputs, where they met by 79.1 ps before.
 - Layout passes on gfh_rx, gfh_out, gfh_csr, gfh_rply_release and gfh_rply_u only. gfh_dgram, laid out twice, missed setup by 8.9 ps before its RAM write stage and then hold at the fast corner by 5.8 ps, from `beat_i` into its beat buffer macros (`make pnr`). The hold budget of the ports is paid in hold buffers, which the flow's repair inserted 1,706 times in gfh_out and 1,987 times in gfh_csr.
-- `gfh_merge.sv` (about 1,050 lines), `gfh_rcv.sv` (741) and `gfh_arb_line.sv` (670) stay past the house size, mostly in ports, declarations and instance connections.
-=======
-- Timing at 600 MHz is not met in gfh_seq (-769.0 ps, on the full-width compares of the gap table), gfh_hold (-22.6 ps, from the drain ready into the head beat register of its drain) and gfh_merge (-25.5 ps, from next through the choice of the start into the output register). gfh_arb meets it by 2.4 ps only, on the learned session, whose share of the period the join compare nearly fills. The whole-block figures are of an earlier RTL and took longer than the 30 minutes budgeted for `make synth`.
-- Layout passes on gfh_rx, gfh_out, gfh_csr, gfh_rply_release and gfh_rply_u only. gfh_dgram missed setup by 8.9 ps before its RAM write stage and has not been laid out since. The hold budget of the ports is paid in hold buffers, which the flow's repair inserted 1,706 times in gfh_out and 1,987 times in gfh_csr.
 - `gfh_merge.sv` (about 1,050 lines), `gfh_rcv.sv` (774) and `gfh_arb_line.sv` (670) stay past the house size, mostly in ports, declarations and instance connections. `gfh_rcv_issue.sv` (1,073) holds the whole request issue pipeline with its checks against the other entries.
->>>>>>> w/rcv
 - The pipeline model of gfh_seq with the relist of refused fills ran past five minutes (851 s loaded, 2,999 s on two threads with the hold of rule 17), so `make model` cuts it.
 
 ## Running the checks
