@@ -1,5 +1,51 @@
 // Counter prediction of build T
 
+// Client bytes of unfinished messages, taken and offered, as the close sees them
+bytes_t      client_taken;
+bytes_t      client_offered;
+u64_t        close_cycles   [$];
+int unsigned close_requests [$];
+
+// Count the requests among the unfinished client messages. A message whose type byte never
+// reached the port is not counted.
+function automatic int unsigned unfinished_requests();
+  bytes_t stream = {client_taken, client_offered};
+  int unsigned count = 0;
+  int at = 0;
+  while (at + 3 <= stream.size()) begin
+    if (stream[at+2] == MSG_REQUEST) count++;
+    at += int'(stream[at]) * 256 + int'(stream[at+1]) + 2;
+  end
+  return count;
+endfunction
+
+// Follow the client stream and record the requests that each close cuts short
+always @(posedge clk) begin
+  if (!rst_n) begin
+    client_taken.delete();
+    client_offered.delete();
+  end else begin
+    if (tcp_tx_tvalid && tcp_tx_tready)
+      for (int i = 0; i < LINE_KEEP_WIDTH; i++) begin
+        if (!tcp_tx_tkeep[i]) continue;
+        client_taken.push_back(tcp_tx_tdata[8*i+:8]);
+        if (client_taken.size() >= 3 && client_taken.size() == int'(get_bytes(
+                client_taken, 0, 2
+            )) + 2)
+          client_taken.delete();
+      end
+    if (tcp_close) begin
+      close_cycles.push_back(cycle);
+      close_requests.push_back(unfinished_requests());
+    end
+    client_offered.delete();
+    if (tcp_close || (tcp_open_valid && tcp_open_ready)) client_taken.delete();
+    else if (tcp_tx_tvalid && !tcp_tx_tready)
+      for (int i = 0; i < LINE_KEEP_WIDTH; i++)
+      if (tcp_tx_tkeep[i]) client_offered.push_back(tcp_tx_tdata[8*i+:8]);
+  end
+end
+
 class gfh_counter_model_t extends gfh_counter_model;
 
   // A request whose last fill ended this close to a connection failure may or may not have
@@ -106,13 +152,12 @@ class gfh_counter_model_t extends gfh_counter_model;
   endfunction
 
   // Requests cut short by a close. The specification drops such a message with its connection
-  // and does not say whether REQUESTS counted it, so the tests accept either.
+  // and does not say whether REQUESTS counted it, so the tests accept either. A request whose
+  // first beat the engine never took is cut as well, because the block decided it before the
+  // close.
   function u64_t cut_requests(u64_t from);
     u64_t count = 0;
-    foreach (port_log[i])
-    if (port_log[i].kind == PORT_CLOSE && port_log[i].cycle >= from
-          && port_log[i].pending_type == MSG_REQUEST)
-      count++;
+    foreach (close_cycles[i]) if (close_cycles[i] >= from) count += u64_t'(close_requests[i]);
     return count;
   endfunction
 
