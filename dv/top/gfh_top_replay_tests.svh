@@ -414,3 +414,44 @@ task test_relist_in_retry();
   check(timeouts != 0, $sformatf("requests timed out (TIMEOUTS %0d)", timeouts));
   check(refmodel.losses == 0, "no LOSS");
 endtask
+
+// A late join once the bucket is full. PACE_RATE 64 fills the bucket to PACE_BURST in 8 ticks,
+// and the backlog of 1,500 messages puts 1,024 of them in the request window, so the first
+// request asks for exactly PACE_BURST messages from N. Every message must come out with no LOSS
+// and every counter as the model predicts.
+task test_request_full_burst();
+  localparam int unsigned BURST = 512;
+  localparam int unsigned BACKLOG = 1_500;
+  logic [31:0] recovery;
+  int first_request = -1;
+  start();
+  use_counter_model();
+  write(REG_PACE_RATE, 64);
+  write(REG_PACE_BURST, BURST);
+
+  // Let the bucket fill
+  wait_cycles(6_000);
+  read(REG_RECOVERY, recovery);
+  check(recovery[31:16] == BURST, $sformatf(
+        "TOKENS reads %0d before the join, PACE_BURST %0d", recovery[31:16], BURST));
+
+  // Join at sequence 1 behind the backlog
+  prepublish(BACKLOG);
+  join_session(1'b1, '0, 1, 4'b0011);
+  feed(100, 4, 300);
+  expect_complete(800_000);
+
+  // Check the first request against the bucket and the window
+  foreach (farm.log[i]) if (farm.log[i].valid && first_request < 0) first_request = i;
+  check(first_request >= 0, "the backlog was requested");
+  if (first_request >= 0)
+    check(farm.log[first_request].first == 1 && farm.log[first_request].count == BURST, $sformatf(
+          "first request for %0d+%0d, expected 1+%0d",
+          farm.log[first_request].first,
+          farm.log[first_request].count,
+          BURST
+          ));
+  $display("[%0d] %0d requests for the backlog of %0d", cycle, farm.log.size(), BACKLOG);
+  check(refmodel.losses == 0, "no LOSS");
+  check_counters();
+endtask

@@ -1669,6 +1669,7 @@ task run();
     "next_part_first": test_next_part_first();
     "retract_hold_record": test_retract_hold_record(1'b0);
     "retract_hold_cut": test_retract_hold_record(1'b1);
+    "request_full_burst": test_request_full_burst();
     default: check(1'b0, $sformatf("test %s exists", test_name));
   endcase
   end_test();

@@ -1143,6 +1143,7 @@ task run();
     "reordered_answers_attempts": test_reordered_answers_attempts();
     "retract_hold_record": test_retract_hold_record(1'b0);
     "retract_hold_cut": test_retract_hold_record(1'b1);
+    "request_full_burst": test_request_full_burst();
     default: check(1'b0, $sformatf("test %s exists", test_name));
   endcase
   end_test();
