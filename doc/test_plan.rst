@@ -179,6 +179,8 @@ Directed tests
      - Both builds. Hold refuses an answer above N from a request still in flight. The refused sequence is asked for again only after that request has ended, no two requests in flight overlap, and nothing is lost.
    * - ``reordered_answers_attempts``
      - Both builds. A late join of 600 to 1,400-byte messages with both servers answering every request, each answer datagram delayed by up to 3,000 cycles in shuffled order, ATTEMPTS 3. Every message is delivered with no LOSS and no FAILOVER.
+   * - ``request_full_burst``
+     - Both builds. With PACE_RATE 64 the bucket fills to PACE_BURST (TOKENS reads 512) before a late join behind a 1,500-message backlog, and the first request asks for 1+512. Every message is delivered with no LOSS and every counter matches the counter model.
    * - ``first_copy_slow_dram``
      - Both builds. A late join of 600 messages with both lines carrying 200 datagrams, line A 900 cycles behind line B and the DRAM ready on 80 percent of cycles, nothing else impaired. Every message comes from line B's copy, which arrives first, by the exact winners of the reference model.
    * - ``random_answer_faults``
