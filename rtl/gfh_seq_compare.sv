@@ -158,6 +158,10 @@ module gfh_seq_compare
   assign first_below = |(listed_first_below);
   assign top = count_i == '0 ? '0 : gap_index_t'(count_i - 1'b1);
 
+  logic [  Ports-1:0][Entries-1:0] found_lowest;
+  logic [Entries-1:0]              above_last;
+  logic [Entries-1:0]              at_last;
+
   // Find the entry each port hits, over balanced trees of the entries
   always_comb begin
     for (int port = 0; port < Ports; port++) begin
@@ -190,6 +194,7 @@ module gfh_seq_compare
       found[port].below_window = seq_place[port].below;
       found[port].hit = hits != '0;
       found[port].index = index_of(lowest);
+      found_lowest[port] = lowest;
       // Take the entry below from the hit turned down by one slot, beside the index
       found_below[port] = index_of({lowest[0], lowest[Entries-1:1]});
       found[port].at_first = hits == '0 ? first_same[0] : |(lowest & first_same);
@@ -241,13 +246,22 @@ module gfh_seq_compare
     next_high_plus_q <= next_i[SEQ_WIDTH-1:Half] + 1'b1;
   end
 
+  // Decode the entry of the last change, so each port compares its hit as a single bit. The
+  // query reaches these compares late through the search of the entries.
+  always_comb begin
+    for (int slot = 0; slot < Entries; slot++) begin
+      above_last[slot] = gap_index_t'(slot) > last_index_i;
+      at_last[slot]    = gap_index_t'(slot) == last_index_i;
+    end
+  end
+
   // Keep the compares with the change that the next decision follows
   always_ff @(posedge clk_i) begin
     for (int port = 0; port < Ports; port++) begin
       older_last_q[port]       <= older_order[port][last_port_i];
       older_plus_last_q[port]  <= older_plus[port][last_port_i];
-      index_above_last_q[port] <= found[port].index > last_index_i;
-      index_at_last_q[port]    <= found[port].index == last_index_i;
+      index_above_last_q[port] <= |(found_lowest[port] & above_last);
+      index_at_last_q[port]    <= found[port].hit ? |(found_lowest[port] & at_last) : at_last[0];
       index_below_q[port]      <= found_below[port];
     end
   end
@@ -291,6 +305,9 @@ module gfh_seq_compare
     `GFH_ASSERT(hit_listed, found[port].hit |-> gaps_i[found[port].index].valid)
     `GFH_ASSERT(hit_inside, found[port].hit |-> !found[port].outside)
     `GFH_ASSERT(below_hit, found[port].hit |-> found_below[port] == found[port].index - 1'b1)
+    `GFH_ASSERT(last_compares_exact, index_above_last_q[port] == $past(
+                found[port].index > last_index_i) && index_at_last_q[port] == $past(
+                found[port].index == last_index_i))
   end
 
 endmodule

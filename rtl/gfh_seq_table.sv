@@ -25,6 +25,7 @@ module gfh_seq_table
 
     // Join
     input logic init_i,
+    input logic leave_i,
     input seq_t init_next_i,
     input seq_t init_head_i,
 
@@ -89,6 +90,16 @@ module gfh_seq_table
   logic                      core_touch;
   seq_events_t               core_events;
   table_edit_t               step_edit;
+  // The marks read only the places and bounds of the step edit
+  /* verilator lint_off UNUSEDSIGNAL */
+  table_edit_t               step_view;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic                      step_cut;
+  logic        [Entries-1:0] cut_keep;
+  logic        [Entries-1:0] cut_take;
+  seq_t                      cut_last;
+  logic                      cut_keeps_mark;
+  logic                      cut_takes_mark;
   logic                      step_edits;
   logic                      core_edits;
   logic                      edits;
@@ -157,6 +168,8 @@ module gfh_seq_table
   seq_range_t                ask_range;
   seq_t                      cursor;
   logic                      query_apply;
+  seq_events_t               events;
+  seq_events_t               events_q;
 
   assign core_change = change_i.op != TABLE_NONE;
   assign core_cancel = core_change && cancel_i;
@@ -296,15 +309,15 @@ module gfh_seq_table
   // beside the choice of the place rather than after it
   assign mark_minus = mark_index_i - 1'b1;
   assign mark_plus = mark_index_i + 1'b1;
-  assign step_lowers = step_edit.remove && (mark_index_i > step_edit.remove_index ||
-                                            (step_joins && mark_index_i == step_edit.remove_index));
-  assign step_raises = step_edit.insert && mark_index_i >= step_edit.insert_index;
-  assign step_at_modify = step_raises ? mark_plus == step_edit.modify_index :
-      (step_lowers ? mark_minus == step_edit.modify_index :
-       mark_index_i == step_edit.modify_index);
-  assign step_past_count = step_raises ? count_t'(mark_plus) >= step_edit.new_count :
-      (step_lowers ? count_t'(mark_minus) >= step_edit.new_count :
-       count_t'(mark_index_i) >= step_edit.new_count);
+  assign step_lowers = step_view.remove && (mark_index_i > step_view.remove_index ||
+                                            (step_joins && mark_index_i == step_view.remove_index));
+  assign step_raises = step_view.insert && mark_index_i >= step_view.insert_index;
+  assign step_at_modify = step_raises ? mark_plus == step_view.modify_index :
+      (step_lowers ? mark_minus == step_view.modify_index :
+       mark_index_i == step_view.modify_index);
+  assign step_past_count = step_raises ? count_t'(mark_plus) >= step_view.new_count :
+      (step_lowers ? count_t'(mark_minus) >= step_view.new_count :
+       count_t'(mark_index_i) >= step_view.new_count);
 
   always_comb begin
     core_place = mark_index_i;
@@ -327,11 +340,12 @@ module gfh_seq_table
   assign core_rewrites = change_i.speculative && (core_extend || core_fold);
   assign core_drops = (core_remove && mark_at_index) ||
       (core_rewrites && (core_extend ? mark_at_top : mark_at_end));
-  assign step_rewrites = step_edit.modify &&
-      (step_edit.modify_detected || step_edit.modify_speculative);
-  assign step_drops = step_edit.clear_all ||
-      (step_edit.remove && !step_joins && mark_index_i == step_edit.remove_index) ||
-      (step_rewrites && step_at_modify) || (step_edit.set_count && step_past_count);
+  assign step_rewrites = step_view.modify &&
+      (step_view.modify_detected || step_view.modify_speculative);
+  assign step_drops = step_view.clear_all ||
+      (step_view.remove && !step_joins && mark_index_i == step_view.remove_index) ||
+      (step_rewrites && step_at_modify) || (step_view.set_count && step_past_count) ||
+      (step_cut && !cut_keeps_mark);
   assign mark_edited = mark_valid_i && !init_i && !(core_change ? core_drops : step_drops);
   assign mark_kept = mark_valid_i && !init_i && !(!core_change && step_drops);
   assign mark = cancel_i ? mark_kept : mark_edited;
@@ -341,19 +355,23 @@ module gfh_seq_table
   assign core_takes_last = (core_last && mark_at_index) || (core_extend && mark_at_top) ||
       (core_fold && mark_at_end) ||
       (core_split && (mark_above_split ? mark_below_index : mark_at_index));
-  assign step_takes = step_edit.modify && step_at_modify;
+  assign step_takes = step_view.modify && step_at_modify;
+
+  assign cut_keeps_mark = cut_keep[mark_index_i];
+  assign cut_takes_mark = cut_take[mark_index_i];
 
   assign listed_range.first = entry[mark_index_i].first;
   assign listed_range.last = entry[mark_index_i].last;
 
   always_comb begin
     step_range = listed_range;
-    if (step_takes && (step_edit.modify_first || !step_edit.modify_local)) begin
-      step_range.first = step_edit.modify_entry.first;
+    if (step_takes && (step_view.modify_first || !step_view.modify_local)) begin
+      step_range.first = step_view.modify_entry.first;
     end
-    if (step_takes && (step_edit.modify_last || !step_edit.modify_local)) begin
-      step_range.last = step_edit.modify_entry.last;
+    if (step_takes && (step_view.modify_last || !step_view.modify_local)) begin
+      step_range.last = step_view.modify_entry.last;
     end
+    if (step_cut && cut_takes_mark) step_range.last = cut_last;
     core_range.first = core_takes_first ? change_i.first : listed_range.first;
     core_range.last = core_takes_last ? change_i.last : listed_range.last;
     mark_range_o = core_change ? core_range : step_range;
@@ -377,14 +395,14 @@ module gfh_seq_table
       core_renewed = (core_insert && slot == int'(gap_index_t'(count))) ||
           (core_rewrites && slot == (core_extend ? int'(gap_index_t'(count - 1'b1)) :
                                      Entries - 1));
-      step_down = step_edit.remove && slot >= int'(step_edit.remove_index);
-      step_up = step_edit.insert && (slot > int'(step_edit.insert_index) ||
-                                     (step_edit.insert_local && slot == int'(step_edit.insert_index)));
-      step_renewed = step_edit.clear_all ||
-          (step_edit.set_count && count_t'(slot) >= step_edit.new_count) ||
-          (step_edit.insert && !step_edit.insert_local && slot == int'(step_edit.insert_index)) ||
-          (step_rewrites && slot == int'(step_edit.modify_index));
-      joined_o[slot] = !core_change && step_joins && slot == int'(step_edit.modify_index);
+      step_down = step_view.remove && slot >= int'(step_view.remove_index);
+      step_up = step_view.insert && (slot > int'(step_view.insert_index) ||
+                                     (step_view.insert_local && slot == int'(step_view.insert_index)));
+      step_renewed = step_view.clear_all || (step_cut && !cut_keep[slot]) ||
+          (step_view.set_count && count_t'(slot) >= step_view.new_count) ||
+          (step_view.insert && !step_view.insert_local && slot == int'(step_view.insert_index)) ||
+          (step_rewrites && slot == int'(step_view.modify_index));
+      joined_o[slot] = !core_change && step_joins && slot == int'(step_view.modify_index);
       moved_down_o[slot] = core_change ? core_down : step_down;
       moved_up_o[slot] = core_change ? core_up : step_up;
       renewed_o[slot] = init_i || (core_change ? core_renewed : step_renewed) ||
@@ -450,6 +468,7 @@ module gfh_seq_table
       .undo_bound_i     (undo_bound_i),
       .undo_stamp_i     (undo_stamp_i),
       .init_i           (init_i),
+      .leave_i          (leave_i),
       .init_next_i      (init_next_i),
       .init_head_i      (init_head_i),
       .next_i           (next_i),
@@ -478,6 +497,11 @@ module gfh_seq_table
       .pair_less_i      (pair_less),
       .pair_same_i      (pair_same),
       .edit_o           (step_edit),
+      .offer_edit_o     (step_view),
+      .cut_o            (step_cut),
+      .cut_keep_o       (cut_keep),
+      .cut_take_o       (cut_take),
+      .cut_last_o       (cut_last),
       .edits_o          (step_edits),
       .change_o         (step_change),
       .touch_valid_o    (step_touch_valid),
@@ -534,11 +558,22 @@ module gfh_seq_table
   assign grows_o = (touch_q && count != '0) || full;
   assign changed_o = step_change;
 
+  // Count the events a cycle late, off the late cancel
   always_comb begin
-    events_o = cancel_i ? '0 : core_events;
-    events_o.opened = events_o.opened || step_opened;
-    events_o.merged = events_o.merged || step_merged;
+    events = cancel_i ? '0 : core_events;
+    events.opened = events.opened || step_opened;
+    events.merged = events.merged || step_merged;
   end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      events_q <= '0;
+    end else begin
+      events_q <= events;
+    end
+  end
+
+  assign events_o = events_q;
 
   // Checks
   `GFH_ASSERT(one_edit_source, !(core_change && step_change))
@@ -548,6 +583,12 @@ module gfh_seq_table
   `GFH_ASSERT(no_core_change_while_busy, busy_o |-> !core_change)
   `GFH_ASSERT(mark_only_listed, mark_valid_i |-> count_t'(mark_index_i) < count)
   `GFH_ASSERT(mark_not_speculative, mark |-> !speculative[mark_index_i])
+  `GFH_ASSERT(cut_keep_exact, step_cut |-> cut_keep == ~({Entries{1'b1}} << step_edit.new_count))
+  `GFH_ASSERT(
+      cut_take_exact,
+      step_cut |-> cut_take == (step_edit.modify ? Entries'(1) << step_edit.modify_index : '0))
+  `GFH_ASSERT(cut_last_exact,
+              step_cut && step_edit.modify |-> cut_last == step_edit.modify_entry.last)
   `GFH_ASSERT(joins_two_entries,
               joins |-> edit.modify && edit.remove && edit.remove_index == edit.modify_index + 1'b1)
 

@@ -20,6 +20,7 @@ module gfh_seq_table_steps
 
     // Join
     input logic init_i,
+    input logic leave_i,
     input seq_t init_next_i,
     input seq_t init_head_i,
 
@@ -55,8 +56,13 @@ module gfh_seq_table_steps
     input  logic                   pair_less_i,
     input  logic                   pair_same_i,
 
-    // Edits
-    output table_edit_t edit_o,
+    // Edits, and for the offer marks the edit less a cut, whose kept entries are given by slot
+    output table_edit_t                   edit_o,
+    output table_edit_t                   offer_edit_o,
+    output logic                          cut_o,
+    output logic        [GAP_ENTRIES-1:0] cut_keep_o,
+    output logic        [GAP_ENTRIES-1:0] cut_take_o,
+    output seq_t                          cut_last_o,
     output logic        edits_o,
     output logic        change_o,
     output logic        touch_valid_o,
@@ -200,10 +206,19 @@ module gfh_seq_table_steps
   seq_t                       cut_last_q;
   half_t                      head_high_minus;
   half_t                      operand_high_minus;
+  logic       [       Half:0] head_low_minus;
+  logic       [       Half:0] init_head_low_minus;
+  logic                       busy;
+  logic                       busy_d;
+  logic                       busy_q;
 
-  assign busy_o = step_q != STEP_IDLE && step_q != STEP_TRIM_COMPARE &&
+  // Decode busy a step ahead, since it stalls the decision at the start of its path
+  assign busy = step_q != STEP_IDLE && step_q != STEP_TRIM_COMPARE &&
       step_q != STEP_TRIM_APPLY && step_q != STEP_QUERY_PREPARE &&
       step_q != STEP_QUERY_COMPARE && step_q != STEP_QUERY_APPLY;
+  assign busy_d = init_i || undo_i ||
+      (busy && step_q < STEP_TOUCH_APPLY && step_q != STEP_INIT_APPLY);
+  assign busy_o = busy_q;
   assign query_apply_o = step_q == STEP_QUERY_APPLY;
 
   // A merge of two entries, from flops so that the offer marks stay off the compare paths
@@ -393,17 +408,7 @@ module gfh_seq_table_steps
         edit_o.modify_first = !near_take_below;
       end
       STEP_CUT_APPLY: begin
-        // Entries at or above the bound are the top ones, and the last kept may straddle it
-        edit_o.set_count = 1'b1;
-        edit_o.new_count = keep_count;
-        change_o         = 1'b1;
-        if (kept_straddles) begin
-          edit_o.modify            = 1'b1;
-          edit_o.modify_index      = kept_index;
-          edit_o.modify_local      = 1'b1;
-          edit_o.modify_last       = 1'b1;
-          edit_o.modify_entry.last = cut_last_q;
-        end
+        change_o = 1'b1;
       end
       STEP_TOUCH_APPLY: begin
         touch_valid_o = 1'b1;
@@ -421,12 +426,35 @@ module gfh_seq_table_steps
       touch_valid_o = 1'b0;
       touch_o       = 1'b0;
     end
+
+    // Keep the cut out of the edit the offer marks read. They take it by slot, since the kept
+    // count and the index of the top kept entry settle late.
+    offer_edit_o = edit_o;
+
+    // Cut the entries at or above the bound, where the last kept may straddle it
+    if (cut_o) begin
+      edit_o.set_count = 1'b1;
+      edit_o.new_count = keep_count;
+      if (kept_straddles) begin
+        edit_o.modify            = 1'b1;
+        edit_o.modify_index      = kept_index;
+        edit_o.modify_local      = 1'b1;
+        edit_o.modify_last       = 1'b1;
+        edit_o.modify_entry.last = cut_last_q;
+      end
+    end
   end
+
+  assign cut_o      = step_q == STEP_CUT_APPLY;
+  assign cut_keep_o = keep;
+  assign cut_take_o = kept_top & ~last_c_less_i;
+  assign cut_last_o = cut_last_q;
 
   // Step through the work
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       step_q             <= STEP_IDLE;
+      busy_q             <= 1'b0;
       runs_left_q        <= '0;
       near_index_q       <= '0;
       near_below_index_q <= '0;
@@ -437,6 +465,7 @@ module gfh_seq_table_steps
       near_has_below_q   <= 1'b0;
       near_has_above_q   <= 1'b0;
     end else begin
+      busy_q  <= busy_d;
       dirty_q <= dirty_q || core_change_i;
       if (init_i) begin
         step_q <= STEP_INIT_PREPARE;
@@ -577,11 +606,12 @@ module gfh_seq_table_steps
       end
     endcase
 
-    // Start a join or an undo afresh, whatever step was under way
+    // Start a join or an undo afresh, whatever step was under way. A leave starts from the
+    // head, and both decrements are taken ahead of the select to keep the late leave short.
     if (init_i) begin
-      operand_a_q <= init_head_i;
+      operand_a_q <= leave_i ? head_i : init_head_i;
       init_next_q <= init_next_i;
-      {minus_borrow_q, minus_low_q} <= minus_one(init_head_i[Half-1:0]);
+      {minus_borrow_q, minus_low_q} <= leave_i ? head_low_minus : init_head_low_minus;
     end else if (undo_i) begin
       runs_q  <= undo_runs_i;
       bound_q <= undo_bound_i;
@@ -615,6 +645,8 @@ module gfh_seq_table_steps
       edit_o.clear_all;
 
   assign head_high_minus = Half'(minus_one(head_i[SEQ_WIDTH-1:Half]));
+  assign head_low_minus = minus_one(head_i[Half-1:0]);
+  assign init_head_low_minus = minus_one(init_head_i[Half-1:0]);
 
   // Checks
   `GFH_ASSERT(widen_exact,
@@ -622,6 +654,7 @@ module gfh_seq_table_steps
   `GFH_ASSERT(cut_last_exact, $past(step_q == STEP_CUT_COMPARE || step_q == STEP_INIT_PREPARE)
                               |-> cut_last_q == $past(operand_a_q) - 1'b1)
   `GFH_ASSERT(runs_within_limit, runs_left_q <= run_count_t'(FILL_RUNS))
+  `GFH_ASSERT(busy_ahead, busy_q == busy)
   `GFH_ASSERT(touching_packed,
               step_q == STEP_RUN_SELECT && touching != '0 |-> count_t'(lowest_touch) == below_count)
   `GFH_ASSERT(kept_top_found,

@@ -360,6 +360,7 @@ module gfh_seq_once
       assert (u_seq.table_count <= Entries);
       assert (u_seq.run_count_q <= FILL_RUNS);
       assert (step <= StepQueryApply);
+      assert (u_seq.u_table.u_steps.busy_q == (in_init || in_undo));
       assert (u_seq.u_table.u_steps.runs_left_q <= FILL_RUNS);
       if (in_runs) begin
         assert (u_seq.u_table.u_steps.runs_left_q != '0);
