@@ -379,6 +379,7 @@ module gfh_seq
       .clk_i            (clk_i),
       .rst_ni           (rst_ni),
       .change_i         (chosen.change),
+      .change_from_i    (outcome.change_from),
       .cancel_i         (hold),
       .undo_i           (undo),
       .undo_clear_i     (fail),

@@ -387,6 +387,18 @@ module gfh_seq_decide
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
+  // Decode the entry each port would change as the slots from it up, ahead of the choice of
+  // the port, so the moves of the table start from the choice alone
+  logic [Ports-1:0][GAP_ENTRIES-1:0] from_index;
+
+  always_comb begin
+    for (int port = 0; port < Ports; port++) begin
+      for (int slot = 0; slot < GAP_ENTRIES; slot++) begin
+        from_index[port][slot] = gap_index_t'(slot) >= views[port].moved_index;
+      end
+    end
+  end
+
   // Decide every port for each change an earlier port may make, then pick by the ports before
   // it. Only one port changes the state in a cycle, so a port after one that changes is never
   // accepted, and the change is picked from the ports decided alone. That keeps the change off
@@ -415,6 +427,8 @@ module gfh_seq_decide
     end
     outcome_o.chosen = first_port.accepted ? first_port :
         (second_alone.accepted ? second_alone : third_alone);
+    outcome_o.change_from = first_port.accepted ? from_index[0] :
+        (second_alone.accepted ? from_index[1] : from_index[2]);
     outcome_o.results = {third_port.result, second_port.result, first_port.result};
     outcome_o.stops = {third_port.stop, second_port.stop, first_port.stop};
     outcome_o.port = first_port.accepted ? 2'd0 :

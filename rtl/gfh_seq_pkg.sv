@@ -133,6 +133,7 @@ package gfh_seq_pkg;
     logic [SEQ_PORTS-1:0]        stops;
     logic [1:0]                  port;
     seq_decision_t               chosen;
+    logic [GAP_ENTRIES-1:0]      change_from;
     logic                        claims_next;
   } seq_outcome_t;
 

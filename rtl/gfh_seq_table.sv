@@ -10,8 +10,9 @@ module gfh_seq_table
     /* verilator lint_on SYNCASYNCNET */
 
     // Classified change, and its late cancel
-    input table_change_t change_i,
-    input logic          cancel_i,
+    input table_change_t                   change_i,
+    input logic          [GAP_ENTRIES-1:0] change_from_i,
+    input logic                            cancel_i,
 
     // Failed frame or relisted range
     input logic                                undo_i,
@@ -389,9 +390,9 @@ module gfh_seq_table
       logic step_down;
       logic step_up;
       logic step_renewed;
-      core_down = core_remove && slot >= int'(change_i.index);
+      core_down = core_remove && change_from_i[slot];
       core_up = (core_insert && slot > int'(gap_index_t'(count))) ||
-          (core_split && slot >= int'(split_index));
+          (core_split && slot > 0 && change_from_i[(slot+Entries-1)%Entries]);
       core_renewed = (core_insert && slot == int'(gap_index_t'(count))) ||
           (core_rewrites && slot == (core_extend ? int'(gap_index_t'(count - 1'b1)) :
                                      Entries - 1));
@@ -589,6 +590,8 @@ module gfh_seq_table
       step_cut |-> cut_take == (step_edit.modify ? Entries'(1) << step_edit.modify_index : '0))
   `GFH_ASSERT(cut_last_exact,
               step_cut && step_edit.modify |-> cut_last == step_edit.modify_entry.last)
+  `GFH_ASSERT(change_from_exact,
+              core_remove || core_split |-> change_from_i == {Entries{1'b1}} << change_i.index)
   `GFH_ASSERT(joins_two_entries,
               joins |-> edit.modify && edit.remove && edit.remove_index == edit.modify_index + 1'b1)
 
