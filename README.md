@@ -104,7 +104,7 @@ You synthesize a unit with `make synth DESIGN_NAME=<unit> UNIT_FILES="..." SYNTH
 
 | unit | worst setup slack | cells | area (um2) | macros | worst path |
 |---|---|---|---|---|---|
-| gfh_seq | -243.4 ps (+19.8 ps internal) | 189,549 | 22,389 | 0 | from the step of the gap table steps (`step_q`), whose busy state stalls the decision, 30 cells deep through the classified change and the place of the asked entry out on the renewed entries to the offer. Every path between registers meets the period, and 266 endpoints at the ports miss it |
+| gfh_seq | -165.2 ps (+23.0 ps internal) | 190,178 | 22,484 | 0 | from the port valid registers (`held_q`) through the decision of the ports, 30 cells deep through the classified change and the place of the asked entry out on the renewed entries to the offer. Every path between registers meets the period, and 257 endpoints at the ports miss it |
 | gfh_seq_table | +103.4 ps, before the setup uncertainty | 110,316 | 13,216 | 0 | the 128 full-width compares of the entries, in a run before the refusal of splits in a full table |
 | gfh_seq_lost | +261.4 ps | 33,727 | 4,015 | 0 | from the cursor into the run length, 26 cells deep |
 | gfh_seq_offer | +379.4 ps | 10,659 | 1,610 | 0 | from the stamp input into the elapsed count, 18 cells deep |
@@ -177,8 +177,8 @@ The block is not ready for a release. Recovery still loses data that a server co
 - `top_u.random_all.7` passes, but a request for a range that a line filled after the offer was made has no check of the new part against the gap table, so that fault may return on another seed.
 - No test holds an AHEAD message while its line buffer fills to the release level of 768 beats or entries.
 - gfh_rply_release writes its buffer from a register stage and waits a cycle to read a beat still in that stage. The decoder never sends a beat and its datagram's end in one cycle, so no test reaches the wait.
-- Timing at 600 MHz is not met in gfh_seq (-243.4 ps, at its ports only), gfh_hold (-22.6 ps, from the drain ready into the head beat register of its drain) and gfh_merge (-25.5 ps, from next through the choice of the start into the output register). gfh_arb meets it by 2.4 ps only, on the learned session, whose share of the period the join compare nearly fills. The whole-block figures are of an earlier RTL and took longer than the 30 minutes budgeted for `make synth`.
-- The ports of gfh_seq that miss 600 MHz all carry the port budget of 500 ps. The mark, the mark range and the moves to the offer unit leave as late as 1,360 ps. The worst of them start at the step of the gap table steps, whose busy state stalls a classified change (-243.4 ps to the renewed entries, -234.1 ps to the mark range), and the asked index reaches the mark range 79.8 ps late. The table events miss by 92.6 ps from next, `leave_i` into the decrement of the join head in the gap table steps by 61.3 ps, and the query into the compare of each port's hit entry with the entry of the last change by 37.2 ps. The results miss by 28.4 ps from next, whose hold now also picks the offer outputs, where they met by 79.1 ps before.
+- Timing at 600 MHz is not met in gfh_seq (-165.2 ps, at its ports only), gfh_hold (-22.6 ps, from the drain ready into the head beat register of its drain) and gfh_merge (-25.5 ps, from next through the choice of the start into the output register). gfh_arb meets it by 2.4 ps only, on the learned session, whose share of the period the join compare nearly fills. The whole-block figures are of an earlier RTL and took longer than the 30 minutes budgeted for `make synth`.
+- The ports of gfh_seq that miss 600 MHz all carry the port budget of 500 ps. The mark, the mark range and the moves to the offer unit leave as late as 1,280 ps. The classified change settles about 700 ps into the cycle, at the end of the decision of the ports, and the table works out behind it where the asked entry stands and whether the edit drops it (-165.2 ps to the renewed entries, -74.5 ps to the mark). The mark range misses by 128.4 ps from the entry count, through the step edits that the count gates. Next reaches the moves and the mark range 81.1 ps late and the results 50.6 ps late, because the hold picks the offer outputs as well as the results. The asked index reaches the renewed entries 9.6 ps late. Each of these outputs goes into a register of gfh_seq_offer behind a few gates, so they would meet as a path with its own split in the timing section of the specification, or with a register at the port and a longer offer bound of property 4.
 - Layout passes on gfh_rx, gfh_out, gfh_csr, gfh_rply_release and gfh_rply_u only. gfh_dgram missed setup by 8.9 ps before its RAM write stage and has not been laid out since. The hold budget of the ports is paid in hold buffers, which the flow's repair inserted 1,706 times in gfh_out and 1,987 times in gfh_csr.
 - `gfh_merge.sv` (about 1,050 lines), `gfh_rcv.sv` (741) and `gfh_arb_line.sv` (670) stay past the house size, mostly in ports, declarations and instance connections.
 - The pipeline model of gfh_seq with the relist of refused fills ran past five minutes (851 s loaded, 2,999 s on two threads with the hold of rule 17), so `make model` cuts it.
