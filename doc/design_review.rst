@@ -324,19 +324,19 @@ The plan was reviewed before any design work by reviewers who had only the requi
      - high
      - The request that covers N keeps the lowest sequence a store refused from its answer. Once N reaches it, the timeout counts no attempt and fires REQUEST_TIMEOUT after the send, however often fills pushed the deadline. A sequence that no server has holds N below every refused one, so it is still given up.
      - ``reordered_answers_attempts`` of both builds, and the gfh_rcv unit testbench, whose model takes the rule.
-     - fails, listed: stopped first by ``OneOwner`` (F33)
+     - build U seed 3 passes; build U seed 1 and build T fail, listed
    * - F33
      - A range listed again after a refused fill joined an entry already requested, and gfh_rcv checked a new part only against the other entries' requests in flight, so two entries could hold one range and one could declare it lost while the other still asked for it.
      - high
-     - Each range has one owner: a part is clipped against the other entries' ranges before it is parked or sent.
+     - Each range has one owner: a part stops below another entry's range, a fresh part that starts inside another entry's range moves past it, and a part that another range cuts short is not parked. The room to each range is worked out a stage early, so the issue path meets 600 MHz (+174.9 ps).
      - ``OneOwner`` in ``dv/sva/gfh_sva_owner.svh``, bound into gfh_rcv in every top-level run of both builds.
-     - fails, listed: the checker stops the runs named in ``dv/known_failures.txt``
+     - passes except ``top_u.reordered_answers_attempts.1``, where a next level and retry work of one entry join across a sequence another entry holds (listed)
    * - F34
      - gfh_hold missed 600 MHz by 22.6 ps from its drain ready into the drain's head beat register, gfh_merge by 25.5 ps from next through the session end compare, and gfh_seq by 947.5 ps, 662.7 ps of it between registers.
      - medium
-     - The hold drain keeps the beat after the head in a register. The merge matches the session end against every value next can take a cycle early. gfh_seq picks each cycle's change from the ports decided alone, registers the last change already decoded, works out the table's offer outputs for both outcomes of a classified change, and registers the bounds beside a placed range.
+     - The hold drain keeps the beat after the head in a register. The merge matches the session end against every value next can take a cycle early. gfh_seq picks each cycle's change from the ports decided alone, registers the last change already decoded, works out the table's offer outputs for both outcomes of a classified change, registers the bounds beside a placed range, and registers the busy state of the table steps a step ahead.
      - ``make synth`` of each unit.
-     - gfh_hold +44.8 ps, gfh_merge +31.2 ps, gfh_seq -243.4 ps at its ports and +19.8 ps between registers
+     - gfh_hold +44.8 ps, gfh_merge +31.2 ps, gfh_seq -165.2 ps at its ports and +23.0 ps between registers
    * - F35
      - The second layout of gfh_dgram met setup at both corners but missed hold at the fast corner by 5.8 ps on 4 paths from ``beat_i`` into the write data of the beat buffer's RAM macros, whose clock pins see the clock 93 ps after their leaf buffer.
      - medium
