@@ -163,7 +163,7 @@ gfh_hold carries 64 macros at full size. For its layout you set a reduced hold o
 The block is not ready for a release. Recovery still loses data that a server could supply, hangs and miscounts under random traffic, two live latency cases miss the 10-cycle target, and timing at 600 MHz is not met in gfh_seq. The tests that fail on the design as it stands are listed in `dv/known_failures.txt` with their reasons, and the items below give what is known of each cause, then the limits that no test shows.
 
 - A sweep, on an earlier RTL, of `random` and `random_all` on 260 seeds outside the suite (65 of each test in each build) failed on 115: 52 end in a LOSS that the reference model rejects, 44 in a counter outside the counter model's bounds (DUPLICATES in 33, TIMEOUTS in 8), 16 stop with no output record for 100,000 cycles and 3 fail an assertion (`query_ordered` of gfh_seq's table once, and twice the testbench check against asking again for a range in flight). Six of them, whose first failures differ, are in the suites as known failures (`random.12`, `random_all.13` and `random_all.20` of build U, `random.12` and `random_all.13` of build T), as is `random.3` of build U, and `random_all.41` of build T, which stopped on `query_ordered`, passes now. The stop of `random_all.20` at 352 was traced to an entry that starts its next level over N only once its current level is spent, so it kept asking a server that no longer answered. The run then stopped at 601, and now ends in a LOSS of 295 to 297 that the reference model rejects. None of the other causes is traced to the end.
-- Answers dropped as splits of a full gap table cause the LOSS of `top_u.random.3` (816 to 834 before each range had one owner, 801 to 805 since) and of `top_u.relist_beside_flight_full` (513). The servers answer a request out of order while the table is full, so each answer inside an entry is dropped and only the one at the front of the entry is taken. Such a drop neither pushes the deadline nor spares the attempt, as Full gap table states, so the range runs out of servers although every server answered (in `relist_beside_flight_full`, 513+1 is asked six times of servers 0 and 1 and each answer is dropped inside 449 to 1,024). Keeping a relisted range out of requested entries, with the gap wait held for it, made `relist_beside_flight_full` of build U pass but stopped `blocked_parts_gap_at_next` of both builds and `top_t.random.3`, so it was taken back. The timeout of a request from whose range a store refused a message while it lay above N counts no attempt. The refusal that marks the request also covers a line copy that hold refused, so a request can be spared in that way although its server never answered.
+- Answers dropped as splits of a full gap table cause the LOSS of `top_u.random.3` (816 to 834 before each range had one owner, 801 to 805 since) and of `top_u.relist_beside_flight_full` (513, now 449 to 769). The servers answer a request out of order while the table is full, so each answer inside an entry is dropped and only the one at the front of the entry is taken. Such a drop neither pushes the deadline nor spares the attempt, as Full gap table states, so the range runs out of servers although every server answered (in `relist_beside_flight_full`, 513+1 is asked six times of servers 0 and 1 and each answer is dropped inside 449 to 1,024). Keeping a relisted range out of requested entries, with the gap wait held for it, made `relist_beside_flight_full` of build U pass but stopped `blocked_parts_gap_at_next` of both builds and `top_t.random.3`, so it was taken back. The timeout of a request from whose range a store refused a message while it lay above N counts no attempt. The refusal that marks the request also covers a line copy that hold refused, so a request can be spared in that way although its server never answered.
 - `reordered_answers_attempts` (both servers answer every request with each answer datagram delayed by up to 3,000 cycles in shuffled order, ATTEMPTS 3) failed in both builds because hold refused answers above N that came ahead of the answer at N, and the request at N then timed out and counted an attempt each time until the range failed over. Such a timeout is now no attempt once N has reached a refused sequence (see Gaps and requests). With one owner for each range (see the next item) build U passes seed 3. Seed 1 of build U stops on `OneOwner` at cycle 713,799, and build T stops at 175 of 501, a cause that is not traced.
 - The gap table merges a range listed again after a refused fill with a touching entry that is already requested, clears its requested mark and offers the merged range again at once. gfh_rcv therefore gives each sequence one owner among its entries (see Gaps and requests). A part stops below another entry's range, a fresh part that starts inside another entry's retry work, next level or lost range moves past it, and a fresh part that another entry's range cuts short is not parked, so the offer behind it waits until the part is sent. `OneOwner` (`dv/sva/gfh_sva_owner.svh`) checks in every top-level run of both builds that no two entries hold overlapping ranges. It still fails in `top_u.reordered_answers_attempts.1`. In a full table an entry's next level joins its retry work into one range, and that range also spans the sequences between the two, which another entry may have taken since. Both top-level testbenches fail a request that asks again for a sequence while an earlier request covering it is within its REQUEST_TIMEOUT (`top_t.random.16`, outside the suite, failed that check on an earlier RTL). A new gap at the head that meets a full table merges into the top entry in the same way.
 - A timeout is spared as no attempt when any cycle of its deadline ran while hold had no cell and no request in flight covered N. A dead server can then be asked again without limit while hold stays full in that way. `dead_server_hold_full` of both builds, in which the other server is alive, passes.
