@@ -778,7 +778,7 @@ Each receiver parses Ethernet II with at most one 802.1Q tag, IPv4 with or witho
    * - Check
      - Condition
    * - runt
-     - The frame reaches the end of its UDP header before tlast.
+     - The frame reaches the end of its UDP header before tlast. A frame that fails the protocol check has no UDP header as described here, so a short one may count here or under protocol.
    * - protocol
      - The EtherType is 0x0800, or 0x8100 followed by a tag and the EtherType 0x0800. The IPv4 version is 4, the IHL is 5 to 15, and the protocol is 17.
    * - VLAN
