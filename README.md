@@ -149,12 +149,13 @@ The whole block maps to about 800,000 cells, far more than the OpenROAD flow can
 | gfh_csr | 27,651 | 3,808.4 | 0 | 46.4 % | +81.5 ps | +25.1 ps | +596.2 ps | +7.6 ps | 0 | 3,068 s | passed |
 | gfh_rply_release | 19,092 | 4,394.1 | 6 | 41.6 % | +206.3 ps | +28.5 ps | +564.5 ps | +7.5 ps | 0 | 2,515 s | passed |
 | gfh_dgram, before the RAM write stage | 36,560 | 7,846.2 | 12 | 41.7 % | -8.9 ps | +4.8 ps | +543.4 ps | +4.2 ps | 0 | 5,067 s | failed |
-| gfh_dgram | 39,067 | 8,203.7 | 12 | 42.2 % | +14.7 ps | +48.1 ps | +583.6 ps | -5.8 ps | 0 | 5,864 s | failed |
+| gfh_dgram, hold repair margin 10 ps | 39,067 | 8,203.7 | 12 | 42.2 % | +14.7 ps | +48.1 ps | +583.6 ps | -5.8 ps | 0 | 5,864 s | failed |
+| gfh_dgram, with `HOLD_SLACK_MARGIN=25` | 39,911 | 8,265.2 | 12 | 42.5 % | +14.9 ps | +69.9 ps | +569.1 ps | +8.4 ps | 0 | 4,445 s | passed |
 | gfh_rply_u, with `HOLD_SLACK_MARGIN=25` | 24,408 | 5,033.8 | 6 | 42.2 % | +253.2 ps | +49.1 ps | +530.1 ps | +13.4 ps | 0 | 2,449 s | passed |
 
-Recovery and removal of the reset release are met at both corners in every run, the least margin being +4.2 ps of removal in gfh_dgram at the fast corner. Cells leave out fillers, decaps and tap cells, and slack is the worst over every timed path, ports included. The runs of gfh_rx, gfh_out, gfh_csr and gfh_rply_release used 2 cores and those of gfh_dgram and gfh_rply_u 3 cores, on a host shared with simulations and unit synthesis (a load of 4 to 11 on 8 cores). No ECO or metal change was made to any layout, so the tree holds no such script.
+Recovery and removal of the reset release are met at both corners in every run, the least margin being +4.2 ps of removal in the first gfh_dgram run at the fast corner. Cells leave out fillers, decaps and tap cells, and slack is the worst over every timed path, ports included. The runs of gfh_rx, gfh_out, gfh_csr and gfh_rply_release used 2 cores and those of gfh_dgram and gfh_rply_u 3 cores, on a host shared with simulations and unit synthesis (a load of 4 to 11 on 8 cores). No ECO or metal change was made to any layout, so the tree holds no such script.
 
-The first layout of gfh_dgram missed setup at the slow corner on 15 endpoints (-71.9 ps in all), every one a path from `beat_i` through the parser into the write data of a message queue RAM macro, whose clock pin sees the clock later than the flops and which adds 50 ps of setup. The queue and the datagram header RAM are now written from a register stage, and the second layout (`make pnr DESIGN_NAME=gfh_dgram UNIT_FILES="<gfh_dgram row>" PNR_CORES=3`) meets setup at both corners. It misses hold at the fast corner by 5.8 ps on 4 endpoints, each from `beat_i` into the write data of a `fakeregfile_128x64` macro of the beat buffer, whose clock pin sees the clock 93 ps after its leaf buffer. This is the miss that the margin below cured in gfh_rply_u, and a run of gfh_dgram with that margin has not been made. A first layout of gfh_rply_u with the default hold repair margin of 10 ps missed hold at the fast corner by 6.2 ps on 6 endpoints, from the read pointer of its release buffer into the read address of a `fakeregfile_128x64` macro, whose clock reaches it through a heavily loaded leaf about 35 ps later than the flop's. Repair runs on global-route parasitics, so the passing run repairs hold to 25 ps (`make pnr DESIGN_NAME=gfh_rply_u UNIT_FILES="rtl/gfh_rply_release.sv rtl/gfh_rply_u.sv" HOLD_SLACK_MARGIN=25`).
+The first layout of gfh_dgram missed setup at the slow corner on 15 endpoints (-71.9 ps in all), every one a path from `beat_i` through the parser into the write data of a message queue RAM macro, whose clock pin sees the clock later than the flops and which adds 50 ps of setup. The queue and the datagram header RAM are now written from a register stage, and the second layout (`make pnr DESIGN_NAME=gfh_dgram UNIT_FILES="<gfh_dgram row>" PNR_CORES=3`) meets setup at both corners. It misses hold at the fast corner by 5.8 ps on 4 endpoints, each from `beat_i` into the write data of a `fakeregfile_128x64` macro of the beat buffer, whose clock pin sees the clock 93 ps after its leaf buffer. The third layout repairs hold to 25 ps, as for gfh_rply_u below, and passes at both corners (`make pnr DESIGN_NAME=gfh_dgram UNIT_FILES="<gfh_dgram row>" HOLD_SLACK_MARGIN=25 PNR_CORES=3`, on a host shared with six simulation and synthesis jobs). A first layout of gfh_rply_u with the default hold repair margin of 10 ps missed hold at the fast corner by 6.2 ps on 6 endpoints, from the read pointer of its release buffer into the read address of a `fakeregfile_128x64` macro, whose clock reaches it through a heavily loaded leaf about 35 ps later than the flop's. Repair runs on global-route parasitics, so the passing run repairs hold to 25 ps (`make pnr DESIGN_NAME=gfh_rply_u UNIT_FILES="rtl/gfh_rply_release.sv rtl/gfh_rply_u.sv" HOLD_SLACK_MARGIN=25`).
 
 gfh_hold carries 64 macros at full size. For its layout you set a reduced hold of 256 sequences and 256 cells with `UNIT_DEFINES="-D GFH_HOLD_REDUCED"`, which leaves 14 macros. gfh_seq has not been laid out because it misses 600 MHz in synthesis. gfh_hold, gfh_merge, gfh_arb, gfh_rcv and gfh_rply_t meet it but have not been laid out yet, and a layout of gfh_spill with gfh_axi has not finished.
 
@@ -181,7 +182,7 @@ The block is not ready for a release. Recovery still loses data that a server co
 - gfh_rply_release writes its buffer from a register stage and waits a cycle to read a beat still in that stage. The decoder never sends a beat and its datagram's end in one cycle, so no test reaches the wait.
 - Timing at 600 MHz is not met in gfh_seq (-165.2 ps, at its ports only). gfh_hold meets it in its unit run by 44.8 ps and gfh_merge by 31.2 ps, and neither has been laid out. gfh_arb meets it by 2.4 ps only, on the learned session, whose share of the period the join compare nearly fills. The whole-block figures are of an earlier RTL and took longer than the 30 minutes budgeted for `make synth`.
 - The ports of gfh_seq that miss 600 MHz all carry the port budget of 500 ps. The mark, the mark range and the moves to the offer unit leave as late as 1,280 ps. The classified change settles about 700 ps into the cycle, at the end of the decision of the ports, and the table works out behind it where the asked entry stands and whether the edit drops it (-165.2 ps to the renewed entries, -74.5 ps to the mark). The mark range misses by 128.4 ps from the entry count, through the step edits that the count gates. Next reaches the moves and the mark range 81.1 ps late and the results 50.6 ps late, because the hold picks the offer outputs as well as the results. The asked index reaches the renewed entries 9.6 ps late. Each of these outputs goes into a register of gfh_seq_offer behind a few gates, so they would meet as a path with its own split in the timing section of the specification, or with a register at the port and a longer offer bound of property 4.
-- Layout passes on gfh_rx, gfh_out, gfh_csr, gfh_rply_release and gfh_rply_u only. gfh_dgram, laid out twice, missed setup by 8.9 ps before its RAM write stage and then hold at the fast corner by 5.8 ps, from `beat_i` into its beat buffer macros (`make pnr`). The hold budget of the ports is paid in hold buffers, which the flow's repair inserted 1,706 times in gfh_out and 1,987 times in gfh_csr.
+- Layout passes on gfh_rx, gfh_out, gfh_csr, gfh_rply_release, gfh_rply_u and gfh_dgram only, and each of gfh_rply_u and gfh_dgram needs the hold repair margin of 25 ps to pass. The hold budget of the ports is paid in hold buffers, which the flow's repair inserted 1,706 times in gfh_out and 1,987 times in gfh_csr.
 - `gfh_merge.sv` (about 1,050 lines), `gfh_rcv.sv` (774) and `gfh_arb_line.sv` (670) stay past the house size, mostly in ports, declarations and instance connections. `gfh_rcv_issue.sv` (1,073) holds the whole request issue pipeline with its checks against the other entries.
 - The pipeline model of gfh_seq with the relist of refused fills ran past five minutes (851 s loaded, 2,999 s on two threads with the hold of rule 17), so `make model` cuts it.
 
