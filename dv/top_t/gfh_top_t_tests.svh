@@ -1144,6 +1144,7 @@ task run();
     "retract_hold_record": test_retract_hold_record(1'b0);
     "retract_hold_cut": test_retract_hold_record(1'b1);
     "request_full_burst": test_request_full_burst();
+    "line_skew_phases": test_line_skew_phases();
     default: check(1'b0, $sformatf("test %s exists", test_name));
   endcase
   end_test();
@@ -1216,3 +1217,4 @@ endtask
 
 `include "gfh_top_t_owner_tests.svh"
 `include "gfh_top_retract_tests.svh"
+`include "gfh_top_skew_tests.svh"
