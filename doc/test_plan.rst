@@ -188,7 +188,7 @@ Directed tests
    * - ``random_all_short``
      - Build T. The random test with every fault on seed 41, cut to its first 125 datagrams and with the DRAM always ready, so that the connection to server 2 drops inside a Data message. The block reconnects and delivers every message.
    * - ``line_skew_phases``
-     - Both builds. Both lines carry every datagram of 1 to 4 messages, one every 150 to 300 cycles, with the same framing at full rate. Line A runs 1 cycle behind line B, then the lines run 2, -2, 3, -3, 5, -5, 9, -9, 20 and -40 cycles apart for about 4,000 cycles each. LINE_SKEW read at the end of each phase gives that phase's skew, with VALID set and LATE_B set only while line B is the later line, and every message is delivered.
+     - Both builds. Both lines carry every datagram of 1 to 4 messages, one every 150 to 300 cycles, with the same framing at full rate. Line A runs 1 cycle behind line B, then the lines run 2, -2, 3, -3, 5, -5, 9, -9, 20 and -40 cycles apart for about 4,000 cycles each, and last side by side. LINE_SKEW read at the end of each phase gives that phase's skew, with VALID set and LATE_B set while line B is the later line or the lines are side by side, and every message is delivered.
 
 Corner cases of the requirements
 --------------------------------

@@ -4,11 +4,11 @@ localparam logic [11:0] REG_LINE_SKEW = 12'h098;
 
 // Both lines carry every datagram of 1 to 4 messages, one every 150 to 300 cycles, with the same
 // framing at full rate. Line A runs 1 cycle behind line B, then the lines run 2, -2, 3, -3, 5, -5,
-// 9, -9, 20 and -40 cycles apart (line A's arrival less line B's), about 4,000 cycles each.
-// LINE_SKEW read at the end of each phase must give that phase's skew, with LATE_B set only
-// while line B is the later line.
+// 9, -9, 20 and -40 cycles apart (line A's arrival less line B's), about 4,000 cycles each, and
+// last side by side. LINE_SKEW read at the end of each phase must give that phase's skew, with
+// LATE_B set while line B is the later line or the lines are side by side.
 task test_line_skew_phases();
-  int skews[$] = '{1, 2, -2, 3, -3, 5, -5, 9, -9, 20, -40};
+  int skews[$] = '{1, 2, -2, 3, -3, 5, -5, 9, -9, 20, -40, 0};
   start();
   line_a.duty_percent = 100;
   line_b.duty_percent = 100;
@@ -52,7 +52,7 @@ task test_line_skew_phases();
     // Read the skew
     read(REG_LINE_SKEW, value);
     expected_cycles = skew < 0 ? -skew : skew;
-    expected_late_b = skew < 0;
+    expected_late_b = skew <= 0;
     $display("[%0d] lines %0d cycles apart: LINE_SKEW %0d cycles, LATE_B %0d, VALID %0d", cycle,
              skew, value[15:0], value[16], value[31]);
     check(value[31] && value[15:0] == 16'(expected_cycles) && value[16] == expected_late_b,
