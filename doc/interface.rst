@@ -1560,7 +1560,7 @@ Status
 
 NEXT and HEAD belong to the current epoch. While an old session drains they keep describing the new one.
 
-The skew is measured on one first copy at a time. A first copy is sampled while no measurement is open, and the measurement ends when the other line delivers the same sequence, or is abandoned after 65,535 cycles without it.
+The skew is measured on one sequence at a time, from the arrival stamps (see Arbitration) of its two copies as they leave the decoders. While no measurement is open, a message is sampled when the other line's decoder has passed on no message since reset, or when the message's sequence lies above that of the last message it passed on, by the distance of their low 32 bits. The measurement ends when the other line's decoder passes on the same sequence, whatever the classification then makes of that copy, or is abandoned after 65,535 cycles without it. Two copies of one sequence that leave the decoders in the same cycle are measured at once.
 
 Interrupts
 ~~~~~~~~~~

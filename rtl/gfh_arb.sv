@@ -145,9 +145,9 @@ module gfh_arb
   logic          [Lines-1:0]                       start_late;
   seq_t          [Lines-1:0]                       progress;
   logic          [Lines-1:0]                       claim_sample;
-  logic          [Lines-1:0]                       copy_sample;
-  seq_t          [Lines-1:0]                       sample_seq;
-  stamp_t        [Lines-1:0]                       sample_stamp;
+  logic          [Lines-1:0]                       arrival;
+  seq_t          [Lines-1:0]                       arrival_seq;
+  stamp_t        [Lines-1:0]                       arrival_stamp;
   logic          [Lines-1:0]                       end_valid;
   seq_t          [Lines-1:0]                       end_seq;
   time_t         [Lines-1:0]                       end_time;
@@ -431,9 +431,6 @@ module gfh_arb
         .good_frame_o      (good_frame[line]),
         .progress_o        (progress[line]),
         .claim_valid_o     (claim_sample[line]),
-        .copy_valid_o      (copy_sample[line]),
-        .sample_seq_o      (sample_seq[line]),
-        .sample_stamp_o    (sample_stamp[line]),
         .end_valid_o       (end_valid[line]),
         .end_seq_o         (end_seq[line]),
         .end_time_o        (end_time[line]),
@@ -677,20 +674,27 @@ module gfh_arb
       .fill_seq_o           (replay_fill_seq_o)
   );
 
-  // Skew between the lines, on a first copy and its copy on the other line
+  // Skew between the lines, from the arrival stamps of the two copies of a message
+  // Every copy leaves its decoder, whatever its classification later makes of it, so the
+  // measurement follows the decoders rather than the tracker's answers.
+  for (genvar line = 0; line < Lines; line++) begin : g_arrival
+    assign arrival[line] = msg_valid[line] && msg[line].first;
+    assign arrival_seq[line] = msg[line].desc.seq;
+    assign arrival_stamp[line] = stamp_q - stamp_t'(msg_wait_i[line]);
+  end
+
   gfh_arb_skew #(
       .ProbeTimeout(ProbeTimeout)
   ) u_skew (
-      .clk_i         (clk_i),
-      .rst_ni        (rst_ni),
-      .stamp_i       (stamp_q),
-      .claim_i       (claim_sample),
-      .copy_i        (copy_sample),
-      .seq_i         (sample_seq),
-      .stamp_sample_i(sample_stamp),
-      .skew_valid_o  (skew_valid_o),
-      .skew_line_o   (skew_line_o),
-      .skew_o        (skew_o)
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .stamp_i        (stamp_q),
+      .arrival_i      (arrival),
+      .arrival_seq_i  (arrival_seq),
+      .arrival_stamp_i(arrival_stamp),
+      .skew_valid_o   (skew_valid_o),
+      .skew_line_o    (skew_line_o),
+      .skew_o         (skew_o)
   );
 
   // Events

@@ -120,9 +120,6 @@ module gfh_arb_line
     output logic good_frame_o,
     output seq_t progress_o,
     output logic claim_valid_o,
-    output logic copy_valid_o,
-    output seq_t sample_seq_o,
-    output stamp_t sample_stamp_o,
     output logic end_valid_o,
     output seq_t end_seq_o,
     output time_t end_time_o,
@@ -408,10 +405,6 @@ module gfh_arb_line
 
   assign claim_top_o = answer_claim && result_i.cls != CLS_FILL;
   assign claim_valid_o = answer_claim;
-  assign copy_valid_o = answer_entry && shadow_entry_q.entry.kind == ENTRY_MESSAGE &&
-      !result_i.retry && (result_i.cls == CLS_DUPLICATE || result_i.cls == CLS_PENDING);
-  assign sample_seq_o = shadow_entry_q.entry.seq;
-  assign sample_stamp_o = shadow_entry_q.entry.stamp;
   assign duplicate_o = answer_drop && !skip_covered;
 
   assign queue_count = queue_tail_q - queue_head_q;
