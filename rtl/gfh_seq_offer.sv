@@ -60,7 +60,9 @@ module gfh_seq_offer
   stamp_t [Entries-1:0] elapsed_q;
   slots_t               eligible_q;
   slots_t               early_q;
-  slots_t               ready_q;
+  slots_t               followed_q;
+  slots_t               hastened_q;
+  slots_t               ready;
   stamp_t               wait_q;
   slots_t               down_q;
   slots_t               up_q;
@@ -73,7 +75,7 @@ module gfh_seq_offer
   logic                 init_qqq;
   slots_t               aged;
   slots_t               hastened;
-  logic                 quiet;
+  logic                 calm;
 
   always_ff @(posedge clk_i) begin
     wait_q <= gap_wait_i;
@@ -93,13 +95,16 @@ module gfh_seq_offer
   // The past bits come a cycle later than the entries, so an entry due only for them waits for
   // three cycles without an edit. An entry due by its age is followed through the edits of the
   // last cycle and of this one, so that it keeps its place whatever else the table does.
-  assign quiet = !edit_i && !edit_q && !edit_qq && !mark_taken_i && !init_i;
+  // The edits of this cycle leave gfh_seq late, so they are registered as they come and applied
+  // in the next cycle ahead of the pick, which gives the same ready entries a cycle later.
+  assign calm = !edit_q && !edit_qq && !init_i;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       eligible_q <= '0;
       early_q    <= '0;
-      ready_q    <= '0;
+      followed_q <= '0;
+      hastened_q <= '0;
       down_q     <= '0;
       up_q       <= '0;
       renewed_q  <= '1;
@@ -115,8 +120,8 @@ module gfh_seq_offer
             !gaps_i[slot].gap.requested;
         early_q[slot] <= gaps_i[slot].immediate || past_i[slot] || hurry_i;
       end
-      ready_q <= follow(follow(aged, down_q, up_q, joined_q, renewed_q), moved_down_i, moved_up_i,
-                        joined_i, renewed_i) | (quiet ? hastened : '0);
+      followed_q <= follow(aged, down_q, up_q, joined_q, renewed_q);
+      hastened_q <= calm ? hastened : '0;
       down_q <= moved_down_i;
       up_q <= moved_up_i;
       joined_q <= joined_i;
@@ -129,6 +134,9 @@ module gfh_seq_offer
     end
   end
 
+  // Follow the entries through the edit of the last cycle
+  assign ready = follow(followed_q, down_q, up_q, joined_q, renewed_q) | (edit_q ? '0 : hastened_q);
+
   // Pick the lowest ready entry, but none in the cycles after a join, which the table clears a
   // few cycles late
   gap_index_t pick;
@@ -137,22 +145,26 @@ module gfh_seq_offer
   gfh_lowest_index #(
       .WIDTH(Entries)
   ) u_pick (
-      .bits_i (ready_q),
+      .bits_i (ready),
       .index_o(pick)
   );
 
   assign joining = init_i || init_q || init_qq || init_qqq;
-  assign mark_valid_o = !offer_valid_o && ready_q != '0 && !joining;
+  assign mark_valid_o = !offer_valid_o && ready != '0 && !joining;
   assign mark_index_o = pick;
 
   // Hold the offer
   logic       offer_valid_q;
+  logic       taken_q;
+  seq_range_t taken_range_q;
   seq_range_t offer_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       offer_valid_q <= 1'b0;
+      taken_q       <= 1'b0;
     end else begin
+      taken_q <= mark_taken_i;
       if (mark_taken_i) begin
         offer_valid_q <= 1'b1;
       end else if (offer_ready_i || init_i) begin
@@ -161,13 +173,15 @@ module gfh_seq_offer
     end
   end
 
-  // Take the bounds the marked entry has after the edit of its cycle
+  // Take the bounds the marked entry has after the edit of its cycle. They are registered every
+  // cycle and kept by the registered mark, to avoid a late enable on every bit of the offer.
   always_ff @(posedge clk_i) begin
-    if (mark_taken_i) offer_q <= mark_range_i;
+    taken_range_q <= mark_range_i;
+    offer_q       <= offer_o;
   end
 
   assign offer_valid_o = offer_valid_q;
-  assign offer_o = offer_q;
+  assign offer_o = taken_q ? taken_range_q : offer_q;
 
   // Checks
   `GFH_ASSERT(mark_only_asked, mark_taken_i |-> mark_valid_o)

@@ -228,13 +228,13 @@ module gfh_seq_request
 
   always_comb begin
     for (int slot = 0; slot < Entries; slot++) begin
-      if (u_offer.ready_q[slot]) begin
+      if (u_offer.ready[slot]) begin
         assert (gaps[slot].valid && !gaps[slot].speculative && !gaps[slot].gap.requested);
       end
     end
-    if (due && due_cycles_q >= ReadyCycles) assert ((u_offer.ready_q & due_slots) != '0);
+    if (due && due_cycles_q >= ReadyCycles) assert ((u_offer.ready & due_slots) != '0);
     for (int slot = 0; slot < Entries; slot++) begin
-      if (due && u_offer.ready_q[slot] && gaps[slot].gap.last < watch_i) begin
+      if (due && u_offer.ready[slot] && gaps[slot].gap.last < watch_i) begin
         assert (lower_slots[slot]);
       end
     end
