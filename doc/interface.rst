@@ -2147,7 +2147,7 @@ The block meets these four targets under the conditions given. ``make test`` mea
 Timing between units
 --------------------
 
-The block is built from units that are synthesized and timed on their own. A signal between two units leaves a flop in the unit that drives it or enters a flop in the unit that takes it, except on the paths in the table below. Such a path runs through logic in both units, so the 1,667 ps period is split between them. Each share is counted from the clock edge as it reaches the registers of the unit, because every unit hangs off one balanced clock tree, and a unit run gives the port on each side of the path the other side's share as its external delay. For hold, every output of a unit changes no earlier than the 20 ps hold uncertainty of the clock after that edge, and every input of a unit may rely on that.
+The block is built from units that are synthesized and timed on their own. A signal between two units leaves a flop in the unit that drives it or enters a flop in the unit that takes it, except on the paths in the table below. On each such path the 1,667 ps period is split between the two units. Most of them run through logic in both units. A path that leaves or enters a register is listed as well when the unit on the other side needs more of the period than the 1,167 ps that the 500 ps of every other port (30 percent of the period) leaves it. Each share is counted from the clock edge as it reaches the registers of the unit, because every unit hangs off one balanced clock tree, and a unit run gives the port on each side of the path the other side's share as its external delay. For hold, every output of a unit changes no earlier than the 20 ps hold uncertainty of the clock after that edge, and every input of a unit may rely on that.
 
 .. list-table::
    :header-rows: 1
@@ -2213,9 +2213,33 @@ The block is built from units that are synthesized and timed on their own. A sig
      - gfh_hold, into the decisions for the next cycle
      - 700 ps
      - 967 ps
+   * - Output position (``next``)
+     - gfh_merge, from the register of next, with no logic behind it
+     - gfh_seq, into the compare with next of the last cycle and the hold of its ports
+     - 300 ps
+     - 1,367 ps
+   * - Classification result (``result``)
+     - gfh_seq, from the decision of its ports, gated by the hold
+     - gfh_arb, into the rewind and the claim of the reader that asked, and the claim tickets
+     - 1,167 ps
+     - 500 ps
+   * - Offer mark (``mark_valid``, ``mark_index``)
+     - gfh_seq_offer, from its ready entries through the pick of the lowest
+     - gfh_seq, into the place and the loss of the marked entry in the edit of the gap table
+     - 700 ps
+     - 967 ps
+   * - Offer edits (``mark_taken``, ``mark_range``, ``edit``, ``moved_down``, ``moved_up``, ``renewed``, ``joined``)
+     - gfh_seq, from the decision of its ports and the edit of the gap table, picked by the hold
+     - gfh_seq_offer, straight into registers
+     - 1,450 ps
+     - 217 ps
 
 The learned session is kept combinational so that recovery starts in the cycle after the datagram it is learned from is judged. A registered learn moves every later step of the join by a cycle.
 
 The live message and the hold drain are taken into the start of a message in the cycle they arrive, and the merge answers each with its ready in the same cycle. A register on the live message or its ready would add a cycle to the live latency, which is already at its bound of 10 cycles, and a register on the hold drain would add a cycle to each start from hold. The step and load of N reach hold in the cycle N moves, so hold drops the slot at N and restarts its drain before it offers the next message.
 
 gfh_hold decides a cycle ahead whether it would take each head that a lane of gfh_merge can offer next. There are two such heads per lane: the one offered now, which stays if gfh_merge keeps it, and the one that moves in, which gfh_merge names a cycle ahead (``hold_live_ahead``, ``hold_replay_ahead``). The decision uses the slot bits, the map writes and the free cells as they will stand in the next cycle. In the cycle of the write, gfh_hold picks one decision by the moved flag (``hold_live_moved``, ``hold_replay_moved``), which leaves a register of gfh_merge. gfh_merge then applies its own window, the clash of a replay write with a live write of the same slot, and the wait for the end of a retract. The refusal therefore waits on no part of the write, and the write valids and windows, which gfh_merge works out late from its lane positions, feed only the write ports of gfh_hold. The write readies come from the framing of the offered beats and the cells that hold offers in the cycle. gfh_merge spills or drops a live message that hold refuses in the cycle of the refusal, so a refusal adds no cycle to the live stream. gfh_merge compares the spill count with SPILL_LOW_WATER a cycle before it uses the result.
+
+Next leaves a register of gfh_merge with no logic behind it, so the share of gfh_merge is the clock-to-output of that register and the route. gfh_seq compares next with its value of the last cycle to find whether next moved by more than one or past a message that claims it, and holds its ports if so. The hold gates the results, and gfh_arb takes each result in the cycle it is given, the cycle after its query, to rewind or claim the message that asked. The other units that take next keep 500 ps for it.
+
+gfh_seq_offer sits beside gfh_seq in gfh_arb_seq, and the two are synthesized and timed as separate units. The gap table marks the entry that gfh_seq_offer asks for in the same cycle as any other edit, so the mark goes from gfh_seq_offer to gfh_seq and the edits that follow from it come back in the same cycle. The loop fits the period with the pick of gfh_seq_offer by 700 ps and the place of the marked entry and the edits in gfh_seq by 1,450 ps, because gfh_seq_offer takes the edits straight into registers. It follows its ready entries through them in the next cycle, ahead of the pick. A register on the mark would add a cycle to every offer.

@@ -127,3 +127,31 @@ taker_ports gfh_merge {hold_live_ready_i hold_replay_ready_i} $ready_share
 set ahead_share 700
 driver_ports gfh_merge {hold_live_ahead_o hold_replay_ahead_o} [expr {$clk_period - $ahead_share}]
 taker_ports gfh_hold {live_ahead_i replay_ahead_i} $ahead_share
+
+# Output position, into the hold of the sequencer ports
+# next_o leaves a register of gfh_merge with no logic behind it, so its share
+# is the clock-to-output and the route. gfh_seq compares it with next of the
+# last cycle, and the hold that follows gates its results.
+set next_share 300
+driver_ports gfh_merge {next_o} [expr {$clk_period - $next_share}]
+taker_ports gfh_seq {next_i} $next_share
+
+# Classification results, from the decision of gfh_seq into the line readers
+set result_share 1167
+driver_ports gfh_seq {result_o} [expr {$clk_period - $result_share}]
+taker_ports gfh_arb {result_i} $result_share
+
+# Offer mark of gfh_seq_offer and the offer edits of gfh_seq in the same cycle
+# The mark leaves the ready entries of gfh_seq_offer through the pick of the
+# lowest by 700 ps. gfh_seq works out behind the decision of its ports where
+# the marked entry stands after the edit of the cycle, and gives the mark, its
+# range and the moves by 1,450 ps. gfh_seq_offer takes them straight into
+# registers.
+set mark_share 700
+set edit_share 1450
+driver_ports gfh_seq_offer {mark_valid_o mark_index_o} [expr {$clk_period - $mark_share}]
+taker_ports gfh_seq {mark_valid_i mark_index_i} $mark_share
+driver_ports gfh_seq {mark_taken_o mark_range_o edit_o moved_down_o moved_up_o renewed_o joined_o} \
+  [expr {$clk_period - $edit_share}]
+taker_ports gfh_seq_offer {mark_taken_i mark_range_i edit_i moved_down_i moved_up_i renewed_i
+  joined_i} $edit_share
