@@ -104,13 +104,13 @@ You synthesize a unit with `make synth DESIGN_NAME=<unit> UNIT_FILES="..." SYNTH
 
 | unit | worst setup slack | cells | area (um2) | macros | worst path |
 |---|---|---|---|---|---|
-| gfh_seq | -165.2 ps (+23.0 ps internal) | 190,178 | 22,484 | 0 | from the port valid registers (`held_q`) through the decision of the ports, 30 cells deep through the classified change and the place of the asked entry out on the renewed entries to the offer. Every path between registers meets the period, and 257 endpoints at the ports miss it |
+| gfh_seq | +23.0 ps | 190,178 | 22,484 | 0 | between registers, from the port valid registers (`held_q`) through the decision of the ports into the entries of the gap table, 37 cells deep. Under the splits of the timing section of the specification, the results meet by 26.4 ps and the edits to gfh_seq_offer by 73.4 ps, from the mark through the place of the marked entry |
 | gfh_seq_table | +103.4 ps, before the setup uncertainty | 110,316 | 13,216 | 0 | the 128 full-width compares of the entries, in a run before the refusal of splits in a full table |
 | gfh_seq_lost | +261.4 ps | 33,727 | 4,015 | 0 | from the cursor into the run length, 26 cells deep |
-| gfh_seq_offer | +379.4 ps | 10,659 | 1,610 | 0 | from the stamp input into the elapsed count, 18 cells deep |
+| gfh_seq_offer | +52.1 ps | 11,987 | 1,767 | 0 | from the join input (`init_i`) to the mark valid, 3 cells deep, within the 700 ps share of the mark. The edits of gfh_seq go straight into registers |
 | gfh_merge | +31.2 ps (+73.6 ps internal) | 38,585 | 5,203 | 0 | from the replay head (`replay_i`) 4 cells deep to the head offered to hold (`hold_replay_ahead_o`), and internally from the live lane spare 32 cells deep into the output credit. The session end is matched against next a cycle ahead, for every value next can take, so the step only picks a registered compare. No path from hold's write ready is among the ten worst |
 | gfh_hold | +44.8 ps after sizing | 77,998 | 48,301 | 64 | from `replay_i` 8 cells deep to the live write ready (`live_ready_o`) (`make synth DESIGN_NAME=gfh_hold` with the files above). The write readies meet their share by 44.8 ps and the refusals theirs by 57.9 ps. `drain_ready_i` meets its share by 69.6 ps, 9 cells deep into the free cell count, because the drain keeps the beat after the head in a register and only selects between registers with the pop |
-| gfh_arb | +2.4 ps after sizing (`make synth DESIGN_NAME=gfh_arb`) | 156,519 | 56,056 | 128 | from the join session (`join_session_i`) through line A's join compare to the learned session (`learn_o`), 13 cells deep |
+| gfh_arb | +10.7 ps after sizing (`make synth DESIGN_NAME=gfh_arb`) | 157,543 | 56,296 | 128 | from the join session (`join_session_i`) through line A's join compare to the learned session (`learn_o`), 13 cells deep |
 | gfh_dgram | +61.3 ps after sizing (`make synth DESIGN_NAME=gfh_dgram`) | 35,084 | 7,806 | 12 | from the tkeep of the arriving beat through the parser into the framing flag of a datagram record, 25 cells deep |
 | gfh_rcv | +174.9 ps (`make synth DESIGN_NAME=gfh_rcv`) | 110,058 | 14,649 | 0 | from `learn_valid_i` into the learned session and sequence, 8 cells deep, and internally +369.4 ps from the end of a top part's rest (`before_low_q`) into the retry range of its entry, 19 cells deep |
 | gfh_spill with gfh_axi | +39.5 ps (`make synth DESIGN_NAME=gfh_spill`) | 102,473 | 22,584 | 29 | from the writer's published count into the last sequence register of the spill front end, 31 cells deep |
@@ -157,11 +157,11 @@ Recovery and removal of the reset release are met at both corners in every run, 
 
 The first layout of gfh_dgram missed setup at the slow corner on 15 endpoints (-71.9 ps in all), every one a path from `beat_i` through the parser into the write data of a message queue RAM macro, whose clock pin sees the clock later than the flops and which adds 50 ps of setup. The queue and the datagram header RAM are now written from a register stage, and the second layout (`make pnr DESIGN_NAME=gfh_dgram UNIT_FILES="<gfh_dgram row>" PNR_CORES=3`) meets setup at both corners. It misses hold at the fast corner by 5.8 ps on 4 endpoints, each from `beat_i` into the write data of a `fakeregfile_128x64` macro of the beat buffer, whose clock pin sees the clock 93 ps after its leaf buffer. The third layout repairs hold to 25 ps, as for gfh_rply_u below, and passes at both corners (`make pnr DESIGN_NAME=gfh_dgram UNIT_FILES="<gfh_dgram row>" HOLD_SLACK_MARGIN=25 PNR_CORES=3`, on a host shared with six simulation and synthesis jobs). A first layout of gfh_rply_u with the default hold repair margin of 10 ps missed hold at the fast corner by 6.2 ps on 6 endpoints, from the read pointer of its release buffer into the read address of a `fakeregfile_128x64` macro, whose clock reaches it through a heavily loaded leaf about 35 ps later than the flop's. Repair runs on global-route parasitics, so the passing run repairs hold to 25 ps (`make pnr DESIGN_NAME=gfh_rply_u UNIT_FILES="rtl/gfh_rply_release.sv rtl/gfh_rply_u.sv" HOLD_SLACK_MARGIN=25`).
 
-gfh_hold carries 64 macros at full size. For its layout you set a reduced hold of 256 sequences and 256 cells with `UNIT_DEFINES="-D GFH_HOLD_REDUCED"`, which leaves 14 macros. gfh_seq has not been laid out because it misses 600 MHz in synthesis. gfh_hold, gfh_merge, gfh_arb, gfh_rcv and gfh_rply_t meet it but have not been laid out yet, and a layout of gfh_spill with gfh_axi has not finished.
+gfh_hold carries 64 macros at full size. For its layout you set a reduced hold of 256 sequences and 256 cells with `UNIT_DEFINES="-D GFH_HOLD_REDUCED"`, which leaves 14 macros. gfh_seq, gfh_seq_offer, gfh_hold, gfh_merge, gfh_arb, gfh_rcv and gfh_rply_t meet 600 MHz in synthesis but have not been laid out yet, and a layout of gfh_spill with gfh_axi has not finished.
 
 ## Known issues
 
-The block is not ready for a release. Recovery still loses data that a server could supply, hangs and miscounts under random traffic, two live latency cases miss the 10-cycle target, and timing at 600 MHz is not met in gfh_seq. The tests that fail on the design as it stands are listed in `dv/known_failures.txt` with their reasons, and the items below give what is known of each cause, then the limits that no test shows.
+The block is not ready for a release. Recovery still loses data that a server could supply, hangs and miscounts under random traffic, a live latency case with both lines misses the 10-cycle target, and most units have not been laid out. The tests that fail on the design as it stands are listed in `dv/known_failures.txt` with their reasons, and the items below give what is known of each cause, then the limits that no test shows.
 
 - A sweep, on an earlier RTL, of `random` and `random_all` on 260 seeds outside the suite (65 of each test in each build) failed on 115: 52 end in a LOSS that the reference model rejects, 44 in a counter outside the counter model's bounds (DUPLICATES in 33, TIMEOUTS in 8), 16 stop with no output record for 100,000 cycles and 3 fail an assertion (`query_ordered` of gfh_seq's table once, and twice the testbench check against asking again for a range in flight). Six of them, whose first failures differ, are in the suites as known failures (`random.12`, `random_all.13` and `random_all.20` of build U, `random.12` and `random_all.13` of build T), as is `random.3` of build U, and `random_all.41` of build T, which stopped on `query_ordered`, passes now. The stop of `random_all.20` at 352 was traced to an entry that starts its next level over N only once its current level is spent, so it kept asking a server that no longer answered. The run then stopped at 601, and now ends in a LOSS of 295 to 297 that the reference model rejects. None of the other causes is traced to the end.
 - Answers dropped as splits of a full gap table cause the LOSS of `top_u.random.3` (816 to 834 before each range had one owner, 801 to 805 since) and of `top_u.relist_beside_flight_full` (513, now 449 to 769). The servers answer a request out of order while the table is full, so each answer inside an entry is dropped and only the one at the front of the entry is taken. Such a drop neither pushes the deadline nor spares the attempt, as Full gap table states, so the range runs out of servers although every server answered (in `relist_beside_flight_full`, 513+1 is asked six times of servers 0 and 1 and each answer is dropped inside 449 to 1,024). Keeping a relisted range out of requested entries, with the gap wait held for it, made `relist_beside_flight_full` of build U pass but stopped `blocked_parts_gap_at_next` of both builds and `top_t.random.3`, so it was taken back. The timeout of a request from whose range a store refused a message while it lay above N counts no attempt. The refusal that marks the request also covers a line copy that hold refused, so a request can be spared in that way although its server never answered.
@@ -172,6 +172,7 @@ The block is not ready for a release. Recovery still loses data that a server co
 - Two build T runs stop with no output record for 100,000 cycles. In `random.3` the retry work of one entry holds the whole catch-up gap from 161 to 565, so its bottom part at N needs no cells and goes as one request for up to 405 messages. The server shuffles its answer, hold refuses every answer above N, and each spared timeout moves N by two to eight sequences. In `next_part_first_outstanding_1` the retry at N lost its slot, during its BACKOFF, to a top part above N, and once sent, its answer queued on the connection behind the answers owed to two long requests. It failed over, and the test's corrupted answers then hit the first answer of server 1 twice. The part at N keeps the last slot only while its retry work is ready, not during its BACKOFF. The same test stopped at 524 on the tree before each range had one owner.
 - The ports show neither which copies hold refused nor which answers a full gap table dropped as splits, so the reference model judges a LOSS conservatively. A sequence counts as having arrived only through a good line copy that came as NEW or AHEAD, which needs no listed gap and is always stored. A server that answers every request counts as able to supply a sequence only until it has been asked for it ATTEMPTS times since the join, because a refusal inside the request that covers N still counts an attempt. A LOSS of a sequence that a refused replay copy or line fill had brought is therefore accepted.
 - `latency_two_lines` of both builds meets the live latency target with line B 5 to 1,500 cycles behind, but with line B 2 cycles behind, 13 of 751 messages of 17 bytes take 11 to 22 cycles. Line B's copy of the datagram 262 to 265 is stamped a cycle before line A's and wins it, but its frame ends 12 cycles after line A's. Its frame result reaches the arbiter 6 cycles after its tlast, and the tracker answers line A's next datagram PENDING until line B's frame resolves, as Speculation and failed frames requires, so 266 is classified 11 cycles after that result. The arbiter alone cannot meet the target here. Only line B's run may be on the output until its COMMIT, which leaves the output 3 cycles after its frame event leaves the arbiter, and that event leaves a register a cycle after the frame result at the earliest. Line A's 267 has its last byte 3 cycles after line B's tlast, so behind the COMMIT and the two beats of 266 it leaves 11 cycles after its last byte at best, even if the tracker classified line A's next datagram while line B's frame is open. In runs of the same test outside the suite with line B 1 to 4 cycles behind, line A's messages complete up to 24 cycles before line B's winning frame of the previous datagram ends and take up to 47 cycles.
+- LINE_SKEW is measured from the copies as the decoders pass them on. A copy lost on the other line holds the measurement open for 65,535 cycles, as Status gives it, so after a loss on one line LINE_SKEW can keep its last value for that long. `line_skew_phases` of both builds checks the skew in 12 phases from -40 to 20 cycles.
 - `latency_short_runs` of both builds (runs of 1 to 5-byte messages on line A, line B 1 to 40 cycles behind) passes, but with no margin on two messages on seed 1. Its bound adds to the 10 cycles the decoder and arbiter waits that the Arbitration and Short messages sections allow, including the wait behind the other line's copies of a datagram already delivered while that line has taken a later datagram, so it does not show the miss of `latency_two_lines`. The ports do not show when a copy leaves a line buffer, so the test stands in the other line's next header step for it.
 - The claim-once proof of property 2 assumes two rules of the neighbours. A retract reaches the sequencer within 4 cycles of the failure, and a line that asks without the speculative mark while its frame is open then commits that frame. `NextBack` and `PassedFrameCommits` in `gfh_sva_once` check both in every top-level run.
 - The gap request proof of property 4 on gfh_seq runs inside the claim-once harness of property 2 and takes its rules, so every message carries stamp 0 and a gap listed by a message is first seen at stamp 0. It also keeps every entry younger than half the 8-bit stamp range (the table compares ages only within that range) and GAP_WAIT below 64. The request window starts at the lowest next of the last three cycles, since the offer unit judges an entry against next as it stood two cycles earlier. The count of the bound starts again while a merge of several entries holds the widened entry over the ones it has yet to take in, and it pauses in a cycle in which a lower part of a gap split by a fill is offered.
@@ -180,8 +181,7 @@ The block is not ready for a release. Recovery still loses data that a server co
 - A fresh part that has waited more than 16 cycles since its offer is checked against the gap table before it is sent. `top_u.random_all.7` asked for 937 to 945 at cycle 135,000 from an offer that gfh_seq had made at cycle 1,143, which waited behind the join backlog while line A filled those sequences. A part sent within 16 cycles of its offer is not checked.
 - No test holds an AHEAD message while its line buffer fills to the release level of 768 beats or entries.
 - gfh_rply_release writes its buffer from a register stage and waits a cycle to read a beat still in that stage. The decoder never sends a beat and its datagram's end in one cycle, so no test reaches the wait.
-- Timing at 600 MHz is not met in gfh_seq (-165.2 ps, at its ports only). gfh_hold meets it in its unit run by 44.8 ps and gfh_merge by 31.2 ps, and neither has been laid out. gfh_arb meets it by 2.4 ps only, on the learned session, whose share of the period the join compare nearly fills. The whole-block figures are of an earlier RTL and took longer than the 30 minutes budgeted for `make synth`.
-- The ports of gfh_seq that miss 600 MHz all carry the port budget of 500 ps. The mark, the mark range and the moves to the offer unit leave as late as 1,280 ps. The classified change settles about 700 ps into the cycle, at the end of the decision of the ports, and the table works out behind it where the asked entry stands and whether the edit drops it (-165.2 ps to the renewed entries, -74.5 ps to the mark). The mark range misses by 128.4 ps from the entry count, through the step edits that the count gates. Next reaches the moves and the mark range 81.1 ps late and the results 50.6 ps late, because the hold picks the offer outputs as well as the results. The asked index reaches the renewed entries 9.6 ps late. Each of these outputs goes into a register of gfh_seq_offer behind a few gates, so they would meet as a path with its own split in the timing section of the specification, or with a register at the port and a longer offer bound of property 4.
+- Every unit meets 600 MHz in its unit run. gfh_seq meets it by 23.0 ps, gfh_hold by 44.8 ps and gfh_merge by 31.2 ps, and none of them has been laid out. gfh_arb meets it by 10.7 ps, on the learned session, whose share of the period the join compare nearly fills. gfh_seq meets at its ports only under the splits that the timing section of the specification lists for next, the results and the edits between gfh_seq and gfh_seq_offer, and its port margins of 26 to 76 ps are thin for a layout. The whole-block figures are of an earlier RTL and took longer than the 30 minutes budgeted for `make synth`.
 - Layout passes on gfh_rx, gfh_out, gfh_csr, gfh_rply_release, gfh_rply_u and gfh_dgram only, and each of gfh_rply_u and gfh_dgram needs the hold repair margin of 25 ps to pass. The hold budget of the ports is paid in hold buffers, which the flow's repair inserted 1,706 times in gfh_out and 1,987 times in gfh_csr.
 - `gfh_merge.sv` (about 1,050 lines), `gfh_rcv.sv` (774) and `gfh_arb_line.sv` (670) stay past the house size, mostly in ports, declarations and instance connections. `gfh_rcv_issue.sv` (1,073) holds the whole request issue pipeline with its checks against the other entries.
 - The pipeline model of gfh_seq with the relist of refused fills ran past five minutes (851 s loaded, 2,999 s on two threads with the hold of rule 17), so `make model` cuts it.
