@@ -1670,6 +1670,12 @@ task run();
     "retract_hold_record": test_retract_hold_record(1'b0);
     "retract_hold_cut": test_retract_hold_record(1'b1);
     "request_full_burst": test_request_full_burst();
+    "leave_during_answers": test_leave_during_answers();
+    "line_skew_phases_random": test_line_skew_phases_random();
+    "next_level_own_retry": test_next_level_own_retry();
+    "full_table_shuffled_answers": test_full_table_shuffled_answers();
+    "shuffled_answers_pace": test_answers_pace(1'b1);
+    "ordered_answers_pace": test_answers_pace(1'b0);
     default: check(1'b0, $sformatf("test %s exists", test_name));
   endcase
   end_test();
@@ -1689,3 +1695,4 @@ endtask
 `include "gfh_top_owner_tests.svh"
 `include "gfh_top_rcv_tests.svh"
 `include "gfh_top_retract_tests.svh"
+`include "gfh_top_recovery_checks.svh"

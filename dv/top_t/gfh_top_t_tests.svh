@@ -1144,6 +1144,8 @@ task run();
     "retract_hold_record": test_retract_hold_record(1'b0);
     "retract_hold_cut": test_retract_hold_record(1'b1);
     "request_full_burst": test_request_full_burst();
+    "leave_during_answers": test_leave_during_answers();
+    "line_skew_phases_random": test_line_skew_phases_random();
     default: check(1'b0, $sformatf("test %s exists", test_name));
   endcase
   end_test();
