@@ -103,6 +103,7 @@ bind gfh_seq gfh_sva_once u_sva_once (
     .result_i      (result),
     .init_valid_i  (init_valid_i),
     .init_next_i   (init_next_i),
+    .leave_i       (leave_i),
     .next_i        (next_i),
     .next_skip_i   (next_skip_i),
     .head_i        (head_q),

@@ -13,6 +13,7 @@ module gfh_sva_once
     input seq_result_t [            2:0] result_i,
     input logic                          init_valid_i,
     input seq_t                          init_next_i,
+    input logic                          leave_i,
     input seq_t                          next_i,
     input logic                          next_skip_i,
     input seq_t                          head_i,
@@ -33,6 +34,7 @@ module gfh_sva_once
   seq_t open_keys   [    $];
   seq_t relist_keys [    $];
   logic joined_q;
+  logic left_q;
   seq_t wanted_q;
   seq_t next_q;
   seq_t next_qq;
@@ -63,7 +65,7 @@ module gfh_sva_once
   endfunction
 
   function automatic logic in_window(seq_t value);
-    return joined_q && (value[SEQ_WIDTH-1:BlockBits] == next_qq[SEQ_WIDTH-1:BlockBits] ||
+    return joined_q && !left_q && (value[SEQ_WIDTH-1:BlockBits] == next_qq[SEQ_WIDTH-1:BlockBits] ||
         value[SEQ_WIDTH-1:BlockBits] == next_qq[SEQ_WIDTH-1:BlockBits] + 1'b1) &&
         value >= next_i && value >= next_q && !(next_skip_i && value == next_i) &&
         value >= wanted_q && value < head_q;
@@ -76,6 +78,7 @@ module gfh_sva_once
       relist_keys.delete();
       returned.delete();
       joined_q      <= 1'b0;
+      left_q        <= 1'b0;
       wanted_q      <= '0;
       twice_q       <= 1'b0;
       lost_q        <= 1'b0;
@@ -214,12 +217,22 @@ module gfh_sva_once
         while (claimed.first(key) && key + seq_t'(16384) < next_i) claimed.delete(key);
       end
 
+      // End the epoch at a leave, which discards the gap table, so that copies classified after
+      // it are not taken for lost claims
+      if (leave_i) begin
+        claimed.delete();
+        open_keys.delete();
+        relist_keys.delete();
+        left_q <= 1'b1;
+      end
+
       // A join or session change starts a new epoch
       if (init_valid_i) begin
         claimed.delete();
         open_keys.delete();
         relist_keys.delete();
         joined_q <= 1'b1;
+        left_q   <= 1'b0;
         wanted_q <= init_next_i;
       end
     end
