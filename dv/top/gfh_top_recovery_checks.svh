@@ -328,16 +328,16 @@ task test_full_table_shuffled_answers();
   check(requests_to(1) == 0, $sformatf("no request to server 1 (%0d)", requests_to(1)));
 endtask
 
-// A late join of 100 to 1,450-byte messages at 6 requested messages per us against a live feed of
-// 2 per us, with each answer sent whole, in shuffled order or in order. With every request
-// answered the catch-up must reach cut-through within the figure of the performance targets,
-// 1.1 x backlog / (pace - live) + one round trip, whatever the order within each answer.
+// The catch-up case of the performance targets with 464-byte messages: a backlog of 10,000, live
+// at 2 messages per us, pace at 6 per us and a 20 us round trip, with each answer sent whole, in
+// shuffled order or in order. With every request answered the block must reach cut-through
+// within 1.1 x backlog / (pace - live) + one round trip, whatever the order within each answer.
 task test_answers_pace(bit shuffled);
-  localparam int unsigned RoundTrip = 6_000;
+  localparam int unsigned RoundTrip = 12_000;
   localparam int unsigned Tick = 600;
   localparam int unsigned Rate = 6;
   localparam int unsigned LiveInterval = 300;
-  localparam int unsigned Backlog = 1_500;
+  localparam int unsigned Backlog = 10_000;
   u64_t bound, join_accepted, figure;
   gfh_record cut;
   logic [31:0] refusals, timeouts;
@@ -345,15 +345,13 @@ task test_answers_pace(bit shuffled);
   bound = u64_t'(1.1 * real'(Backlog) / (real'(Rate) / real'(Tick) - 1.0 / real'(LiveInterval)))
       + u64_t'(RoundTrip);
   start(4'b0011, RoundTrip);
-  publisher.min_length = 100;
-  publisher.max_length = 1_450;
+  publisher.min_length = 464;
+  publisher.max_length = 464;
   write(REG_TICK_CYCLES, Tick);
   write(REG_PACE_RATE, Rate);
   write(REG_PACE_BURST, 512);
   write(REG_PACE_OUTSTANDING, 8);
-  write(REG_REQUEST_TIMEOUT, 12_778);
-  write(REG_BACKOFF, 2_326);
-  write(REG_ATTEMPTS, 4);
+  write(REG_REQUEST_TIMEOUT, 10 * RoundTrip);
   foreach (farm.servers[i]) farm.servers[i].shuffle = shuffled;
   prepublish(Backlog);
   join_session(1'b1, '0, 1, 4'b0011);
