@@ -181,6 +181,16 @@ Directed tests
      - Both builds. A late join of 600 to 1,400-byte messages with both servers answering every request, each answer datagram delayed by up to 3,000 cycles in shuffled order, ATTEMPTS 3. Every message is delivered with no LOSS and no FAILOVER.
    * - ``request_full_burst``
      - Both builds. With PACE_RATE 64 the bucket fills to PACE_BURST (TOKENS reads 512) before a late join behind a 1,500-message backlog, and the first request asks for 1+512. Every message is delivered with no LOSS and every counter matches the counter model.
+   * - ``leave_during_answers``
+     - Both builds. Fourteen rounds of a late join of 32 to 200-byte messages with live traffic and the output ready on 70 percent of cycles, each ended by a LEAVE written 0 to 39 cycles after a replay answer at or above the output ends. Each round reaches IDLE with no record after it, and a last join delivers every message.
+   * - ``line_skew_phases_random``
+     - Both builds. Both lines carry every datagram with identical framing, line A 1 cycle behind for 12,000 cycles and then at random skews of either sign for about 4,000 cycles each. At the end of each phase LINE_SKEW gives the skew of that phase from the beats of both copies.
+   * - ``next_level_own_retry``
+     - Build U. A late join of 600 to 1,400-byte messages with answers 500 to 1,500 cycles late and spread over 3,000 cycles more, GAP_WAIT 1,200 and ATTEMPTS 3. The output never waits at a sequence longer than two requests in flight, the longest backoff, GAP_WAIT + 1,024 and a tick without a request for it, and every message is delivered with no LOSS.
+   * - ``full_table_shuffled_answers``
+     - Build U. The case of ``next_level_own_retry`` with each answer shuffled, so the gap table fills and refuses splits. No range fails over and no request goes to server 1, since server 0 answers every request, and every message is delivered with no LOSS.
+   * - ``shuffled_answers_pace``, ``ordered_answers_pace``
+     - Build U. The catch-up case of the performance targets with 464-byte messages, each answer sent whole in shuffled order or in order. Cut-through comes within 1.1 x backlog / (pace - live) + one round trip of the JOIN.
    * - ``first_copy_slow_dram``
      - Both builds. A late join of 600 messages with both lines carrying 200 datagrams, line A 900 cycles behind line B and the DRAM ready on 80 percent of cycles, nothing else impaired. Every message comes from line B's copy, which arrives first, by the exact winners of the reference model.
    * - ``random_answer_faults``
