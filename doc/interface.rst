@@ -1048,7 +1048,7 @@ A range that is listed where it touches or overlaps a listed gap joins that gap,
 
 The token bucket holds up to PACE_BURST tokens, starts empty at reset and gains PACE_RATE tokens every TICK_CYCLES cycles. A request takes the lowest unrequested part of the lowest requestable gap, and its count is the smallest of that part, PACE_BURST and the tokens held. It is sent when that count is at least one, fewer than PACE_OUTSTANDING requests are in flight, and hold has a free cell for each requested message beyond those reserved by the requests in flight. A request whose first sequence is N needs no cells, since its messages go straight to the output. The count is debited from the bucket when the request is sent. An offered gap can wait behind the gap offered before it, and a line can fill it meanwhile, so a part that has waited more than 16 cycles since its offer is checked against the gap table first, and only what the table still lists is requested.
 
-A request is in flight from the cycle it is decided, before its first byte leaves the replay port, until it retires or its deadline passes. Each request in flight has a deadline REQUEST_TIMEOUT cycles after it was sent, and every fill inside its range pushes the deadline to REQUEST_TIMEOUT cycles after the fill. A server answers its requests in order, so a fill also pushes, in the same way, the deadline of every request in flight that was sent to the same server after the request whose range holds the fill. This holds whether or not a store takes the filling message, because a deadline measures the server and not the block's own refusals. A request whose own answer is lost is not pushed by the answers to later requests, so it still times out on time. Every answer reaches the block on one replay port, so the answer to the request whose range covers N can wait behind answers from other servers. A fill inside any request sent before it therefore pushes that request's deadline too, whatever its server. The deadline stops running while the block itself refuses or back-pressures replay. This happens while the output is stalled, while a checked replay datagram waits to enter the block (in build T also while ``tcp_rx_tready_o`` is low), and while hold has no cell for a replay message, which it then refuses. Hold has no cell from the cycle a store refuses a message until hold next frees a cell, and this stops the deadlines only while a request in flight covers N. Without such a request hold may never free a cell, so the deadlines run, and the requests above N time out and give up their entries. Such time never counts as an attempt, and neither does the timeout of a request from whose range a store refused a message while the request did not cover N, because its server has answered it. A refusal inside the request that covers N marks it only once N reaches the refused sequence, which shows that the server has sent what lies below it. That request then times out once its deadline has run REQUEST_TIMEOUT cycles since it was sent, however often fills have pushed it, and the timeout counts no attempt. A sequence that no server has holds N below every refused sequence, so it is still given up. The deadline of the request whose range covers N is the exception. It stops only while the output is stalled, never because hold is full or a store has refused a message. A request retires when the gap table lists nothing in its range.
+A request is in flight from the cycle it is decided, before its first byte leaves the replay port, until it retires or its deadline passes. Each request in flight has a deadline REQUEST_TIMEOUT cycles after it was sent, and every fill inside its range pushes the deadline to REQUEST_TIMEOUT cycles after the fill. A server answers its requests in order, so a fill also pushes, in the same way, the deadline of every request in flight that was sent to the same server after the request whose range holds the fill. This holds whether or not a store takes the filling message, because a deadline measures the server and not the block's own refusals. A replay copy that a full gap table drops as a split (see Full gap table) has also been sent by its server, so it pushes the deadlines as a fill does, and the rules below on the timeouts of refused messages count it as a message that a store refused. It does not show that hold has no cell, so it never stops a deadline. A line copy dropped as a split changes no request. A request whose own answer is lost is not pushed by the answers to later requests, so it still times out on time. Every answer reaches the block on one replay port, so the answer to the request whose range covers N can wait behind answers from other servers. A fill inside any request sent before it therefore pushes that request's deadline too, whatever its server. The deadline stops running while the block itself refuses or back-pressures replay. This happens while the output is stalled, while a checked replay datagram waits to enter the block (in build T also while ``tcp_rx_tready_o`` is low), and while hold has no cell for a replay message, which it then refuses. Hold has no cell from the cycle a store refuses a message until hold next frees a cell, and this stops the deadlines only while a request in flight covers N. Without such a request hold may never free a cell, so the deadlines run, and the requests above N time out and give up their entries. Such time never counts as an attempt, and neither does the timeout of a request from whose range a store refused a message while the request did not cover N, because its server has answered it. A refusal inside the request that covers N marks it only once N reaches the refused sequence, which shows that the server has sent what lies below it. That request then times out once its deadline has run REQUEST_TIMEOUT cycles since it was sent, however often fills have pushed it, and the timeout counts no attempt. A sequence that no server has holds N below every refused sequence, so it is still given up. The deadline of the request whose range covers N is the exception. It stops only while the output is stalled, never because hold is full or a store has refused a message. A request retires when the gap table lists nothing in its range.
 
 When a deadline passes, the request waits BACKOFF × 2\ :sup:`k-1` cycles after its k-th timeout on its server, saturating at 2\ :sup:`32` - 1. It then re-sends one request for each part of its range that is still listed, so a retry asks for exactly the unfilled range. Each part takes its own table entry and its own tokens, so PACE_OUTSTANDING is never exceeded. Every sequence has at most one owner among the table entries: the request in flight, the retry work, the next level or the range being declared lost that holds it. A part stops below a range that another entry owns, and a part that starts inside another entry's request in flight waits until that request ends. A fresh part that starts inside another entry's retry work, next level or lost range moves past it, since that entry asks for what is still listed there. A range is therefore never declared lost while another entry still asks for part of it. Two gap entries that touch are two parts. Entries touch only where a range was listed right above an entry that had already been requested, since the new range then keeps an entry of its own.
 
@@ -1119,7 +1119,7 @@ Full gap table
 
 An insert into a full gap table merges the new range with its nearest entry (GAP_MERGES). A merged entry may cover stored sequences, so a request may ask for messages that the block already holds, and their copies are then dropped. Inside a merged range a sequence can be stored twice, once in hold and once in the spill ring, and whichever store drains it second discards it as below N. A LOSS still covers only sequences stored nowhere.
 
-A copy whose sequence lies inside an entry of a full table, at neither end, would split that entry. The copy is dropped instead, whether it comes from a line or from replay, and counted under GAP_SPLITS_REFUSED. Its sequence stays listed, so a later copy fills it once the table has room, or it is requested like any listed sequence. Neither a store nor the output therefore takes a copy whose sequence stays listed, apart from the merged ranges above. Such a drop does not push the deadline of the request that covers the sequence.
+A copy whose sequence lies inside an entry of a full table, at neither end, would split that entry. The copy is dropped instead, whether it comes from a line or from replay, and counted under GAP_SPLITS_REFUSED. Its sequence stays listed, so a later copy fills it once the table has room, or it is requested like any listed sequence. Neither a store nor the output therefore takes a copy whose sequence stays listed, apart from the merged ranges above. How a replay copy dropped in this way counts for the requests is given in Gaps and requests.
 
 Concurrent events
 -----------------

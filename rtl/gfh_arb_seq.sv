@@ -92,6 +92,8 @@ module gfh_arb_seq
     output logic       answer_end_o,
     output logic       replay_fill_valid_o,
     output seq_t       replay_fill_seq_o,
+    output logic       replay_split_valid_o,
+    output seq_t       replay_split_seq_o,
     input  logic       lost_valid_i,
     output logic       lost_ready_o,
     input  seq_range_t lost_i,
@@ -341,6 +343,8 @@ module gfh_arb_seq
       .answer_part_o     (answer_part_o),
       .answer_o          (answer_o),
       .answer_end_o      (answer_end_o),
+      .split_refused_valid_o(replay_split_valid_o),
+      .split_refused_seq_o  (replay_split_seq_o),
       .gaps_o            (gaps),
       .events_o          (seq_events_o)
   );

@@ -312,6 +312,8 @@ module gfh_core
   logic                                  answer_end;
   logic                                  replay_fill_valid;
   seq_t                                  replay_fill_seq;
+  logic                                  replay_split_valid;
+  seq_t                                  replay_split_seq;
   logic                                  lost_valid;
   logic                                  lost_ready;
   seq_range_t                            lost;
@@ -415,6 +417,8 @@ module gfh_core
       .answer_end_o         (answer_end),
       .replay_fill_valid_o  (replay_fill_valid),
       .replay_fill_seq_o    (replay_fill_seq),
+      .replay_split_valid_o (replay_split_valid),
+      .replay_split_seq_o   (replay_split_seq),
       .lost_valid_i         (lost_valid),
       .lost_ready_o         (lost_ready),
       .lost_i               (lost),
@@ -644,6 +648,8 @@ module gfh_core
       .answer_end_i       (answer_end),
       .replay_fill_valid_i(replay_fill_valid),
       .replay_fill_seq_i  (replay_fill_seq),
+      .replay_split_valid_i(replay_split_valid),
+      .replay_split_seq_i (replay_split_seq),
       .req_valid_o        (req_valid_o),
       .req_ready_i        (req_ready_i),
       .req_o              (req_o),

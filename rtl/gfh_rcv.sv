@@ -54,9 +54,11 @@ module gfh_rcv
     input  seq_range_t answer_i,
     input  logic       answer_end_i,
 
-    // Replay fills
+    // Replay fills, and replay copies dropped as splits of a full gap table
     input logic replay_fill_valid_i,
     input seq_t replay_fill_seq_i,
+    input logic replay_split_valid_i = 1'b0,
+    input seq_t replay_split_seq_i = '0,
 
     // Requests
     output logic     req_valid_o,
@@ -418,6 +420,8 @@ module gfh_rcv
       .output_stalled_i   (output_stalled_i),
       .replay_fill_valid_i(replay_fill_valid_i),
       .replay_fill_seq_i  (replay_fill_seq_i),
+      .replay_split_valid_i(replay_split_valid_i),
+      .replay_split_seq_i (replay_split_seq_i),
       .in_flight_i        (in_flight),
       .req_first_i        (req_first),
       .req_count_i        (req_count),

@@ -20,9 +20,11 @@ module gfh_rcv_deadline
     input seq_t                  refuse_seq_i,
     input logic                  output_stalled_i,
 
-    // Replay fills
+    // Replay fills, and replay copies dropped as splits of a full gap table a cycle later
     input logic replay_fill_valid_i,
     input seq_t replay_fill_seq_i,
+    input logic replay_split_valid_i,
+    input seq_t replay_split_seq_i,
 
     // Request table
     input logic      [    ENTRIES-1:0] in_flight_i,
@@ -67,16 +69,19 @@ module gfh_rcv_deadline
     end
   end
 
-  // Offsets from each request
+  // Offsets from each request. A replay answer is a fill or a copy dropped as a split, and both
+  // show that the server has sent the message.
   logic                   fill_valid_q;
-  logic                   fill_valid_qq;
+  logic                   answer_valid_qq;
+  logic                   answer_split_qq;
   logic [OffsetWidth-1:0] fill_low_q;
-  logic [OffsetWidth-1:0] next_offset_q [ENTRIES];
-  logic [OffsetWidth-1:0] fill_offset_q [ENTRIES];
+  logic [OffsetWidth-1:0] next_offset_q  [ENTRIES];
+  logic [OffsetWidth-1:0] answer_offset_q[ENTRIES];
   logic [    ENTRIES-1:0] settled_q;
   logic [    ENTRIES-1:0] covers_next_q;
   logic [    ENTRIES-1:0] passed_q;
   logic [    ENTRIES-1:0] fill_hit_q;
+  logic [    ENTRIES-1:0] answer_hit_q;
   logic                   refuse_valid_q;
   logic                   refuse_valid_qq;
   logic [OffsetWidth-1:0] refuse_low_q;
@@ -89,23 +94,31 @@ module gfh_rcv_deadline
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       fill_valid_q    <= 1'b0;
-      fill_valid_qq   <= 1'b0;
+      answer_valid_qq <= 1'b0;
+      answer_split_qq <= 1'b0;
       refuse_valid_q  <= 1'b0;
       refuse_valid_qq <= 1'b0;
     end else begin
       fill_valid_q    <= replay_fill_valid_i;
-      fill_valid_qq   <= fill_valid_q;
+      answer_valid_qq <= fill_valid_q || replay_split_valid_i;
+      answer_split_qq <= replay_split_valid_i;
       refuse_valid_q  <= replay_refused_i;
       refuse_valid_qq <= refuse_valid_q;
     end
   end
+
+  // A split is reported a cycle after the classification, which gives the fill of that cycle
+  // its place in the pipeline
+  logic [OffsetWidth-1:0] answer_low;
+
+  assign answer_low = replay_split_valid_i ? replay_split_seq_i[OffsetWidth-1:0] : fill_low_q;
 
   always_ff @(posedge clk_i) begin
     fill_low_q   <= replay_fill_seq_i[OffsetWidth-1:0];
     refuse_low_q <= refuse_seq_i[OffsetWidth-1:0];
     for (int entry = 0; entry < ENTRIES; entry++) begin
       next_offset_q[entry]   <= next_i[OffsetWidth-1:0] - req_first_i[entry][OffsetWidth-1:0];
-      fill_offset_q[entry]   <= fill_low_q - req_first_i[entry][OffsetWidth-1:0];
+      answer_offset_q[entry] <= answer_low - req_first_i[entry][OffsetWidth-1:0];
       refuse_offset_q[entry] <= refuse_low_q - req_first_i[entry][OffsetWidth-1:0];
     end
   end
@@ -128,30 +141,42 @@ module gfh_rcv_deadline
       covers_next_q    <= '0;
       passed_q         <= '0;
       fill_hit_q       <= '0;
+      answer_hit_q     <= '0;
       refuse_hit_q     <= '0;
       refused_inside_q <= '0;
       reached_q        <= '0;
       for (int entry = 0; entry < ENTRIES; entry++) refused_low_q[entry] <= '0;
     end else begin
       for (int entry = 0; entry < ENTRIES; entry++) begin
-        logic fresh;
-        logic covers;
-        logic refused;
+        logic                   fresh;
+        logic                   covers;
+        logic                   answered;
+        logic                   stored_refused;
+        logic                   split_refused;
+        logic                   refused;
+        logic [OffsetWidth-1:0] refused_offset;
         fresh  = settled_q[entry] && !(write_i && write_slot_i == ENTRY_WIDTH'(entry));
         covers = next_offset_q[entry] < OffsetWidth'(req_count_i[entry]);
-        refused = fresh && refuse_valid_qq &&
+        answered = fresh && answer_valid_qq &&
+            answer_offset_q[entry] < OffsetWidth'(req_count_i[entry]);
+        stored_refused = fresh && refuse_valid_qq &&
             refuse_offset_q[entry] < OffsetWidth'(req_count_i[entry]);
+        split_refused = answered && answer_split_qq;
+        refused = stored_refused || split_refused;
+        refused_offset = stored_refused &&
+            !(split_refused && answer_offset_q[entry] < refuse_offset_q[entry]) ?
+            refuse_offset_q[entry] : answer_offset_q[entry];
         covers_next_q[entry] <= fresh && covers;
         passed_q[entry] <= fresh && !next_offset_q[entry][OffsetWidth-1] && !covers;
-        fill_hit_q[entry] <= fresh && fill_valid_qq &&
-            fill_offset_q[entry] < OffsetWidth'(req_count_i[entry]);
+        fill_hit_q[entry] <= answered && !answer_split_qq;
+        answer_hit_q[entry] <= answered;
         refuse_hit_q[entry] <= refused;
 
         // Keep the lowest refused sequence of each request
         if (refused && in_flight_i[entry] &&
-            (!refused_inside_q[entry] || refuse_offset_q[entry] < refused_low_q[entry])) begin
+            (!refused_inside_q[entry] || refused_offset < refused_low_q[entry])) begin
           refused_inside_q[entry] <= 1'b1;
-          refused_low_q[entry]    <= refuse_offset_q[entry];
+          refused_low_q[entry]    <= refused_offset;
         end
         if (!fresh || !in_flight_i[entry]) refused_inside_q[entry] <= 1'b0;
 
@@ -162,11 +187,11 @@ module gfh_rcv_deadline
     end
   end
 
-  // Requests sent earlier. A server answers in order, so a replay fill inside one of them shows
+  // Requests sent earlier. A server answers in order, so a replay answer inside one of them shows
   // that the server has reached it and pushes the deadlines of those behind it to the same server.
-  // Every answer also reaches the block on the one replay port, so the fill pushes the request at
-  // next too, whatever its server, since its answer can wait behind this one. The push lands a
-  // cycle after the fill, which keeps the compare off the timeout path.
+  // Every answer also reaches the block on the one replay port, so the answer pushes the request
+  // at next too, whatever its server, since its own answer can wait behind this one. The push
+  // lands a cycle after the answer, which keeps the compare off the timeout path.
   logic [ENTRIES-1:0] earlier_q[ENTRIES];
   logic [ENTRIES-1:0] earlier_same_q[ENTRIES];
   logic [ENTRIES-1:0] pushed_q;
@@ -181,7 +206,7 @@ module gfh_rcv_deadline
     end else begin
       for (int entry = 0; entry < ENTRIES; entry++) begin
         pushed_q[entry] <= ((covers_next_q[entry] ? earlier_q[entry] : earlier_same_q[entry]) &
-            fill_hit_q & in_flight_i) != '0;
+            answer_hit_q & in_flight_i) != '0;
       end
       if (write_i) begin
         for (int entry = 0; entry < ENTRIES; entry++) begin
@@ -213,10 +238,11 @@ module gfh_rcv_deadline
   assign hold_full_alone = (replay_refused_i || refused_q) && (covers_next_q & in_flight_i) == '0 &&
       !write_i && written_q == '0;
 
-  // Mark a request whose answer a store refused while the request lay above next. Its server
-  // has sent that part, and only the block's own refusal leaves it listed, so the timeout is no
-  // attempt, also once next has reached the request. A refusal inside the request at next leaves
-  // no mark, so a sequence that no server has is not asked for without end.
+  // Mark a request whose answer a store refused, or the gap table dropped as a split, while the
+  // request lay above next. Its server has sent that part, and only the block's own refusal leaves
+  // it listed, so the timeout is no attempt, also once next has reached the request. A refusal
+  // inside the request at next leaves no mark, so a sequence that no server has is not asked for
+  // without end.
   logic [ENTRIES-1:0] refused_answer_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -232,7 +258,7 @@ module gfh_rcv_deadline
     end
   end
 
-  // Mark the request at next once next reaches a sequence that a store refused from its answer.
+  // Mark the request at next once next reaches a sequence refused from its answer.
   // Its server has sent that message and sends it again only when asked, so the timeout is no
   // attempt, and the request ends REQUEST_TIMEOUT after it was sent however often fills pushed
   // its deadline. A sequence that no server has stops next below every refused one, so it is
@@ -274,7 +300,7 @@ module gfh_rcv_deadline
     end else begin
       for (int entry = 0; entry < ENTRIES; entry++) begin
         if (in_flight_i[entry]) begin
-          if (fill_hit_q[entry] || pushed_q[entry]) begin
+          if (answer_hit_q[entry] || pushed_q[entry]) begin
             remaining_q[entry]    <= request_timeout_i;
             refused_time_q[entry] <= 1'b0;
           end else if (remaining_q[entry] != '0 && !output_stalled_i &&
@@ -293,7 +319,7 @@ module gfh_rcv_deadline
 
   always_comb begin
     for (int entry = 0; entry < ENTRIES; entry++) begin
-      due_o[entry] = settled_q[entry] && !fill_hit_q[entry] && !pushed_q[entry] &&
+      due_o[entry] = settled_q[entry] && !answer_hit_q[entry] && !pushed_q[entry] &&
           (remaining_q[entry] == '0 || (refused_reached_q[entry] && unpushed_spent_q[entry]));
     end
   end
@@ -308,10 +334,11 @@ module gfh_rcv_deadline
   logic unused_high;
   /* verilator lint_on UNUSEDSIGNAL */
   assign unused_high = ^{next_i[SEQ_WIDTH-1:OffsetWidth], replay_fill_seq_i[SEQ_WIDTH-1:OffsetWidth],
-      refuse_seq_i[SEQ_WIDTH-1:OffsetWidth]};
+      replay_split_seq_i[SEQ_WIDTH-1:OffsetWidth], refuse_seq_i[SEQ_WIDTH-1:OffsetWidth]};
 
   // Assertions
   `GFH_ASSERT(CoversOrPassed, (covers_next_q & passed_q) == '0)
-  `GFH_ASSERT(FillHitAfterFill, fill_hit_q != '0 |-> $past(fill_valid_qq))
+  `GFH_ASSERT(FillHitAfterFill, fill_hit_q != '0 |-> $past(answer_valid_qq && !answer_split_qq))
+  `GFH_ASSERT(SplitApartFromFill, !(fill_valid_q && replay_split_valid_i))
 
 endmodule

@@ -61,6 +61,10 @@ module gfh_seq
     output seq_range_t answer_o,
     output logic       answer_end_o,
 
+    // Replay copies dropped as splits of a full table
+    output logic split_refused_valid_o,
+    output seq_t split_refused_seq_o,
+
     // Gap table
     output seq_gap_t    [GAP_ENTRIES-1:0] gaps_o,
     output seq_events_t                   events_o
@@ -450,6 +454,25 @@ module gfh_seq
   assign edit_o       = table_edit;
   assign stamp_o      = stamp_q;
 
+  // Report a replay copy dropped as a split a cycle later, from a register
+  logic split_refused_q;
+  seq_t split_refused_seq_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      split_refused_q <= 1'b0;
+    end else begin
+      split_refused_q <= result[SEQ_REPLAY].cls == CLS_REFUSED;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    split_refused_seq_q <= query_q[SEQ_REPLAY].seq;
+  end
+
+  assign split_refused_valid_o = split_refused_q;
+  assign split_refused_seq_o   = split_refused_seq_q;
+
   // Track the last sequence each line has shown
   seq_t       [1:0]              seen_q;
   seq_order_t [1:0][Entries-1:0] seen_order_q;
@@ -518,5 +541,6 @@ module gfh_seq
   `GFH_ASSERT(relist_ordered, relist_valid_i |-> relist_i.first <= relist_i.last)
   `GFH_ASSERT_HANDSHAKE(relist_handshake, relist_valid_i, relist_ready_o, relist_i)
   `GFH_ASSERT_KNOWN(results_known, {held_q, kill_q})
+  `GFH_ASSERT(split_refused_counted, split_refused_q |-> events_o.split_refused)
 
 endmodule
