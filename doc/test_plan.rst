@@ -179,6 +179,8 @@ Directed tests
      - Both builds. Hold refuses an answer above N from a request still in flight. The refused sequence is asked for again only after that request has ended, no two requests in flight overlap, and nothing is lost.
    * - ``reordered_answers_attempts``
      - Both builds. A late join of 600 to 1,400-byte messages with both servers answering every request, each answer datagram delayed by up to 3,000 cycles in shuffled order, ATTEMPTS 3. Every message is delivered with no LOSS and no FAILOVER.
+   * - ``split_answers_full_table``
+     - Both builds. A late join of 900 messages of 400 bytes, three to a datagram, with both servers answering every request whole in shuffled order and ATTEMPTS 3. The answers stored above N split the catch-up gap until the gap table is full, and later answers inside an entry are dropped as splits while their request is in flight. Every message is delivered with no LOSS, no FAILOVER and no request to server 1.
    * - ``request_full_burst``
      - Both builds. With PACE_RATE 64 the bucket fills to PACE_BURST (TOKENS reads 512) before a late join behind a 1,500-message backlog, and the first request asks for 1+512. Every message is delivered with no LOSS and every counter matches the counter model.
    * - ``first_copy_slow_dram``

@@ -253,3 +253,72 @@ task test_reordered_answers_attempts();
         "no FAILOVER (IRQ_STATUS.FAILOVER %0d, FAILOVERS %0d)", status[IRQ_FAILOVER], failovers));
   check(requests_to(1) == 0, $sformatf("no request to server 1 (%0d)", requests_to(1)));
 endtask
+
+// A late join behind 40 messages of 730 bytes, one to a datagram, with both servers answering
+// every request whole in shuffled order after a round trip of 8,000 cycles. Only one request may
+// be in flight, and the live feed loses every other datagram on both lines, so single-sequence
+// gaps above the head fill the gap table before the first answer comes. The answers inside the
+// catch-up gap are then dropped as splits, apart from the one at N and the one at its top. Their
+// server has answered, so with ATTEMPTS 2 the range at N stays on server 0: every message must come
+// out with no LOSS, no FAILOVER and no request to server 1.
+task test_split_answers_full_table();
+  localparam int unsigned Timeout = 20_000;
+  localparam int unsigned Backlog = 40;
+  u64_t dropped[u64_t];
+  logic [31:0] status, failovers, splits, merges, timeouts;
+  int inside_flight = 0, both_lost = 0;
+  start(4'b0011, 8_000);
+  publisher.min_length = 730;
+  publisher.max_length = 730;
+  write(REG_PACE_RATE, 64);
+  write(REG_PACE_BURST, 64);
+  write(REG_PACE_OUTSTANDING, 1);
+  write(REG_REQUEST_TIMEOUT, Timeout);
+  write(REG_BACKOFF, 1_000);
+  write(REG_ATTEMPTS, 2);
+  foreach (farm.servers[i]) farm.servers[i].shuffle = 1'b1;
+
+  // Let the bucket fill, so the backlog goes as one request
+  wait_cycles(6_000);
+  prepublish(Backlog);
+  join_session(1'b1, '0, 1, 4'b0011);
+  $display("[%0d] joined with %0d messages of backlog, answers in shuffled order", cycle,
+           Backlog);
+
+  // Live feed with every other datagram lost on both lines
+  for (int i = 0; i < 80; i++) begin
+    gfh_datagram dgram = publisher.datagram(1);
+    if (i % 2 == 1) both_lost++;
+    else send_both(dgram, cycle);
+    wait_cycles(100);
+  end
+  wait_next(u64_t'(Backlog + 1), 1_000_000);
+  $display("[%0d] catch-up gap delivered, %0d live datagrams lost on both lines", cycle,
+           both_lost);
+  write(REG_PACE_OUTSTANDING, 8);
+  expect_complete(1_000_000);
+
+  // Answers dropped while the request that covered them was surely in flight
+  dropped_replay(dropped);
+  foreach (dropped[seq]) begin
+    int owner = covering_request(seq, dropped[seq]);
+    if (owner >= 0 && surely_open(owner, dropped[seq], Timeout)) inside_flight++;
+  end
+  read(REG_IRQ_STATUS, status);
+  counter_read(REG_RECOVERY_COUNTERS + 12'(4 * RC_GAP_SPLITS_REFUSED), splits);
+  counter_read(REG_RECOVERY_COUNTERS + 12'(4 * RC_GAP_MERGES), merges);
+  counter_read(REG_RECOVERY_COUNTERS + 12'(4 * RC_TIMEOUTS), timeouts);
+  counter_read(REG_RECOVERY_COUNTERS + 12'(4 * RC_FAILOVERS), failovers);
+  $display(
+      "[%0d] %0d requests, %0d to server 1, %0d answers dropped, %0d inside a request in flight, GAP_SPLITS_REFUSED %0d, GAP_MERGES %0d, TIMEOUTS %0d, FAILOVERS %0d",
+      cycle, farm.log.size(), requests_to(1), dropped.size(), inside_flight, splits, merges,
+      timeouts, failovers);
+  check(merges != 0, $sformatf("the gap table was full (GAP_MERGES %0d)", merges));
+  check(splits != 0, $sformatf("answers were dropped as splits of a full table (%0d)", splits));
+  check(inside_flight != 0, $sformatf("answers were dropped inside a request in flight (%0d)",
+                                      inside_flight));
+  check(refmodel.losses == 0, "no LOSS");
+  check(!status[IRQ_FAILOVER] && failovers == 0, $sformatf(
+        "no FAILOVER (IRQ_STATUS.FAILOVER %0d, FAILOVERS %0d)", status[IRQ_FAILOVER], failovers));
+  check(requests_to(1) == 0, $sformatf("no request to server 1 (%0d)", requests_to(1)));
+endtask

@@ -1666,6 +1666,7 @@ task run();
     "relist_in_retry": test_relist_in_retry();
     "refusal_inside_flight": test_refusal_inside_flight();
     "reordered_answers_attempts": test_reordered_answers_attempts();
+    "split_answers_full_table": test_split_answers_full_table();
     "next_part_first": test_next_part_first();
     "retract_hold_record": test_retract_hold_record(1'b0);
     "retract_hold_cut": test_retract_hold_record(1'b1);
