@@ -29,7 +29,7 @@ Every unit of both builds is written and wired into `gfh_top_u` and `gfh_top_t`,
 - Speculative release before a frame ends, with COMMIT and RETRACT records and refill from the other line when a frame fails its FCS or UDP checksum, or carries a corrupted sequence. A speculative record that leaves hold while its frame fails ends at the frame's cut with the aborted flag, and `next` returns to the sequencer at once while the RETRACT follows the record.
 - Gap recovery. Copies are looked up in the gap table inside a sequence window of two aligned 4,096-sequence blocks around `next`, and a copy outside it is classified against `next` and the head alone. The gap table offers each gap once it is due, answers retries with the parts still listed, relists what the stores refuse and what a DRAM error loses, and hands every lost range to the merge. The merge delivers what hold or spill has, waits for a fill that a line holds claimed anywhere in its buffer, and sends LOSS for the rest.
 - Late join from any sequence, with the live feed spilled to DRAM, paced replay, the drain of the spill and the switch to cut-through at the live head.
-- Requests with a token bucket, deadlines that stop only for the block's own refusals as the specification gives them, backoff that doubles with each attempt, failover through the servers for exactly the unfilled range, and loss once every usable server has used its attempts. The retry work that holds N is sent before any part above it, and a fill inside any earlier request also pushes the deadline of the request that covers N, since every answer shares the one replay port.
+- Requests with a token bucket, deadlines that stop only for the block's own refusals as the specification gives them, backoff that doubles with each attempt, failover through the servers for exactly the unfilled range, and loss once every usable server has used its attempts. The retry work that holds N is sent before any part above it, and a fill inside any earlier request also pushes the deadline of the request that covers N, since every answer shares the one replay port. A replay copy that a full gap table drops as a split counts as an answer of its server, so it uses up no attempt.
 - A full spill ring reported as LOSS from the first dropped sequence.
 - A session change drains the old session, with its stored messages delivered and LOSS for the rest, while the new session is tracked and spilled. The new session is adopted only from a frame that passed every check, once every line that is up has shown it or the skew window has passed. A further session that appears during the drain is dropped and counted until the drain ends.
 - END_OF_SESSION with the time and line of the datagram that fixed the end, and the return to IDLE after it. LEAVE stops the output at a record boundary and discards the spill ring by reading it back, and STATE and LEAVING hold until the output is empty and the DRAM has answered every burst.
@@ -164,9 +164,10 @@ gfh_hold carries 64 macros at full size. For its layout you set a reduced hold o
 The block is not ready for a release. Recovery still loses data that a server could supply, hangs and miscounts under random traffic, a live latency case with both lines misses the 10-cycle target, and most units have not been laid out. The tests that fail on the design as it stands are listed in `dv/known_failures.txt` with their reasons, and the items below give what is known of each cause, then the limits that no test shows.
 
 - A sweep, on an earlier RTL, of `random` and `random_all` on 260 seeds outside the suite (65 of each test in each build) failed on 115: 52 end in a LOSS that the reference model rejects, 44 in a counter outside the counter model's bounds (DUPLICATES in 33, TIMEOUTS in 8), 16 stop with no output record for 100,000 cycles and 3 fail an assertion (`query_ordered` of gfh_seq's table once, and twice the testbench check against asking again for a range in flight). Six of them, whose first failures differ, are in the suites as known failures (`random.12`, `random_all.13` and `random_all.20` of build U, `random.12` and `random_all.13` of build T), as is `random.3` of build U, and `random_all.41` of build T, which stopped on `query_ordered`, passes now. The stop of `random_all.20` at 352 was traced to an entry that starts its next level over N only once its current level is spent, so it kept asking a server that no longer answered. The run then stopped at 601, and now ends in a LOSS of 295 to 297 that the reference model rejects. None of the other causes is traced to the end.
-- Answers dropped as splits of a full gap table cause the LOSS of `top_u.random.3` (816 to 834 before each range had one owner, 801 to 805 since) and of `top_u.relist_beside_flight_full` (513, now 449 to 769). The servers answer a request out of order while the table is full, so each answer inside an entry is dropped and only the one at the front of the entry is taken. Such a drop neither pushes the deadline nor spares the attempt, as Full gap table states, so the range runs out of servers although every server answered (in `relist_beside_flight_full`, 513+1 is asked six times of servers 0 and 1 and each answer is dropped inside 449 to 1,024). Keeping a relisted range out of requested entries, with the gap wait held for it, made `relist_beside_flight_full` of build U pass but stopped `blocked_parts_gap_at_next` of both builds and `top_t.random.3`, so it was taken back. The timeout of a request from whose range a store refused a message while it lay above N counts no attempt. The refusal that marks the request also covers a line copy that hold refused, so a request can be spared in that way although its server never answered.
-- `reordered_answers_attempts` (both servers answer every request with each answer datagram delayed by up to 3,000 cycles in shuffled order, ATTEMPTS 3) failed in both builds because hold refused answers above N that came ahead of the answer at N, and the request at N then timed out and counted an attempt each time until the range failed over. Such a timeout is now no attempt once N has reached a refused sequence (see Gaps and requests). With one owner for each range (see the next item) build U passes seed 3. Seed 1 of build U stops on `OneOwner` at cycle 713,799, and build T stops at 175 of 501, a cause that is not traced.
-- The gap table merges a range listed again after a refused fill with a touching entry that is already requested, clears its requested mark and offers the merged range again at once. gfh_rcv therefore gives each sequence one owner among its entries (see Gaps and requests). A part stops below another entry's range, a fresh part that starts inside another entry's retry work, next level or lost range moves past it, and a fresh part that another entry's range cuts short is not parked, so the offer behind it waits until the part is sent. `OneOwner` (`dv/sva/gfh_sva_owner.svh`) checks in every top-level run of both builds that no two entries hold overlapping ranges. It still fails in `top_u.reordered_answers_attempts.1`. In a full table an entry's next level joins its retry work into one range, and that range also spans the sequences between the two, which another entry may have taken since. Both top-level testbenches fail a request that asks again for a sequence while an earlier request covering it is within its REQUEST_TIMEOUT (`top_t.random.16`, outside the suite, failed that check on an earlier RTL). A new gap at the head that meets a full table merges into the top entry in the same way.
+- A replay copy that a full gap table drops as a split pushes the deadlines and spares the timeout of its request as a refused answer does (Gaps and requests), so `split_answers_full_table` of both builds, in which the answers inside the catch-up gap are dropped that way, delivers everything with no FAILOVER, and `top_u.relist_beside_flight_full` and `top_u.full_table_shuffled_answers` pass. `top_u.random.3` no longer ends in a LOSS but stops on RETRIES 252 against the counter model's 5 to 238, a cause that is not traced. The timeout of a request from whose range a store refused a message while it lay above N counts no attempt. The refusal that marks the request also covers a line copy that hold refused, so a request can be spared in that way although its server never answered. Keeping a relisted range out of requested entries, with the gap wait held for it, stopped `blocked_parts_gap_at_next` of both builds, so the gap table still joins such a range to a touching requested entry.
+- `reordered_answers_attempts` (both servers answer every request with each answer datagram delayed by up to 3,000 cycles in shuffled order, ATTEMPTS 3) failed in both builds because hold refused answers above N that came ahead of the answer at N, and the request at N then timed out and counted an attempt each time until the range failed over. Such a timeout is now no attempt once N has reached a refused sequence (see Gaps and requests). Build U passes seeds 1 and 3. Build T stops at 175 of 501, a cause that is not traced.
+- The gap table merges a range listed again after a refused fill with a touching entry that is already requested, clears its requested mark and offers the merged range again at once. gfh_rcv therefore gives each sequence one owner among its entries (see Gaps and requests). A part stops below another entry's range, a fresh part that starts inside another entry's retry work, next level or lost range moves past it, and a fresh part that another entry's range cuts short is not parked, so the offer behind it waits until the part is sent. `OneOwner` (`dv/sva/gfh_sva_owner.svh`) checks in every top-level run of both builds that no two entries hold overlapping ranges. No test run of the suites fails it. In a full table an entry's next level still joins its retry work into one range, and that range also spans the sequences between the two, which another entry may have taken since. Both top-level testbenches fail a request that asks again for a sequence while an earlier request covering it is within its REQUEST_TIMEOUT (`top_t.random.16`, outside the suite, failed that check on an earlier RTL). A new gap at the head that meets a full table merges into the top entry in the same way.
+- With each answer sent whole in shuffled order, the catch-up case of the performance targets with 464-byte messages stops at 388 of 10,597 (`top_u.shuffled_answers_pace`). A request is admitted while hold has a free cell for each requested message, one cell per message whatever its size, and a request at N needs no cells, so a shuffled answer of large messages does not fit hold and only its datagrams that arrive in order from N get through. `ordered_answers_pace`, the same case with the answers in order, passes.
 - A timeout is spared as no attempt when any cycle of its deadline ran while hold had no cell and no request in flight covered N. A dead server can then be asked again without limit while hold stays full in that way. `dead_server_hold_full` of both builds, in which the other server is alive, passes.
 - The Counters section does not say where a copy that a full line buffer loses is counted. `top_t.random.3`, whose line B DUPLICATES fell 4 short of the counter model's bound for that reason on an earlier RTL, now stops before its counters are read (see the next item).
 - Two build T runs stop with no output record for 100,000 cycles. In `random.3` the retry work of one entry holds the whole catch-up gap from 161 to 565, so its bottom part at N needs no cells and goes as one request for up to 405 messages. The server shuffles its answer, hold refuses every answer above N, and each spared timeout moves N by two to eight sequences. In `next_part_first_outstanding_1` the retry at N lost its slot, during its BACKOFF, to a top part above N, and once sent, its answer queued on the connection behind the answers owed to two long requests. It failed over, and the test's corrupted answers then hit the first answer of server 1 twice. The part at N keeps the last slot only while its retry work is ready, not during its BACKOFF. The same test stopped at 524 on the tree before each range had one owner.
