@@ -53,12 +53,12 @@ Each figure below comes from `make test`, which fails when a target is missed, u
 | Front end (gfh_rx and gfh_dgram), line beat to message beat | 4 cycles of the budget | 4 cycles worst | `gfh_frontend` |
 | Gap request, message lost on both lines, both lines past the gap | gap wait + 16 = 1,216 cycles | 34 cycles | `top_u.gap_request` |
 | Gap request, line B 3,000 cycles behind | gap wait + 16 = 1,216 cycles | 1,213 cycles | `top_u.gap_request_lagging` |
-| Catch-up from a 10,000-message backlog, live 2/us, pace 6/us, 20 us round trip, from the JOIN write taken at the register port to the first cut-through record seen at the output | 1.1 x backlog/(pace - live) + one round trip = 2,770 us | 1,726 us (LIVE_SINCE less JOIN_TIME within one cycle of it) | `top_u.catchup` |
+| Catch-up from a 10,000-message backlog, live 2/us, pace 6/us, 20 us round trip, from the JOIN write taken at the register port to the first cut-through record seen at the output | 1.1 x backlog/(pace - live) + one round trip = 2,770 us | 1,712 us (LIVE_SINCE less JOIN_TIME within one cycle of it) | `top_u.catchup` |
 | Drain of 64-byte messages from DRAM at 120-cycle latency | 90 percent data beats | 92.6 percent | `top_u.drain` |
 | Offer to first request byte in gfh_rcv and gfh_rply_u | 10 cycles with gfh_seq | 6 cycles | `gfh_rcv` |
 | Build T live latency, line A | 10 cycles | 10 cycles worst, 7 mean, 1,366 messages | `top_t.latency_line_a` |
 | Build T gap request, session logged in at the join | gap wait + 16 = 1,216 cycles | 34 cycles | `top_t.gap_request` |
-| Build T catch-up, the same case as build U | 2,770 us | 1,727 us | `top_t.catchup` |
+| Build T catch-up, the same case as build U | 2,770 us | 1,728 us | `top_t.catchup` |
 | Build T drain | 90 percent data beats | 93.2 percent | `top_t.drain` |
 
 Line and branch coverage of the RTL over the runs of `make test`, as `make coverage` reports it:
@@ -71,15 +71,15 @@ Line and branch coverage of the RTL over the runs of `make test`, as `make cover
 
 No line or branch is excluded. Every cover point of the test plan is hit except the bin of a commit riding on a message, which is an ignore bin because the block never sends one. A run of a listed known failure leaves no coverage data and is not counted.
 
-The proofs of `make formal`, at an 8-bit sequence with the formal sizes of the package:
+The proofs of `make formal`, at an 8-bit sequence with the formal sizes of the package, with the times of a run alone on the host:
 
 | property | proof | units | result |
 |---|---|---|---|
 | 1, output order between recovery records | `merge_order` | gfh_merge | proved, k-induction at depth 12, 9 s |
-| 2, every accepted message delivered once or dropped as a copy | `seq_once` | gfh_seq | proved, k-induction at depth 6, 103 s |
-| 3, token bucket, tick period and requests in flight (R9, R14) | `rcv_bucket` | gfh_rcv, at the full sequence width | proved, 209 s |
-| 4, gap requested within GAP_WAIT + 16 cycles | `seq_request` | gfh_seq_offer, and gfh_seq with it | the offer bound of 4 quiet cycles proved, and on gfh_seq a due gap offered within 8 cycles whatever the table edits, proved by k-induction at depth 6, 446 s |
-| 5, switch to cut-through | `merge_switch` | gfh_merge | proved, 9 s |
+| 2, every accepted message delivered once or dropped as a copy | `seq_once` | gfh_seq | proved, k-induction at depth 6, 122 s |
+| 3, token bucket, tick period and requests in flight (R9, R14) | `rcv_bucket` | gfh_rcv, at the full sequence width | proved, 226 s |
+| 4, gap requested within GAP_WAIT + 16 cycles | `seq_request` | gfh_seq_offer, and gfh_seq with it | the offer bound of 4 quiet cycles proved, and on gfh_seq a due gap offered within 8 cycles whatever the table edits, proved by k-induction at depth 6, 215 s |
+| 5, switch to cut-through | `merge_switch` | gfh_merge | proved, 4 s |
 
 ## Timing
 
@@ -214,7 +214,7 @@ A test that fails on the design as it stands is listed in `dv/known_failures.txt
 
 The mutants are deliberate test bugs, each planted alone in a copy of the tree. Every row is killed by the test named in it or proved equivalent to the design, the six rows of the top-level tests (M01, M02, M11, M16, M25 and M30) each by its own top-level test. M07, M19 and M23 are proved by SymbiYosys proofs that the changed reset value is never read before a write, and M08 and M24 by eqy, each with its proof in `dv/mutants/equiv/`. M05 is waived with its reason in `dv/mutants/waived.txt`.
 
-The tools are Verilator 5.052, slang, Yosys with `read_slang`, eqy and SymbiYosys, Icarus Verilog, gcc for the register header check, the OpenROAD flow and Verible for formatting. `.ci/run` installs tshark (Debian package `tshark`) for the request decode and ccache, which shares compiled testbench objects between `make test` and `make mutants`. It then runs the test command, `make coverage`, with `make formal` and `make mutants` beside them, and fails if any of the four fails. In a clean clone with an empty HOME on a quiet 8-core host, `.ci/run` took 1,223 s, within its half-hour aim, with 242 tests passed, 17 listed known failures run, every proof passed and 30 mutant rows killed, proved equivalent or waived. The proof times above are from that run, beside the tests. `make model` uses rumur (Debian package `rumur`).
+The tools are Verilator 5.052, slang, Yosys with `read_slang`, eqy and SymbiYosys, Icarus Verilog, gcc for the register header check, the OpenROAD flow and Verible for formatting. `.ci/run` installs tshark (Debian package `tshark`) for the request decode and ccache, which shares compiled testbench objects between `make test` and `make mutants`. It then runs the test command, `make coverage`, with `make formal` and `make mutants` beside them, and fails if any of the four fails. In a clean clone with an empty HOME on a quiet 8-core host, `.ci/run` of an earlier tree took 1,223 s, within its half-hour aim. On the present tree, on the same host loaded to about 19 by other simulation and synthesis jobs, it took 2,972 s: 255 tests passed and 16 listed known failures ran, 30 mutant rows were killed, proved equivalent or waived, and four of the five proofs passed while the gap request proof ran past its 600 s limit. Run alone afterwards, `make formal` passed every proof (gap request proof 215 s) and `make coverage` passed. `make model` uses rumur (Debian package `rumur`).
 
 ## Repository
 
