@@ -110,7 +110,7 @@ You synthesize a unit with `make synth DESIGN_NAME=<unit> UNIT_FILES="..." SYNTH
 | gfh_seq_offer | +52.1 ps | 11,987 | 1,767 | 0 | from the join input (`init_i`) to the mark valid, 3 cells deep, within the 700 ps share of the mark. The edits of gfh_seq go straight into registers |
 | gfh_merge | +31.2 ps (+73.6 ps internal) | 38,585 | 5,203 | 0 | from the replay head (`replay_i`) 4 cells deep to the head offered to hold (`hold_replay_ahead_o`), and internally from the live lane spare 32 cells deep into the output credit. The session end is matched against next a cycle ahead, for every value next can take, so the step only picks a registered compare. No path from hold's write ready is among the ten worst |
 | gfh_hold | +44.8 ps after sizing | 77,998 | 48,301 | 64 | from `replay_i` 8 cells deep to the live write ready (`live_ready_o`) (`make synth DESIGN_NAME=gfh_hold` with the files above). The write readies meet their share by 44.8 ps and the refusals theirs by 57.9 ps. `drain_ready_i` meets its share by 69.6 ps, 9 cells deep into the free cell count, because the drain keeps the beat after the head in a register and only selects between registers with the pop |
-| gfh_arb | +10.7 ps after sizing (`make synth DESIGN_NAME=gfh_arb`) | 157,543 | 56,296 | 128 | from the join session (`join_session_i`) through line A's join compare to the learned session (`learn_o`), 13 cells deep |
+| gfh_arb | -576.1 ps from the classification result (`result_i`), +10.7 ps on every other path, after sizing (`make synth DESIGN_NAME=gfh_arb`) | 157,543 | 56,296 | 128 | from `result_i`, which the result row of the timing section of the specification lets arrive at 1,167 ps, through the line readers. Elsewhere from the join session (`join_session_i`) through line A's join compare to the learned session (`learn_o`), 13 cells deep |
 | gfh_dgram | +61.3 ps after sizing (`make synth DESIGN_NAME=gfh_dgram`) | 35,084 | 7,806 | 12 | from the tkeep of the arriving beat through the parser into the framing flag of a datagram record, 25 cells deep |
 | gfh_rcv | +174.9 ps (`make synth DESIGN_NAME=gfh_rcv`) | 110,058 | 14,649 | 0 | from `learn_valid_i` into the learned session and sequence, 8 cells deep, and internally +369.4 ps from the end of a top part's rest (`before_low_q`) into the retry range of its entry, 19 cells deep |
 | gfh_spill with gfh_axi | +39.5 ps (`make synth DESIGN_NAME=gfh_spill`) | 102,473 | 22,584 | 29 | from the writer's published count into the last sequence register of the spill front end, 31 cells deep |
@@ -157,11 +157,11 @@ Recovery and removal of the reset release are met at both corners in every run, 
 
 The first layout of gfh_dgram missed setup at the slow corner on 15 endpoints (-71.9 ps in all), every one a path from `beat_i` through the parser into the write data of a message queue RAM macro, whose clock pin sees the clock later than the flops and which adds 50 ps of setup. The queue and the datagram header RAM are now written from a register stage, and the second layout (`make pnr DESIGN_NAME=gfh_dgram UNIT_FILES="<gfh_dgram row>" PNR_CORES=3`) meets setup at both corners. It misses hold at the fast corner by 5.8 ps on 4 endpoints, each from `beat_i` into the write data of a `fakeregfile_128x64` macro of the beat buffer, whose clock pin sees the clock 93 ps after its leaf buffer. The third layout repairs hold to 25 ps, as for gfh_rply_u below, and passes at both corners (`make pnr DESIGN_NAME=gfh_dgram UNIT_FILES="<gfh_dgram row>" HOLD_SLACK_MARGIN=25 PNR_CORES=3`, on a host shared with six simulation and synthesis jobs). A first layout of gfh_rply_u with the default hold repair margin of 10 ps missed hold at the fast corner by 6.2 ps on 6 endpoints, from the read pointer of its release buffer into the read address of a `fakeregfile_128x64` macro, whose clock reaches it through a heavily loaded leaf about 35 ps later than the flop's. Repair runs on global-route parasitics, so the passing run repairs hold to 25 ps (`make pnr DESIGN_NAME=gfh_rply_u UNIT_FILES="rtl/gfh_rply_release.sv rtl/gfh_rply_u.sv" HOLD_SLACK_MARGIN=25`).
 
-gfh_hold carries 64 macros at full size. For its layout you set a reduced hold of 256 sequences and 256 cells with `UNIT_DEFINES="-D GFH_HOLD_REDUCED"`, which leaves 14 macros. gfh_seq, gfh_seq_offer, gfh_hold, gfh_merge, gfh_arb, gfh_rcv and gfh_rply_t meet 600 MHz in synthesis but have not been laid out yet, and a layout of gfh_spill with gfh_axi has not finished.
+gfh_hold carries 64 macros at full size. For its layout you set a reduced hold of 256 sequences and 256 cells with `UNIT_DEFINES="-D GFH_HOLD_REDUCED"`, which leaves 14 macros. gfh_seq, gfh_seq_offer, gfh_hold, gfh_merge, gfh_rcv and gfh_rply_t meet 600 MHz in synthesis but have not been laid out yet, and gfh_arb misses it on the classification result, and a layout of gfh_spill with gfh_axi has not finished.
 
 ## Known issues
 
-The block is not ready for a release. Recovery still loses data that a server could supply, hangs and miscounts under random traffic, a live latency case with both lines misses the 10-cycle target, and most units have not been laid out. The tests that fail on the design as it stands are listed in `dv/known_failures.txt` with their reasons, and the items below give what is known of each cause, then the limits that no test shows.
+The block is not ready for a release. Recovery still loses data that a server could supply, hangs and miscounts under random traffic, a live latency case with both lines misses the 10-cycle target, the classification result between gfh_seq and gfh_arb misses 600 MHz, and most units have not been laid out. The tests that fail on the design as it stands are listed in `dv/known_failures.txt` with their reasons, and the items below give what is known of each cause, then the limits that no test shows.
 
 - A sweep, on an earlier RTL, of `random` and `random_all` on 260 seeds outside the suite (65 of each test in each build) failed on 115: 52 end in a LOSS that the reference model rejects, 44 in a counter outside the counter model's bounds (DUPLICATES in 33, TIMEOUTS in 8), 16 stop with no output record for 100,000 cycles and 3 fail an assertion (`query_ordered` of gfh_seq's table once, and twice the testbench check against asking again for a range in flight). Six of them, whose first failures differ, are in the suites as known failures (`random.12`, `random_all.13` and `random_all.20` of build U, `random.12` and `random_all.13` of build T), as is `random.3` of build U, and `random_all.41` of build T, which stopped on `query_ordered`, passes now. The stop of `random_all.20` at 352 was traced to an entry that starts its next level over N only once its current level is spent, so it kept asking a server that no longer answered. The run then stopped at 601, and now ends in a LOSS of 295 to 297 that the reference model rejects. None of the other causes is traced to the end.
 - A replay copy that a full gap table drops as a split pushes the deadlines and spares the timeout of its request as a refused answer does (Gaps and requests), so `split_answers_full_table` of both builds, in which the answers inside the catch-up gap are dropped that way, delivers everything with no FAILOVER, and `top_u.relist_beside_flight_full` and `top_u.full_table_shuffled_answers` pass. `top_u.random.3` no longer ends in a LOSS but stops on RETRIES 252 against the counter model's 5 to 238, a cause that is not traced. The timeout of a request from whose range a store refused a message while it lay above N counts no attempt. The refusal that marks the request also covers a line copy that hold refused, so a request can be spared in that way although its server never answered. Keeping a relisted range out of requested entries, with the gap wait held for it, stopped `blocked_parts_gap_at_next` of both builds, so the gap table still joins such a range to a touching requested entry.
@@ -182,7 +182,7 @@ The block is not ready for a release. Recovery still loses data that a server co
 - A fresh part that has waited more than 16 cycles since its offer is checked against the gap table before it is sent. `top_u.random_all.7` asked for 937 to 945 at cycle 135,000 from an offer that gfh_seq had made at cycle 1,143, which waited behind the join backlog while line A filled those sequences. A part sent within 16 cycles of its offer is not checked.
 - No test holds an AHEAD message while its line buffer fills to the release level of 768 beats or entries.
 - gfh_rply_release writes its buffer from a register stage and waits a cycle to read a beat still in that stage. The decoder never sends a beat and its datagram's end in one cycle, so no test reaches the wait.
-- Every unit meets 600 MHz in its unit run. gfh_seq meets it by 23.0 ps, gfh_hold by 44.8 ps and gfh_merge by 31.2 ps, and none of them has been laid out. gfh_arb meets it by 10.7 ps, on the learned session, whose share of the period the join compare nearly fills. gfh_seq meets at its ports only under the splits that the timing section of the specification lists for next, the results and the edits between gfh_seq and gfh_seq_offer, and its port margins of 26 to 76 ps are thin for a layout. The whole-block figures are of an earlier RTL and took longer than the 30 minutes budgeted for `make synth`.
+- The classification result from gfh_seq to gfh_arb misses 600 MHz by about 576 ps. The timing section of the specification lists the path with gfh_seq driving it by 1,167 ps, which gfh_seq meets by 26.4 ps, and gfh_arb taking it in the remaining 500 ps, which gfh_arb misses by 576.1 ps through its line readers (`make synth DESIGN_NAME=gfh_arb`). Before the path was listed, each unit's run gave the other side only the 500 ps port budget, so each met its own half and the whole path, about 2,200 ps, was checked by neither. It needs a register on the path or a shorter decision on one side. Every other path of the unit runs meets 600 MHz. gfh_seq meets it by 23.0 ps, gfh_hold by 44.8 ps and gfh_merge by 31.2 ps, and none of them has been laid out. gfh_arb meets it on every other path by 10.7 ps, on the learned session, whose share of the period the join compare nearly fills. gfh_seq meets at its ports only under the splits that the timing section lists for next, the results and the edits between gfh_seq and gfh_seq_offer, and its port margins of 26 to 76 ps are thin for a layout. The whole-block figures are of an earlier RTL and took longer than the 30 minutes budgeted for `make synth`.
 - Layout passes on gfh_rx, gfh_out, gfh_csr, gfh_rply_release, gfh_rply_u and gfh_dgram only, and each of gfh_rply_u and gfh_dgram needs the hold repair margin of 25 ps to pass. The hold budget of the ports is paid in hold buffers, which the flow's repair inserted 1,706 times in gfh_out and 1,987 times in gfh_csr.
 - `gfh_merge.sv` (about 1,050 lines), `gfh_rcv.sv` (774) and `gfh_arb_line.sv` (670) stay past the house size, mostly in ports, declarations and instance connections. `gfh_rcv_issue.sv` (1,073) holds the whole request issue pipeline with its checks against the other entries.
 - The pipeline model of gfh_seq with the relist of refused fills ran past five minutes (851 s loaded, 2,999 s on two threads with the hold of rule 17), so `make model` cuts it.
