@@ -110,7 +110,7 @@ You synthesize a unit with `make synth DESIGN_NAME=<unit> UNIT_FILES="..." SYNTH
 | gfh_seq_offer | +52.1 ps | 11,987 | 1,767 | 0 | from the join input (`init_i`) to the mark valid, 3 cells deep, within the 700 ps share of the mark. The edits of gfh_seq go straight into registers |
 | gfh_merge | +31.2 ps (+73.6 ps internal) | 38,585 | 5,203 | 0 | from the replay head (`replay_i`) 4 cells deep to the head offered to hold (`hold_replay_ahead_o`), and internally from the live lane spare 32 cells deep into the output credit. The session end is matched against next a cycle ahead, for every value next can take, so the step only picks a registered compare. No path from hold's write ready is among the ten worst |
 | gfh_hold | +44.8 ps after sizing | 77,998 | 48,301 | 64 | from `replay_i` 8 cells deep to the live write ready (`live_ready_o`) (`make synth DESIGN_NAME=gfh_hold` with the files above). The write readies meet their share by 44.8 ps and the refusals theirs by 57.9 ps. `drain_ready_i` meets its share by 69.6 ps, 9 cells deep into the free cell count, because the drain keeps the beat after the head in a register and only selects between registers with the pop |
-| gfh_arb | -576.1 ps from the classification result (`result_i`), +10.7 ps on every other path, after sizing (`make synth DESIGN_NAME=gfh_arb`) | 157,543 | 56,296 | 128 | from `result_i`, which the result row of the timing section of the specification lets arrive at 1,167 ps, through the line readers. Elsewhere from the join session (`join_session_i`) through line A's join compare to the learned session (`learn_o`), 13 cells deep |
+| gfh_arb | -576.1 ps from the classification result (`result_i`) on 2,722 endpoints, +10.7 ps on every other path, after sizing (`make synth DESIGN_NAME=gfh_arb`) | 157,543 | 56,296 | 128 | from `result_i`, which the result row of the timing section of the specification lets arrive at 1,167 ps, through the line readers. Elsewhere from the join session (`join_session_i`) through line A's join compare to the learned session (`learn_o`), 13 cells deep |
 | gfh_dgram | +61.3 ps after sizing (`make synth DESIGN_NAME=gfh_dgram`) | 35,084 | 7,806 | 12 | from the tkeep of the arriving beat through the parser into the framing flag of a datagram record, 25 cells deep |
 | gfh_rcv | +174.9 ps (`make synth DESIGN_NAME=gfh_rcv`) | 110,058 | 14,649 | 0 | from `learn_valid_i` into the learned session and sequence, 8 cells deep, and internally +369.4 ps from the end of a top part's rest (`before_low_q`) into the retry range of its entry, 19 cells deep |
 | gfh_spill with gfh_axi | +39.5 ps (`make synth DESIGN_NAME=gfh_spill`) | 102,473 | 22,584 | 29 | from the writer's published count into the last sequence register of the spill front end, 31 cells deep |
