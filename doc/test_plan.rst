@@ -469,7 +469,7 @@ Performance targets
 Formal
 ------
 
-``make formal`` proves the properties below with SymbiYosys at the formal sizes of ``gfh_pkg`` (``GFH_FORMAL``: 8-bit sequences and arrival stamps, 3 gap entries, 2 requests outstanding, a hold window of 8 and 2 servers). Each property is proved on the smallest unit that holds its state. The behaviour of the unit's neighbours is written as assumptions, and the second table gives where each assumption is asserted, in the top-level testbenches or in a neighbour's own checks, or that it is not. A proof starts in the reset state: every register with a reset starts in its reset value and every other register starts unknown. The target prints one line per property and fails on a failed, undecided or timed-out proof. The proof of property 2 took 523 s of its limit of 600 s on a machine with a load average of about 30 on 8 cores, and the check of property 4 on ``gfh_seq`` took 137 s on 2 cores of the same machine.
+``make formal`` proves the properties below with SymbiYosys at the formal sizes of ``gfh_pkg`` (``GFH_FORMAL``: 8-bit sequences and arrival stamps, 3 gap entries, 2 requests outstanding, a hold window of 8 and 2 servers). Each property is proved on the smallest unit that holds its state. The behaviour of the unit's neighbours is written as assumptions, and the second table gives where each assumption is asserted, in the top-level testbenches or in a neighbour's own checks, or that it is not. A proof starts in the reset state: every register with a reset starts in its reset value and every other register starts unknown. The target prints one line per property and fails on a failed, undecided or timed-out proof. Each proof has a limit of 600 s, and the proof of property 4 has 1,200 s. The proof of property 2 took 523 s of its limit on a machine with a load average of about 30 on 8 cores, and the proof of property 4 took past 600 s beside the tests of CI and about 200 s alone on a quiet 8-core machine.
 
 The proofs read Yosys's ``read_slang``, which takes immediate assertions only, so each property is written as immediate assertions over auxiliary state in a harness in ``dv/formal``. Every property is written again as concurrent assertions in ``dv/sva`` (``gfh_sva_order`` at the output of ``gfh_core``, ``gfh_sva_once`` in ``gfh_seq``, ``gfh_sva_pacing`` in ``gfh_rcv``, ``gfh_sva_offer`` in ``gfh_arb_seq`` and ``gfh_sva_switch`` in ``gfh_merge``), and so are the environment assumptions of properties 1, 2 and 4 (``gfh_sva_merge_env`` at the ports of ``gfh_merge``, the rest in ``gfh_sva_once`` and ``gfh_sva_offer``). They are bound into the units, so they run in every top-level test of ``make test`` in both builds.
 

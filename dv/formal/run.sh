@@ -10,12 +10,14 @@ only=${FORMAL_ONLY:-}
 export TMPDIR=/tmp
 
 # Property, its proof file, what it proves, the units it is proved on and its time limit in
-# seconds. A property without a proof file has no proof yet and fails.
+# seconds. A property without a proof file has no proof yet and fails. The gap request proof
+# spends about 200 s of a quiet host in one induction step, and took past 600 s beside the
+# tests of CI, so it gets twice the limit.
 proofs=(
   "1|merge_order|output order between recovery records|gfh_merge|$limit"
   "2|seq_once|every accepted message delivered once or dropped as a copy|gfh_seq|$limit"
   "3|rcv_bucket|token bucket, tick period and requests in flight|gfh_rcv|$limit"
-  "4|seq_request|gap requested within GAP_WAIT + 16 cycles|gfh_seq_offer, gfh_seq|$limit"
+  "4|seq_request|gap requested within GAP_WAIT + 16 cycles|gfh_seq_offer, gfh_seq|$((limit * 2))"
   "5|merge_switch|switch to cut-through|gfh_merge|$limit"
 )
 
