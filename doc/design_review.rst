@@ -341,5 +341,5 @@ The plan was reviewed before any design work by reviewers who had only the requi
      - The second layout of gfh_dgram met setup at both corners but missed hold at the fast corner by 5.8 ps on 4 paths from ``beat_i`` into the write data of the beat buffer's RAM macros, whose clock pins see the clock 93 ps after their leaf buffer.
      - medium
      - Hold repair with a margin of 25 ps, as the layout of gfh_rply_u needed for the same kind of path.
-     - ``make pnr`` of gfh_dgram.
-     - not rerun
+     - ``make pnr`` of gfh_dgram with ``HOLD_SLACK_MARGIN=25``.
+     - hold met at both corners (+8.4 ps fast), passed
