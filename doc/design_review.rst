@@ -1,7 +1,7 @@
 Design review
 =============
 
-The plan was reviewed before any design work by reviewers who had only the requirements and the plan. They worked concrete cases through it and reported only faults that they could show, each with its failing case. Rows R1 to R14 are their findings, and rows S1 to S6 are six further cases found by a later reading of the plan. Rows F1 to F35 are faults that tests, proofs and synthesis runs found in the design later, each reduced to its failing case in the same way. Every fix below is in the architecture or the interface specification. The status column gives the result of the covering test in ``make test`` as it stands.
+The plan was reviewed before any design work by reviewers who had only the requirements and the plan. They worked concrete cases through it and reported only faults that they could show, each with its failing case. Rows R1 to R14 are their findings, and rows S1 to S6 are six further cases found by a later reading of the plan. Rows F1 to F38 are faults that tests, proofs and synthesis runs found in the design later, each reduced to its failing case in the same way. Every fix below is in the architecture or the interface specification. The status column gives the result of the covering test in ``make test`` as it stands.
 
 .. list-table::
    :header-rows: 1
@@ -343,3 +343,21 @@ The plan was reviewed before any design work by reviewers who had only the requi
      - Hold repair with a margin of 25 ps, as the layout of gfh_rply_u needed for the same kind of path.
      - ``make pnr`` of gfh_dgram with ``HOLD_SLACK_MARGIN=25``.
      - hold met at both corners (+8.4 ps fast), passed
+   * - F36
+     - A LEAVE written while replay answers were arriving discarded the gap table, and a replay copy classified after it was dropped as DUPLICATE, which is right. ``DroppedAsCopy`` in ``gfh_sva_once`` took only a join as the end of an epoch and stopped the run ("sequence 145 dropped without a claim").
+     - medium
+     - The claim-once checker takes gfh_seq's LEAVE as the end of an epoch, drops its claims and checks no drop until the next join. The pacing and owner checkers keep no state of an epoch, and the offer checker already ends its epoch at a LEAVE.
+     - Top test ``leave_during_answers`` of both builds (LEAVE 0 to 39 cycles after an answer, in 14 rounds).
+     - passes
+   * - F37
+     - With line A 1 cycle behind line B, line A's copy of 137 was dropped inside the committed DUPLICATE range 136 to 137, and the skew probe ended only on a copy answer with the sampled sequence, so LINE_SKEW kept reading 1 cycle for 65,535 cycles while the lines ran up to 40 cycles apart.
+     - medium
+     - The skew probe follows the first beat of every message as each decoder passes it on, with its arrival stamp, and ends on the other line's message of the same sequence whatever its classification. The Status section gives the sampling rule.
+     - Top tests ``line_skew_phases`` (12 phases from -40 to 20 cycles) and ``line_skew_phases_random`` of both builds.
+     - passes
+   * - F38
+     - Server 0 answered in shuffled order, and each stored answer above N split the catch-up gap until the table held 32 entries. Further answers inside an entry were dropped as splits without a trace for gfh_rcv, so the request at N timed out as an attempt three times and failed over from a server that had sent every message.
+     - high
+     - gfh_seq reports a replay copy dropped as a split of a full gap table, and gfh_rcv takes it as an answer. It pushes the deadlines as a fill does and the timeout of its request counts no attempt, as for a refusal by a store.
+     - Top test ``split_answers_full_table`` of both builds, and ``top_u.full_table_shuffled_answers``.
+     - passes
