@@ -117,6 +117,7 @@ class gfh_refmodel;
   int commits;
   int retracts;
   int losses;
+  int answered_losses;
   u64_t lost_messages;
   int sessions;
   int ends;
@@ -724,6 +725,8 @@ class gfh_refmodel;
     if (!allow_spill_loss && !changing && supply_left(user.seq, last, why_supply))
       fail($sformatf("%s: a server could still supply the range (%s)", record.describe(),
                      why_supply));
+    if (!allow_spill_loss && !changing && answers_left(user.seq, last, valid_cycle(record)))
+      answered_losses++;
     for (u64_t seq = user.seq; seq <= last; seq++) begin
       u64_t  seen_by = changing ? change_cycle : valid_cycle(record);
       string why;
@@ -786,6 +789,51 @@ class gfh_refmodel;
         end
       end
     return 1'b0;
+  endfunction
+
+  // Whether a server that answers every request sent the range intact too often to have used
+  // up its ATTEMPTS timeouts on it. A lost, cut or corrupted answer times out like no answer.
+  function bit answers_left(u64_t first, u64_t last, u64_t cycle);
+    if (!farm.can_supply(join_servers, first, last)) return 1'b0;
+    foreach (farm.servers[s])
+    if (join_servers[s] && farm.servers[s].reliable()
+          && unanswered(s, first, last, cycle) < int'(attempts))
+      return 1'b1;
+    return 1'b0;
+  endfunction
+
+  // Requests to a server for part of a range that brought back no good datagram of that part
+  // before a cycle. A good answer counts for the latest request to its server before it.
+  function int unanswered(int server, u64_t first, u64_t last, u64_t cycle);
+    int asked[$];
+    bit answered[int];
+    for (int i = log_start; i < farm.log.size(); i++)
+    if (farm.log[i].valid && farm.log[i].server == server && farm.log[i].session == session
+          && farm.log[i].cycle >= join_cycle && farm.log[i].cycle < cycle
+          && farm.log[i].first <= last && first < farm.log[i].first + u64_t'(farm.log[i].count))
+      asked.push_back(i);
+    foreach (frames[f]) begin
+      gfh_frame frame = frames[f];
+      u64_t low, high;
+      int owner = -1;
+      if (frame.source != SRC_REPLAY || !frame.good() || !frame.ended()
+          || frame.last_cycle >= cycle || frame.dgram == null || frame.dgram.kind != DG_DATA
+          || frame.dgram.session != session || frame.dgram.messages.size() == 0
+          || frame.path.src_ip != farm.servers[server].ip)
+        continue;
+      foreach (asked[a]) begin
+        gfh_request_t request = farm.log[asked[a]];
+        low  = frame.wire_seq > first ? frame.wire_seq : first;
+        high = frame.wire_seq + u64_t'(frame.dgram.messages.size()) - 1;
+        if (high > last) high = last;
+        if (request.first > low) low = request.first;
+        if (request.first + u64_t'(request.count) - 1 < high)
+          high = request.first + u64_t'(request.count) - 1;
+        if (request.cycle < frame.first_cycle && low <= high) owner = asked[a];
+      end
+      if (owner >= 0) answered[owner] = 1'b1;
+    end
+    return asked.size() - answered.size();
   endfunction
 
   // A live message can be dropped for a full spill ring only if it arrived on a line after the

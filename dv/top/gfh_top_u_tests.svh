@@ -1140,7 +1140,8 @@ task test_random(int resets, bit all_faults = 1'b0);
   $display("[%0d] traffic done, %0d datagrams lost on both lines", cycle, both_lost);
   expect_complete(1_200_000);
   check_random_counters(1'b0);
-  if (all_faults) check(refmodel.losses == 0, "no LOSS while a server stays reliable");
+  if (all_faults)
+    check(refmodel.answered_losses == 0, "no LOSS of a range that a reliable server answered");
 endtask
 
 // Live latency over message sizes, payload offsets and message end positions
