@@ -1679,6 +1679,7 @@ task run();
     "full_table_shuffled_answers": test_full_table_shuffled_answers();
     "shuffled_answers_pace": test_answers_pace(1'b1);
     "ordered_answers_pace": test_answers_pace(1'b0);
+    "refmodel_answered_loss": test_refmodel_answered_loss();
     default: check(1'b0, $sformatf("test %s exists", test_name));
   endcase
   end_test();
@@ -1700,3 +1701,4 @@ endtask
 `include "gfh_top_retract_tests.svh"
 `include "gfh_top_skew_tests.svh"
 `include "gfh_top_recovery_checks.svh"
+`include "gfh_top_traced_tests.svh"

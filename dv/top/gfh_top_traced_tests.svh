@@ -1,0 +1,117 @@
+// Traced cases of the random tests
+
+// Answered LOSS check of the reference model on hand-made requests, answers and records. Each
+// server of the join set is asked three times for a range, so the record check takes the LOSS,
+// and server 0 answers the second request. An intact answer makes the LOSS one that a reliable
+// server answered, and an answer with a bad UDP checksum does not.
+task test_refmodel_answered_loss();
+  gfh_datagram dgram;
+  gfh_frame frame;
+  gfh_record record;
+  u64_t at = 1_000;
+  int logged = farm.log.size();
+  publisher.start_session(gfh_publisher::session_name(1));
+  refmodel.quiet = 1'b1;
+  refmodel.stop_on_error = 1'b0;
+  refmodel.join_command(1'b1, '0, 1, 4'b0011, 0);
+
+  // Session
+  dgram = publisher.datagram_of('{20});
+  record = make_record(REC_SESSION, 1, 1, SRC_LINE_A, 64'd500, '0, 1'b0, 200);
+  for (int b = 0; b < 10; b++) record.data[0][8*b+:8] = dgram.session[79-8*b-:8];
+  record.keep[0] = 16'h03ff;
+  frame = model_a.frame(dgram, 0);
+  frame.sent = 1'b1;
+  frame.ingress_time = 64'd500;
+  for (int b = 0; b < frame.beats(); b++) frame.beat_cycles.push_back(100 + b);
+  frame.last_cycle = frame.beat_cycles[$];
+  refmodel.frame_received(frame);
+  refmodel.record(record);
+  check(refmodel.errors == 0 && refmodel.next_seq == 1, "refmodel accepts the SESSION record");
+
+  for (int intact = 1; intact >= 0; intact--) begin
+    int answered_before = refmodel.answered_losses;
+    int errors_before = refmodel.errors;
+    string state = "corrupted";
+    u64_t first;
+    if (intact) state = "intact";
+    dgram = publisher.datagram_of('{12, 30, 7});
+    first = dgram.seq;
+    refmodel.next_seq = first;
+
+    // Three requests to each server
+    for (int server = 0; server < 2; server++)
+      for (int attempt = 0; attempt < 3; attempt++) begin
+        gfh_request_t entry;
+        entry.cycle = at + u64_t'(20_000 * attempt + 100 * server);
+        entry.server = server;
+        entry.session = dgram.session;
+        entry.first = first;
+        entry.count = 3;
+        entry.valid = 1'b1;
+        entry.error = "";
+        farm.log.push_back(entry);
+      end
+
+    // Answer of server 0 to its second request
+    farm.servers[0].checksum_next = intact ? 0 : 1;
+    frame = farm.response(farm.servers[0], dgram, at + 32_000);
+    frame.sent = 1'b1;
+    frame.ingress_time = 64'(at + 32_000);
+    for (int b = 0; b < frame.beats(); b++) frame.beat_cycles.push_back(at + 32_000 + u64_t'(b));
+    frame.first_cycle = frame.beat_cycles[0];
+    frame.last_cycle = frame.beat_cycles[$];
+    check(frame.good() == intact, $sformatf("answer frame is %s", state));
+    refmodel.frame_received(frame);
+
+    // LOSS of the range after the third timeouts. Each range is a run of its own.
+    at += 120_000;
+    refmodel.previous_loss = 1'b0;
+    record = make_record(REC_LOSS, first, 1, SRC_LINE_A, 0, first + 2, 1'b0, at);
+    refmodel.record(record);
+    check(refmodel.errors == errors_before,
+          $sformatf("record check takes the LOSS of %0d to %0d after three requests to each server",
+                    first, first + 2));
+    if (intact)
+      check(refmodel.answered_losses == answered_before + 1,
+            "LOSS after an intact answer counts as answered");
+    else
+      check(refmodel.answered_losses == answered_before,
+            "LOSS after a corrupted answer does not count as answered");
+    at += 10_000;
+  end
+
+  // Server 1 never asked
+  begin
+    int answered_before = refmodel.answered_losses;
+    int errors_before = refmodel.errors;
+    u64_t first;
+    dgram = publisher.datagram_of('{40});
+    first = dgram.seq;
+    refmodel.next_seq = first;
+    for (int attempt = 0; attempt < 3; attempt++) begin
+      gfh_request_t entry;
+      entry.cycle = at + u64_t'(20_000 * attempt);
+      entry.server = 0;
+      entry.session = dgram.session;
+      entry.first = first;
+      entry.count = 1;
+      entry.valid = 1'b1;
+      entry.error = "";
+      farm.log.push_back(entry);
+    end
+    at += 100_000;
+    refmodel.previous_loss = 1'b0;
+    record = make_record(REC_LOSS, first, 1, SRC_LINE_A, 0, first, 1'b0, at);
+    refmodel.record(record);
+    check(refmodel.errors == errors_before + 1, "record check refuses the LOSS");
+    check(refmodel.answered_losses == answered_before + 1,
+          "LOSS with server 1 never asked counts as answered");
+  end
+
+  // Drop the hand-made requests, which the request capture does not hold
+  while (farm.log.size() > logged) void'(farm.log.pop_back());
+  refmodel.errors = 0;
+  refmodel.error_text.delete();
+  refmodel.stop_on_error = 1'b1;
+endtask
