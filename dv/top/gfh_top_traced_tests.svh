@@ -115,3 +115,99 @@ task test_refmodel_answered_loss();
   refmodel.error_text.delete();
   refmodel.stop_on_error = 1'b1;
 endtask
+
+// Requests that ask again for part of an earlier request's range, and those of them that moved
+// to another server
+function automatic void count_resent(output int resent, output int moved);
+  resent = 0;
+  moved = 0;
+  foreach (farm.log[i]) begin
+    int previous = -1;
+    if (!farm.log[i].valid || i < refmodel.log_start) continue;
+    for (int j = i - 1; j >= refmodel.log_start && previous < 0; j--)
+    if (farm.log[j].valid && farm.log[j].session == farm.log[i].session
+          && farm.log[j].first < farm.log[i].first + u64_t'(farm.log[i].count)
+          && farm.log[i].first < farm.log[j].first + u64_t'(farm.log[j].count))
+      previous = j;
+    if (previous < 0) continue;
+    resent++;
+    if (farm.log[previous].server != farm.log[i].server) moved++;
+  end
+endfunction
+
+function automatic int requests_covering(u64_t seq);
+  int count = 0;
+  foreach (farm.log[i])
+  if (farm.log[i].valid && farm.log[i].first <= seq
+        && seq < farm.log[i].first + u64_t'(farm.log[i].count))
+    count++;
+  return count;
+endfunction
+
+// RETRIES and TIMEOUTS against the request log. RETRIES counts a request sent after a timeout
+// or a failover, which asks again for part of an earlier request's range, so it lies between the
+// requests that moved to another server and those that ask again.
+task check_retries(int timeouts_at_least);
+  logic [31:0] retries, timeouts, requests;
+  int resent, moved;
+  counter_read(REG_RECOVERY_COUNTERS + 12'(4 * RC_RETRIES), retries);
+  counter_read(REG_RECOVERY_COUNTERS + 12'(4 * RC_TIMEOUTS), timeouts);
+  counter_read(REG_RECOVERY_COUNTERS + 12'(4 * RC_REQUESTS), requests);
+  count_resent(resent, moved);
+  $display("[%0d] %0d requests, %0d ask again, %0d moved, TIMEOUTS %0d, RETRIES %0d", cycle,
+           farm.log.size(), resent, moved, timeouts, retries);
+  check(requests == farm.log.size(), $sformatf("REQUESTS reads %0d", requests));
+  check(timeouts >= timeouts_at_least, $sformatf(
+        "TIMEOUTS reads %0d, at least %0d", timeouts, timeouts_at_least));
+  check(retries >= moved && retries <= resent, $sformatf(
+        "RETRIES reads %0d, within %0d to %0d", retries, moved, resent));
+endtask
+
+// Late join of 64-byte messages, asked for six at a time at the reset pace, with sequence 1
+// withheld by both servers until it has been asked for twice. The request at N then times out
+// twice while fresh parts of the backlog keep going out, and hold never refuses an answer.
+task test_retries_timeouts_at_next();
+  int withheld_for = 2, backlog = 300;
+  u64_t waited;
+  void'($value$plusargs("withheld_for=%d", withheld_for));
+  void'($value$plusargs("backlog=%d", backlog));
+  start(4'b0011, 1_200);
+  publisher.min_length = 64;
+  publisher.max_length = 64;
+  prepublish(backlog);
+  farm.withheld[1] = 1'b1;
+  join_session(1'b1, '0, 1, 4'b0011);
+  fork
+    feed(60, 4, 1_500);
+  join_none
+  wait_cycles(16);
+
+  // Release sequence 1 for the next request
+  waited = cycle;
+  while (requests_covering(1) < withheld_for && cycle - waited < 300_000) wait_cycles(16);
+  farm.withheld.delete(1);
+  $display("[%0d] sequence 1 asked for %0d times, now answered", cycle, requests_covering(1));
+  wait_feeds();
+  expect_complete(600_000);
+  check(refmodel.losses == 0, "no LOSS");
+  check_retries(withheld_for);
+endtask
+
+// Late join of 512-byte messages, which take 8 hold cells each, with the first answer of server
+// 0 lost, as in refusal_inside_flight. Hold refuses answers above N while the request at N times
+// out, and the fresh parts of the backlog that follow must not count as retries.
+task test_retries_fresh_parts();
+  start(4'b0011, 3_000);
+  publisher.min_length = 512;
+  publisher.max_length = 512;
+  write(REG_PACE_RATE, 200);
+  write(REG_PACE_BURST, 64);
+  write(REG_PACE_OUTSTANDING, 8);
+  farm.servers[0].skip_next = 1;
+  prepublish(1_024);
+  join_session(1'b1, '0, 1, 4'b0011);
+  feed(150, 1, 600);
+  expect_complete(2_000_000);
+  check(refmodel.losses == 0, "no LOSS");
+  check_retries(1);
+endtask

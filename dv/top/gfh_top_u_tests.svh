@@ -1680,6 +1680,8 @@ task run();
     "shuffled_answers_pace": test_answers_pace(1'b1);
     "ordered_answers_pace": test_answers_pace(1'b0);
     "refmodel_answered_loss": test_refmodel_answered_loss();
+    "retries_timeouts_at_next": test_retries_timeouts_at_next();
+    "retries_fresh_parts": test_retries_fresh_parts();
     default: check(1'b0, $sformatf("test %s exists", test_name));
   endcase
   end_test();
