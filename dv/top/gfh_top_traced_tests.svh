@@ -211,3 +211,58 @@ task test_retries_fresh_parts();
   check(refmodel.losses == 0, "no LOSS");
   check_retries(1);
 endtask
+
+// Late join of 512-byte messages, all asked for in one request, whose first answer datagram is
+// lost. Hold fills with the answers above N and refuses the rest, and nothing else covers N.
+// The request covers N, so its deadline runs from its last fill whatever hold refuses, and the
+// part at N must go again within REQUEST_TIMEOUT, one BACKOFF and a tick of that fill.
+task test_next_deadline_hold_full();
+  int asked[$];
+  u64_t last_fill = 0, bound;
+  logic [31:0] refusals;
+  start(4'b0011, 3_000);
+  publisher.min_length = 512;
+  publisher.max_length = 512;
+  write(REG_PACE_RATE, 512);
+  write(REG_PACE_BURST, 512);
+  farm.servers[0].skip_next = 1;
+  prepublish(400);
+  join_session(1'b1, '0, 1, 4'b0011);
+  fork
+    feed(100, 1, 600);
+  join_none
+  wait_cycles(16);
+
+  // First and second request for sequence 1
+  while (requests_covering(1) < 2 && cycle < 400_000) wait_cycles(16);
+  foreach (farm.log[i])
+  if (farm.log[i].valid && farm.log[i].first <= 1 && 1 < farm.log[i].first + farm.log[i].count)
+    asked.push_back(i);
+  check(asked.size() >= 2, $sformatf("sequence 1 asked for again (%0d requests)", asked.size()));
+  if (asked.size() >= 2) begin
+    gfh_request_t first = farm.log[asked[0]], again = farm.log[asked[1]];
+    foreach (refmodel.frames[f]) begin
+      gfh_frame frame = refmodel.frames[f];
+      if (frame.source != SRC_REPLAY || !frame.good() || !frame.ended() || frame.dgram == null
+          || frame.dgram.messages.size() == 0 || frame.first_cycle < first.cycle
+          || frame.last_cycle > again.cycle)
+        continue;
+      if (frame.wire_seq < first.first + u64_t'(first.count)
+          && first.first < frame.wire_seq + u64_t'(frame.dgram.messages.size())
+          && frame.last_cycle > last_fill)
+        last_fill = frame.last_cycle;
+    end
+    bound = (last_fill > first.cycle ? last_fill : first.cycle) + u64_t'(timeout_cycles)
+        + 1_500 + 600 + 1_000;
+    counter_read(REG_RECOVERY_COUNTERS + 12'(4 * RC_REPLAY_REFUSALS), refusals);
+    $display("[%0d] %0d+%0d at %0d, last fill at %0d, REPLAY_REFUSALS %0d, then %0d+%0d at %0d",
+             cycle, first.first, first.count, first.cycle, last_fill, refusals, again.first,
+             again.count, again.cycle);
+    check(refusals != 0, $sformatf("hold refused answers (REPLAY_REFUSALS %0d)", refusals));
+    check(again.cycle <= bound, $sformatf(
+          "sequence 1 asked for again at %0d, by %0d", again.cycle, bound));
+  end
+  wait_feeds();
+  expect_complete(2_000_000);
+  check(refmodel.losses == 0, "no LOSS");
+endtask

@@ -1682,6 +1682,7 @@ task run();
     "refmodel_answered_loss": test_refmodel_answered_loss();
     "retries_timeouts_at_next": test_retries_timeouts_at_next();
     "retries_fresh_parts": test_retries_fresh_parts();
+    "next_deadline_hold_full": test_next_deadline_hold_full();
     default: check(1'b0, $sformatf("test %s exists", test_name));
   endcase
   end_test();
