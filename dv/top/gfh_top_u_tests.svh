@@ -1140,7 +1140,8 @@ task test_random(int resets, bit all_faults = 1'b0);
   $display("[%0d] traffic done, %0d datagrams lost on both lines", cycle, both_lost);
   expect_complete(1_200_000);
   check_random_counters(1'b0);
-  if (all_faults) check(refmodel.losses == 0, "no LOSS while a server stays reliable");
+  if (all_faults)
+    check(refmodel.answered_losses == 0, "no LOSS of a range that a reliable server answered");
 endtask
 
 // Live latency over message sizes, payload offsets and message end positions
@@ -1678,6 +1679,10 @@ task run();
     "full_table_shuffled_answers": test_full_table_shuffled_answers();
     "shuffled_answers_pace": test_answers_pace(1'b1);
     "ordered_answers_pace": test_answers_pace(1'b0);
+    "refmodel_answered_loss": test_refmodel_answered_loss();
+    "retries_timeouts_at_next": test_retries_timeouts_at_next();
+    "retries_fresh_parts": test_retries_fresh_parts();
+    "next_deadline_hold_full": test_next_deadline_hold_full();
     default: check(1'b0, $sformatf("test %s exists", test_name));
   endcase
   end_test();
@@ -1699,3 +1704,4 @@ endtask
 `include "gfh_top_retract_tests.svh"
 `include "gfh_top_skew_tests.svh"
 `include "gfh_top_recovery_checks.svh"
+`include "gfh_top_traced_tests.svh"
