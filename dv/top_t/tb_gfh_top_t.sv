@@ -154,6 +154,7 @@ module tb_gfh_top_t;
     `include "gfh_top_port_tests.svh"
     `include "gfh_top_spill_tests.svh"
     `include "gfh_top_recovery_checks.svh"
+    `include "gfh_top_t_traced_tests.svh"
   endclass
 
   gfh_top_t_tests env;
@@ -168,6 +169,7 @@ module tb_gfh_top_t;
     $display("test %s seed %0d", test_name, seed);
     power_up();
     if (env.reduced_case(test_name)) env.run_reduced();
+    else if (env.traced_case(test_name)) env.run_traced();
     else env.run();
   end
 
