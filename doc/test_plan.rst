@@ -182,7 +182,9 @@ Directed tests
    * - ``request_full_burst``
      - Both builds. With PACE_RATE 64 the bucket fills to PACE_BURST (TOKENS reads 512) before a late join behind a 1,500-message backlog, and the first request asks for 1+512. Every message is delivered with no LOSS and every counter matches the counter model.
    * - ``first_copy_slow_dram``
-     - Both builds. A late join of 600 messages with both lines carrying 200 datagrams, line A 900 cycles behind line B and the DRAM ready on 80 percent of cycles, nothing else impaired. Every message comes from line B's copy, which arrives first, by the exact winners of the reference model.
+     - Both builds. A late join of 600 messages with both lines carrying 200 datagrams, line A 900 cycles behind line B, and nothing else impaired but the DRAM. It is ready on 80 percent of cycles outside stalls of 200 cycles, which start with a chance of 1 percent a cycle, so its write channel is ready on about a quarter of the cycles. Every message should come from line B's copy, which arrives first, by the exact winners of the reference model. The DRAM is slower than the feed, so line B's buffer fills and loses copies as Spill ring full gives it, and the test is a listed known failure.
+   * - ``first_copy_spill_backpressure``
+     - Both builds. The case of ``first_copy_slow_dram`` with stalls of 150 cycles, so that the spill backs up into the line buffers for thousands of cycles without filling them. The DRAM holds back write beats on at least 15,000 cycles, and every message comes from line B's copy by the exact winners of the reference model.
    * - ``random_answer_faults``
      - Build T. The random test of 200 datagrams on seed 12 with only the servers' answer faults and the pace and stalls of the TCP engine. Every message is delivered, and a LOSS is accepted only where no server that answers every request is left with attempts.
    * - ``random_all_short``

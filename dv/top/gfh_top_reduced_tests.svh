@@ -151,24 +151,52 @@ task test_reduce_search(bit all_faults);
   if (all_faults) check(refmodel.losses == 0, "no LOSS while a server stays reliable");
 endtask
 
-// Late join with line A 900 cycles behind line B and a DRAM that takes 80 percent of its
-// beats, with nothing else impaired. Line B's copy of each message comes first, so it wins.
-task test_first_copy_slow_dram();
+// Late join with line A 900 cycles behind line B and nothing else impaired but the DRAM, which
+// is ready on 80 percent of cycles outside stalls of the given length that start with a chance
+// of 1 percent a cycle. Line B's copy of each message comes first, so it wins while the line
+// buffers keep room. Returns the cycles on which the DRAM held back a write beat.
+task first_copy_slow_dram(int unsigned stall_cycles, output int unsigned write_waits);
+  int unsigned waits = 0;
   start();
   refmodel.strict_source = 1'b1;
   publisher.min_length = 1;
   publisher.max_length = 600;
   model_a.skew = 900;
-  dram.set_backpressure(80, 80, 1, 200);
+  dram.set_backpressure(80, 80, 1, stall_cycles);
+  fork
+    forever begin
+      @(posedge clk);
+      if (dram_wvalid && !dram_wready) waits++;
+    end
+  join_none
   prepublish(600);
   join_session(1'b1, '0, 1, 4'b0011);
   for (int i = 0; i < 200; i++) begin
     send_both(publisher.datagram(rng.range(1, 12)), cycle);
     wait_cycles(rng.range(20, 400));
   end
-  $display("[%0d] 200 datagrams on both lines, line A 900 cycles behind", cycle);
+  $display("[%0d] 200 datagrams on both lines, line A 900 cycles behind, DRAM stalls of %0d cycles",
+           cycle, stall_cycles);
   expect_complete(1_200_000);
   check_random_counters(new_counter_model().tcp_replay);
+  write_waits = waits;
+  $display("[%0d] the DRAM held back a write beat on %0d cycles", cycle, write_waits);
+endtask
+
+// Stalls of 200 cycles leave the write channel ready on about a quarter of the cycles, which is
+// slower than the feed, so the line buffers fill
+task test_first_copy_slow_dram();
+  int unsigned write_waits;
+  first_copy_slow_dram(200, write_waits);
+endtask
+
+// Stalls of 150 cycles back the spill up into the line buffers for thousands of cycles without
+// filling them
+task test_first_copy_spill_backpressure();
+  int unsigned write_waits;
+  first_copy_slow_dram(150, write_waits);
+  check(write_waits >= 15_000,
+        $sformatf("the DRAM held back write beats on %0d cycles, at least 15,000", write_waits));
 endtask
 
 // The random test of 200 datagrams with only the faults of the servers' answers and, in build
@@ -204,6 +232,7 @@ function automatic bit reduced_case(string name);
     "reduce_search",
     "reduce_search_all",
     "first_copy_slow_dram",
+    "first_copy_spill_backpressure",
     "random_answer_faults",
     "random_all_short"
   };
@@ -214,6 +243,7 @@ task run_reduced();
     "reduce_search": test_reduce_search(1'b0);
     "reduce_search_all": test_reduce_search(1'b1);
     "first_copy_slow_dram": test_first_copy_slow_dram();
+    "first_copy_spill_backpressure": test_first_copy_spill_backpressure();
     "random_answer_faults": test_random_answer_faults();
     "random_all_short": test_random_all_short();
     default: ;
