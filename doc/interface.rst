@@ -1095,7 +1095,7 @@ When a live message must be spilled and the message ring or the index ring has n
 
 A run of drops ends at the first message the ring stores again. It covers only sequences that were sent to the ring, so once N has passed every sequence sent there, the run covers nothing at or above N. A sequence that then reaches N without a copy is a gap like any other and is requested, even though the ring has not stored a message since the run began. If the ring goes on dropping from the next message sent to it, the run continues from that message. A run belongs to its session, so the first message of a new epoch that the ring drops starts a run of its own, with its own LOSS record, even if the ring has stored nothing since the last run began. Runs of a session that changes are dropped when its drain ends, because the drain has stepped through their sequences, and they never cover sequences of the new session.
 
-The spill ring takes live messages only as fast as the DRAM accepts its writes. The spill writer buffers 4 KiB on chip. Once that buffer is full, the merge holds back the live stream until the DRAM takes more, and the live copies wait in the line buffers. The lines are never stalled, so a message that arrives while its line buffer lacks room for a whole message is lost. That is the case with 896 or more of the buffer's 1,024 beats in use or more than 1,016 of its 1,024 message entries, and a whole datagram is lost when all 32 frame slots are taken. The frame of a lost message then fails, as in Speculation and failed frames, so none of its messages is delivered, and what it released is retracted. Its copies count under no counter beyond those of the frame, so none of them is a DUPLICATE. The other line's copies are classified as usual and win even when they came later, and a sequence whose copies are both lost is a gap like any other. The first copy of each message therefore wins only while the DRAM keeps up. Plan the DRAM so that, over any stretch of a catch-up, it takes the live feed's message bytes plus 4 bytes for each message with less than about 20 KiB left behind, which the spill buffer and one line buffer hold between them. A write channel that is ready on a quarter of the cycles, for example, takes 4 bytes a cycle and falls behind a feed of 5 bytes a cycle by 20 KiB in about 20,000 cycles.
+The spill ring takes live messages only as fast as the DRAM accepts its writes. The spill writer buffers 4 KiB on chip. Once that buffer is full, the merge holds back the live stream until the DRAM takes more, and the live copies wait in the line buffers. The lines are never stalled, so a message that arrives while its line buffer lacks room for a whole message is lost. That is the case with 896 or more of the buffer's 1,024 beats in use or more than 1,016 of its 1,024 message entries, and a whole datagram is lost when all 32 frame slots are taken. The frame of a lost message then fails, as in Speculation and failed frames, so none of its messages is delivered from it, and what it released is retracted. Its copies count under no counter beyond those of the frame, so none of them is a DUPLICATE. The other line's copies are classified as usual and win even when they came later, and a sequence whose copies are both lost is a gap like any other. The first copy of each message therefore wins only while the DRAM keeps up. Plan the DRAM so that, over any stretch of a catch-up, it takes the live feed's message bytes plus 4 bytes for each message with less than about 20 KiB left behind, which the spill buffer and one line buffer hold between them. A write channel that is ready on a quarter of the cycles, for example, takes 4 bytes a cycle and falls behind a feed of 5 bytes a cycle by 20 KiB in about 20,000 cycles.
 
 DRAM errors
 ~~~~~~~~~~~
