@@ -156,6 +156,7 @@ module gfh_arb
   logic          [Lines-1:0][SKIP_COUNT_WIDTH-1:0] skipped;
   logic          [Lines-1:0]                       other_session;
   logic          [Lines-1:0]                       overflow;
+  logic          [Lines-1:0]                       buffer_full;
   logic          [Lines-1:0]                       frame_failed;
   logic          [Lines-1:0]                       up_q;
   logic          [Lines-1:0]                       seen_q;
@@ -439,6 +440,7 @@ module gfh_arb
         .skipped_o         (skipped[line]),
         .other_session_o   (other_session[line]),
         .overflow_o        (overflow[line]),
+        .buffer_full_o     (buffer_full[line]),
         .frame_failed_o    (frame_failed[line])
     );
 
@@ -740,6 +742,7 @@ module gfh_arb
       events_q.skipped          <= skipped;
       events_q.other_session    <= other_session;
       events_q.overflow         <= overflow;
+      events_q.buffer_full      <= buffer_full;
       events_q.went_down        <= was_up_q & ~up_q;
       events_q.frame_failed     <= |frame_failed;
       events_q.replay_drop      <= 1'b0;

@@ -128,6 +128,7 @@ module gfh_arb_line
     output logic [SKIP_COUNT_WIDTH-1:0] skipped_o,
     output logic other_session_o,
     output logic overflow_o,
+    output logic buffer_full_o,
     output logic frame_failed_o
 );
 
@@ -314,6 +315,23 @@ module gfh_arb_line
       .end_time_o       (end_time_o),
       .overflow_o       (overflow_o)
   );
+
+  // Report a good frame that lost its header or a message for want of room
+  // The decoder sends a header, messages and a done one per cycle, so a header cycle carries no
+  // message start and its overflow is the header's own.
+  logic frame_short_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      frame_short_q <= 1'b0;
+      buffer_full_o <= 1'b0;
+    end else begin
+      if (header_valid_i || overflow_o) begin
+        frame_short_q <= overflow_o;
+      end
+      buffer_full_o <= done_valid_i && done_i.ok && frame_short_q;
+    end
+  end
 
   // Order the messages of a datagram by the stamp of its first message
   // A frame that claims first holds the other line's later copies of its range until it

@@ -936,7 +936,8 @@ module gfh_core
         rx_drop[line],
         dgram_count[line],
         arb_events.duplicate[line],
-        arb_events.other_session[line]
+        arb_events.other_session[line],
+        arb_events.buffer_full[line]
       );
     end
     for (int line = 0; line < 2; line++) begin

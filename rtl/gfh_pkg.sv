@@ -520,6 +520,7 @@ package gfh_pkg;
     logic [1:0][SKIP_COUNT_WIDTH-1:0] skipped;
     logic [1:0]                       other_session;
     logic [1:0]                       overflow;
+    logic [1:0]                       buffer_full;
     logic [1:0]                       went_down;
     logic                             frame_failed;
     logic                             replay_drop;
@@ -858,13 +859,15 @@ package gfh_pkg;
     logic heartbeat;
     logic duplicate;
     logic other_session;
+    logic drop_buffer_full;
   } csr_rx_events_t;
 
   // Map a receiver's drop causes and datagram results to its counter events. A decoder
   // overflow is also reported as a framing failure, so it has no counter of its own.
   /* verilator lint_off UNUSEDSIGNAL */
   function automatic csr_rx_events_t rx_events_of(logic frame, rx_drop_t drop, dgram_count_t count,
-                                                  logic duplicate, logic other_session);
+                                                  logic duplicate, logic other_session,
+                                                  logic buffer_full);
     csr_rx_events_t events;
     events.frame                = frame;
     events.drop_runt            = drop.runt;
@@ -881,6 +884,7 @@ package gfh_pkg;
     events.heartbeat            = count.heartbeat;
     events.duplicate            = duplicate;
     events.other_session        = other_session;
+    events.drop_buffer_full     = buffer_full;
     return events;
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */

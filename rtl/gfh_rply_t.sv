@@ -564,7 +564,7 @@ module gfh_rply_t
   end
 
   assign counted = cut_q ? '0 : count;
-  assign rx_events_o = rx_events_of(data_frame, '0, counted, 1'b0, dropped_o);
+  assign rx_events_o = rx_events_of(data_frame, '0, counted, 1'b0, dropped_o, 1'b0);
 
   // A decoder overflow is also reported as a framing failure. A retry can name the server its
   // range used last, but every request goes on the one connection.

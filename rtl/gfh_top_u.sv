@@ -222,7 +222,7 @@ module gfh_top_u
 
   // Count the replay receiver like a line
   assign replay_rx_events = rx_events_of(
-      replay_frame, replay_drop, replay_count, 1'b0, replay_dropped
+      replay_frame, replay_drop, replay_count, 1'b0, replay_dropped, 1'b0
   );
 
   gfh_core u_core (
