@@ -1095,7 +1095,7 @@ When a live message must be spilled and the message ring or the index ring has n
 
 A run of drops ends at the first message the ring stores again. It covers only sequences that were sent to the ring, so once N has passed every sequence sent there, the run covers nothing at or above N. A sequence that then reaches N without a copy is a gap like any other and is requested, even though the ring has not stored a message since the run began. If the ring goes on dropping from the next message sent to it, the run continues from that message. A run belongs to its session, so the first message of a new epoch that the ring drops starts a run of its own, with its own LOSS record, even if the ring has stored nothing since the last run began. Runs of a session that changes are dropped when its drain ends, because the drain has stepped through their sequences, and they never cover sequences of the new session.
 
-The spill ring takes live messages only as fast as the DRAM accepts its writes. The spill writer buffers 4 KiB on chip. Once that buffer is full, the merge holds back the live stream until the DRAM takes more, and the live copies wait in the line buffers. The lines are never stalled, so a message that arrives while its line buffer lacks room for a whole message is lost. That is the case with 896 or more of the buffer's 1,024 beats in use or more than 1,016 of its 1,024 message entries, and a whole datagram is lost when all 32 frame slots are taken. The frame of a lost message then fails, as in Speculation and failed frames, so none of its messages is delivered from it, and what it released is retracted. Its copies count under no counter beyond those of the frame, so none of them is a DUPLICATE. The other line's copies are classified as usual and win even when they came later, and a sequence whose copies are both lost is a gap like any other. The first copy of each message therefore wins only while the DRAM keeps up. Plan the DRAM so that, over any stretch of a catch-up, it takes the live feed's message bytes plus 4 bytes for each message with less than about 20 KiB left behind, which the spill buffer and one line buffer hold between them. A write channel that is ready on a quarter of the cycles, for example, takes 4 bytes a cycle and falls behind a feed of 5 bytes a cycle by 20 KiB in about 20,000 cycles.
+The spill ring takes live messages only as fast as the DRAM accepts its writes. The spill writer buffers 4 KiB on chip. Once that buffer is full, the merge holds back the live stream until the DRAM takes more, and the live copies wait in the line buffers. The lines are never stalled, so a message that arrives while its line buffer lacks room for a whole message is lost. That is the case with 896 or more of the buffer's 1,024 beats in use or more than 1,016 of its 1,024 message entries, and a whole datagram is lost when all 32 frame slots are taken. The frame of a lost message then fails, as in Speculation and failed frames, so none of its messages is delivered from it, and what it released is retracted. A frame that passed every check of its receiver and lost its datagram or a message this way counts under DATAGRAMS and DROP_BUFFER_FULL of its line (see Counters). A message of it that was classified before the frame ended counts under DUPLICATES as in any frame that fails, and the rest count under no counter. The other line's copies are classified as usual and win even when they came later, and a sequence whose copies are both lost is a gap like any other. The first copy of each message therefore wins only while the DRAM keeps up. Plan the DRAM so that, over any stretch of a catch-up, it takes the live feed's message bytes plus 4 bytes for each message with less than about 20 KiB left behind, which the spill buffer and one line buffer hold between them. A write channel that is ready on a quarter of the cycles, for example, takes 4 bytes a cycle and falls behind a feed of 5 bytes a cycle by 20 KiB in about 20,000 cycles.
 
 DRAM errors
 ~~~~~~~~~~~
@@ -1999,7 +1999,7 @@ Counters
 
 Each counter is a 32-bit read-only event count that is zero after reset, is never cleared otherwise and wraps at 2\ :sup:`32`. A read in the same cycle as an increment returns the value before the increment, and the increment is kept. Take differences between two reads to measure a period. A record on the output is counted, and sets its IRQ_STATUS bit, within three cycles of the cycle in which its last beat is taken.
 
-Each receiver has a block of counters, line A at 0x400, line B at 0x440 and the replay receiver at 0x480. A frame that is dropped or fails is counted once, under the first cause in the order of the table. In build T the replay block counts as its frames the Data messages that it receives whole from the TCP stream, and its header, checksum and filter counters stay zero. A Data message that a close cuts short, whichever end closed the connection, counts in no counter.
+Each receiver has a block of counters, line A at 0x400, line B at 0x440 and the replay receiver at 0x480. A frame that is dropped or fails is counted once, under the first cause in the order of the table. The causes from OTHER_SESSION on apply only to a frame that passed every check of its receiver, which also counts under DATAGRAMS. In build T the replay block counts as its frames the Data messages that it receives whole from the TCP stream, and its header, checksum and filter counters stay zero. A Data message that a close cuts short, whichever end closed the connection, counts in no counter.
 
 Replayed messages enter the block through the release buffer of 256 beats of 16 bytes. A replay datagram (in build T, a Data message) that has passed every check but that the release buffer cannot take is dropped whole. This happens in build U when the buffer lacks room as the datagram arrives, since the replay receiver never stalls, and in either build when its messages need more than 256 beats. Such a datagram counts under DATAGRAMS, each of its messages counts once under REPLAY_REFUSALS, and none of them counts under DUPLICATES or REPLAY_DROPS, because none was classified.
 
@@ -2057,6 +2057,9 @@ Every other message of a replay data datagram that passed every check is deliver
    * - +0x38
      - OTHER_SESSION
      - Datagrams dropped because they carried a session other than the current one.
+   * - +0x3C
+     - DROP_BUFFER_FULL
+     - Frames that failed or were dropped because their line buffer had no room for their datagram or one of its messages, as Spill ring full gives it. The buffer fills when the spill or the output holds the live stream back for longer than the buffer covers. Always zero in the replay block.
 
 The recovery counters sit at 0x500.
 

@@ -201,6 +201,7 @@
 #define GFH_RX_HEARTBEATS               0x30u
 #define GFH_RX_DUPLICATES               0x34u
 #define GFH_RX_OTHER_SESSION            0x38u
+#define GFH_RX_DROP_BUFFER_FULL         0x3Cu
 #define GFH_RX_COUNTER(r, c)            (GFH_RX_BASE(r) + (c))
 
 /* Recovery counters, wrapping at 2^32 */
