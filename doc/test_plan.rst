@@ -80,7 +80,7 @@ Directed tests
    * - ``reg_access``
      - Byte strobes, reserved bits, read-only and write-only registers, aligned ring bases, refused commands and CMD_ERROR, W1C, ``irq_o`` against IRQ_ENABLE, RW idle writes refused while joined, WAIT_LIVE, and LEAVE back to IDLE.
    * - ``reg_counters``
-     - Every counter reads zero after reset.
+     - Every counter reads zero after reset, DROP_BUFFER_FULL at +0x3C of each receiver included.
    * - ``reg_restart_status``
      - The restart example of the requirements driven over AXI4-Lite: join any session from 1 on servers A and B, pace 6 per microsecond with burst 512 and outstanding 8, gap wait 2 us. STATUS, NEXT, HEAD, SPILLED, REQUESTS, RETRIES and RECOVERY are read during the catch-up and after the switchover, and each field must lie between the model's values at the cycle the read was issued and the cycle it was answered.
    * - ``reg_counters_lines``
@@ -194,9 +194,11 @@ Directed tests
    * - ``shuffled_answers_pace``, ``ordered_answers_pace``
      - Build U. The catch-up case of the performance targets with 464-byte messages, each answer sent whole in shuffled order or in order. Cut-through comes within 1.1 x backlog / (pace - live) + one round trip of the JOIN.
    * - ``first_copy_slow_dram``
-     - Both builds. A late join of 600 messages with both lines carrying 200 datagrams, line A 900 cycles behind line B, and nothing else impaired but the DRAM. It is ready on 80 percent of cycles outside stalls of 200 cycles, which start with a chance of 1 percent a cycle, so its write channel is ready on about a quarter of the cycles. Every message should come from line B's copy, which arrives first, by the exact winners of the reference model. The DRAM is slower than the feed, so line B's buffer fills and loses copies as Spill ring full gives it, and the test is a listed known failure.
+     - Both builds. A late join of 600 messages with both lines carrying 200 datagrams, line A 900 cycles behind line B, and nothing else impaired but the DRAM. It is ready on 80 percent of cycles outside stalls of 200 cycles, which start with a chance of 1 percent a cycle, so its write channel is ready on about a quarter of the cycles. The DRAM is slower than the feed, so line B's buffer fills and loses frames as Spill ring full gives it. Every message comes from line B's copy, which arrives first, by the exact winners of the reference model, unless line B's frame was lost, and then no message of that frame is delivered from it. Line B's DROP_BUFFER_FULL equals the number of line B frames whose first copy lost in this way. Line A's losses do not show at the ports, so line A's DROP_BUFFER_FULL is bounded by its frames that passed, and each frame it counts may take its duplicates off the counter model's DUPLICATES.
    * - ``first_copy_spill_backpressure``
-     - Both builds. The case of ``first_copy_slow_dram`` with stalls of 150 cycles, so that the spill backs up into the line buffers for thousands of cycles without filling them. The DRAM holds back write beats on at least 15,000 cycles, and every message comes from line B's copy by the exact winners of the reference model.
+     - Both builds. The case of ``first_copy_slow_dram`` with stalls of 150 cycles, so that the spill backs up into the line buffers for thousands of cycles without filling them. The DRAM holds back write beats on at least 15,000 cycles, and every message comes from line B's copy by the exact winners of the reference model. DROP_BUFFER_FULL of line B reads zero.
+   * - ``line_buffer_full``
+     - Both builds. A late join of 600 messages with line A down, so that line B alone carries the feed. The DRAM's write channel is held while line B sends 60 datagrams of four 100 to 400-byte messages, so the spill writer's buffer and then line B's buffer fill and line B loses frames, whose sequences the servers supply. Every line B frame that passed its checks delivers all of its messages or none, at least one delivers none, and line B's DROP_BUFFER_FULL equals the number that delivered none. Line A and replay DROP_BUFFER_FULL read zero, and there is no LOSS.
    * - ``random_answer_faults``
      - Build T. The random test of 200 datagrams on seed 12 with only the servers' answer faults and the pace and stalls of the TCP engine. Every message is delivered, and a LOSS is accepted only where no server that answers every request is left with attempts.
    * - ``random_all_short``
@@ -318,7 +320,7 @@ Random tests
 
 ``reduce_search`` and ``reduce_search_all`` (both builds, outside the suites) run the random test and ``random_all`` with the faults that plusargs name left out, while every random draw is still made, so that a failing seed can be cut down to the fault that matters. They check the same as the random tests.
 
-At the end of every random test of both builds, once the lines have gone quiet and two passes over the counters 1,000 cycles apart agree, every counter is compared with the counter model, which counts from the last reset. Run a test with ``+counter_trace=ADDRESS`` (in hexadecimal) to print each change of one counter with the frames that ended just before it. The receiver counters other than DUPLICATES, and LOSSES, LOST_MESSAGES, SPILL_DROPS, RETRACTS, REQUESTS, GAP_MERGES, GAP_SPLITS_REFUSED, DRAM_ERRORS and SESSION_CHANGES must match exactly. The counters below depend on timing that the model does not follow, so each is checked against bounds instead.
+At the end of every random test of both builds, once the lines have gone quiet and two passes over the counters 1,000 cycles apart agree, every counter is compared with the counter model, which counts from the last reset. Run a test with ``+counter_trace=ADDRESS`` (in hexadecimal) to print each change of one counter with the frames that ended just before it. The receiver counters other than DUPLICATES and DROP_BUFFER_FULL, and LOSSES, LOST_MESSAGES, SPILL_DROPS, RETRACTS, REQUESTS, GAP_MERGES, GAP_SPLITS_REFUSED, DRAM_ERRORS and SESSION_CHANGES must match exactly. The counters below depend on timing that the model does not follow, so each is checked against bounds instead.
 
 .. list-table::
    :header-rows: 1
@@ -328,8 +330,11 @@ At the end of every random test of both builds, once the lines have gone quiet a
      - Bounds
      - Reason
    * - DUPLICATES of line A and line B
-     - From the model's count without the messages of failed line frames to the model's count with them.
-     - A message of a failed frame is counted only if it was classified before its frame ended, which depends on waits that the model does not follow.
+     - From the model's count without the messages of failed line frames, and without the duplicates of as many passed frames as DROP_BUFFER_FULL of the line reads, taken from those with the most, to the model's count with them.
+     - A message of a failed frame is counted only if it was classified before its frame ended, which depends on waits that the model does not follow. A frame that its line buffer lost is not classified.
+   * - DROP_BUFFER_FULL of line A and line B
+     - From the line's frames whose first copy lost to a later copy, which the reference model notes only where the test checks the exact winners, to the line's frames that passed every check. Zero in a test that does not let the line buffers fill.
+     - The ports do not show which frames a full line buffer lost, and the fill of the buffers depends on the output and DRAM stalls, which the model does not follow.
    * - DUPLICATES of replay
      - From the model's count without the copies in build U answers that may have found the release buffer full to the model's count. An answer may have found it full when the answers that ended in the 3,000 cycles up to it need more than 256 beats or number 16 or more.
      - An answer that finds no room is refused whole, and how fast the block takes replay depends on the output and hold, which the model does not follow.
@@ -337,7 +342,7 @@ At the end of every random test of both builds, once the lines have gone quiet a
      - From the runs of sequences that no good line frame carried, plus one for the backlog, to that figure plus the line frames, the messages of failed line frames and the replay messages not delivered.
      - A gap listed for a while behind a reordered, late or failed frame, or listed again after a failed fill or a refusal, also counts.
    * - FRAMES_FAILED
-     - From the failed line frames that carried a sequence no other copy carried, leaving out frames whose sequence field was hit, to every failed line frame.
+     - From the failed line frames that carried a sequence no other copy carried, leaving out frames whose sequence field was hit, to every failed line frame plus DROP_BUFFER_FULL of both lines.
      - Whether a failed frame claimed before the other line's copy depends on the skew window and on waits behind an open frame. The specification does not say whether a message whose sequence lies far above the head is released.
    * - RETRIES
      - From the requests that moved to another server to the requests that overlap an earlier request since the reset.

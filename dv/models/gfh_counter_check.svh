@@ -18,7 +18,8 @@ string rx_names[RX_COUNTERS] = '{
     "DATAGRAMS",
     "HEARTBEATS",
     "DUPLICATES",
-    "OTHER_SESSION"
+    "OTHER_SESSION",
+    "DROP_BUFFER_FULL"
 };
 
 string recovery_names[RECOVERY_COUNTERS] = '{
@@ -90,6 +91,9 @@ task automatic compare_counters(const ref rx_counts_t rx[3], const ref recovery_
                                 input bit bound_failed_duplicates = 1'b0);
   rx_counts_t expected_rx[3];
   u64_t duplicates_low[3];
+  u64_t buffer_low[3];
+  u64_t buffer_high[3];
+  bit buffer_loss = counters.model.allow_buffer_loss;
 
   // Print the whole table first, so that one run shows every mismatch
   for (int r = 0; r < 3; r++) begin
@@ -128,9 +132,41 @@ task automatic compare_counters(const ref rx_counts_t rx[3], const ref recovery_
     end
   end
 
+  // Where the test lets the line buffers fill, a line's frames lost that way are bounded by the
+  // frames whose first copy lost to a later one and by the frames that passed, and each of them
+  // takes its duplicates away
+  for (int r = 0; r < 3; r++) begin
+    buffer_low[r]  = expected_rx[r][RX_DROP_BUFFER_FULL];
+    buffer_high[r] = expected_rx[r][RX_DROP_BUFFER_FULL];
+  end
+  if (buffer_loss) begin
+    for (int r = 0; r < 2; r++) begin
+      u64_t taken = counters.buffer_lost_duplicates(source_e'(r), rx[r][RX_DROP_BUFFER_FULL]);
+      buffer_low[r]  = counters.replaced_frames(source_e'(r));
+      buffer_high[r] = counters.passed_frames(source_e'(r));
+      duplicates_low[r] = duplicates_low[r] > taken ? duplicates_low[r] - taken : 0;
+      $display("counter %s DROP_BUFFER_FULL: %0d, model %0d to %0d, the frames whose first copy lost to a later one and the frames that passed, and DUPLICATES from %0d for the duplicates of the frames lost",
+               receiver_names[r], rx[r][RX_DROP_BUFFER_FULL], buffer_low[r], buffer_high[r],
+               duplicates_low[r]);
+    end
+    foreach (counters.model.replaced[frame]) begin
+      int delivered = counters.replaced_delivered(frame);
+      check(delivered == 0, $sformatf("%s, whose first copy lost to a later one, delivered %0d messages",
+                                      frame.describe(), delivered));
+    end
+  end
+
   for (int r = 0; r < 3; r++)
     for (int c = 0; c < RX_COUNTERS; c++)
-      if (c == RX_DUPLICATES && bound_failed_duplicates)
+      if (c == RX_DROP_BUFFER_FULL && buffer_loss)
+        check(rx[r][c] >= buffer_low[r] && rx[r][c] <= buffer_high[r], $sformatf(
+              "%s DROP_BUFFER_FULL reads %0d, within %0d to %0d",
+              receiver_names[r],
+              rx[r][c],
+              buffer_low[r],
+              buffer_high[r]
+              ));
+      else if (c == RX_DUPLICATES && (bound_failed_duplicates || buffer_loss))
         check(rx[r][c] >= duplicates_low[r] && rx[r][c] <= expected_rx[r][c], $sformatf(
               "%s DUPLICATES reads %0d, within %0d to %0d",
               receiver_names[r],
@@ -172,6 +208,15 @@ task automatic check_random_counters(bit tcp_replay);
   counters.predict_recovery(dram.write_errors_sent + dram.read_errors_sent, low);
   high = low;
   counters.bound_random(u64_t'(timeout_cycles), low, high, reason);
+
+  // A frame that a full line buffer lost may have released messages before it failed
+  if (refmodel.allow_buffer_loss) begin
+    high[RC_FRAMES_FAILED] += rx[SRC_LINE_A][RX_DROP_BUFFER_FULL] +
+        rx[SRC_LINE_B][RX_DROP_BUFFER_FULL];
+    reason[RC_FRAMES_FAILED] = {
+      reason[RC_FRAMES_FAILED], ", and a frame that a full line buffer lost may have released"
+    };
+  end
   compare_counters(rx, recovery, low, high, reason, '0, 1'b1);
 endtask
 

@@ -16,10 +16,11 @@ typedef enum int {
   RX_HEARTBEATS,
   RX_DUPLICATES,
   RX_OTHER_SESSION,
+  RX_DROP_BUFFER_FULL,
   RX_PASSED
 } rx_counter_e;
 
-localparam int unsigned RX_COUNTERS = 15;
+localparam int unsigned RX_COUNTERS = 16;
 
 typedef enum int {
   RC_GAPS_OPENED,
@@ -159,7 +160,8 @@ class gfh_counter_model;
   endfunction
 
   // Receiver counters of one source. The first frame after reset is discarded uncounted by
-  // every frame receiver.
+  // every frame receiver. DROP_BUFFER_FULL is predicted as zero, since the model does not follow
+  // the fill of the line buffers. A test that lets them fill bounds it instead.
   virtual function void predict_receiver(source_e source, output rx_counts_t counts);
     bit first = !(source == SRC_REPLAY && tcp_replay);
     foreach (counts[i]) counts[i] = 0;
@@ -179,33 +181,83 @@ class gfh_counter_model;
         if (frame.dgram.kind == DG_HEARTBEAT) counts[RX_HEARTBEATS]++;
         if (other_session(frame)) counts[RX_OTHER_SESSION]++;
       end
-
-      // A copy that was not delivered, of a sequence another good copy claimed first. A line
-      // frame that fails at its end has had its messages classified as it arrived.
-      if (frame.dgram == null || frame.dgram.kind != DG_DATA || !(verdict == RX_PASSED
-          || (frame.source != SRC_REPLAY
-          && verdict inside {RX_FAIL_FCS, RX_FAIL_CHECKSUM, RX_FAIL_FRAMING})) || never_fits(frame))
-        continue;
-
-      // A datagram of a session adopted earlier is dropped whole, so none of its messages is
-      // classified
-      if (frame.source != SRC_REPLAY && other_session(frame)) continue;
-      foreach (frame.dgram.messages[m]) begin
-        u64_t seq = frame.wire_seq + u64_t'(m);
-        session_t id = frame.dgram.session;
-        if (model.delivered.exists(
-                id
-            ) && model.delivered[id].exists(
-                seq
-            ) && model.delivered[id][seq].frame != frame && (claimed_before(
-                frame, m
-            ) || overtaken(
-                frame, model.delivered[id][seq]
-            )))
-          counts[RX_DUPLICATES]++;
-        if (log_messages) log_message(frame, m);
-      end
+      counts[RX_DUPLICATES] += duplicates_in(frame, verdict);
     end
+  endfunction
+
+  // Copies of one frame that were not delivered, of a sequence another good copy claimed first.
+  // A line frame that fails at its end has had its messages classified as it arrived.
+  function u64_t duplicates_in(gfh_frame frame, rx_counter_e verdict);
+    u64_t count = 0;
+    if (frame.dgram == null || frame.dgram.kind != DG_DATA || !(verdict == RX_PASSED
+        || (frame.source != SRC_REPLAY
+        && verdict inside {RX_FAIL_FCS, RX_FAIL_CHECKSUM, RX_FAIL_FRAMING})) || never_fits(frame))
+      return 0;
+
+    // A datagram of a session adopted earlier is dropped whole, so none of its messages is
+    // classified
+    if (frame.source != SRC_REPLAY && other_session(frame)) return 0;
+    foreach (frame.dgram.messages[m]) begin
+      u64_t seq = frame.wire_seq + u64_t'(m);
+      session_t id = frame.dgram.session;
+      if (model.delivered.exists(
+              id
+          ) && model.delivered[id].exists(
+              seq
+          ) && model.delivered[id][seq].frame != frame && (claimed_before(
+              frame, m
+          ) || overtaken(
+              frame, model.delivered[id][seq]
+          )))
+        count++;
+      if (log_messages) log_message(frame, m);
+    end
+    return count;
+  endfunction
+
+  // Bounds of a full line buffer. The ports do not show which frames a line buffer lost, only
+  // the frames whose first copy lost to a later one, so DROP_BUFFER_FULL of a line lies between
+  // those and the line's frames that passed, and the lost frames take away at most the
+  // duplicates of as many frames as the counter reads, taken from those with the most.
+  function u64_t passed_frames(source_e source);
+    u64_t count = 0;
+    foreach (model.frames[i])
+      if (model.frames[i].source == source && model.frames[i].ended()
+          && classify(model.frames[i]) == RX_PASSED)
+        count++;
+    return count;
+  endfunction
+
+  function u64_t replaced_frames(source_e source);
+    u64_t count = 0;
+    foreach (model.replaced[frame]) if (frame.source == source) count++;
+    return count;
+  endfunction
+
+  function u64_t buffer_lost_duplicates(source_e source, u64_t frames);
+    u64_t each[$];
+    u64_t count = 0;
+    foreach (model.frames[i]) begin
+      gfh_frame frame = model.frames[i];
+      if (frame.source != source || !frame.ended() || classify(frame) != RX_PASSED) continue;
+      each.push_back(duplicates_in(frame, RX_PASSED));
+    end
+    each.rsort();
+    foreach (each[i]) if (u64_t'(i) < frames) count += each[i];
+    return count;
+  endfunction
+
+  // Messages that a frame lost to a full line buffer delivered, which must be none
+  function int replaced_delivered(gfh_frame frame);
+    int count = 0;
+    foreach (frame.dgram.messages[m]) begin
+      u64_t seq = frame.wire_seq + u64_t'(m);
+      session_t id = frame.dgram.session;
+      if (model.delivered.exists(id) && model.delivered[id].exists(seq)
+          && model.delivered[id][seq].frame == frame)
+        count++;
+    end
+    return count;
   endfunction
 
   // Log the verdict on one copy next to the copy that was delivered

@@ -62,6 +62,7 @@ class gfh_refmodel;
   bit quiet;
   bit stop_on_error;
   bit strict_source;
+  bit allow_buffer_loss;
   bit allow_spill_loss;
   u64_t loss_margin;
   u64_t join_margin;
@@ -149,11 +150,15 @@ class gfh_refmodel;
   int decided_sources;
   int undecided_sources;
 
+  // Line frames whose first copy lost to a later one, which only a full line buffer allows
+  bit replaced[gfh_frame];
+
   function new(gfh_publisher publisher, gfh_replay_farm farm);
     this.publisher = publisher;
     this.farm = farm;
     stop_on_error = 1'b1;
     strict_source = 1'b0;
+    allow_buffer_loss = 1'b0;
     allow_spill_loss = 1'b0;
     loss_margin = 64;
     join_margin = 8;
@@ -180,6 +185,7 @@ class gfh_refmodel;
   function void reset();
     frames.delete();
     copies.delete();
+    replaced.delete();
     phase   = PHASE_IDLE;
     leaving = 1'b0;
     epoch   = 0;
@@ -1005,12 +1011,14 @@ class gfh_refmodel;
   // later copy of its range until it resolves, so with the same datagrams on both lines the line
   // whose frame has the earlier first stamp wins the whole datagram, line A on equal stamps. A
   // winner that a wait within stamp_slack cycles of the modelled one could change is not checked.
+  // Where the test allows a full line buffer, a later copy of the other line or of replay may win
+  // instead, and the frame of the first copy is noted for the test to account for.
   function void check_source(gfh_record record, gfh_copy copy);
     gfh_copy best = null;
     session_t id = session;
     u64_t seq = record.user.seq;
     u64_t best_low, best_high, low, high;
-    if (!strict_source || copy.frame.source == SRC_REPLAY) return;
+    if (!strict_source || (copy.frame.source == SRC_REPLAY && !allow_buffer_loss)) return;
     foreach (copies[id][seq][i]) begin
       gfh_copy other = copies[id][seq][i];
       if (other.frame.source == SRC_REPLAY || !other.frame.good()) continue;
@@ -1039,7 +1047,12 @@ class gfh_refmodel;
       end
     end
     decided_sources++;
-    if (best != copy)
+    if (best != copy && allow_buffer_loss) begin
+      if (!replaced.exists(best.frame))
+        $display("refmodel: %s: copy from %s won, so the first copy's frame %s was lost",
+                 record.describe(), copy.frame.describe(), best.frame.describe());
+      replaced[best.frame] = 1'b1;
+    end else if (best != copy)
       fail($sformatf(
            "%s: copy from %s won, expected %s (first stamps %0d, %0d, first beats %0d, %0d)",
            record.describe(),

@@ -104,6 +104,9 @@ task reduced_random(reduced_knobs_t knobs, bit all_faults, output int both_lost)
     out.stall_per_mille = 0;
   end
   if (!knobs.dram_stalls) dram.set_backpressure(100, 100, 0, 0);
+
+  // Let the output and DRAM stalls fill the line buffers
+  refmodel.allow_buffer_loss = knobs.output_stalls || knobs.dram_stalls;
   if (!knobs.answer_faults)
     foreach (farm.servers[i]) begin
       farm.servers[i].drop_per_mille = 0;
@@ -153,12 +156,14 @@ endtask
 
 // Late join with line A 900 cycles behind line B and nothing else impaired but the DRAM, which
 // is ready on 80 percent of cycles outside stalls of the given length that start with a chance
-// of 1 percent a cycle. Line B's copy of each message comes first, so it wins while the line
-// buffers keep room. Returns the cycles on which the DRAM held back a write beat.
+// of 1 percent a cycle. Line B's copy of each message comes first, so it wins unless line B's
+// buffer lost its frame. Returns the cycles on which the DRAM held back a write beat.
 task first_copy_slow_dram(int unsigned stall_cycles, output int unsigned write_waits);
   int unsigned waits = 0;
+  logic [31:0] lost_b;
   start();
   refmodel.strict_source = 1'b1;
+  refmodel.allow_buffer_loss = 1'b1;
   publisher.min_length = 1;
   publisher.max_length = 600;
   model_a.skew = 900;
@@ -181,6 +186,18 @@ task first_copy_slow_dram(int unsigned stall_cycles, output int unsigned write_w
   check_random_counters(new_counter_model().tcp_replay);
   write_waits = waits;
   $display("[%0d] the DRAM held back a write beat on %0d cycles", cycle, write_waits);
+
+  // Account for every first copy that lost. Line A's copies come 900 cycles later, so every
+  // frame that line B's buffer lost shows as a first copy that a later one replaced, and line
+  // A's own losses do not show at the ports.
+  counter_read(REG_RX_BASE + 12'(64 + 4 * RX_DROP_BUFFER_FULL), lost_b);
+  $display("[%0d] line B DROP_BUFFER_FULL %0d, line B frames whose first copy lost %0d", cycle,
+           lost_b, counters.replaced_frames(SRC_LINE_B));
+  check(u64_t'(lost_b) == counters.replaced_frames(SRC_LINE_B), $sformatf(
+        "line B DROP_BUFFER_FULL reads %0d, the frames whose first copy lost are %0d", lost_b,
+        counters.replaced_frames(SRC_LINE_B)));
+  check(counters.replaced_frames(SRC_LINE_A) == 0, $sformatf(
+        "no first copy of line A lost (%0d frames)", counters.replaced_frames(SRC_LINE_A)));
 endtask
 
 // Stalls of 200 cycles leave the write channel ready on about a quarter of the cycles, which is
@@ -197,6 +214,71 @@ task test_first_copy_spill_backpressure();
   first_copy_slow_dram(150, write_waits);
   check(write_waits >= 15_000,
         $sformatf("the DRAM held back write beats on %0d cycles, at least 15,000", write_waits));
+endtask
+
+// Late join with line A down, so that line B alone carries the feed, and the DRAM's write
+// channel held while line B sends about 50 KiB. The spill writer's buffer and then line B's
+// buffer fill, line B loses frames, and the servers supply their sequences. A frame of line B
+// that passed its checks delivers all of its messages or, once its buffer lost it, none, so
+// DROP_BUFFER_FULL of line B reads exactly the frames that delivered none.
+task test_line_buffer_full();
+  logic [31:0] lost[3];
+  int lost_frames = 0;
+  u64_t hold_start;
+  start();
+  refmodel.strict_source = 1'b1;
+  refmodel.allow_buffer_loss = 1'b1;
+  model_a.down = 1'b1;
+  publisher.min_length = 100;
+  publisher.max_length = 400;
+  prepublish(600);
+  join_session(1'b1, '0, 1, 4'b0011);
+  for (int i = 0; i < 20; i++) begin
+    send_both(publisher.datagram(rng.range(1, 4)), cycle);
+    wait_cycles(rng.range(100, 300));
+  end
+
+  // Hold the write channel while line B sends
+  hold_start = cycle;
+  dram.set_backpressure(0, 100, 0, 0);
+  $display("[%0d] DRAM write channel held", cycle);
+  for (int i = 0; i < 60; i++) begin
+    send_both(publisher.datagram(4), cycle);
+    wait_cycles(rng.range(100, 200));
+  end
+  wait_lines_idle();
+  wait_cycles(2_000);
+  dram.set_backpressure(100, 100, 0, 0);
+  $display("[%0d] DRAM write channel released after %0d cycles", cycle, cycle - hold_start);
+  for (int i = 0; i < 20; i++) begin
+    send_both(publisher.datagram(rng.range(1, 4)), cycle);
+    wait_cycles(rng.range(100, 300));
+  end
+  expect_complete(1_200_000);
+  check(refmodel.losses == 0, "no LOSS");
+  check_random_counters(new_counter_model().tcp_replay);
+
+  // Count the frames of line B that delivered none of their messages
+  foreach (refmodel.frames[i]) begin
+    gfh_frame frame = refmodel.frames[i];
+    int delivered;
+    if (frame.source != SRC_LINE_B || !frame.ended() || frame.dgram == null
+        || frame.dgram.kind != DG_DATA || counters.classify(frame) != RX_PASSED)
+      continue;
+    delivered = counters.replaced_delivered(frame);
+    check(delivered == 0 || delivered == frame.dgram.messages.size(), $sformatf(
+          "%s delivered %0d of its %0d messages", frame.describe(), delivered,
+          frame.dgram.messages.size()));
+    if (delivered == 0) lost_frames++;
+  end
+  for (int r = 0; r < 3; r++) counter_read(REG_RX_BASE + 12'(64 * r + 4 * RX_DROP_BUFFER_FULL), lost[r]);
+  $display("[%0d] DROP_BUFFER_FULL reads %0d, %0d and %0d, %0d frames of line B delivered nothing",
+           cycle, lost[0], lost[1], lost[2], lost_frames);
+  check(lost_frames != 0, "line B's buffer lost frames");
+  check(lost[SRC_LINE_B] == 32'(lost_frames), $sformatf(
+        "line B DROP_BUFFER_FULL reads %0d, expected %0d", lost[SRC_LINE_B], lost_frames));
+  check(lost[SRC_LINE_A] == 0, $sformatf("line A DROP_BUFFER_FULL reads %0d", lost[SRC_LINE_A]));
+  check(lost[SRC_REPLAY] == 0, $sformatf("replay DROP_BUFFER_FULL reads %0d", lost[SRC_REPLAY]));
 endtask
 
 // The random test of 200 datagrams with only the faults of the servers' answers and, in build
@@ -233,6 +315,7 @@ function automatic bit reduced_case(string name);
     "reduce_search_all",
     "first_copy_slow_dram",
     "first_copy_spill_backpressure",
+    "line_buffer_full",
     "random_answer_faults",
     "random_all_short"
   };
@@ -244,6 +327,7 @@ task run_reduced();
     "reduce_search_all": test_reduce_search(1'b1);
     "first_copy_slow_dram": test_first_copy_slow_dram();
     "first_copy_spill_backpressure": test_first_copy_spill_backpressure();
+    "line_buffer_full": test_line_buffer_full();
     "random_answer_faults": test_random_answer_faults();
     "random_all_short": test_random_all_short();
     default: ;

@@ -268,7 +268,7 @@ task test_reg_counters();
   logic [11:0] blocks[$] = '{12'h400, 12'h440, 12'h480};
   apply_reset();
   foreach (blocks[b])
-    for (int c = 0; c < 15; c++) begin
+    for (int c = 0; c < RX_COUNTERS; c++) begin
       logic [11:0] address = blocks[b] + 12'(4 * c);
       csr_read(address, value, response);
       check(value == 0 && response == 0, $sformatf("counter %h is zero after reset", address));
@@ -1085,6 +1085,7 @@ task test_random(int resets, bit all_faults = 1'b0);
   out.stall_per_mille = 2;
   out.stall_max = 3_000;
   dram.set_backpressure(rng.range(60, 100), rng.range(70, 100), 1, 200);
+  refmodel.allow_buffer_loss = 1'b1;
   foreach (farm.servers[i]) begin
     farm.servers[i].drop_per_mille = 50;
     farm.servers[i].duplicate_per_mille = 50;

@@ -487,6 +487,7 @@ task test_random(int resets, bit all_faults = 1'b0);
   out.stall_per_mille = 2;
   out.stall_max = 3_000;
   dram.set_backpressure(rng.range(60, 100), rng.range(70, 100), 1, 200);
+  refmodel.allow_buffer_loss = 1'b1;
   foreach (farm.servers[i]) begin
     farm.servers[i].drop_per_mille = 50;
     farm.servers[i].duplicate_per_mille = 50;
