@@ -115,6 +115,8 @@ module gfh_arb
   logic          [Lines-1:0]                       claim_top;
   ticket_t       [Lines-1:0]                       ticket;
   logic          [Lines-1:0]                       beat_valid;
+  logic          [Lines-1:0]                       beat_through;
+  logic          [Lines-1:0]                       through;
   msg_beat_t     [Lines-1:0]                       beat;
   logic          [Lines-1:0]                       beat_start;
   logic          [Lines-1:0]                       beat_top;
@@ -415,6 +417,8 @@ module gfh_arb
         .claim_top_o       (claim_top[line]),
         .ticket_i          (ticket[line]),
         .beat_valid_o      (beat_valid[line]),
+        .beat_through_o    (beat_through[line]),
+        .through_o         (through[line]),
         .beat_o            (beat[line]),
         .beat_start_o      (beat_start[line]),
         .beat_top_o        (beat_top[line]),
@@ -493,7 +497,6 @@ module gfh_arb
   logic                  out_pop;
   logic                  owner_valid_q;
   logic                  owner_line_q;
-  logic      [Lines-1:0] eligible;
   logic      [Lines-1:0] owns;
   logic      [Lines-1:0] in_order;
   logic                  prefer_b_q;
@@ -519,28 +522,40 @@ module gfh_arb
   // A message may start when no other message is under way, the output belongs to no other
   // frame, and no older claim above it waits on the other line. The frame that owns the output
   // goes first whatever its order, because the other line waits for its resolution.
+  logic [Lines-1:0] may_start;
+
   for (genvar line = 0; line < Lines; line++) begin : g_eligible
     assign owns[line] = owner_valid_q && owner_line_q == 1'(line) && beat_owner[line];
     assign in_order[line] = !beat_top[line] || !top_valid[1-line] || ticket_before(
         beat_ticket[line], top_ticket[1-line]
     );
-    assign eligible[line] = beat_valid[line] && out_room && (!beat_start[line] ||
+    assign may_start[line] = out_room && (!beat_start[line] ||
         (beat_start[1-line] && (owns[line] || (!owner_valid_q && in_order[line]))));
   end
 
   // Prefer a fill below the head, then take turns
-  always_comb begin
-    grant = '0;
+  function automatic logic [Lines-1:0] grant_of(logic [Lines-1:0] offer);
+    logic [Lines-1:0] eligible;
+    eligible = offer & may_start;
     if (eligible == 2'b11) begin
       if (beat_top[0] != beat_top[1]) begin
-        grant = beat_top[0] ? 2'b10 : 2'b01;
-      end else begin
-        grant = prefer_b_q ? 2'b10 : 2'b01;
+        return beat_top[0] ? 2'b10 : 2'b01;
       end
-    end else begin
-      grant = eligible;
+      return prefer_b_q ? 2'b10 : 2'b01;
     end
+    return eligible;
+  endfunction
+
+  // Grant for each pair of through fills, picked by the answers of the cycle
+  // A line offers a fill through its empty claim queue only when its answer claims one, which
+  // comes late in the cycle, so the grant is worked out for each case beforehand.
+  logic [Lines-1:0] grant_case[4];
+
+  for (genvar case_index = 0; case_index < 4; case_index++) begin : g_grant_case
+    assign grant_case[case_index] = grant_of(beat_valid | (beat_through & Lines'(case_index)));
   end
+
+  assign grant = grant_case[through];
 
   assign granted_beat = grant[1] ? beat[1] : beat[0];
 

@@ -22,7 +22,10 @@ module gfh_arb_beats
     input  claim_t           claim_head_i,
     /* verilator lint_on UNUSEDSIGNAL */
     input  logic             claim_head_valid_i,
+    // A fill claimed into the empty queue in this cycle, read by the checks only
+    /* verilator lint_off UNUSEDSIGNAL */
     input  logic             claim_through_i,
+    /* verilator lint_on UNUSEDSIGNAL */
     input  logic       [2:0] claim_count_i,
     input  beat_addr_t       claim_next_start_i,
     input  logic             claim_push_i,
@@ -42,6 +45,7 @@ module gfh_arb_beats
 
     // Towards the output
     output logic      beat_valid_o,
+    output logic      beat_through_o,
     output msg_beat_t beat_o,
     output logic      beat_start_o,
     output logic      beat_top_o,
@@ -69,7 +73,6 @@ module gfh_arb_beats
   claim_t           claim_head;
   /* verilator lint_on UNUSEDSIGNAL */
   logic             claim_head_valid;
-  logic             claim_through;
   logic       [2:0] claim_count_q;
   logic             claim_head_dead;
   logic             claim_drop;
@@ -103,7 +106,7 @@ module gfh_arb_beats
   logic             from_middle;
   logic             from_older;
   logic             from_recent;
-  logic             candidate_valid;
+  logic             candidate_any;
   line_beat_t       candidate;
   logic             start_ready;
   logic             ahead_wait;
@@ -112,7 +115,6 @@ module gfh_arb_beats
 
   assign claim_head = claim_head_i;
   assign claim_head_valid = claim_head_valid_i;
-  assign claim_through = claim_through_i;
   assign claim_count_q = claim_count_i;
   assign beat_rdata = beat_rdata_i;
 
@@ -136,24 +138,25 @@ module gfh_arb_beats
       older_q.addr == want;
   assign from_recent = !from_fetched && !from_landing && !from_middle && !from_older &&
       recent_valid_q && recent_q.addr == want;
-  assign candidate_valid = (want_valid || claim_through) &&
-      (from_fetched || from_landing || from_middle || from_older || from_recent);
+  assign candidate_any = from_fetched || from_landing || from_middle || from_older || from_recent;
   assign candidate = from_fetched ? fetched_q[0].beat : (from_landing ? beat_rdata :
       (from_middle ? middle_q.beat : (from_older ? older_q.beat : recent_q.beat)));
 
   // Hold a message beyond a gap until it is released
   assign ahead_wait = claim_head.cls == CLS_AHEAD && !ahead_released_i;
 
-  assign start_ready = !streaming_q && (claim_head_valid || claim_through) && !claim_head_dead &&
-      !ahead_wait;
+  assign start_ready = !streaming_q && claim_head_valid && !claim_head_dead && !ahead_wait;
   assign speculative_now = !slot_resolved_i[claim_head.slot] || slot_spec_sent_i[claim_head.slot];
 
-  assign beat_valid_o = candidate_valid && (streaming_q || start_ready);
+  // Offer the head claim, and the fill claimed now should the answer claim one into the empty queue
+  // The grant already weighs the answer, so a take follows the grant alone.
+  assign beat_valid_o = want_valid && candidate_any && (streaming_q || start_ready);
+  assign beat_through_o = !streaming_q && !claim_head_valid && !claim_head_dead && candidate_any;
   assign beat_start_o = !streaming_q;
   assign beat_top_o = claim_head.cls != CLS_FILL;
   assign beat_ticket_o = claim_head.ticket;
   assign beat_owner_o = slot_spec_sent_i[claim_head.slot];
-  assign beat_take = beat_valid_o && grant_i;
+  assign beat_take = grant_i;
   assign spec_mark = beat_take && beat_start_o && speculative_now;
 
   always_comb begin
@@ -176,19 +179,23 @@ module gfh_arb_beats
 
   assign claim_pop = (beat_take && candidate.last) || claim_drop;
 
-  // Next wanted beat
-  always_comb begin
-    want_next = want;
-    if (beat_take) begin
-      want_next = want + 1'b1;
-      if (candidate.last) begin
-        want_next = claim_count_q >= 3'd2 ? claim_next_start_i :
-            (claim_count_q == 3'd1 && claim_push_i ? claim_push_start_i : want + 1'b1);
-      end
-    end else if (claim_drop) begin
-      want_next = claim_count_q >= 3'd2 ? claim_next_start_i : claim_push_start_i;
-    end
-  end
+  // Next wanted beat, for a take with and without a claim pushed, and without a take
+  // The grant and the push follow the classification answer, so they only pick at the end.
+  beat_addr_t want_step;
+  beat_addr_t want_pushed;
+  beat_addr_t want_alone;
+  beat_addr_t want_kept;
+  beat_addr_t want_taken;
+
+  assign want_step = want + 1'b1;
+  assign want_pushed = !candidate.last ? want_step : (claim_count_q >= 3'd2 ? claim_next_start_i :
+      (claim_count_q == 3'd1 ? claim_push_start_i : want_step));
+  assign want_alone = !candidate.last ? want_step :
+      (claim_count_q >= 3'd2 ? claim_next_start_i : want_step);
+  assign want_kept = !claim_drop ? want : (claim_count_q >= 3'd2 ? claim_next_start_i :
+      claim_push_start_i);
+  assign want_taken = claim_push_i ? want_pushed : want_alone;
+  assign want_next = beat_take ? want_taken : want_kept;
 
   // Fetch ahead from the beat buffer, skipping the beat that the just-written path will offer
   assign fetch_distance = {1'b0, write_addr_i - fetch_addr_q};
@@ -275,7 +282,8 @@ module gfh_arb_beats
   assign beat_raddr_o  = fetch_raddr_q;
 
   // Checks
-  `GFH_ASSERT(grant_only_when_offered, grant_i |-> beat_valid_o)
+  `GFH_ASSERT(grant_only_when_offered, grant_i |-> beat_valid_o || (claim_through_i && beat_through_o))
+  `GFH_ASSERT(through_into_empty_queue, beat_through_o |-> !beat_valid_o)
   `GFH_ASSERT(message_beats_in_order, beat_take && streaming_q |-> !candidate.first)
   `GFH_ASSERT(message_starts_first, beat_take && !streaming_q |-> candidate.first)
   `GFH_ASSERT(fetch_copy_matches, fetch_raddr_q == fetch_addr_q)

@@ -46,9 +46,15 @@ module gfh_arb_claims
   logic   [           2:0] count_popped;
   logic   [ClaimDepth-1:0] claim_on_read;
 
-  // Work out the count for either outcome of the pop, which follows the output grant late
-  assign count_kept = claim_count_q + 3'(push_i);
-  assign count_popped = count_kept - 3'd1;
+  // Work out the count for every outcome of the push and the pop
+  // Both follow the classification answer late, so they only pick among the prepared counts.
+  logic [2:0] count_up;
+  logic [2:0] count_down;
+
+  assign count_up = claim_count_q + 3'd1;
+  assign count_down = claim_count_q - 3'd1;
+  assign count_kept = push_i ? count_up : claim_count_q;
+  assign count_popped = push_i ? claim_count_q : count_down;
   assign claim_count_d = pop_i ? count_popped : count_kept;
 
   // Beats leave from registered claims, except a fill claimed into an empty queue
@@ -82,7 +88,7 @@ module gfh_arb_claims
     end else begin
       claim_head_q  <= claim_head_q + 3'(pop_i);
       claim_count_q <= claim_count_d;
-      claim_any_q   <= pop_i ? count_popped != '0 : count_kept != '0;
+      claim_any_q   <= pop_i ? (push_i ? claim_any_q : count_down != '0) : (push_i || claim_any_q);
     end
   end
 

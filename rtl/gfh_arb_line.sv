@@ -99,7 +99,11 @@ module gfh_arb_line
     input  ticket_t     ticket_i,
 
     // Beats towards the merge, and whether the output queue is empty
+    // A fill claimed into the empty claim queue is offered in its answer cycle through the
+    // through offer, which counts only when the answer claims it (through_o).
     output logic      beat_valid_o,
+    output logic      beat_through_o,
+    output logic      through_o,
     output msg_beat_t beat_o,
     output logic      beat_start_o,
     output logic      beat_top_o,
@@ -363,27 +367,18 @@ module gfh_arb_line
   logic              open_drained_q;
   logic              read_claimed;
   logic              streaming;
-  queued_t           queue_present;
   queued_t           present_entry;
-  logic              present_from_push;
   logic              present_valid;
   logic              present_droppable;
   logic              present_free;
   logic              present_ready;
-  ring_t             queue_next_stay;
-  ring_t             queue_next_step;
   logic              yield_push;
-  logic              yield_queued;
-  logic              yield_turn;
   logic              candidate_live;
   logic              wait_d;
   logic              wait_q;
   stamp_t            wait_stamp_q;
   seq_half_t         wait_seq_q;
   logic              head_droppable;
-  ring_t             queue_next_after;
-  logic        [1:0] in_flight;
-  logic        [2:0] claims_pending;
   logic              skip_covered;
   logic              skip_seen_q;
   frame_slot_t       skip_slot_q;
@@ -420,17 +415,42 @@ module gfh_arb_line
       !slot_spec_sent[open_slot_q] || (!streaming && output_empty_i && open_drained_q &&
       !read_claimed));
 
-  // Next entry to present
-  assign queue_next_after = rewind ? queue_head_q : queue_next_q;
-  assign present_from_push = queue_next_after == queue_tail_q;
-  assign queue_present = queue_q[2'(queue_next_after)];
-  assign present_entry = present_from_push ? queue_push_entry : queue_present;
-  assign present_valid = present_from_push ? queue_push : 1'b1;
+  // Next entry to present, for the cursor as it stands and for a rewind to the head
+  // Each option is worked out from registers, so the answer only picks one at the end of the
+  // cycle.
+  localparam int unsigned Kept = 0;
+  localparam int unsigned Back = 1;
 
-  // Claims in flight
-  assign in_flight = 2'(answer_entry && !rewind && !answer_drop) +
-      2'(port_q == PORT_ENTRY && !rewind);
-  assign claims_pending = claim_count + 3'(in_flight);
+  ring_t   option_after    [2];
+  logic    option_from_push[2];
+  queued_t option_entry    [2];
+  logic    option_valid    [2];
+
+  assign option_after[Kept] = queue_next_q;
+  assign option_after[Back] = queue_head_q;
+
+  for (genvar option = 0; option < 2; option++) begin : g_option_entry
+    assign option_from_push[option] = option_after[option] == queue_tail_q;
+    assign option_entry[option] = option_from_push[option] ? queue_push_entry :
+        queue_q[2'(option_after[option])];
+    assign option_valid[option] = option_from_push[option] ? queue_push : 1'b1;
+  end
+
+  assign present_entry = rewind ? option_entry[Back] : option_entry[Kept];
+  assign present_valid = rewind ? option_valid[Back] : option_valid[Kept];
+
+  // Room for the claims in flight
+  // A rewind leaves none in flight. Otherwise the presented entry may claim, and so may the
+  // answered one unless it drops.
+  logic [2:0] claims_presented;
+  logic       room_back;
+  logic       room_kept;
+  logic       room_dropped;
+
+  assign claims_presented = claim_count + 3'(port_q == PORT_ENTRY);
+  assign room_back = claim_count < 3'(ClaimDepth);
+  assign room_dropped = claims_presented < 3'(ClaimDepth);
+  assign room_kept = claims_presented + 3'(answer_entry) < 3'(ClaimDepth);
 
   // Only the fields that mark an entry dead are read
   /* verilator lint_off UNUSEDSIGNAL */
@@ -489,7 +509,13 @@ module gfh_arb_line
          (other_floor_i && floor_later && seq_not_below(seq, other_floor_seq_i)));
   endfunction
 
-  assign present_droppable = entry_dead(present_entry);
+  logic option_droppable[2];
+
+  for (genvar option = 0; option < 2; option++) begin : g_option_dead
+    assign option_droppable[option] = entry_dead(option_entry[option]);
+  end
+
+  assign present_droppable = rewind ? option_droppable[Back] : option_droppable[Kept];
 
   // Judge every queued entry
   logic [QueueDepth-1:0] yield_queue;
@@ -510,7 +536,6 @@ module gfh_arb_line
     );
   end
 
-  assign yield_queued = yield_queue[2'(queue_next_after)];
 
   // Judge the pushed entry for each place it may come from, then pick
   // A message that continues its datagram takes the datagram's stamp, and a fresh first message
@@ -579,17 +604,34 @@ module gfh_arb_line
       header_i.seq[SEQ_HALF-1:0]
   );
   assign yield_push = intake_held ? yield_held : (msg_valid_i ? yield_message : yield_header);
-  assign yield_turn = present_from_push ? yield_push : yield_queued;
 
   // An entry arriving now waits a cycle when the other line warns of a first beat stamped with
-  // this cycle, so both reach the tracker together and line A goes first.
-  assign present_free = present_valid && !present_droppable && !hold_i && !resolve_due &&
-      !(other_late_i && present_from_push) &&
-      !(open_valid_q && open_slot_q != present_entry.entry.slot) &&
-      !(port_q == PORT_ENTRY && !rewind && port_entry_q.entry.slot != present_entry.entry.slot) &&
-      !(answer_entry && shadow_entry_q.entry.slot != present_entry.entry.slot) &&
-      claims_pending < 3'(ClaimDepth);
-  assign present_ready = present_free && !yield_turn;
+  // this cycle, so both reach the tracker together and line A goes first. After a rewind the
+  // entry at the port is presented again, so it holds no other frame back.
+  logic option_free [2];
+  logic option_yield[2];
+  logic ready_back;
+  logic ready_kept;
+  logic ready_dropped;
+
+  for (genvar option = 0; option < 2; option++) begin : g_option_free
+    assign option_yield[option] = option_from_push[option] ? yield_push :
+        yield_queue[2'(option_after[option])];
+    assign option_free[option] = option_valid[option] && !option_droppable[option] && !hold_i &&
+        !resolve_due && !(other_late_i && option_from_push[option]) &&
+        !(open_valid_q && open_slot_q != option_entry[option].entry.slot) &&
+        !(option == Kept && port_q == PORT_ENTRY &&
+          port_entry_q.entry.slot != option_entry[option].entry.slot) &&
+        !(answer_entry && shadow_entry_q.entry.slot != option_entry[option].entry.slot);
+  end
+
+  assign ready_back = option_free[Back] && room_back && !option_yield[Back];
+  assign ready_kept = option_free[Kept] && room_kept && !option_yield[Kept];
+  assign ready_dropped = option_free[Kept] && room_dropped && !option_yield[Kept];
+
+  assign present_free = rewind ? option_free[Back] && room_back :
+      option_free[Kept] && (answer_drop ? room_dropped : room_kept);
+  assign present_ready = rewind ? ready_back : (answer_drop ? ready_dropped : ready_kept);
 
   // Show the other line the oldest unanswered entry, from a register
   // An entry stays shown while it is in flight, since the tracker may retry it and rewind the
@@ -602,17 +644,30 @@ module gfh_arb_line
   seq_half_t   shown_seq;
   frame_slot_t shown_slot;
   frame_slot_t wait_slot_q;
-  frame_slot_t passed_slot;
   logic        passed_q;
   seq_half_t   last_q;
 
-  assign candidate_live = present_valid && !present_droppable;
+  logic option_live  [2];
+  logic option_passed[2];
+
   assign shown_from_queue = queue_count != '0 && !entry_dead(queue_head);
+
+  // Weigh the shown slot against the newest datagram for each option, then pick
+  for (genvar option = 0; option < 2; option++) begin : g_option_shown
+    frame_slot_t slot;
+
+    assign option_live[option] = option_valid[option] && !option_droppable[option];
+    assign slot = shown_from_queue ? queue_head.entry.slot : (option_live[option] ?
+        option_entry[option].entry.slot : wait_slot_q);
+    assign option_passed[option] = newest_data && !header_take && slot == newest_slot &&
+        seq_not_below(other_progress_i[SEQ_HALF-1:0], newest_last);
+  end
+
+  assign candidate_live = rewind ? option_live[Back] : option_live[Kept];
   assign shown_order = shown_from_queue ? queue_head.order : present_entry.order;
   assign shown_seq = shown_from_queue ? queue_head.entry.seq[SEQ_HALF-1:0] :
       present_entry.entry.seq[SEQ_HALF-1:0];
   assign shown_slot = shown_from_queue ? queue_head.entry.slot : present_entry.entry.slot;
-  assign passed_slot = candidate_live || shown_from_queue ? shown_slot : wait_slot_q;
   assign wait_d = candidate_live || port_q == PORT_ENTRY ||
       (backlog && (!intake_valid || intake_take));
 
@@ -632,9 +687,7 @@ module gfh_arb_line
         wait_slot_q  <= shown_slot;
       end
       // Mark the shown entry passed while no later datagram has come in behind it
-      passed_q <= newest_data && !header_take && passed_slot == newest_slot && seq_not_below(
-          other_progress_i[SEQ_HALF-1:0], newest_last
-      );
+      passed_q <= rewind ? option_passed[Back] : option_passed[Kept];
       last_q <= newest_last;
     end
   end
@@ -652,44 +705,67 @@ module gfh_arb_line
       queue_head
   );
 
-  // Next entry to present with and without a presentation now
-  // A dead head is never presented, so both choices pass over it alike.
-  assign queue_next_stay = head_droppable && !answer_entry ? queue_head_q + 1'b1 : queue_next_after;
-  assign queue_next_step = head_droppable && !answer_entry ? queue_head_q + 1'b1 :
-      queue_next_after + 1'b1;
+  // Cursor after each option, with and without a presentation now
+  // A dead head is never presented, so both choices pass over it alike. A rewind comes with an
+  // answer, so it never drops the head here.
+  ring_t      option_stay [2];
+  ring_t      option_step [2];
+  seq_query_t option_query[2];
+  logic       option_ranged[2];
+  ring_t      next_back;
+  ring_t      next_kept;
+  ring_t      next_dropped;
+  seq_query_t resolve_query;
+  logic       resolve_pick;
 
-  always_comb begin
-    port_d = PORT_IDLE;
-    port_entry_d = present_entry;
-    port_query_d = '0;
-    port_ranged_d = present_entry.entry.kind == ENTRY_MESSAGE &&
-        slot_resolved[present_entry.entry.slot] && slot_last_valid[present_entry.entry.slot];
+  for (genvar option = 0; option < 2; option++) begin : g_option_query
+    // Only the fields of the query are read
+    /* verilator lint_off UNUSEDSIGNAL */
+    line_entry_t entry;
+    /* verilator lint_on UNUSEDSIGNAL */
 
-    // Load the query of the resolution or of the entry without waiting for the choice
-    // A query the port does not present is never read, so only the operation below decides it.
-    if (resolve_due) begin
-      port_query_d.op    = slot_ok[open_slot_q] ? SEQ_OP_COMMIT : SEQ_OP_FAIL;
-      port_query_d.frame = slot_frame[open_slot_q];
-      port_query_d.stamp = stamp_i;
-    end else begin
-      port_query_d.op          = present_entry.entry.kind == ENTRY_MESSAGE ? SEQ_OP_MESSAGE :
+    assign entry = option_entry[option].entry;
+    assign option_stay[option] = head_droppable && !answer_entry ? queue_head_q + 1'b1 :
+        option_after[option];
+    assign option_step[option] = head_droppable && !answer_entry ? queue_head_q + 1'b1 :
+        option_after[option] + 1'b1;
+    assign option_ranged[option] = entry.kind == ENTRY_MESSAGE && slot_resolved[entry.slot] &&
+        slot_last_valid[entry.slot];
+
+    always_comb begin
+      option_query[option]             = '0;
+      option_query[option].op          = entry.kind == ENTRY_MESSAGE ? SEQ_OP_MESSAGE :
           SEQ_OP_HEARTBEAT;
-      port_query_d.seq = present_entry.entry.seq;
-      port_query_d.last        = port_ranged_d ? slot_last[present_entry.entry.slot] :
-          present_entry.entry.seq;
-      port_query_d.speculative = !slot_resolved[present_entry.entry.slot];
-      port_query_d.frame = present_entry.entry.frame;
-      port_query_d.stamp = present_entry.entry.stamp;
-    end
-
-    // Choose the operation
-    if (resolve_due && (port_q == PORT_IDLE || rewind) && !answer_entry &&
-        shadow_q != PORT_RESOLVE) begin
-      port_d = PORT_RESOLVE;
-    end else if (present_ready) begin
-      port_d = PORT_ENTRY;
+      option_query[option].seq         = entry.seq;
+      option_query[option].last        = option_ranged[option] ? slot_last[entry.slot] : entry.seq;
+      option_query[option].speculative = !slot_resolved[entry.slot];
+      option_query[option].frame       = entry.frame;
+      option_query[option].stamp       = entry.stamp;
     end
   end
+
+  assign next_back = ready_back ? option_step[Back] : option_stay[Back];
+  assign next_kept = ready_kept ? option_step[Kept] : option_stay[Kept];
+  assign next_dropped = ready_dropped ? option_step[Kept] : option_stay[Kept];
+
+  always_comb begin
+    resolve_query       = '0;
+    resolve_query.op    = slot_ok[open_slot_q] ? SEQ_OP_COMMIT : SEQ_OP_FAIL;
+    resolve_query.frame = slot_frame[open_slot_q];
+    resolve_query.stamp = stamp_i;
+  end
+
+  // Resolve only while no entry is answered, which also rules out a rewind
+  assign resolve_pick = resolve_due && port_q == PORT_IDLE && !answer_entry &&
+      shadow_q != PORT_RESOLVE;
+
+  // Load the query of the resolution or of the entry without waiting for the choice
+  // A query the port does not present is never read, so only the operation decides it.
+  assign port_entry_d = present_entry;
+  assign port_ranged_d = rewind ? option_ranged[Back] : option_ranged[Kept];
+  assign port_query_d = resolve_due ? resolve_query :
+      (rewind ? option_query[Back] : option_query[Kept]);
+  assign port_d = resolve_pick ? PORT_RESOLVE : (present_ready ? PORT_ENTRY : PORT_IDLE);
 
   // Present, remember and rewind
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -708,7 +784,7 @@ module gfh_arb_line
       shadow_void_q <= rewind;
       queue_tail_q  <= queue_tail_q + ring_t'(queue_push);
       queue_head_q  <= queue_head_q + ring_t'(queue_pop);
-      queue_next_q  <= present_ready ? queue_next_step : queue_next_stay;
+      queue_next_q  <= rewind ? next_back : (answer_drop ? next_dropped : next_kept);
       if (answer_claim && shadow_speculative_q) begin
         open_valid_q <= 1'b1;
         open_slot_q  <= shadow_entry_q.entry.slot;
@@ -736,7 +812,8 @@ module gfh_arb_line
   // Skip a frame whose rest is committed, or that failed
   assign skip_start = (answer_drop && result_i.committed && shadow_ranged_q) ||
       (head_droppable && !answer_entry && queue_head.epoch == epoch_i && !queue_head.dead);
-  assign skip_start_slot = answer_drop ? shadow_entry_q.entry.slot : queue_head.entry.slot;
+  // Only an answer drop starts a skip while an entry is answered, so the slot needs no answer
+  assign skip_start_slot = answer_entry ? shadow_entry_q.entry.slot : queue_head.entry.slot;
   assign frame_skipped_o = answer_drop && result_i.committed && shadow_ranged_q;
 
   // Count the copies that the skip drops after this one, for DUPLICATES. An entry of the
@@ -870,6 +947,7 @@ module gfh_arb_line
       .write_addr_i      (write_addr),
       .beats_used_i      (beats_used),
       .beat_valid_o      (beat_valid_o),
+      .beat_through_o    (beat_through_o),
       .beat_o            (beat_o),
       .beat_start_o      (beat_start_o),
       .beat_top_o        (beat_top_o),
@@ -880,6 +958,8 @@ module gfh_arb_line
       .spec_mark_o       (spec_mark),
       .streaming_o       (streaming)
   );
+
+  assign through_o = claim_through;
 
   // Frame retirement
 

@@ -715,11 +715,11 @@ module tb_gfh_arb;
     dut_report_q <= dut.report_valid;
     if (cycle >= trace_from && cycle <= trace_to && $test$plusargs("trace_grant")) begin
       $display(
-          "%0d: A open %b/%0d due %b | owner %b/%0d | bv %b st %b top %b tk %0d own %b | topv %b tk %0d %0d | elig %b g %b | seq open %b line %0d low %0d head %0d",
+          "%0d: A open %b/%0d due %b | owner %b/%0d | bv %b st %b top %b tk %0d own %b | topv %b tk %0d %0d | may %b g %b | seq open %b line %0d low %0d head %0d",
           cycle, dut.g_line[0].u_line.open_valid_q, dut.g_line[0].u_line.open_slot_q,
           dut.g_line[0].u_line.resolve_due, dut.owner_valid_q, dut.owner_line_q, dut.beat_valid,
           dut.beat_start, dut.beat_top, dut.beat_ticket[0], dut.beat_owner, dut.top_valid,
-          dut.top_ticket[0], dut.top_ticket[1], dut.eligible, dut.grant, u_seq.open_valid_q,
+          dut.top_ticket[0], dut.top_ticket[1], dut.may_start, dut.grant, u_seq.open_valid_q,
           u_seq.open_line_q, u_seq.open_low_q, u_seq.head_q);
     end
     if (cycle >= trace_from && cycle <= trace_to && (header_valid[0] || done_valid[0])) begin
