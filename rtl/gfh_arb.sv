@@ -424,7 +424,8 @@ module gfh_arb
         .beat_top_o        (beat_top[line]),
         .beat_ticket_o     (beat_ticket[line]),
         .beat_owner_o      (beat_owner[line]),
-        .grant_i           (grant[line]),
+        .grant_i           (grant_queued[line]),
+        .through_pick_i    (through_pick[line]),
         .output_empty_i    (output_empty),
         .top_valid_o       (top_valid[line]),
         .top_ticket_o      (top_ticket[line]),
@@ -497,6 +498,11 @@ module gfh_arb
   logic                  out_pop;
   logic                  owner_valid_q;
   logic                  owner_line_q;
+  logic      [Lines-1:0] eligible;
+  logic      [Lines-1:0] grant_queued;
+  logic      [Lines-1:0] through_pick;
+  logic                  granted;
+  logic                  granted_line;
   logic      [Lines-1:0] owns;
   logic      [Lines-1:0] in_order;
   logic                  prefer_b_q;
@@ -534,30 +540,36 @@ module gfh_arb
   end
 
   // Prefer a fill below the head, then take turns
-  function automatic logic [Lines-1:0] grant_of(logic [Lines-1:0] offer);
-    logic [Lines-1:0] eligible;
-    eligible = offer & may_start;
+  always_comb begin
+    eligible = beat_valid & may_start;
+    grant_queued = eligible;
     if (eligible == 2'b11) begin
       if (beat_top[0] != beat_top[1]) begin
-        return beat_top[0] ? 2'b10 : 2'b01;
+        grant_queued = beat_top[0] ? 2'b10 : 2'b01;
+      end else begin
+        grant_queued = prefer_b_q ? 2'b10 : 2'b01;
       end
-      return prefer_b_q ? 2'b10 : 2'b01;
     end
-    return eligible;
-  endfunction
-
-  // Grant for each pair of through fills, picked by the answers of the cycle
-  // A line offers a fill through its empty claim queue only when its answer claims one, which
-  // comes late in the cycle, so the grant is worked out for each case beforehand.
-  logic [Lines-1:0] grant_case[4];
-
-  for (genvar case_index = 0; case_index < 4; case_index++) begin : g_grant_case
-    assign grant_case[case_index] = grant_of(beat_valid | (beat_through & Lines'(case_index)));
   end
 
-  assign grant = grant_case[through];
+  // Pick the line whose fill may pass through its empty claim queue
+  // Such a fill is claimed by the answer of this cycle, which comes too late for the choice
+  // between the lines, so only an idle output is offered to it, and to one line at a time.
+  // A fill that misses the pick waits in its claim queue, where the merge sees it as well.
+  always_comb begin
+    through_pick = '0;
+    if (grant_queued == '0) begin
+      through_pick = beat_through & may_start;
+      if (through_pick == 2'b11) begin
+        through_pick = prefer_b_q ? 2'b10 : 2'b01;
+      end
+    end
+  end
 
-  assign granted_beat = grant[1] ? beat[1] : beat[0];
+  assign grant = grant_queued | (through_pick & through);
+  assign granted_line = grant_queued != '0 ? grant_queued[1] : through_pick[1];
+  assign granted_beat = granted_line ? beat[1] : beat[0];
+  assign granted = grant_queued != '0 || (through_pick & through) != '0;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -573,11 +585,11 @@ module gfh_arb
       for (int copy = 0; copy < HeadCopies; copy++) begin
         out_read_q[copy] <= out_read_q[copy] ^ out_pop;
       end
-      if (|grant && granted_beat.first) begin
-        prefer_b_q <= !grant[1];
+      if (granted && granted_beat.first) begin
+        prefer_b_q <= !granted_line;
         if (granted_beat.desc.flags.speculative) begin
           owner_valid_q <= 1'b1;
-          owner_line_q  <= grant[1];
+          owner_line_q  <= granted_line;
         end
       end
       if (frame_valid_o && frame_ready_i) begin
@@ -586,8 +598,11 @@ module gfh_arb
     end
   end
 
+  // Write the offered beat into the free place whenever there is one
+  // The place is counted only when the beat is granted, so the late answer of a fill passing
+  // through reaches the count alone.
   always_ff @(posedge clk_i) begin
-    if (|grant) begin
+    if (out_room) begin
       out_q[out_head_q^out_count_q[0]] <= granted_beat;
     end
   end
@@ -637,7 +652,7 @@ module gfh_arb
   logic         frame_load;
   logic         frame_taken;
 
-  assign out_count_d  = out_count_q + 2'(|grant) - 2'(out_pop);
+  assign out_count_d  = out_count_q + 2'(granted) - 2'(out_pop);
   assign frame_taken  = frame_valid_q && frame_ready_i;
   assign frame_load   = owner_valid_q && !frame_held_q && line_frame_valid[owner_line_q];
   assign frame_held_d = frame_load || (frame_held_q && !frame_taken);

@@ -22,10 +22,6 @@ module gfh_arb_beats
     input  claim_t           claim_head_i,
     /* verilator lint_on UNUSEDSIGNAL */
     input  logic             claim_head_valid_i,
-    // A fill claimed into the empty queue in this cycle, read by the checks only
-    /* verilator lint_off UNUSEDSIGNAL */
-    input  logic             claim_through_i,
-    /* verilator lint_on UNUSEDSIGNAL */
     input  logic       [2:0] claim_count_i,
     input  beat_addr_t       claim_next_start_i,
     input  logic             claim_push_i,
@@ -52,6 +48,7 @@ module gfh_arb_beats
     output ticket_t   beat_ticket_o,
     output logic      beat_owner_o,
     input  logic      grant_i,
+    input  logic      through_take_i,
     output logic      start_taken_o,
     output logic      spec_mark_o,
     output logic      streaming_o
@@ -148,15 +145,14 @@ module gfh_arb_beats
   assign start_ready = !streaming_q && claim_head_valid && !claim_head_dead && !ahead_wait;
   assign speculative_now = !slot_resolved_i[claim_head.slot] || slot_spec_sent_i[claim_head.slot];
 
-  // Offer the head claim, and the fill claimed now should the answer claim one into the empty queue
-  // The grant already weighs the answer, so a take follows the grant alone.
+  // Offer the head claim, and the entry being answered while the queue is empty
   assign beat_valid_o = want_valid && candidate_any && (streaming_q || start_ready);
   assign beat_through_o = !streaming_q && !claim_head_valid && !claim_head_dead && candidate_any;
   assign beat_start_o = !streaming_q;
   assign beat_top_o = claim_head.cls != CLS_FILL;
   assign beat_ticket_o = claim_head.ticket;
   assign beat_owner_o = slot_spec_sent_i[claim_head.slot];
-  assign beat_take = grant_i;
+  assign beat_take = grant_i || through_take_i;
   assign spec_mark = beat_take && beat_start_o && speculative_now;
 
   always_comb begin
@@ -244,12 +240,12 @@ module gfh_arb_beats
         if (beat_read) begin
           fetch_addr_q  <= fetch_addr_q + 1'b1;
           fetch_raddr_q <= fetch_raddr_q + 1'b1;
-        end else if ((from_middle || from_older || from_recent) && beat_take) begin
+        end else if ((from_middle || from_older || from_recent) && grant_i) begin
           fetch_addr_q  <= want_next;
           fetch_raddr_q <= want_next;
         end
-        fetched_count_q <= fetched_count_q + 2'(fetch_inflight_q && !(from_landing && beat_take)) -
-            2'(from_fetched && beat_take);
+        fetched_count_q <= fetched_count_q + 2'(fetch_inflight_q && !(from_landing && grant_i)) -
+            2'(from_fetched && grant_i);
       end
     end
   end
@@ -260,13 +256,13 @@ module gfh_arb_beats
     middle_q      <= recent_q;
     older_q       <= middle_q;
     if (fetch_in_sync && want_valid) begin
-      if (from_fetched && beat_take) begin
+      if (from_fetched && grant_i) begin
         fetched_q[0] <= fetched_q[1];
         if (fetch_inflight_q) begin
           fetched_q[fetched_count_q[1]].addr <= fetch_inflight_addr_q;
           fetched_q[fetched_count_q[1]].beat <= beat_rdata;
         end
-      end else if (fetch_inflight_q && !(from_landing && beat_take)) begin
+      end else if (fetch_inflight_q && !(from_landing && grant_i)) begin
         fetched_q[fetched_count_q[0]].addr <= fetch_inflight_addr_q;
         fetched_q[fetched_count_q[0]].beat <= beat_rdata;
       end
@@ -282,7 +278,8 @@ module gfh_arb_beats
   assign beat_raddr_o  = fetch_raddr_q;
 
   // Checks
-  `GFH_ASSERT(grant_only_when_offered, grant_i |-> beat_valid_o || (claim_through_i && beat_through_o))
+  `GFH_ASSERT(grant_only_when_offered, grant_i |-> beat_valid_o)
+  `GFH_ASSERT(through_only_when_offered, through_take_i |-> beat_through_o && !grant_i)
   `GFH_ASSERT(through_into_empty_queue, beat_through_o |-> !beat_valid_o)
   `GFH_ASSERT(message_beats_in_order, beat_take && streaming_q |-> !candidate.first)
   `GFH_ASSERT(message_starts_first, beat_take && !streaming_q |-> candidate.first)

@@ -19,7 +19,6 @@ module gfh_arb_claims
     // Head of the queue
     output claim_t           head_o,
     output logic             head_valid_o,
-    output logic             through_o,
     output logic       [2:0] count_o,
     output beat_addr_t       next_start_o,
     output beat_addr_t       oldest_start_o,
@@ -58,11 +57,10 @@ module gfh_arb_claims
   assign claim_count_d = pop_i ? count_popped : count_kept;
 
   // Beats leave from registered claims, except a fill claimed into an empty queue
-  // Such a fill starts in its answer cycle, because the merge sees a claim only on the live stream
-  // and would otherwise step over a lost sequence the fill has just taken. The answer only gates
-  // the start, so it stays out of the fetch and of the order between the lines.
+  // Such a fill may start in its answer cycle, so the empty queue shows the entry being answered
+  // as its head. The answer only gates the start, so it stays out of the fetch and of the order
+  // between the lines.
   assign claim_head_valid = claim_count_q != '0;
-  assign through_o = push_i && !claim_head_valid && push_entry_i.cls == CLS_FILL;
 
   always_comb begin
     head_o = claim_q[2'(claim_head_q)];
@@ -92,8 +90,11 @@ module gfh_arb_claims
     end
   end
 
+  // Write the entry being answered into the free place whenever there is one
+  // The place is counted only on a push, so the answer reaches the count alone. Room for every
+  // claim is kept when its entry is presented, so a push never meets a full queue.
   always_ff @(posedge clk_i) begin
-    if (push_i) begin
+    if (claim_count_q != 3'(ClaimDepth)) begin
       claim_q[2'(claim_head_q+claim_count_q)] <= push_entry_i;
     end
   end
@@ -129,8 +130,8 @@ module gfh_arb_claims
   // Checks
   `GFH_ASSERT(claims_within_depth, claim_count_q <= 3'(ClaimDepth))
   `GFH_ASSERT(claim_copy_matches, claim_any_q == (claim_count_q != '0))
-  `GFH_ASSERT(claim_push_has_room, push_i |-> claim_count_q != 3'(ClaimDepth) || pop_i)
-  `GFH_ASSERT(claim_pop_has_claim, pop_i && !through_o |-> claim_head_valid)
-  `GFH_ASSERT(through_only_for_fills, through_o |-> push_entry_i.cls == CLS_FILL)
+  `GFH_ASSERT(claim_push_has_room, push_i |-> claim_count_q != 3'(ClaimDepth))
+  `GFH_ASSERT(claim_pop_has_claim,
+              pop_i |-> claim_head_valid || (push_i && push_entry_i.cls == CLS_FILL))
 
 endmodule

@@ -99,8 +99,8 @@ module gfh_arb_line
     input  ticket_t     ticket_i,
 
     // Beats towards the merge, and whether the output queue is empty
-    // A fill claimed into the empty claim queue is offered in its answer cycle through the
-    // through offer, which counts only when the answer claims it (through_o).
+    // A fill that the answer claims into the empty claim queue (through_o) is offered ahead of
+    // the answer (beat_through_o), and leaves at once when the line is picked for it.
     output logic      beat_valid_o,
     output logic      beat_through_o,
     output logic      through_o,
@@ -110,6 +110,7 @@ module gfh_arb_line
     output ticket_t   beat_ticket_o,
     output logic      beat_owner_o,
     input  logic      grant_i,
+    input  logic      through_pick_i,
     input  logic      output_empty_i,
     output logic      top_valid_o,
     output ticket_t   top_ticket_o,
@@ -358,6 +359,7 @@ module gfh_arb_line
   seq_query_t        port_query_d;
   logic              rewind;
   logic              answer_entry;
+  logic              answer_message;
   logic              answer_claim;
   logic              answer_drop;
   logic              answer_resolve;
@@ -392,11 +394,12 @@ module gfh_arb_line
   assign answer_resolve = shadow_q == PORT_RESOLVE && !shadow_void_q && !result_i.retry;
   assign rewind = answer_entry && (result_i.retry || result_i.cls == CLS_PENDING ||
       result_i.cls == CLS_NONE && shadow_entry_q.entry.kind == ENTRY_MESSAGE);
-  assign answer_claim = answer_entry && !rewind &&
-      shadow_entry_q.entry.kind == ENTRY_MESSAGE &&
+
+  // Decode a claim or a drop from the class alone, since neither class rewinds
+  assign answer_message = answer_entry && shadow_entry_q.entry.kind == ENTRY_MESSAGE;
+  assign answer_claim = answer_message && !result_i.retry &&
       (result_i.cls == CLS_NEW || result_i.cls == CLS_AHEAD || result_i.cls == CLS_FILL);
-  assign answer_drop = answer_entry && !rewind &&
-      shadow_entry_q.entry.kind == ENTRY_MESSAGE && result_i.cls == CLS_DUPLICATE;
+  assign answer_drop = answer_message && !result_i.retry && result_i.cls == CLS_DUPLICATE;
 
   assign claim_top_o = answer_claim && result_i.cls != CLS_FILL;
   assign claim_valid_o = answer_claim;
@@ -894,7 +897,6 @@ module gfh_arb_line
       .pop_i         (claim_pop),
       .head_o        (claim_head),
       .head_valid_o  (claim_head_valid),
-      .through_o     (claim_through),
       .count_o       (claim_count),
       .next_start_o  (claim_next_start),
       .oldest_start_o(claim_oldest_start),
@@ -931,7 +933,6 @@ module gfh_arb_line
       .slot_spec_sent_i  (slot_spec_sent),
       .claim_head_i      (claim_head),
       .claim_head_valid_i(claim_head_valid),
-      .claim_through_i   (claim_through),
       .claim_count_i     (claim_count),
       .claim_next_start_i(claim_next_start),
       .claim_push_i      (answer_claim),
@@ -954,11 +955,17 @@ module gfh_arb_line
       .beat_ticket_o     (beat_ticket_o),
       .beat_owner_o      (beat_owner_o),
       .grant_i           (grant_i),
+      .through_take_i    (through_pick_i && claim_through),
       .start_taken_o     (start_taken),
       .spec_mark_o       (spec_mark),
       .streaming_o       (streaming)
   );
 
+  // Find a fill claimed into the empty queue straight from the answer
+  // Only a fill class without a retry can claim it, so none of the other answer decodes is
+  // waited for.
+  assign claim_through = answer_message && claim_count == '0 && !result_i.retry &&
+      result_i.cls == CLS_FILL;
   assign through_o = claim_through;
 
   // Frame retirement
