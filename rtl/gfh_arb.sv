@@ -123,6 +123,8 @@ module gfh_arb
   ticket_t       [Lines-1:0]                       beat_ticket;
   logic          [Lines-1:0]                       beat_owner;
   logic          [Lines-1:0]                       grant;
+  logic          [Lines-1:0]                       grant_queued;
+  logic          [Lines-1:0]                       through_pick;
   logic          [Lines-1:0]                       top_valid;
   logic          [Lines-1:0]                       fill_queued;
   ticket_t       [Lines-1:0]                       top_ticket;
@@ -499,8 +501,6 @@ module gfh_arb
   logic                  owner_valid_q;
   logic                  owner_line_q;
   logic      [Lines-1:0] eligible;
-  logic      [Lines-1:0] grant_queued;
-  logic      [Lines-1:0] through_pick;
   logic                  granted;
   logic                  granted_line;
   logic      [Lines-1:0] owns;
@@ -652,7 +652,15 @@ module gfh_arb
   logic         frame_load;
   logic         frame_taken;
 
-  assign out_count_d  = out_count_q + 2'(granted) - 2'(out_pop);
+  // Count the output for either grant, then pick with plain gates
+  // A grant can come late with a fill passing through, and a mux would let synthesis move it
+  // ahead of the adder.
+  logic [1:0] count_granted;
+  logic [1:0] count_idle;
+
+  assign count_granted = out_count_q + 2'd1 - 2'(out_pop);
+  assign count_idle = out_count_q - 2'(out_pop);
+  assign out_count_d = ({2{granted}} & count_granted) | ({2{!granted}} & count_idle);
   assign frame_taken  = frame_valid_q && frame_ready_i;
   assign frame_load   = owner_valid_q && !frame_held_q && line_frame_valid[owner_line_q];
   assign frame_held_d = frame_load || (frame_held_q && !frame_taken);
@@ -663,7 +671,7 @@ module gfh_arb
       frame_valid_q <= 1'b0;
     end else begin
       frame_held_q  <= frame_held_d;
-      frame_valid_q <= frame_held_d && out_count_d == '0;
+      frame_valid_q <= frame_held_d && !granted && count_idle == '0;
     end
   end
 

@@ -190,8 +190,11 @@ module gfh_arb_beats
       (claim_count_q >= 3'd2 ? claim_next_start_i : want_step);
   assign want_kept = !claim_drop ? want : (claim_count_q >= 3'd2 ? claim_next_start_i :
       claim_push_start_i);
-  assign want_taken = claim_push_i ? want_pushed : want_alone;
-  assign want_next = beat_take ? want_taken : want_kept;
+  // Pick with plain gates, so that synthesis moves no late select ahead of the adders
+  assign want_taken = ({LINE_ADDR_WIDTH{claim_push_i}} & want_pushed) |
+      ({LINE_ADDR_WIDTH{!claim_push_i}} & want_alone);
+  assign want_next = ({LINE_ADDR_WIDTH{beat_take}} & want_taken) |
+      ({LINE_ADDR_WIDTH{!beat_take}} & want_kept);
 
   // Fetch ahead from the beat buffer, skipping the beat that the just-written path will offer
   assign fetch_distance = {1'b0, write_addr_i - fetch_addr_q};

@@ -41,20 +41,18 @@ module gfh_arb_claims
   logic                    claim_any_q;
   logic                    claim_head_valid;
   logic   [           2:0] claim_count_d;
-  logic   [           2:0] count_kept;
-  logic   [           2:0] count_popped;
   logic   [ClaimDepth-1:0] claim_on_read;
 
   // Work out the count for every outcome of the push and the pop
-  // Both follow the classification answer late, so they only pick among the prepared counts.
+  // Both follow the classification answer late, so they only pick among the prepared counts, with
+  // plain gates so that synthesis moves no select ahead of the adders.
   logic [2:0] count_up;
   logic [2:0] count_down;
 
   assign count_up = claim_count_q + 3'd1;
   assign count_down = claim_count_q - 3'd1;
-  assign count_kept = push_i ? count_up : claim_count_q;
-  assign count_popped = push_i ? claim_count_q : count_down;
-  assign claim_count_d = pop_i ? count_popped : count_kept;
+  assign claim_count_d = ({3{pop_i && !push_i}} & count_down) | ({3{push_i && !pop_i}} & count_up) |
+      ({3{pop_i == push_i}} & claim_count_q);
 
   // Beats leave from registered claims, except a fill claimed into an empty queue
   // Such a fill may start in its answer cycle, so the empty queue shows the entry being answered
@@ -86,7 +84,8 @@ module gfh_arb_claims
     end else begin
       claim_head_q  <= claim_head_q + 3'(pop_i);
       claim_count_q <= claim_count_d;
-      claim_any_q   <= pop_i ? (push_i ? claim_any_q : count_down != '0) : (push_i || claim_any_q);
+      claim_any_q   <= (push_i && !pop_i) || (pop_i && !push_i && count_down != '0) ||
+          (pop_i == push_i && claim_any_q);
     end
   end
 

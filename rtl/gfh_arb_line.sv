@@ -418,6 +418,25 @@ module gfh_arb_line
       !slot_spec_sent[open_slot_q] || (!streaming && output_empty_i && open_drained_q &&
       !read_claimed));
 
+  // Pick between the outcomes of the answer with plain gates
+  // A mux in their place lets synthesis share the slot lookups and adders ahead of it and move the
+  // late select in front of them.
+  function automatic queued_t pick_entry(logic choose, queued_t chosen, queued_t other);
+    return ({$bits(queued_t){choose}} & chosen) | ({$bits(queued_t){!choose}} & other);
+  endfunction
+
+  function automatic seq_query_t pick_query(logic choose, seq_query_t chosen, seq_query_t other);
+    return ({$bits(seq_query_t){choose}} & chosen) | ({$bits(seq_query_t){!choose}} & other);
+  endfunction
+
+  function automatic ring_t pick_ring(logic choose, ring_t chosen, ring_t other);
+    return ({$bits(ring_t){choose}} & chosen) | ({$bits(ring_t){!choose}} & other);
+  endfunction
+
+  function automatic logic pick_bit(logic choose, logic chosen, logic other);
+    return (choose && chosen) || (!choose && other);
+  endfunction
+
   // Next entry to present, for the cursor as it stands and for a rewind to the head
   // Each option is worked out from registers, so the answer only picks one at the end of the
   // cycle.
@@ -439,8 +458,8 @@ module gfh_arb_line
     assign option_valid[option] = option_from_push[option] ? queue_push : 1'b1;
   end
 
-  assign present_entry = rewind ? option_entry[Back] : option_entry[Kept];
-  assign present_valid = rewind ? option_valid[Back] : option_valid[Kept];
+  assign present_entry = pick_entry(rewind, option_entry[Back], option_entry[Kept]);
+  assign present_valid = pick_bit(rewind, option_valid[Back], option_valid[Kept]);
 
   // Room for the claims in flight
   // A rewind leaves none in flight. Otherwise the presented entry may claim, and so may the
@@ -453,7 +472,7 @@ module gfh_arb_line
   assign claims_presented = claim_count + 3'(port_q == PORT_ENTRY);
   assign room_back = claim_count < 3'(ClaimDepth);
   assign room_dropped = claims_presented < 3'(ClaimDepth);
-  assign room_kept = claims_presented + 3'(answer_entry) < 3'(ClaimDepth);
+  assign room_kept = claims_presented < 3'(ClaimDepth - 1) || (!answer_entry && room_dropped);
 
   // Only the fields that mark an entry dead are read
   /* verilator lint_off UNUSEDSIGNAL */
@@ -518,7 +537,7 @@ module gfh_arb_line
     assign option_droppable[option] = entry_dead(option_entry[option]);
   end
 
-  assign present_droppable = rewind ? option_droppable[Back] : option_droppable[Kept];
+  assign present_droppable = pick_bit(rewind, option_droppable[Back], option_droppable[Kept]);
 
   // Judge every queued entry
   logic [QueueDepth-1:0] yield_queue;
@@ -632,9 +651,9 @@ module gfh_arb_line
   assign ready_kept = option_free[Kept] && room_kept && !option_yield[Kept];
   assign ready_dropped = option_free[Kept] && room_dropped && !option_yield[Kept];
 
-  assign present_free = rewind ? option_free[Back] && room_back :
-      option_free[Kept] && (answer_drop ? room_dropped : room_kept);
-  assign present_ready = rewind ? ready_back : (answer_drop ? ready_dropped : ready_kept);
+  assign present_free = pick_bit(rewind, option_free[Back] && room_back,
+      option_free[Kept] && pick_bit(answer_drop, room_dropped, room_kept));
+  assign present_ready = pick_bit(rewind, ready_back, pick_bit(answer_drop, ready_dropped, ready_kept));
 
   // Show the other line the oldest unanswered entry, from a register
   // An entry stays shown while it is in flight, since the tracker may retry it and rewind the
@@ -666,7 +685,7 @@ module gfh_arb_line
         seq_not_below(other_progress_i[SEQ_HALF-1:0], newest_last);
   end
 
-  assign candidate_live = rewind ? option_live[Back] : option_live[Kept];
+  assign candidate_live = pick_bit(rewind, option_live[Back], option_live[Kept]);
   assign shown_order = shown_from_queue ? queue_head.order : present_entry.order;
   assign shown_seq = shown_from_queue ? queue_head.entry.seq[SEQ_HALF-1:0] :
       present_entry.entry.seq[SEQ_HALF-1:0];
@@ -690,7 +709,7 @@ module gfh_arb_line
         wait_slot_q  <= shown_slot;
       end
       // Mark the shown entry passed while no later datagram has come in behind it
-      passed_q <= rewind ? option_passed[Back] : option_passed[Kept];
+      passed_q <= pick_bit(rewind, option_passed[Back], option_passed[Kept]);
       last_q <= newest_last;
     end
   end
@@ -765,9 +784,9 @@ module gfh_arb_line
   // Load the query of the resolution or of the entry without waiting for the choice
   // A query the port does not present is never read, so only the operation decides it.
   assign port_entry_d = present_entry;
-  assign port_ranged_d = rewind ? option_ranged[Back] : option_ranged[Kept];
+  assign port_ranged_d = pick_bit(rewind, option_ranged[Back], option_ranged[Kept]);
   assign port_query_d = resolve_due ? resolve_query :
-      (rewind ? option_query[Back] : option_query[Kept]);
+      pick_query(rewind, option_query[Back], option_query[Kept]);
   assign port_d = resolve_pick ? PORT_RESOLVE : (present_ready ? PORT_ENTRY : PORT_IDLE);
 
   // Present, remember and rewind
@@ -787,7 +806,7 @@ module gfh_arb_line
       shadow_void_q <= rewind;
       queue_tail_q  <= queue_tail_q + ring_t'(queue_push);
       queue_head_q  <= queue_head_q + ring_t'(queue_pop);
-      queue_next_q  <= rewind ? next_back : (answer_drop ? next_dropped : next_kept);
+      queue_next_q  <= pick_ring(rewind, next_back, pick_ring(answer_drop, next_dropped, next_kept));
       if (answer_claim && shadow_speculative_q) begin
         open_valid_q <= 1'b1;
         open_slot_q  <= shadow_entry_q.entry.slot;
@@ -887,6 +906,18 @@ module gfh_arb_line
     claim_push_entry.start        = shadow_entry_q.entry.start;
   end
 
+  // Find a fill claimed into the empty queue straight from the answer
+  // Only a fill class without a retry can claim it, so none of the other answer decodes is
+  // waited for.
+  logic through_ready;
+  logic through_take;
+
+  assign through_ready = answer_message && claim_count == '0;
+  assign claim_through = through_ready && !result_i.retry && result_i.cls == CLS_FILL;
+  assign through_take = through_ready && through_pick_i && !result_i.retry &&
+      result_i.cls == CLS_FILL;
+  assign through_o = claim_through;
+
   gfh_arb_claims #(
       .ClaimDepth(ClaimDepth)
   ) u_claims (
@@ -955,18 +986,11 @@ module gfh_arb_line
       .beat_ticket_o     (beat_ticket_o),
       .beat_owner_o      (beat_owner_o),
       .grant_i           (grant_i),
-      .through_take_i    (through_pick_i && claim_through),
+      .through_take_i    (through_take),
       .start_taken_o     (start_taken),
       .spec_mark_o       (spec_mark),
       .streaming_o       (streaming)
   );
-
-  // Find a fill claimed into the empty queue straight from the answer
-  // Only a fill class without a retry can claim it, so none of the other answer decodes is
-  // waited for.
-  assign claim_through = answer_message && claim_count == '0 && !result_i.retry &&
-      result_i.cls == CLS_FILL;
-  assign through_o = claim_through;
 
   // Frame retirement
 
