@@ -173,15 +173,14 @@ module gfh_arb_beats
     beat_o.desc.flags.aborted     = candidate.aborted;
   end
 
-  assign claim_pop = (beat_take && candidate.last) || claim_drop;
+  // Pop the head on the queued grant alone, since a fill leaving at once never enters the queue
+  assign claim_pop = (grant_i && candidate.last) || claim_drop;
 
   // Next wanted beat, for a take with and without a claim pushed, and without a take
-  // The grant and the push follow the classification answer, so they only pick at the end.
   beat_addr_t want_step;
   beat_addr_t want_pushed;
   beat_addr_t want_alone;
   beat_addr_t want_kept;
-  beat_addr_t want_taken;
 
   assign want_step = want + 1'b1;
   assign want_pushed = !candidate.last ? want_step : (claim_count_q >= 3'd2 ? claim_next_start_i :
@@ -190,11 +189,18 @@ module gfh_arb_beats
       (claim_count_q >= 3'd2 ? claim_next_start_i : want_step);
   assign want_kept = !claim_drop ? want : (claim_count_q >= 3'd2 ? claim_next_start_i :
       claim_push_start_i);
-  // Pick with plain gates, so that synthesis moves no late select ahead of the adders
-  assign want_taken = ({LINE_ADDR_WIDTH{claim_push_i}} & want_pushed) |
-      ({LINE_ADDR_WIDTH{!claim_push_i}} & want_alone);
-  assign want_next = ({LINE_ADDR_WIDTH{beat_take}} & want_taken) |
-      ({LINE_ADDR_WIDTH{!beat_take}} & want_kept);
+
+  // Pick by the classification answer at the end, with plain gates
+  // The push and a fill leaving at once follow the answer late, and a mux would let synthesis
+  // move them ahead of the adders. A fill leaving at once goes on to its next beat.
+  beat_addr_t want_if_pushed;
+  beat_addr_t want_if_alone;
+
+  assign want_if_pushed = grant_i ? want_pushed : want_kept;
+  assign want_if_alone = grant_i ? want_alone : want_kept;
+  assign want_next = ({LINE_ADDR_WIDTH{through_take_i}} & want_step) |
+      ({LINE_ADDR_WIDTH{!through_take_i && claim_push_i}} & want_if_pushed) |
+      ({LINE_ADDR_WIDTH{!through_take_i && !claim_push_i}} & want_if_alone);
 
   // Fetch ahead from the beat buffer, skipping the beat that the just-written path will offer
   assign fetch_distance = {1'b0, write_addr_i - fetch_addr_q};

@@ -11,8 +11,10 @@ module gfh_arb_claims
     input logic rst_ni,
     /* verilator lint_on SYNCASYNCNET */
 
-    // New claim from the classification answer
+    // New claim from the classification answer, kept or leaving whole at once, and the head
+    // leaving
     input logic   push_i,
+    input logic   through_i,
     input claim_t push_entry_i,
     input logic   pop_i,
 
@@ -51,8 +53,12 @@ module gfh_arb_claims
 
   assign count_up = claim_count_q + 3'd1;
   assign count_down = claim_count_q - 3'd1;
-  assign claim_count_d = ({3{pop_i && !push_i}} & count_down) | ({3{push_i && !pop_i}} & count_up) |
-      ({3{pop_i == push_i}} & claim_count_q);
+  logic [2:0] count_pushed;
+  logic [2:0] count_alone;
+
+  assign count_pushed = pop_i ? claim_count_q : count_up;
+  assign count_alone = pop_i ? count_down : claim_count_q;
+  assign claim_count_d = ({3{push_i}} & count_pushed) | ({3{!push_i}} & count_alone);
 
   // Beats leave from registered claims, except a fill claimed into an empty queue
   // Such a fill may start in its answer cycle, so the empty queue shows the entry being answered
@@ -82,10 +88,9 @@ module gfh_arb_claims
       claim_count_q <= '0;
       claim_any_q   <= 1'b0;
     end else begin
-      claim_head_q  <= claim_head_q + 3'(pop_i);
+      claim_head_q  <= claim_head_q + 3'(pop_i || through_i);
       claim_count_q <= claim_count_d;
-      claim_any_q   <= (push_i && !pop_i) || (pop_i && !push_i && count_down != '0) ||
-          (pop_i == push_i && claim_any_q);
+      claim_any_q   <= push_i || (pop_i ? count_down != '0 : claim_any_q);
     end
   end
 
@@ -129,8 +134,9 @@ module gfh_arb_claims
   // Checks
   `GFH_ASSERT(claims_within_depth, claim_count_q <= 3'(ClaimDepth))
   `GFH_ASSERT(claim_copy_matches, claim_any_q == (claim_count_q != '0))
-  `GFH_ASSERT(claim_push_has_room, push_i |-> claim_count_q != 3'(ClaimDepth))
-  `GFH_ASSERT(claim_pop_has_claim,
-              pop_i |-> claim_head_valid || (push_i && push_entry_i.cls == CLS_FILL))
+  `GFH_ASSERT(claim_push_has_room, push_i || through_i |-> claim_count_q != 3'(ClaimDepth))
+  `GFH_ASSERT(claim_pop_has_claim, pop_i |-> claim_head_valid)
+  `GFH_ASSERT(through_into_empty_queue, through_i |-> !claim_head_valid && !push_i &&
+                                        push_entry_i.cls == CLS_FILL)
 
 endmodule

@@ -392,14 +392,12 @@ module gfh_arb_line
   // Answers arrive for the operation presented in the cycle before
   assign answer_entry = shadow_q == PORT_ENTRY && !shadow_void_q;
   assign answer_resolve = shadow_q == PORT_RESOLVE && !shadow_void_q && !result_i.retry;
-  assign rewind = answer_entry && (result_i.retry || result_i.cls == CLS_PENDING ||
-      result_i.cls == CLS_NONE && shadow_entry_q.entry.kind == ENTRY_MESSAGE);
 
-  // Decode a claim or a drop from the class alone, since neither class rewinds
+  // Decode a claim from the class alone, since no claim rewinds
+  // The rewind and the drop are decoded where their outcomes are picked.
   assign answer_message = answer_entry && shadow_entry_q.entry.kind == ENTRY_MESSAGE;
   assign answer_claim = answer_message && !result_i.retry &&
       (result_i.cls == CLS_NEW || result_i.cls == CLS_AHEAD || result_i.cls == CLS_FILL);
-  assign answer_drop = answer_message && !result_i.retry && result_i.cls == CLS_DUPLICATE;
 
   assign claim_top_o = answer_claim && result_i.cls != CLS_FILL;
   assign claim_valid_o = answer_claim;
@@ -417,25 +415,6 @@ module gfh_arb_line
   assign resolve_due = open_valid_q && slot_resolved[open_slot_q] && (slot_ok[open_slot_q] ||
       !slot_spec_sent[open_slot_q] || (!streaming && output_empty_i && open_drained_q &&
       !read_claimed));
-
-  // Pick between the outcomes of the answer with plain gates
-  // A mux in their place lets synthesis share the slot lookups and adders ahead of it and move the
-  // late select in front of them.
-  function automatic queued_t pick_entry(logic choose, queued_t chosen, queued_t other);
-    return ({$bits(queued_t){choose}} & chosen) | ({$bits(queued_t){!choose}} & other);
-  endfunction
-
-  function automatic seq_query_t pick_query(logic choose, seq_query_t chosen, seq_query_t other);
-    return ({$bits(seq_query_t){choose}} & chosen) | ({$bits(seq_query_t){!choose}} & other);
-  endfunction
-
-  function automatic ring_t pick_ring(logic choose, ring_t chosen, ring_t other);
-    return ({$bits(ring_t){choose}} & chosen) | ({$bits(ring_t){!choose}} & other);
-  endfunction
-
-  function automatic logic pick_bit(logic choose, logic chosen, logic other);
-    return (choose && chosen) || (!choose && other);
-  endfunction
 
   // Next entry to present, for the cursor as it stands and for a rewind to the head
   // Each option is worked out from registers, so the answer only picks one at the end of the
@@ -458,8 +437,6 @@ module gfh_arb_line
     assign option_valid[option] = option_from_push[option] ? queue_push : 1'b1;
   end
 
-  assign present_entry = pick_entry(rewind, option_entry[Back], option_entry[Kept]);
-  assign present_valid = pick_bit(rewind, option_valid[Back], option_valid[Kept]);
 
   // Room for the claims in flight
   // A rewind leaves none in flight. Otherwise the presented entry may claim, and so may the
@@ -537,7 +514,6 @@ module gfh_arb_line
     assign option_droppable[option] = entry_dead(option_entry[option]);
   end
 
-  assign present_droppable = pick_bit(rewind, option_droppable[Back], option_droppable[Kept]);
 
   // Judge every queued entry
   logic [QueueDepth-1:0] yield_queue;
@@ -651,9 +627,6 @@ module gfh_arb_line
   assign ready_kept = option_free[Kept] && room_kept && !option_yield[Kept];
   assign ready_dropped = option_free[Kept] && room_dropped && !option_yield[Kept];
 
-  assign present_free = pick_bit(rewind, option_free[Back] && room_back,
-      option_free[Kept] && pick_bit(answer_drop, room_dropped, room_kept));
-  assign present_ready = pick_bit(rewind, ready_back, pick_bit(answer_drop, ready_dropped, ready_kept));
 
   // Show the other line the oldest unanswered entry, from a register
   // An entry stays shown while it is in flight, since the tracker may retry it and rewind the
@@ -671,6 +644,7 @@ module gfh_arb_line
 
   logic option_live  [2];
   logic option_passed[2];
+  logic passed_d;
 
   assign shown_from_queue = queue_count != '0 && !entry_dead(queue_head);
 
@@ -685,7 +659,6 @@ module gfh_arb_line
         seq_not_below(other_progress_i[SEQ_HALF-1:0], newest_last);
   end
 
-  assign candidate_live = pick_bit(rewind, option_live[Back], option_live[Kept]);
   assign shown_order = shown_from_queue ? queue_head.order : present_entry.order;
   assign shown_seq = shown_from_queue ? queue_head.entry.seq[SEQ_HALF-1:0] :
       present_entry.entry.seq[SEQ_HALF-1:0];
@@ -709,7 +682,7 @@ module gfh_arb_line
         wait_slot_q  <= shown_slot;
       end
       // Mark the shown entry passed while no later datagram has come in behind it
-      passed_q <= pick_bit(rewind, option_passed[Back], option_passed[Kept]);
+      passed_q <= passed_d;
       last_q <= newest_last;
     end
   end
@@ -783,10 +756,57 @@ module gfh_arb_line
 
   // Load the query of the resolution or of the entry without waiting for the choice
   // A query the port does not present is never read, so only the operation decides it.
+  // Pick the outcomes of the answer
+  ring_t queue_next_d;
+
+  gfh_arb_answer #(
+      .entry_t  (queued_t),
+      .query_t  (seq_query_t),
+      .RingWidth($bits(ring_t))
+  ) u_answer (
+      .result_i        (result_i),
+      .answer_entry_i  (answer_entry),
+      .answer_message_i(answer_message),
+      .entry_back_i    (option_entry[Back]),
+      .entry_kept_i    (option_entry[Kept]),
+      .valid_back_i    (option_valid[Back]),
+      .valid_kept_i    (option_valid[Kept]),
+      .droppable_back_i(option_droppable[Back]),
+      .droppable_kept_i(option_droppable[Kept]),
+      .live_back_i     (option_live[Back]),
+      .live_kept_i     (option_live[Kept]),
+      .passed_back_i   (option_passed[Back]),
+      .passed_kept_i   (option_passed[Kept]),
+      .ranged_back_i   (option_ranged[Back]),
+      .ranged_kept_i   (option_ranged[Kept]),
+      .query_back_i    (option_query[Back]),
+      .query_kept_i    (option_query[Kept]),
+      .resolve_due_i   (resolve_due),
+      .resolve_query_i (resolve_query),
+      .free_back_i     (option_free[Back] && room_back),
+      .free_kept_i     (option_free[Kept] && room_kept),
+      .free_dropped_i  (option_free[Kept] && room_dropped),
+      .ready_back_i    (ready_back),
+      .ready_kept_i    (ready_kept),
+      .ready_dropped_i (ready_dropped),
+      .next_back_i     (next_back),
+      .next_kept_i     (next_kept),
+      .next_dropped_i  (next_dropped),
+      .rewind_o        (rewind),
+      .drop_o          (answer_drop),
+      .entry_o         (present_entry),
+      .valid_o         (present_valid),
+      .droppable_o     (present_droppable),
+      .live_o          (candidate_live),
+      .passed_o        (passed_d),
+      .ranged_o        (port_ranged_d),
+      .query_o         (port_query_d),
+      .free_o          (present_free),
+      .ready_o         (present_ready),
+      .next_o          (queue_next_d)
+  );
+
   assign port_entry_d = present_entry;
-  assign port_ranged_d = pick_bit(rewind, option_ranged[Back], option_ranged[Kept]);
-  assign port_query_d = resolve_due ? resolve_query :
-      pick_query(rewind, option_query[Back], option_query[Kept]);
   assign port_d = resolve_pick ? PORT_RESOLVE : (present_ready ? PORT_ENTRY : PORT_IDLE);
 
   // Present, remember and rewind
@@ -806,7 +826,7 @@ module gfh_arb_line
       shadow_void_q <= rewind;
       queue_tail_q  <= queue_tail_q + ring_t'(queue_push);
       queue_head_q  <= queue_head_q + ring_t'(queue_pop);
-      queue_next_q  <= pick_ring(rewind, next_back, pick_ring(answer_drop, next_dropped, next_kept));
+      queue_next_q  <= queue_next_d;
       if (answer_claim && shadow_speculative_q) begin
         open_valid_q <= 1'b1;
         open_slot_q  <= shadow_entry_q.entry.slot;
@@ -910,20 +930,29 @@ module gfh_arb_line
   // Only a fill class without a retry can claim it, so none of the other answer decodes is
   // waited for.
   logic through_ready;
+  logic through_armed;
   logic through_take;
+  logic through_gone;
+  logic claim_keep;
 
   assign through_ready = answer_message && claim_count == '0;
+  assign through_armed = through_ready && through_pick_i;
   assign claim_through = through_ready && !result_i.retry && result_i.cls == CLS_FILL;
-  assign through_take = through_ready && through_pick_i && !result_i.retry &&
-      result_i.cls == CLS_FILL;
+  assign through_take = through_armed && !result_i.retry && result_i.cls == CLS_FILL;
+  assign through_gone = through_take && beat_o.last;
   assign through_o = claim_through;
+
+  // Keep every claim in the queue but a fill that leaves whole at once
+  assign claim_keep = answer_message && !result_i.retry && (result_i.cls == CLS_NEW ||
+      result_i.cls == CLS_AHEAD || (result_i.cls == CLS_FILL && !(through_armed && beat_o.last)));
 
   gfh_arb_claims #(
       .ClaimDepth(ClaimDepth)
   ) u_claims (
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
-      .push_i        (answer_claim),
+      .push_i        (claim_keep),
+      .through_i     (through_gone),
       .push_entry_i  (claim_push_entry),
       .pop_i         (claim_pop),
       .head_o        (claim_head),
@@ -966,7 +995,7 @@ module gfh_arb_line
       .claim_head_valid_i(claim_head_valid),
       .claim_count_i     (claim_count),
       .claim_next_start_i(claim_next_start),
-      .claim_push_i      (answer_claim),
+      .claim_push_i      (claim_keep),
       .claim_push_start_i(claim_push_entry.start),
       .ahead_released_i  (ahead_released),
       .claim_pop_o       (claim_pop),
@@ -1091,3 +1120,99 @@ module gfh_arb_line
                                     present_entry.entry.slot) |=> wait_q)
 
 endmodule
+
+// Outcomes of a classification answer, picked by the answer
+
+// The answer arrives late in the cycle. This module is large enough for synthesis to keep it
+// whole, so the decode of the answer and the gates that pick among the prepared outcomes stay at
+// the end of the path and are not merged into the logic that prepares them. It lives beside the
+// line, whose types it takes.
+/* verilator lint_off DECLFILENAME */
+module gfh_arb_answer
+  import gfh_pkg::*;
+#(
+    parameter type         entry_t   = logic,
+    parameter type         query_t   = logic,
+    parameter int unsigned RingWidth = 3
+) (
+    // Only the retry and the class are read
+    /* verilator lint_off UNUSEDSIGNAL */
+    input seq_result_t result_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input logic        answer_entry_i,
+    input logic        answer_message_i,
+
+    // Prepared outcomes for a rewind to the head and for the cursor as it stands
+    input entry_t                 entry_back_i,
+    input entry_t                 entry_kept_i,
+    input logic                   valid_back_i,
+    input logic                   valid_kept_i,
+    input logic                   droppable_back_i,
+    input logic                   droppable_kept_i,
+    input logic                   live_back_i,
+    input logic                   live_kept_i,
+    input logic                   passed_back_i,
+    input logic                   passed_kept_i,
+    input logic                   ranged_back_i,
+    input logic                   ranged_kept_i,
+    input query_t                 query_back_i,
+    input query_t                 query_kept_i,
+    input logic                   resolve_due_i,
+    input query_t                 resolve_query_i,
+
+    // Prepared outcomes that also weigh a drop of the answered entry
+    input logic                   free_back_i,
+    input logic                   free_kept_i,
+    input logic                   free_dropped_i,
+    input logic                   ready_back_i,
+    input logic                   ready_kept_i,
+    input logic                   ready_dropped_i,
+    input logic   [RingWidth-1:0] next_back_i,
+    input logic   [RingWidth-1:0] next_kept_i,
+    input logic   [RingWidth-1:0] next_dropped_i,
+
+    output logic                 rewind_o,
+    output logic                 drop_o,
+    output entry_t               entry_o,
+    output logic                 valid_o,
+    output logic                 droppable_o,
+    output logic                 live_o,
+    output logic                 passed_o,
+    output logic                 ranged_o,
+    output query_t               query_o,
+    output logic                 free_o,
+    output logic                 ready_o,
+    output logic [RingWidth-1:0] next_o
+);
+
+  logic back;
+  logic dropped;
+  logic kept;
+
+  // Decode the answer
+  assign rewind_o = answer_entry_i && (result_i.retry || result_i.cls == CLS_PENDING ||
+      (result_i.cls == CLS_NONE && answer_message_i));
+  assign drop_o = answer_message_i && !result_i.retry && result_i.cls == CLS_DUPLICATE;
+
+  assign back = rewind_o;
+  assign dropped = drop_o;
+  assign kept = !rewind_o && !drop_o;
+
+  // Pick with plain gates
+  assign entry_o = ({$bits(entry_t){back}} & entry_back_i) | ({$bits(entry_t){!back}} & entry_kept_i);
+  assign valid_o = (back && valid_back_i) || (!back && valid_kept_i);
+  assign droppable_o = (back && droppable_back_i) || (!back && droppable_kept_i);
+  assign live_o = (back && live_back_i) || (!back && live_kept_i);
+  assign passed_o = (back && passed_back_i) || (!back && passed_kept_i);
+  assign ranged_o = (back && ranged_back_i) || (!back && ranged_kept_i);
+  assign query_o = ({$bits(query_t){resolve_due_i}} & resolve_query_i) |
+      ({$bits(query_t){!resolve_due_i && back}} & query_back_i) |
+      ({$bits(query_t){!resolve_due_i && !back}} & query_kept_i);
+  assign free_o = (back && free_back_i) || (dropped && free_dropped_i) || (kept && free_kept_i);
+  assign ready_o = (back && ready_back_i) || (dropped && ready_dropped_i) ||
+      (kept && ready_kept_i);
+  assign next_o = ({RingWidth{back}} & next_back_i) | ({RingWidth{dropped}} & next_dropped_i) |
+      ({RingWidth{kept}} & next_kept_i);
+
+endmodule
+/* verilator lint_on DECLFILENAME */
