@@ -115,12 +115,16 @@ module gfh_arb
   logic          [Lines-1:0]                       claim_top;
   ticket_t       [Lines-1:0]                       ticket;
   logic          [Lines-1:0]                       beat_valid;
+  logic          [Lines-1:0]                       beat_through;
+  logic          [Lines-1:0]                       through;
   msg_beat_t     [Lines-1:0]                       beat;
   logic          [Lines-1:0]                       beat_start;
   logic          [Lines-1:0]                       beat_top;
   ticket_t       [Lines-1:0]                       beat_ticket;
   logic          [Lines-1:0]                       beat_owner;
   logic          [Lines-1:0]                       grant;
+  logic          [Lines-1:0]                       grant_queued;
+  logic          [Lines-1:0]                       through_pick;
   logic          [Lines-1:0]                       top_valid;
   logic          [Lines-1:0]                       fill_queued;
   ticket_t       [Lines-1:0]                       top_ticket;
@@ -416,12 +420,15 @@ module gfh_arb
         .claim_top_o       (claim_top[line]),
         .ticket_i          (ticket[line]),
         .beat_valid_o      (beat_valid[line]),
+        .beat_through_o    (beat_through[line]),
+        .through_o         (through[line]),
         .beat_o            (beat[line]),
         .beat_start_o      (beat_start[line]),
         .beat_top_o        (beat_top[line]),
         .beat_ticket_o     (beat_ticket[line]),
         .beat_owner_o      (beat_owner[line]),
-        .grant_i           (grant[line]),
+        .grant_i           (grant_queued[line]),
+        .through_pick_i    (through_pick[line]),
         .output_empty_i    (output_empty),
         .top_valid_o       (top_valid[line]),
         .top_ticket_o      (top_ticket[line]),
@@ -496,6 +503,8 @@ module gfh_arb
   logic                  owner_valid_q;
   logic                  owner_line_q;
   logic      [Lines-1:0] eligible;
+  logic                  granted;
+  logic                  granted_line;
   logic      [Lines-1:0] owns;
   logic      [Lines-1:0] in_order;
   logic                  prefer_b_q;
@@ -521,30 +530,48 @@ module gfh_arb
   // A message may start when no other message is under way, the output belongs to no other
   // frame, and no older claim above it waits on the other line. The frame that owns the output
   // goes first whatever its order, because the other line waits for its resolution.
+  logic [Lines-1:0] may_start;
+
   for (genvar line = 0; line < Lines; line++) begin : g_eligible
     assign owns[line] = owner_valid_q && owner_line_q == 1'(line) && beat_owner[line];
     assign in_order[line] = !beat_top[line] || !top_valid[1-line] || ticket_before(
         beat_ticket[line], top_ticket[1-line]
     );
-    assign eligible[line] = beat_valid[line] && out_room && (!beat_start[line] ||
+    assign may_start[line] = out_room && (!beat_start[line] ||
         (beat_start[1-line] && (owns[line] || (!owner_valid_q && in_order[line]))));
   end
 
   // Prefer a fill below the head, then take turns
   always_comb begin
-    grant = '0;
+    eligible = beat_valid & may_start;
+    grant_queued = eligible;
     if (eligible == 2'b11) begin
       if (beat_top[0] != beat_top[1]) begin
-        grant = beat_top[0] ? 2'b10 : 2'b01;
+        grant_queued = beat_top[0] ? 2'b10 : 2'b01;
       end else begin
-        grant = prefer_b_q ? 2'b10 : 2'b01;
+        grant_queued = prefer_b_q ? 2'b10 : 2'b01;
       end
-    end else begin
-      grant = eligible;
     end
   end
 
-  assign granted_beat = grant[1] ? beat[1] : beat[0];
+  // Pick the line whose fill may pass through its empty claim queue
+  // Such a fill is claimed by the answer of this cycle, which comes too late for the choice
+  // between the lines, so only an idle output is offered to it, and to one line at a time.
+  // A fill that misses the pick waits in its claim queue, where the merge sees it as well.
+  always_comb begin
+    through_pick = '0;
+    if (grant_queued == '0) begin
+      through_pick = beat_through & may_start;
+      if (through_pick == 2'b11) begin
+        through_pick = prefer_b_q ? 2'b10 : 2'b01;
+      end
+    end
+  end
+
+  assign grant = grant_queued | (through_pick & through);
+  assign granted_line = grant_queued != '0 ? grant_queued[1] : through_pick[1];
+  assign granted_beat = granted_line ? beat[1] : beat[0];
+  assign granted = grant_queued != '0 || (through_pick & through) != '0;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -560,11 +587,11 @@ module gfh_arb
       for (int copy = 0; copy < HeadCopies; copy++) begin
         out_read_q[copy] <= out_read_q[copy] ^ out_pop;
       end
-      if (|grant && granted_beat.first) begin
-        prefer_b_q <= !grant[1];
+      if (granted && granted_beat.first) begin
+        prefer_b_q <= !granted_line;
         if (granted_beat.desc.flags.speculative) begin
           owner_valid_q <= 1'b1;
-          owner_line_q  <= grant[1];
+          owner_line_q  <= granted_line;
         end
       end
       if (frame_valid_o && frame_ready_i) begin
@@ -573,8 +600,11 @@ module gfh_arb
     end
   end
 
+  // Write the offered beat into the free place whenever there is one
+  // The place is counted only when the beat is granted, so the late answer of a fill passing
+  // through reaches the count alone.
   always_ff @(posedge clk_i) begin
-    if (|grant) begin
+    if (out_room) begin
       out_q[out_head_q^out_count_q[0]] <= granted_beat;
     end
   end
@@ -624,7 +654,15 @@ module gfh_arb
   logic         frame_load;
   logic         frame_taken;
 
-  assign out_count_d  = out_count_q + 2'(|grant) - 2'(out_pop);
+  // Count the output for either grant, then pick with plain gates
+  // A grant can come late with a fill passing through, and a mux would let synthesis move it
+  // ahead of the adder.
+  logic [1:0] count_granted;
+  logic [1:0] count_idle;
+
+  assign count_granted = out_count_q + 2'd1 - 2'(out_pop);
+  assign count_idle = out_count_q - 2'(out_pop);
+  assign out_count_d = ({2{granted}} & count_granted) | ({2{!granted}} & count_idle);
   assign frame_taken  = frame_valid_q && frame_ready_i;
   assign frame_load   = owner_valid_q && !frame_held_q && line_frame_valid[owner_line_q];
   assign frame_held_d = frame_load || (frame_held_q && !frame_taken);
@@ -635,7 +673,7 @@ module gfh_arb
       frame_valid_q <= 1'b0;
     end else begin
       frame_held_q  <= frame_held_d;
-      frame_valid_q <= frame_held_d && out_count_d == '0;
+      frame_valid_q <= frame_held_d && !granted && count_idle == '0;
     end
   end
 

@@ -11,15 +11,16 @@ module gfh_arb_claims
     input logic rst_ni,
     /* verilator lint_on SYNCASYNCNET */
 
-    // New claim from the classification answer
+    // New claim from the classification answer, kept or leaving whole at once, and the head
+    // leaving
     input logic   push_i,
+    input logic   through_i,
     input claim_t push_entry_i,
     input logic   pop_i,
 
     // Head of the queue
     output claim_t           head_o,
     output logic             head_valid_o,
-    output logic             through_o,
     output logic       [2:0] count_o,
     output beat_addr_t       next_start_o,
     output beat_addr_t       oldest_start_o,
@@ -42,21 +43,28 @@ module gfh_arb_claims
   logic                    claim_any_q;
   logic                    claim_head_valid;
   logic   [           2:0] claim_count_d;
-  logic   [           2:0] count_kept;
-  logic   [           2:0] count_popped;
   logic   [ClaimDepth-1:0] claim_on_read;
 
-  // Work out the count for either outcome of the pop, which follows the output grant late
-  assign count_kept = claim_count_q + 3'(push_i);
-  assign count_popped = count_kept - 3'd1;
-  assign claim_count_d = pop_i ? count_popped : count_kept;
+  // Work out the count for every outcome of the push and the pop
+  // Both follow the classification answer late, so they only pick among the prepared counts, with
+  // plain gates so that synthesis moves no select ahead of the adders.
+  logic [2:0] count_up;
+  logic [2:0] count_down;
+
+  assign count_up = claim_count_q + 3'd1;
+  assign count_down = claim_count_q - 3'd1;
+  logic [2:0] count_pushed;
+  logic [2:0] count_alone;
+
+  assign count_pushed = pop_i ? claim_count_q : count_up;
+  assign count_alone = pop_i ? count_down : claim_count_q;
+  assign claim_count_d = ({3{push_i}} & count_pushed) | ({3{!push_i}} & count_alone);
 
   // Beats leave from registered claims, except a fill claimed into an empty queue
-  // Such a fill starts in its answer cycle, because the merge sees a claim only on the live stream
-  // and would otherwise step over a lost sequence the fill has just taken. The answer only gates
-  // the start, so it stays out of the fetch and of the order between the lines.
+  // Such a fill may start in its answer cycle, so the empty queue shows the entry being answered
+  // as its head. The answer only gates the start, so it stays out of the fetch and of the order
+  // between the lines.
   assign claim_head_valid = claim_count_q != '0;
-  assign through_o = push_i && !claim_head_valid && push_entry_i.cls == CLS_FILL;
 
   always_comb begin
     head_o = claim_q[2'(claim_head_q)];
@@ -80,14 +88,17 @@ module gfh_arb_claims
       claim_count_q <= '0;
       claim_any_q   <= 1'b0;
     end else begin
-      claim_head_q  <= claim_head_q + 3'(pop_i);
+      claim_head_q  <= claim_head_q + 3'(pop_i || through_i);
       claim_count_q <= claim_count_d;
-      claim_any_q   <= pop_i ? count_popped != '0 : count_kept != '0;
+      claim_any_q   <= push_i || (pop_i ? count_down != '0 : claim_any_q);
     end
   end
 
+  // Write the entry being answered into the free place whenever there is one
+  // The place is counted only on a push, so the answer reaches the count alone. Room for every
+  // claim is kept when its entry is presented, so a push never meets a full queue.
   always_ff @(posedge clk_i) begin
-    if (push_i) begin
+    if (claim_count_q != 3'(ClaimDepth)) begin
       claim_q[2'(claim_head_q+claim_count_q)] <= push_entry_i;
     end
   end
@@ -123,8 +134,9 @@ module gfh_arb_claims
   // Checks
   `GFH_ASSERT(claims_within_depth, claim_count_q <= 3'(ClaimDepth))
   `GFH_ASSERT(claim_copy_matches, claim_any_q == (claim_count_q != '0))
-  `GFH_ASSERT(claim_push_has_room, push_i |-> claim_count_q != 3'(ClaimDepth) || pop_i)
-  `GFH_ASSERT(claim_pop_has_claim, pop_i && !through_o |-> claim_head_valid)
-  `GFH_ASSERT(through_only_for_fills, through_o |-> push_entry_i.cls == CLS_FILL)
+  `GFH_ASSERT(claim_push_has_room, push_i || through_i |-> claim_count_q != 3'(ClaimDepth))
+  `GFH_ASSERT(claim_pop_has_claim, pop_i |-> claim_head_valid)
+  `GFH_ASSERT(through_into_empty_queue, through_i |-> !claim_head_valid && !push_i &&
+                                        push_entry_i.cls == CLS_FILL)
 
 endmodule
