@@ -17,6 +17,7 @@ rtl/gfh_arb_claims.sv
 rtl/gfh_arb_release.sv
 rtl/gfh_arb_beats.sv
 rtl/gfh_arb_skew.sv
+rtl/gfh_arb_answer.sv
 rtl/gfh_arb_line.sv
 rtl/gfh_arb_replay.sv
 rtl/gfh_arb.sv
