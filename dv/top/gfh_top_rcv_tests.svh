@@ -1,4 +1,4 @@
-// Request order tests of build U
+// Request order tests of both builds
 
 // Wait until the servers have logged a number of requests, or give up
 task wait_requests_logged(int count, u64_t limit);
@@ -65,6 +65,68 @@ task test_next_part_first();
            refmodel.next_seq, above);
   check(asked_again != 0, "the part at N asked for again");
   check(above <= 2, $sformatf("at most two parts above N sent before the part at N (%0d)", above));
+  wait_feeds();
+  expect_complete(400_000);
+  $display("[%0d] %0d requests", cycle, farm.log.size());
+  check(refmodel.losses == 0, "no LOSS");
+endtask
+
+// A next level that holds N goes before the rest of its entry's retry work. A late join of 20
+// messages is asked for as 1+20 with PACE_OUTSTANDING 1, and PACE_BURST is then lowered to 5.
+// Server 0 loses the answers to 1+20 and to its retry 1+5, so the timeout of 1+5 leaves a next
+// level 1 to 5 over N in its backoff of twice BACKOFF, while the same entry holds the retry work
+// 6 to 20 above N. The next request must then be the retry of N once that backoff has passed,
+// with no part of 6 to 20 sent before it. Every message must come out with no LOSS.
+task test_retry_next_level_first();
+  localparam int unsigned Timeout = 6_000;
+  localparam int unsigned Backoff = 1_000;
+  u64_t timed_out, bound;
+  int   retry = -1;
+  start(4'b0011, 500);
+  publisher.min_length = 200;
+  publisher.max_length = 200;
+  write(REG_PACE_RATE, 20);
+  write(REG_PACE_BURST, 20);
+  write(REG_PACE_OUTSTANDING, 1);
+  write(REG_REQUEST_TIMEOUT, Timeout);
+  write(REG_BACKOFF, Backoff);
+  write(REG_ATTEMPTS, 4);
+  prepublish(20);
+  farm.servers[0].drop_per_mille = 1_000;
+  join_session(1'b1, '0, 1, 4'b0011);
+  fork
+    feed(40, 1, 800);
+  join_none
+
+  // Lose the answers to 1+20 and to the first retry, cut to 5 by the lowered burst
+  wait_requests_logged(1, 40_000);
+  write(REG_PACE_BURST, 5);
+  $display("[%0d] PACE_BURST lowered to 5", cycle);
+  wait_requests_logged(2, 40_000);
+  farm.servers[0].drop_per_mille = 0;
+  foreach (farm.log[i])
+    $display("[%0d] request %0d+%0d", farm.log[i].cycle, farm.log[i].first, farm.log[i].count);
+  check(farm.log.size() == 2 && farm.log[0].first == 1 && farm.log[0].count == 20,
+        "the first request asks for 1+20");
+  check(farm.log.size() == 2 && farm.log[1].first == 1 && farm.log[1].count == 5,
+        "the retry of N asks for 1+5");
+
+  // The next request after the retry times out
+  timed_out = farm.log[1].cycle + u64_t'(Timeout);
+  bound = timed_out + u64_t'(2 * Backoff) + 400;
+  wait_requests_logged(3, 60_000);
+  if (farm.log.size() >= 3) begin
+    retry = 2;
+    $display("[%0d] request %0d+%0d at %0d, %0d cycles after the retry of N timed out", cycle,
+             farm.log[2].first, farm.log[2].count, farm.log[2].cycle,
+             longint'(farm.log[2].cycle) - longint'(timed_out));
+  end
+  check(retry >= 0 && farm.log[retry].first == 1, $sformatf(
+        "the request after the timeout of 1+5 asks for N again (%0d+%0d)",
+        retry >= 0 ? farm.log[retry].first : 0, retry >= 0 ? farm.log[retry].count : 0));
+  check(retry >= 0 && farm.log[retry].cycle <= bound, $sformatf(
+        "the retry of N goes within its backoff and 400 cycles of the timeout (at %0d, bound %0d)",
+        retry >= 0 ? farm.log[retry].cycle : 0, bound));
   wait_feeds();
   expect_complete(400_000);
   $display("[%0d] %0d requests", cycle, farm.log.size());

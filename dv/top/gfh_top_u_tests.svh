@@ -1667,6 +1667,7 @@ task run();
     "refusal_inside_flight": test_refusal_inside_flight();
     "reordered_answers_attempts": test_reordered_answers_attempts();
     "next_part_first": test_next_part_first();
+    "retry_next_level_first": test_retry_next_level_first();
     "retract_hold_record": test_retract_hold_record(1'b0);
     "retract_hold_cut": test_retract_hold_record(1'b1);
     "request_full_burst": test_request_full_burst();

@@ -1140,6 +1140,7 @@ task run();
     "refusal_inside_flight": test_refusal_inside_flight();
     "retract_behind_hold_record": test_retract_behind_hold_record();
     "next_part_first_outstanding_1": test_next_part_first_outstanding_1();
+    "retry_next_level_first": test_retry_next_level_first();
     "reordered_answers_attempts": test_reordered_answers_attempts();
     "retract_hold_record": test_retract_hold_record(1'b0);
     "retract_hold_cut": test_retract_hold_record(1'b1);
@@ -1215,4 +1216,5 @@ task test_old_session_replay_drops();
 endtask
 
 `include "gfh_top_t_owner_tests.svh"
+`include "gfh_top_rcv_tests.svh"
 `include "gfh_top_retract_tests.svh"
