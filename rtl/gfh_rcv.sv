@@ -326,6 +326,8 @@ module gfh_rcv
   logic       [     ENTRIES-1:0]       high_valid;
   seq_t       [     ENTRIES-1:0]       high_first;
   seq_t       [     ENTRIES-1:0]       high_last;
+  rcv_meta_t  [     ENTRIES-1:0]       high_meta;
+  logic       [     ENTRIES-1:0]       level_due;
   logic       [     ENTRIES-1:0]       lost_pending;
   logic       [     ENTRIES-1:0]       merge_valid;
   seq_t       [     ENTRIES-1:0]       merge_last;
@@ -336,7 +338,6 @@ module gfh_rcv
   server_t                             next_server;
   logic       [  EntryWidth-1:0]       next_owner;
   logic                                move;
-  logic                                level_join;
   logic       [  EntryWidth-1:0]       move_slot;
   logic                                split;
   logic       [    EntryWidth:0]       in_flight_count;
@@ -361,6 +362,7 @@ module gfh_rcv
   // Queries
   logic                                expand;
   logic                                expand_fresh;
+  logic                                expand_level;
   seq_range_t                          expand_range;
   logic                                result_valid;
   logic                                result_any;
@@ -385,6 +387,7 @@ module gfh_rcv
   logic       [  EntryWidth-1:0]       write_slot;
   logic                                from_fresh;
   logic                                from_bottom;
+  logic                                from_level;
   logic                                borrow;
   seq_t                                write_first;
   rcv_meta_t                           write_meta;
@@ -494,6 +497,7 @@ module gfh_rcv
       .write_slot_i     (write_slot),
       .from_fresh_i     (from_fresh),
       .from_bottom_i    (from_bottom),
+      .from_level_i     (from_level),
       .borrow_i         (borrow),
       .write_first_i    (write_first),
       .write_count_i    (count),
@@ -507,7 +511,6 @@ module gfh_rcv
       .blocked_i        (blocked),
       .park_i           (park),
       .move_i           (move),
-      .join_i           (level_join),
       .move_slot_i      (move_slot),
       .park_range_i     (park_range),
       .park_meta_i      (park_meta),
@@ -528,6 +531,8 @@ module gfh_rcv
       .high_valid_o     (high_valid),
       .high_first_o     (high_first),
       .high_last_o      (high_last),
+      .high_meta_o      (high_meta),
+      .level_due_o      (level_due),
       .lost_pending_o   (lost_pending),
       .merge_valid_o    (merge_valid),
       .merge_last_o     (merge_last),
@@ -577,9 +582,12 @@ module gfh_rcv
       .req_last_i    (req_last),
       .low_first_i   (low_first),
       .low_last_i    (low_last),
+      .high_first_i  (high_first),
+      .high_last_i   (high_last),
       .expand_i      (expand),
       .expand_slot_i (hold_slot),
       .expand_fresh_i(expand_fresh),
+      .expand_level_i(expand_level),
       .expand_range_i(expand_range),
       .scan_i        (scan),
       .scan_range_i  (scan_range),
@@ -653,6 +661,8 @@ module gfh_rcv
       .high_valid_i      (high_valid),
       .high_first_i      (high_first),
       .high_last_i       (high_last),
+      .high_meta_i       (high_meta),
+      .level_due_i       (level_due),
       .meta_i            (meta),
       .merge_valid_i     (merge_valid),
       .merge_last_i      (merge_last),
@@ -672,6 +682,7 @@ module gfh_rcv
       .free_index_i      (free_index),
       .expand_o          (expand),
       .expand_fresh_o    (expand_fresh),
+      .expand_level_o    (expand_level),
       .expand_range_o    (expand_range),
       .result_valid_i    (result_valid),
       .result_any_i      (result_any),
@@ -690,6 +701,7 @@ module gfh_rcv
       .write_slot_o      (write_slot),
       .from_fresh_o      (from_fresh),
       .from_bottom_o     (from_bottom),
+      .from_level_o      (from_level),
       .borrow_o          (borrow),
       .write_first_o     (write_first),
       .count_o           (count),
@@ -705,7 +717,6 @@ module gfh_rcv
       .park_range_o      (park_range),
       .park_meta_o       (park_meta),
       .move_o            (move),
-      .join_o            (level_join),
       .move_slot_o       (move_slot),
       .owns_o            (issue_owns),
       .bottom_o          (issue_bottom),

@@ -43,6 +43,8 @@ module gfh_rcv_issue
     input logic      [    ENTRIES-1:0]       high_valid_i,
     input seq_t      [    ENTRIES-1:0]       high_first_i,
     input seq_t      [    ENTRIES-1:0]       high_last_i,
+    input rcv_meta_t [    ENTRIES-1:0]       high_meta_i,
+    input logic      [    ENTRIES-1:0]       level_due_i,
     input rcv_meta_t [    ENTRIES-1:0]       meta_i,
     input logic      [    ENTRIES-1:0]       merge_valid_i,
     input seq_t      [    ENTRIES-1:0]       merge_last_i,
@@ -64,6 +66,7 @@ module gfh_rcv_issue
     // Parts of a retry range, or of a fresh part that has waited
     output logic       expand_o,
     output logic       expand_fresh_o,
+    output logic       expand_level_o,
     output seq_range_t expand_range_o,
     input  logic       result_valid_i,
     input  logic       result_any_i,
@@ -88,6 +91,7 @@ module gfh_rcv_issue
     output logic       [ENTRY_WIDTH-1:0] write_slot_o,
     output logic                         from_fresh_o,
     output logic                         from_bottom_o,
+    output logic                         from_level_o,
     output logic                         borrow_o,
     output seq_t                         write_first_o,
     output count_t                       count_o,
@@ -103,7 +107,6 @@ module gfh_rcv_issue
     output seq_range_t                   park_range_o,
     output rcv_meta_t                    park_meta_o,
     output logic                         move_o,
-    output logic                         join_o,
     output logic       [ENTRY_WIDTH-1:0] move_slot_o,
     output logic       [    ENTRIES-1:0] owns_o,
     output logic                         bottom_o,
@@ -148,7 +151,8 @@ module gfh_rcv_issue
   } issue_e;
 
   // A retry range sends its lowest part from its own entry, and its highest part from a free one.
-  // The part at next found by a scan goes from a free entry or a borrowed slot.
+  // A next level over next goes from its own entry as a lowest part. The part at next found by a
+  // scan goes from a free entry or a borrowed slot.
   typedef enum logic [1:0] {
     SOURCE_FRESH  = 2'd0,
     SOURCE_BOTTOM = 2'd1,
@@ -168,6 +172,7 @@ module gfh_rcv_issue
   logic                     below_limit;
   logic   [    ENTRIES-1:0] bottom_ready;
   logic   [    ENTRIES-1:0] top_ready;
+  logic   [    ENTRIES-1:0] was_in_flight_q;
   logic   [    ENTRIES-1:0] issue_owns;
   logic                     allocate;
   logic                     park;
@@ -202,6 +207,7 @@ module gfh_rcv_issue
       borrow_index_q  <= '0;
       bottom_ready    <= '0;
       top_ready       <= '0;
+      was_in_flight_q <= '0;
     end else begin
       borrow_exists_q <= idle_slots != '0 && !allocate;
       for (int entry = ENTRIES - 1; entry >= 0; entry--) begin
@@ -211,9 +217,12 @@ module gfh_rcv_issue
       free_exists_q <= free_exists_i && !allocate && !split_i && !park;
       free_spare_q  <= free_count_i > (ENTRY_WIDTH + 1)'(1) && !allocate && !split_i && !park;
       free_index_q  <= free_index_i;
+      // Take retry work a cycle after its request ended, so the next level that the timeout
+      // leaves is seen over next first
+      was_in_flight_q <= in_flight_i;
       for (int entry = 0; entry < ENTRIES; entry++) begin
         bottom_ready[entry] <= valid_i[entry] && low_valid_i[entry] && !in_flight_i[entry] &&
-            !lost_pending_i[entry] && !issue_owns[entry];
+            !was_in_flight_q[entry] && !lost_pending_i[entry] && !issue_owns[entry];
         top_ready[entry] <= in_flight_i[entry] && low_valid_i[entry] && !issue_owns[entry];
       end
     end
@@ -285,6 +294,8 @@ module gfh_rcv_issue
   logic                                               hold_pick;
   logic       [ENTRY_WIDTH-1:0]                       hold_pick_slot;
   logic                                               hold_pick_top;
+  logic                                               hold_pick_level;
+  logic                                               level_q;
   logic                                               select_hold;
   logic                                               select_fresh;
   logic                                               from_hold;
@@ -319,17 +330,48 @@ module gfh_rcv_issue
   logic [31:0] order_next_q;
   logic [31:0] offset_q     [ENTRIES];
   logic [31:0] reach_q      [ENTRIES];
+  logic [31:0] level_offset_q[ENTRIES];
+  logic [31:0] level_reach_q [ENTRIES];
 
   always_ff @(posedge clk_i) begin
     order_next_q <= next_i[31:0];
     for (int entry = 0; entry < ENTRIES; entry++) begin
-      offset_q[entry] <= low_first_i[entry][31:0] - order_next_q;
-      reach_q[entry]  <= low_last_i[entry][31:0] - order_next_q;
+      offset_q[entry]       <= low_first_i[entry][31:0] - order_next_q;
+      reach_q[entry]        <= low_last_i[entry][31:0] - order_next_q;
+      level_offset_q[entry] <= high_first_i[entry][31:0] - order_next_q;
+      level_reach_q[entry]  <= high_last_i[entry][31:0] - order_next_q;
     end
   end
 
-  // Retry work whose range holds next, and whether the last request slot is kept for it. The
-  // slot is kept while no request in flight covers next, so parts above next leave it free.
+  // Next level over next. Its entry sends none of its retry work above next, so the entry's own
+  // slot is free for the level once its backoff has passed, and the level then goes from that
+  // slot ahead of all other work.
+  logic [ENTRIES-1:0] level_at_next_q;
+  logic [ENTRIES-1:0] level_ready_q;
+  logic [ENTRIES-1:0] level_go;
+  logic [ENTRIES-1:0] bottom_go;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      level_at_next_q <= '0;
+      level_ready_q   <= '0;
+    end else begin
+      for (int entry = 0; entry < ENTRIES; entry++) begin
+        level_at_next_q[entry] <= valid_i[entry] && high_valid_i[entry] &&
+            (level_offset_q[entry][31] || level_offset_q[entry] == '0) &&
+            !level_reach_q[entry][31];
+        level_ready_q[entry] <= level_due_i[entry] && level_at_next_q[entry] &&
+            low_valid_i[entry] && !in_flight_i[entry] && !issue_owns[entry];
+      end
+    end
+  end
+
+  assign level_go  = level_ready_q & level_due_i;
+  assign bottom_go = bottom_ready & ~level_at_next_q;
+
+  // Retry work whose range holds next, and whether the last request slot is kept for it or for a
+  // next level over next, also while that level waits out its backoff. The slot is kept while no
+  // request in flight covers next, so parts above next leave it free.
   logic [ENTRIES-1:0] at_next_q;
   logic               keep_slot_q;
   logic               spare_slot_q;
@@ -343,8 +385,8 @@ module gfh_rcv_issue
       for (int entry = 0; entry < ENTRIES; entry++) begin
         at_next_q[entry] <= (offset_q[entry][31] || offset_q[entry] == '0) && !reach_q[entry][31];
       end
-      keep_slot_q <= (at_next_q & valid_i & low_valid_i & ~lost_pending_i) != '0 &&
-          (covers_next_i & in_flight_i) == '0;
+      keep_slot_q <= ((at_next_q & valid_i & low_valid_i & ~lost_pending_i) |
+          (level_at_next_q & ~lost_pending_i)) != '0 && (covers_next_i & in_flight_i) == '0;
       spare_slot_q <= in_flight_count_i + (ENTRY_WIDTH + 1)'(1) <
           (ENTRY_WIDTH + 1)'(pace_outstanding_i) && !allocate;
     end
@@ -362,8 +404,8 @@ module gfh_rcv_issue
   // A table filled with retry work that hold cells hold back would otherwise leave a gap listed
   // again at next with no entry to send it from.
   assign above_open = below_limit && (!keep_slot_q || spare_slot_q);
-  assign hold_ready = (below_limit ? (bottom_ready & at_next_q) : '0) |
-      (above_open ? (bottom_ready | (free_spare_q ? top_ready : '0)) : '0);
+  assign hold_ready = (below_limit ? ((bottom_go & at_next_q) | level_go) : '0) |
+      (above_open ? (bottom_go | (free_spare_q ? top_ready : '0)) : '0);
 
   // Compare every pair of keys at once rather than through a tree of compares and muxes, which
   // keeps the pick to one compare deep. An entry wins when it beats every other ready entry, and
@@ -373,7 +415,7 @@ module gfh_rcv_issue
     logic [ENTRIES-1:0][ENTRIES-1:0] lower_first;
     logic [ENTRIES-1:0] wins;
     for (int entry = 0; entry < ENTRIES; entry++) begin
-      key[entry] = {at_next_q[entry], age_i[entry], ~offset_q[entry]};
+      key[entry] = {at_next_q[entry] || level_ready_q[entry], age_i[entry], ~offset_q[entry]};
     end
 
     // Lower index of each pair goes first on a key at least as high
@@ -427,15 +469,16 @@ module gfh_rcv_issue
     for (int entry = ENTRIES - 1; entry >= 0; entry--) begin
       if (hold_ready[entry] && ENTRY_WIDTH'(entry) > rotate_q) turn_slot = ENTRY_WIDTH'(entry);
     end
-    hold_pick_slot = turn_mode_q ? turn_slot : oldest_q;
-    hold_pick_top  = !bottom_ready[hold_pick_slot];
+    hold_pick_slot  = turn_mode_q ? turn_slot : oldest_q;
+    hold_pick_level = level_go[hold_pick_slot];
+    hold_pick_top   = !bottom_go[hold_pick_slot] && !hold_pick_level;
   end
 
   // Request at next. Parts that hold cells hold back can fill every entry and the offer path, and
-  // a next level at next can wait behind the rest of its entry, so next is watched on its own.
-  // Once next has stood GAP_WAIT and 1,024 cycles with no request in flight over it, no retry
-  // range over it and no next level over it in its backoff, a next level over it whose backoff
-  // is spent moves to a free entry, where it is retried at once. With no such level the gap
+  // a next level at next can wait behind a request in flight of its entry, so next is watched on
+  // its own. Once next has stood GAP_WAIT and 1,024 cycles with no request in flight over it, no
+  // retry range over it and no next level over it in its backoff, a next level over it whose
+  // backoff is spent moves to a free entry, where it is retried at once. With no such level the gap
   // table is asked for the listed parts from next. A part at next found twice in a row, a wait
   // apart, is due by its own sighting as well, and no entry holds it. It goes out from a free
   // entry, or else from the slot of an entry with no request in flight, and owns nothing, so its
@@ -515,8 +558,10 @@ module gfh_rcv_issue
     end else begin
       unique case (lane_q)
         LANE_WAIT: begin
+          // Leave a due next level that finds no free entry to its own entry, which sends it
           if (lane_reached_q && lane_count_q != '0) begin
-            lane_q       <= next_due_i ? LANE_MOVE : LANE_ASK;
+            if (!next_due_i) lane_q <= LANE_ASK;
+            else if (free_exists_q) lane_q <= LANE_MOVE;
             lane_owner_q <= next_owner_i;
             lane_count_q <= '0;
           end else if (!lane_stalled_q && !lane_held_q) begin
@@ -540,7 +585,7 @@ module gfh_rcv_issue
                      lane_seen_q) ? LANE_ARMED : LANE_WAIT;
         end
         LANE_ARMED: if (select_next_open) lane_q <= LANE_WAIT;
-        LANE_MOVE: if (lane_move_open || !next_due_i) lane_q <= LANE_WAIT;
+        LANE_MOVE: if (lane_move_open || !next_due_i || !free_exists_q) lane_q <= LANE_WAIT;
         default: lane_q <= LANE_WAIT;
       endcase
 
@@ -566,10 +611,9 @@ module gfh_rcv_issue
       free_exists_q;
   assign lane_go = select_next_open || lane_move_open;
 
-  // An armed part at next takes the next slot that frees, and a next level over next waits for
-  // a free entry, or joins its own entry's retry work once that entry has nothing in flight.
-  // Retry work above next that times out on refusals alone would otherwise take each slot back
-  // as it frees.
+  // An armed part at next takes the next slot that frees, and a next level over next is moved to
+  // a free entry. Retry work above next that times out on refusals alone would otherwise take
+  // each slot back as it frees.
   logic lane_armed;
 
   assign lane_armed = lane_go || lane_q == LANE_ARMED || lane_q == LANE_MOVE;
@@ -615,6 +659,7 @@ module gfh_rcv_issue
     if (!rst_ni) begin
       issue_q         <= ISSUE_IDLE;
       source_q        <= SOURCE_FRESH;
+      level_q         <= 1'b0;
       fresh_valid_q   <= 1'b0;
       hold_slot_q     <= '0;
       issue_slot_q    <= '0;
@@ -640,17 +685,20 @@ module gfh_rcv_issue
           if (select_next_open) begin
             issue_q      <= ISSUE_OFFSET;
             source_q     <= SOURCE_NEXT;
+            level_q      <= 1'b0;
             hold_slot_q  <= free_exists_q ? free_index_q : borrow_index_q;
             issue_slot_q <= free_exists_q ? free_index_q : borrow_index_q;
           end else if (select_hold_open) begin
             issue_q      <= ISSUE_QUERY;
             source_q     <= hold_pick_top ? SOURCE_TOP : SOURCE_BOTTOM;
+            level_q      <= hold_pick_level;
             hold_slot_q  <= hold_pick_slot;
             rotate_q     <= hold_pick_slot;
             issue_slot_q <= hold_pick_top ? free_index_q : hold_pick_slot;
           end else if (select_fresh_open) begin
             issue_q      <= fresh_stale ? ISSUE_QUERY : ISSUE_OFFSET;
             source_q     <= SOURCE_FRESH;
+            level_q      <= 1'b0;
             issue_slot_q <= free_index_q;
           end
         end
@@ -722,11 +770,11 @@ module gfh_rcv_issue
       ISSUE_IDLE: begin
         part_q <= select_next_open ? lane_part_q : (fresh_valid_q ? fresh_q : offer_i);
         part_single_q <= 1'b1;
-        issue_meta_q <= select_hold_open ? meta_i[hold_pick_slot] : '{
+        issue_meta_q <= !select_hold_open ? '{
             server: server_i,
             attempts: AttemptWidth'(1),
             tried: SERVERS'(1) << server_i
-        };
+        } : (hold_pick_level ? high_meta_i[hold_pick_slot] : meta_i[hold_pick_slot]);
         issue_next_q <= next_i;
       end
       ISSUE_QUERY: begin
@@ -977,7 +1025,7 @@ module gfh_rcv_issue
 
   // A part that starts in the range of a joined level goes with that level's attempts, and
   // stops where that range ends
-  assign merge_hit = source_q == SOURCE_BOTTOM && merge_valid_i[hold_slot_q] &&
+  assign merge_hit = source_q == SOURCE_BOTTOM && !level_q && merge_valid_i[hold_slot_q] &&
       !merge_offset_q[31] && (merge_first_q[31] || merge_first_q == '0);
 
   assign req_valid_o = issue_q == ISSUE_SEND;
@@ -1022,6 +1070,7 @@ module gfh_rcv_issue
   assign write_slot_o = issue_slot_q;
   assign from_fresh_o = source_q == SOURCE_FRESH || source_q == SOURCE_NEXT;
   assign from_bottom_o = source_q == SOURCE_BOTTOM;
+  assign from_level_o = source_q == SOURCE_BOTTOM && level_q;
   assign borrow_o = source_q == SOURCE_NEXT;
   assign write_first_o = issue_first_q;
   assign count_o = count_q;
@@ -1038,8 +1087,8 @@ module gfh_rcv_issue
     issue_first_q[SEQ_WIDTH-1:32] - (SEQ_WIDTH - 32)'(before_low_q[32]), before_low_q[31:0]
   };
   assign no_parts_o = issue_q == ISSUE_QUERY && from_hold && result_valid_i && !result_any_i;
-  assign blocked_o = issue_q == ISSUE_CLAMP && source_q == SOURCE_BOTTOM && count_zero_q &&
-      cells_bind_q;
+  assign blocked_o = issue_q == ISSUE_CLAMP && source_q == SOURCE_BOTTOM && !level_q &&
+      count_zero_q && cells_bind_q;
   // The table opens the parked entry whatever the cancel, which clears the entry after it
   assign park_o = park_open;
   assign park_range_o = park_part_q;
@@ -1050,12 +1099,12 @@ module gfh_rcv_issue
       };
   assign owns_o = issue_owns;
   assign move_o = lane_move_open;
-  assign join_o = lane_q == LANE_MOVE && !free_exists_q;
   assign move_slot_o = lane_owner_q;
   assign bottom_o = issue_q != ISSUE_IDLE && source_q == SOURCE_BOTTOM;
   assign hold_slot_o = hold_slot_q;
   assign expand_o = issue_q == ISSUE_QUERY;
   assign expand_fresh_o = source_q == SOURCE_FRESH;
+  assign expand_level_o = from_level_o;
   assign expand_range_o = fresh_q;
   assign idle_o = issue_q == ISSUE_IDLE && !fresh_valid_q;
 

@@ -20,9 +20,12 @@ module gfh_rcv_query
     input seq_t [    ENTRIES-1:0] req_last_i,
     input seq_t [    ENTRIES-1:0] low_first_i,
     input seq_t [    ENTRIES-1:0] low_last_i,
+    input seq_t [    ENTRIES-1:0] high_first_i,
+    input seq_t [    ENTRIES-1:0] high_last_i,
     input logic                   expand_i,
     input logic [ENTRY_WIDTH-1:0] expand_slot_i,
     input logic                   expand_fresh_i,
+    input logic                   expand_level_i,
     input seq_range_t             expand_range_i,
 
     // Listed parts from next
@@ -204,8 +207,12 @@ module gfh_rcv_query
     if (query_q == QUERY_SETUP) begin
       unique case (ask_q)
         ASK_EXPAND: begin
-          query_range_q <= expand_fresh_i ? expand_range_i :
-              '{low_first_i[query_slot_q], low_last_i[query_slot_q]};
+          if (expand_fresh_i) query_range_q <= expand_range_i;
+          else if (expand_level_i) begin
+            query_range_q <= '{high_first_i[query_slot_q], high_last_i[query_slot_q]};
+          end else begin
+            query_range_q <= '{low_first_i[query_slot_q], low_last_i[query_slot_q]};
+          end
         end
         ASK_SCAN:   query_range_q <= scan_range_i;
         default:    query_range_q <= '{req_first_i[query_slot_q], req_last_i[query_slot_q]};

@@ -37,6 +37,7 @@ module gfh_rcv_table
     input logic       [ENTRY_WIDTH-1:0] write_slot_i,
     input logic                         from_fresh_i,
     input logic                         from_bottom_i,
+    input logic                         from_level_i,
     input logic                         borrow_i,
     input seq_t                         write_first_i,
     input count_t                       write_count_i,
@@ -50,7 +51,6 @@ module gfh_rcv_table
     input logic                         blocked_i,
     input logic                         park_i,
     input logic                         move_i,
-    input logic                         join_i,
     input logic       [ENTRY_WIDTH-1:0] move_slot_i,
     input seq_range_t                   park_range_i,
     input rcv_meta_t                    park_meta_i,
@@ -73,6 +73,8 @@ module gfh_rcv_table
     output logic      [ENTRIES-1:0]       high_valid_o,
     output seq_t      [ENTRIES-1:0]       high_first_o,
     output seq_t      [ENTRIES-1:0]       high_last_o,
+    output rcv_meta_t [ENTRIES-1:0]       high_meta_o,
+    output logic      [ENTRIES-1:0]       level_due_o,
     output logic      [ENTRIES-1:0]       lost_pending_o,
     output logic      [ENTRIES-1:0]       merge_valid_o,
     output seq_t      [ENTRIES-1:0]       merge_last_o,
@@ -158,17 +160,31 @@ module gfh_rcv_table
     end
   end
 
-  // Start the next level once the current one has nothing in flight. In a full table, parts that
-  // full hold holds back are joined by the next level, so the part at next can go, and so is
-  // retry work above a next level over next that finds no free entry to move to. The joined
-  // range keeps its own attempts, and the parts held back keep theirs.
-  always_comb begin
+  // Next level that ends right below the retry work, or overlaps it. The flag is a cycle late,
+  // which is safe, because a timeout only raises the level's end and the retry work's start
+  // moves only while the entry has a request in flight.
+  logic [ENTRIES-1:0] touches_q;
+
+  always_ff @(posedge clk_i) begin
     for (int entry = 0; entry < ENTRIES; entry++) begin
-      level_start[entry] = level_ready[entry] &&
-          (!low_valid_q[entry] || (low_blocked_q[entry] && valid_q == '1) ||
-           (join_i && move_slot_i == ENTRY_WIDTH'(entry)));
+      touches_q[entry] <= $signed(low_first_q[entry][31:0] - high_last_q[entry][31:0]) <= 1;
     end
   end
+
+  // Start the next level once the current one has nothing in flight. In a full table, parts that
+  // full hold holds back are joined by a next level that touches them. The joined range keeps
+  // its own attempts, and the parts held back keep theirs. A level that does not touch its
+  // retry work is never joined to it, since another entry may own the sequences between them.
+  always_comb begin
+    for (int entry = 0; entry < ENTRIES; entry++) begin
+      level_start[entry] = level_ready[entry] && (!low_valid_q[entry] ||
+          (low_blocked_q[entry] && touches_q[entry] && valid_q == '1));
+    end
+  end
+
+  // Next levels with their backoff spent. One over next whose entry still holds retry work is
+  // sent from the entry's own slot by the issue pipeline.
+  assign level_due_o = valid_q & high_valid_q & backoff_zero_q & ~lost_pending_q;
 
   // Move the next level of an entry whose current level full hold holds back into a free entry,
   // so its lowest part, which may lie at next and need no cells, can go. Only a table with no
@@ -301,8 +317,9 @@ module gfh_rcv_table
         if (split_open && split_pick[entry]) high_valid_q[entry] <= 1'b0;
       end
 
-      // Drop empty retry work
-      if (no_parts_i) low_valid_q[hold_slot_i] <= 1'b0;
+      // Drop empty retry work, or an empty next level
+      if (no_parts_i && !from_level_i) low_valid_q[hold_slot_i] <= 1'b0;
+      if (no_parts_i && from_level_i) high_valid_q[hold_slot_i] <= 1'b0;
 
       // Mark a held-back part
       if (blocked_i) low_blocked_q[hold_slot_i] <= 1'b1;
@@ -321,9 +338,12 @@ module gfh_rcv_table
           high_valid_q[write_slot_i]   <= 1'b0;
           lost_pending_q[write_slot_i] <= 1'b0;
         end
-        if (from_bottom_i) low_blocked_q[write_slot_i] <= 1'b0;
+        if (from_bottom_i && !from_level_i) low_blocked_q[write_slot_i] <= 1'b0;
       end
-      if (finish_i && !from_fresh_i && finish_spent_i) low_valid_q[hold_slot_i] <= 1'b0;
+      if (finish_i && !from_fresh_i && finish_spent_i) begin
+        if (from_level_i) high_valid_q[hold_slot_i] <= 1'b0;
+        else low_valid_q[hold_slot_i] <= 1'b0;
+      end
 
       if (cancel_i) begin
         valid_q        <= '0;
@@ -340,9 +360,17 @@ module gfh_rcv_table
   // Ranges of each level
   always_ff @(posedge clk_i) begin
     for (int entry = 0; entry < ENTRIES; entry++) begin
+      // A range that times out joins the next level, above it or, for a part sent from that
+      // level, below its rest
       if (timeout_i[entry] && !timeout_lost_i[entry] && !borrowed_q[entry]) begin
-        if (!high_valid_q[entry]) high_first_q[entry] <= req_first_q[entry];
-        high_last_q[entry] <= req_last_q[entry];
+        if (!high_valid_q[entry] ||
+            $signed(req_first_q[entry][31:0] - high_first_q[entry][31:0]) < 0) begin
+          high_first_q[entry] <= req_first_q[entry];
+        end
+        if (!high_valid_q[entry] ||
+            $signed(req_last_q[entry][31:0] - high_last_q[entry][31:0]) > 0) begin
+          high_last_q[entry] <= req_last_q[entry];
+        end
         high_meta_q[entry] <= timeout_meta_i[entry];
       end
       if (level_start[entry]) begin
@@ -373,7 +401,10 @@ module gfh_rcv_table
     end
     if (finish_i) begin
       req_last_q[write_slot_i] <= finish_last_i;
-      if (from_bottom_i && !finish_spent_i) low_first_q[hold_slot_i] <= rest_first_i;
+      if (from_bottom_i && !from_level_i && !finish_spent_i) begin
+        low_first_q[hold_slot_i] <= rest_first_i;
+      end
+      if (from_level_i && !finish_spent_i) high_first_q[hold_slot_i] <= rest_first_i;
       if (!from_bottom_i && !from_fresh_i && !finish_spent_i) begin
         low_last_q[hold_slot_i] <= rest_last_i;
       end
@@ -447,6 +478,7 @@ module gfh_rcv_table
   assign high_valid_o   = high_valid_q;
   assign high_first_o   = high_first_q;
   assign high_last_o    = high_last_q;
+  assign high_meta_o    = high_meta_q;
   assign lost_pending_o = lost_pending_q;
   assign merge_valid_o  = merge_valid_q;
   assign merge_last_o   = merge_last_q;
