@@ -369,9 +369,9 @@ module gfh_rcv_issue
   assign level_go  = level_ready_q & level_due_i;
   assign bottom_go = bottom_ready & ~level_at_next_q;
 
-  // Retry work whose range holds next, and whether the last request slot is kept for it or for a
-  // next level over next, also while that level waits out its backoff. The slot is kept while no
-  // request in flight covers next, so parts above next leave it free.
+  // Retry work whose range holds next, and whether the last request slot is kept for it. The
+  // slot is kept while no request in flight covers next, so parts above next leave it free. A
+  // next level over next in its backoff keeps no slot.
   logic [ENTRIES-1:0] at_next_q;
   logic               keep_slot_q;
   logic               spare_slot_q;
@@ -385,8 +385,8 @@ module gfh_rcv_issue
       for (int entry = 0; entry < ENTRIES; entry++) begin
         at_next_q[entry] <= (offset_q[entry][31] || offset_q[entry] == '0) && !reach_q[entry][31];
       end
-      keep_slot_q <= ((at_next_q & valid_i & low_valid_i & ~lost_pending_i) |
-          (level_at_next_q & ~lost_pending_i)) != '0 && (covers_next_i & in_flight_i) == '0;
+      keep_slot_q <= (at_next_q & valid_i & low_valid_i & ~lost_pending_i) != '0 &&
+          (covers_next_i & in_flight_i) == '0;
       spare_slot_q <= in_flight_count_i + (ENTRY_WIDTH + 1)'(1) <
           (ENTRY_WIDTH + 1)'(pace_outstanding_i) && !allocate;
     end
