@@ -1050,9 +1050,9 @@ The token bucket holds up to PACE_BURST tokens, starts empty at reset and gains 
 
 A request is in flight from the cycle it is decided, before its first byte leaves the replay port, until it retires or its deadline passes. Each request in flight has a deadline REQUEST_TIMEOUT cycles after it was sent, and every fill inside its range pushes the deadline to REQUEST_TIMEOUT cycles after the fill. A server answers its requests in order, so a fill also pushes, in the same way, the deadline of every request in flight that was sent to the same server after the request whose range holds the fill. This holds whether or not a store takes the filling message, because a deadline measures the server and not the block's own refusals. A request whose own answer is lost is not pushed by the answers to later requests, so it still times out on time. Every answer reaches the block on one replay port, so the answer to the request whose range covers N can wait behind answers from other servers. A fill inside any request sent before it therefore pushes that request's deadline too, whatever its server. The deadline stops running while the block itself refuses or back-pressures replay. This happens while the output is stalled, while a checked replay datagram waits to enter the block (in build T also while ``tcp_rx_tready_o`` is low), and while hold has no cell for a replay message, which it then refuses. Hold has no cell from the cycle a store refuses a message until hold next frees a cell, and this stops the deadlines only while a request in flight covers N. Without such a request hold may never free a cell, so the deadlines run, and the requests above N time out and give up their entries. Such time never counts as an attempt, and neither does the timeout of a request from whose range a store refused a message while the request did not cover N, because its server has answered it. A refusal inside the request that covers N marks it only once N reaches the refused sequence, which shows that the server has sent what lies below it. That request then times out once its deadline has run REQUEST_TIMEOUT cycles since it was sent, however often fills have pushed it, and the timeout counts no attempt. A sequence that no server has holds N below every refused sequence, so it is still given up. The deadline of the request whose range covers N is the exception. It stops only while the output is stalled, never because hold is full or a store has refused a message. A request retires when the gap table lists nothing in its range.
 
-When a deadline passes, the request waits BACKOFF × 2\ :sup:`k-1` cycles after its k-th timeout on its server, saturating at 2\ :sup:`32` - 1. It then re-sends one request for each part of its range that is still listed, so a retry asks for exactly the unfilled range. Each part takes its own table entry and its own tokens, so PACE_OUTSTANDING is never exceeded. Every sequence has at most one owner among the table entries: the request in flight, the retry work, the next level or the range being declared lost that holds it. A part stops below a range that another entry owns, and a part that starts inside another entry's request in flight waits until that request ends. A fresh part that starts inside another entry's retry work, next level or lost range moves past it, since that entry asks for what is still listed there. A range is therefore never declared lost while another entry still asks for part of it. Two gap entries that touch are two parts. Entries touch only where a range was listed right above an entry that had already been requested, since the new range then keeps an entry of its own.
+When a deadline passes, the request waits BACKOFF × 2\ :sup:`k-1` cycles after its k-th timeout on its server, saturating at 2\ :sup:`32` - 1. It then re-sends one request for each part of its range that is still listed, so a retry asks for exactly the unfilled range. Each part takes its own table entry and its own tokens, so PACE_OUTSTANDING is never exceeded. Every sequence has at most one owner among the table entries: the request in flight, the retry work, the next level or the range being declared lost that holds it. A part stops below a range that another entry owns, and a part that starts inside another entry's request in flight waits until that request ends. A fresh part that starts inside another entry's retry work, next level or lost range moves past it, since that entry asks for what is still listed there. A range is therefore never declared lost while another entry still asks for part of it. A next level joins its entry's retry work only where the two touch, so a joined range never takes in the sequences between them, which another entry may own. Two gap entries that touch are two parts. Entries touch only where a range was listed right above an entry that had already been requested, since the new range then keeps an entry of its own.
 
-The gap at N always gets a request of its own, even while hold has no cell and every table entry holds work that cells block. Retry work whose range holds N is sent before all other retry work, whatever its age. While such work waits and no request in flight covers N, a part above N is sent only if it leaves one of the PACE_OUTSTANDING slots free, so the part at N takes the next slot that frees. When N has not moved for GAP_WAIT + 1,024 cycles and no request in flight covers it, the block looks for the entry that holds N in its retry work, in a next level still in its backoff or in a range being declared lost, and leaves N to that entry if one does. A next level over N whose backoff has passed is moved into a free entry and sent at once. With no free entry it joins its own entry's retry work once that entry has no request in flight. Otherwise the block takes the listed part that starts at N from the gap table and sends it from a free entry, or from the slot of an entry with no request in flight. Once that part is found, no other part is sent before it, so it takes the next slot that frees. Such a request owns no range. Its timeout ends it and counts no attempt, and the part at N is asked for again after the same wait rather than after BACKOFF.
+The gap at N always gets a request of its own, even while hold has no cell and every table entry holds work that cells block. Retry work whose range holds N is sent before all other retry work, whatever its age. So is a next level that holds N once its backoff has passed. Its entry sends none of its retry work above N from the timeout that leaves the level, so the level is sent from the entry's own slot, with its own attempts, as soon as its backoff has passed. While such work is ready and waits for a slot, and no request in flight covers N, a part above N is sent only if it leaves one of the PACE_OUTSTANDING slots free, so the part at N takes the next slot that frees. When N has not moved for GAP_WAIT + 1,024 cycles and no request in flight covers it, the block looks for the entry that holds N in its retry work, in a next level still in its backoff or in a range being declared lost, and leaves N to that entry if one does. A next level over N whose backoff has passed, and whose entry still has a request in flight, is moved into a free entry and sent at once. With no free entry it waits for its entry's request to end. Otherwise the block takes the listed part that starts at N from the gap table and sends it from a free entry, or from the slot of an entry with no request in flight. Once that part is found, no other part is sent before it, so it takes the next slot that frees. Such a request owns no range. Its timeout ends it and counts no attempt, and the part at N is asked for again after the same wait rather than after BACKOFF.
 
 Replay never waits for a hold cell. A replay message at N goes straight to the output and needs no cell. A replay message above N that hold has no cell for is dropped as it arrives, counted under REPLAY_REFUSALS and listed again as a refused fill, and one beyond the hold window is dropped, counted under REPLAY_DROPS and listed again in the same way. In build U the answer at N therefore never waits behind answers that the block cannot store. In build T the answers come in order on one connection, so the answer at N follows every answer that the server owes to earlier requests, also those that hold refuses. The session client closes the TCP window for its own parser and release buffer, never for hold cells.
 

@@ -169,6 +169,8 @@ Directed tests
      - In LIVE, both copies of a datagram of one message of 200 to 480 bytes fail their UDP checksum, line B 18 cycles behind line A, in eight rounds. Line B's copy refills the sequence after line A's RETRACT and is still leaving when its own frame fails. Every retract moves ``next`` back within the 4 cycles that ``NextBack`` allows, the message is recovered from replay with no LOSS, and the block is back in LIVE before each round.
    * - ``next_part_first``
      - A late join of 105 messages of 700 bytes, with the answers to the first and third requests lost, the first datagram of the retry of the first lost too, and PACE_OUTSTANDING lowered from 2 to 1. N is asked for again after at most two parts above it, and every message is delivered with no LOSS.
+   * - ``retry_next_level_first``
+     - Both builds. A late join of 20 messages asked for as 1+20 with PACE_OUTSTANDING 1, PACE_BURST then lowered to 5, and server 0's answers to 1+20 and to its retry 1+5 lost, so a next level over N waits out its backoff while its entry holds the retry work 6 to 20. The next request is the retry of N, sent within 400 cycles after that backoff, and every message is delivered with no LOSS.
    * - ``next_part_first_outstanding_1``
      - Build T. A late join of about 1,100 messages of 100 to 700 bytes, line B 2,498 cycles behind, loss and failed frames on both lines, servers that lose or corrupt some answers, and PACE_OUTSTANDING lowered from 2 to 1 during the catch-up. Every message is delivered with no LOSS, and the output never waits at one sequence longer than a bound made of GAP_WAIT, the skew, REQUEST_TIMEOUT, the backoffs, the round trips and the answers owed on the connection.
    * - ``retract_hold_record``, ``retract_hold_cut``
