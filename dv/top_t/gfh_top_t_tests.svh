@@ -1142,6 +1142,7 @@ task run();
     "next_part_first_outstanding_1": test_next_part_first_outstanding_1();
     "retry_next_level_first": test_retry_next_level_first();
     "reordered_answers_attempts": test_reordered_answers_attempts();
+    "split_answers_full_table": test_split_answers_full_table();
     "retract_hold_record": test_retract_hold_record(1'b0);
     "retract_hold_cut": test_retract_hold_record(1'b1);
     "request_full_burst": test_request_full_burst();
