@@ -455,3 +455,61 @@ task test_request_full_burst();
   check(refmodel.losses == 0, "no LOSS");
   check_counters();
 endtask
+
+// A late join of 100 to 1,450-byte messages with a full bucket, in which every server sends each
+// answer whole but in shuffled order. Hold takes about 44 messages of 1,450 bytes, so a request
+// for more than that, even one from N, cannot be stored unless its answer comes in order. The
+// block must keep each request to what hold can take and reach cut-through within the catch-up
+// bound of 1.1 x backlog / (pace - live) plus one round trip, with no LOSS.
+task test_catchup_shuffled_answers();
+  localparam int unsigned RoundTrip = 1_200;
+  localparam int unsigned Backlog = 2_500;
+  localparam int unsigned PaceRate = 3;
+  localparam int unsigned LiveInterval = 600;
+  localparam int unsigned CyclesPerTick = 600;
+  logic [31:0] recovery, refusals, timeouts;
+  u64_t join_accepted, figure, bound;
+  gfh_record cut;
+  bit reached;
+  start(4'b0011, RoundTrip);
+  publisher.min_length = 100;
+  publisher.max_length = 1_450;
+  foreach (farm.servers[i]) farm.servers[i].shuffle = 1'b1;
+
+  // Fill the bucket quickly, then set the pace of the test
+  write(REG_TICK_CYCLES, CyclesPerTick);
+  write(REG_PACE_RATE, 64);
+  write(REG_PACE_BURST, 512);
+  write(REG_PACE_OUTSTANDING, 8);
+  wait_cycles(6_000);
+  write(REG_PACE_RATE, PaceRate);
+  read(REG_RECOVERY, recovery);
+  check(recovery[31:16] == 512, $sformatf("TOKENS reads %0d before the join", recovery[31:16]));
+
+  // Live at one message per LiveInterval cycles behind the backlog
+  bound = u64_t'(Backlog) * CyclesPerTick * 11 * LiveInterval /
+      (10 * (u64_t'(PaceRate) * LiveInterval - CyclesPerTick)) + RoundTrip;
+  prepublish(Backlog);
+  join_session(1'b1, '0, 1, 4'b0011);
+  join_accepted = last_command_accepted();
+  $display("[%0d] joined with %0d messages of backlog, pace %0d per %0d cycles, bound %0d cycles",
+           cycle, Backlog, PaceRate, CyclesPerTick, bound);
+  fork
+    feed(4_000, 1, LiveInterval);
+  join_none
+  wait_state(STATE_LIVE, bound + 60_000, reached);
+  counter_read(REG_RECOVERY_COUNTERS + 12'(4 * RC_REPLAY_REFUSALS), refusals);
+  counter_read(REG_RECOVERY_COUNTERS + 12'(4 * RC_TIMEOUTS), timeouts);
+  $display("[%0d] %0d requests, output at %0d of %0d, REPLAY_REFUSALS %0d, TIMEOUTS %0d", cycle,
+           farm.log.size(), refmodel.next_seq, publisher.current.next_seq, refusals, timeouts);
+  check(reached, "block reached LIVE");
+  stop_feeds();
+  wait_cycles(1_000);
+  cut = first_cut_through(join_accepted);
+  check(cut != null, "a message was cut through after the join");
+  figure = cut.valid_cycles[0] - join_accepted;
+  $display("catch-up at the ports: %0d cycles, bound %0d", figure, bound);
+  check(figure <= bound, $sformatf("catch-up within %0d cycles (%0d)", bound, figure));
+  expect_complete(400_000);
+  check(refmodel.losses == 0, "no LOSS");
+endtask

@@ -1144,6 +1144,7 @@ task run();
     "retract_hold_record": test_retract_hold_record(1'b0);
     "retract_hold_cut": test_retract_hold_record(1'b1);
     "request_full_burst": test_request_full_burst();
+    "catchup_shuffled_answers": test_catchup_shuffled_answers();
     default: check(1'b0, $sformatf("test %s exists", test_name));
   endcase
   end_test();
