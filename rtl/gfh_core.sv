@@ -631,6 +631,10 @@ module gfh_core
       .replay_refused_i   (refuse_valid),
       .refuse_seq_i       (refuse_seq),
       .output_stalled_i   (out_tvalid_o && !out_tready_i),
+      .seen_valid_i       ({
+        replay_valid_i && replay_i.first, msg_valid[1] && msg[1].first, msg_valid[0] && msg[0].first
+      }),
+      .seen_len_i         ({replay_i.desc.len, msg[1].desc.len, msg[0].desc.len}),
       .offer_valid_i      (offer_valid && !draining),
       .offer_ready_o      (rcv_offer_ready),
       .offer_i            (offer),

@@ -39,6 +39,10 @@ module gfh_rcv
     input seq_t                   refuse_seq_i,
     input logic                   output_stalled_i,
 
+    // Message starts on the line and replay decoders, for the cells a message needs
+    input logic     [2:0] seen_valid_i = '0,
+    input msg_len_t [2:0] seen_len_i = '0,
+
     // Gap offers
     input  logic       offer_valid_i,
     output logic       offer_ready_o,
@@ -382,6 +386,7 @@ module gfh_rcv
 
   // Issue pipeline
   logic       [ReserveWidth-1:0]       admission;
+  logic       [  CELL_WIDTH-1:0]       reach;
   logic       [  EntryWidth-1:0]       write_slot;
   logic                                from_fresh;
   logic                                from_bottom;
@@ -553,13 +558,16 @@ module gfh_rcv
       .rst_ni           (rst_ni),
       .cancel_i         (cancel),
       .hold_free_cells_i(hold_free_cells_i),
+      .seen_valid_i     (seen_valid_i),
+      .seen_len_i       (seen_len_i),
       .in_flight_i      (in_flight),
       .fill_hit_i       (fill_hit),
       .req_end_i        (req_end),
       .pending_i        (pending),
       .reserve_valid_i  (allocate),
       .reserve_count_i  (count),
-      .admission_o      (admission)
+      .admission_o      (admission),
+      .reach_o          (reach)
   );
 
   gfh_rcv_query #(
@@ -634,6 +642,7 @@ module gfh_rcv
       .pace_burst_i      (pacing_q.pace_burst),
       .tokens_i          (tokens),
       .admission_i       (admission),
+      .reach_i           (reach),
       .next_i            (next_i),
       .server_i          (current_server),
       .session_i         (session_q),

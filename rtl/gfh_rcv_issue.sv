@@ -20,6 +20,7 @@ module gfh_rcv_issue
     input logic     [             15:0] pace_burst_i,
     input logic     [  TOKEN_WIDTH-1:0] tokens_i,
     input logic     [RESERVE_WIDTH-1:0] admission_i,
+    input logic     [$clog2(HOLD_CELLS + 1)-1:0] reach_i,
     input seq_t                         next_i,
     input server_t                      server_i,
     input session_t                     session_i,
@@ -600,6 +601,19 @@ module gfh_rcv_issue
   assign park = park_open && !cancel_i;
   assign offer_ready_o = !fresh_valid_q && offer_valid_i && taking_offers_i;
 
+  // Reach of hold from next. A part asks only for sequences that hold can store together with
+  // every sequence between next and them, so messages far above next never take the cells that
+  // the answers at next need. A top part is aligned to its end, which must lie within the reach.
+  logic [31:0] reach_start;
+  logic        beyond_reach;
+  count_t      reach_count;
+
+  assign reach_start = (source_q == SOURCE_TOP) ? last_offset_q :
+      (first_offset_q[31] ? '0 : first_offset_q);
+  assign beyond_reach = reach_start > 32'(reach_i);
+  assign reach_count = (source_q == SOURCE_TOP || beyond_reach) ? '1 :
+      count_t'(32'(reach_i) + 32'd1 - reach_start);
+
   // Smallest count limit
   always_comb begin
     count_t part_limit;
@@ -809,8 +823,14 @@ module gfh_rcv_issue
         limit_guard_q <= guard_room;
         limit_pace_q <= (32'(tokens_i) < window_room_q) ? count_t'(tokens_i) :
             count_t'(window_room_q);
-        limit_cells_q <= (covers_next_q || admission_i > RESERVE_WIDTH'(count_t'('1))) ? '1 :
-            count_t'(admission_i);
+        // The first message of a part at next goes straight to the output, and the rest must
+        // fit hold in whatever order they come
+        if (admission_i >= RESERVE_WIDTH'(count_t'('1))) limit_cells_q <= reach_count;
+        else if (count_t'(admission_i) + count_t'(covers_next_q) < reach_count) begin
+          limit_cells_q <= count_t'(admission_i) + count_t'(covers_next_q);
+        end else begin
+          limit_cells_q <= reach_count;
+        end
       end
       ISSUE_CLAMP: begin
         count_q <= count_limit;
@@ -967,11 +987,12 @@ module gfh_rcv_issue
 
   always_ff @(posedge clk_i) begin
     if (issue_q == ISSUE_COUNT) begin
-      cells_bind_q <= !covers_next_q && admission_i == '0;
-      room_bind_q <= window_room_q == '0 || (!covers_next_q && admission_i == '0) || guard_veto;
+      cells_bind_q <= !covers_next_q && (admission_i == '0 || beyond_reach);
+      room_bind_q <= window_room_q == '0 ||
+          (!covers_next_q && (admission_i == '0 || beyond_reach)) || guard_veto;
       guard_bind_q <= guard_veto || !span_fits;
       count_zero_q <= pace_burst_i == '0 || tokens_i == '0 || window_room_q == '0 ||
-          (!covers_next_q && admission_i == '0) || guard_veto;
+          (!covers_next_q && (admission_i == '0 || beyond_reach)) || guard_veto;
     end
   end
 
