@@ -317,10 +317,11 @@ task test_relist_beside_flight(bit full_table);
 endtask
 
 // A late join of 1,400-byte messages with server 0 answering no request and server 1 alive. The
-// live feed fills hold, so replay above N is refused while server 0 is asked. Time in which hold
-// has no cell and no request covers N counts no attempt, but the request that covers N times out
-// on its own deadline, so the range at N fails over to server 1 after ATTEMPTS timeouts and
-// their backoff, and every message is delivered with no LOSS.
+// live feed fills hold while server 0 is asked, so the requests are kept to the few messages that
+// hold still takes. Time in which hold has no cell and no request covers N counts no attempt, but
+// the request that covers N times out on its own deadline, so the range at N fails over to
+// server 1 after ATTEMPTS timeouts and their backoff, and every message is delivered with no
+// LOSS.
 task test_dead_server_hold_full();
   localparam int unsigned Timeout = 12_000;
   localparam int unsigned Backoff = 1_000;
@@ -373,7 +374,7 @@ task test_dead_server_hold_full();
            cycle, spill_cycle, dead_when_full, refusals);
   $display("[%0d] sequence 1 asked of server 0 %0d times from %0d, of server 1 first at %0d (bound %0d)",
            cycle, asked_dead, first_asked, moved, bound);
-  check(spill_cycle != 0 && refusals != 0, "hold filled: live messages spilled and replay refused");
+  check(spill_cycle != 0, "hold filled: live messages spilled");
   check(dead_when_full != 0, "server 0 was asked while hold was full");
   check(asked_dead >= 1 && asked_dead <= int'(Attempts), $sformatf(
         "sequence 1 asked of server 0 at most ATTEMPTS times (%0d)", asked_dead));
