@@ -195,6 +195,8 @@ Directed tests
      - Build U. The case of ``next_level_own_retry`` with each answer shuffled, so the gap table fills and refuses splits. No range fails over and no request goes to server 1, since server 0 answers every request, and every message is delivered with no LOSS.
    * - ``shuffled_answers_pace``, ``ordered_answers_pace``
      - Build U. The catch-up case of the performance targets with 464-byte messages, each answer sent whole in shuffled order or in order. Cut-through comes within 1.1 x backlog / (pace - live) + one round trip of the JOIN.
+   * - ``catchup_shuffled_answers``
+     - Both builds. A late join behind 2,500 messages of 100 to 1,450 bytes with a full bucket, pace 3 per microsecond, live 1 per microsecond and a 1,200-cycle round trip, each server sending every answer whole in shuffled order. The block reaches cut-through within 1.1 x backlog / (pace - live) plus one round trip (826,200 cycles), counted from the JOIN write to the first record cut through, and delivers every message with no LOSS.
    * - ``first_copy_slow_dram``
      - Both builds. A late join of 600 messages with both lines carrying 200 datagrams, line A 900 cycles behind line B and the DRAM ready on 80 percent of cycles, nothing else impaired. Every message comes from line B's copy, which arrives first, by the exact winners of the reference model.
    * - ``random_answer_faults``

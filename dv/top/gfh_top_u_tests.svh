@@ -1679,6 +1679,7 @@ task run();
     "full_table_shuffled_answers": test_full_table_shuffled_answers();
     "shuffled_answers_pace": test_answers_pace(1'b1);
     "ordered_answers_pace": test_answers_pace(1'b0);
+    "catchup_shuffled_answers": test_catchup_shuffled_answers();
     default: check(1'b0, $sformatf("test %s exists", test_name));
   endcase
   end_test();

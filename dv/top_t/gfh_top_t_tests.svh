@@ -1149,6 +1149,7 @@ task run();
     "line_skew_phases": test_line_skew_phases();
     "leave_during_answers": test_leave_during_answers();
     "line_skew_phases_random": test_line_skew_phases_random();
+    "catchup_shuffled_answers": test_catchup_shuffled_answers();
     default: check(1'b0, $sformatf("test %s exists", test_name));
   endcase
   end_test();
