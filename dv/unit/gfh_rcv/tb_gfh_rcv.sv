@@ -13,6 +13,10 @@ module tb_gfh_rcv;
   // Cycles from next_i to the block's view of which request covers next
   localparam int unsigned NextLag = 3;
   localparam int unsigned TokenHistory = 400;
+  // Cycles of free cells, figures and owed messages kept for the cell rule of requests
+  localparam int unsigned CellHistory = 64;
+  // Cycles from the free cells that the room is taken from to the request leaving the pipeline
+  localparam int unsigned RoomLag = 30;
 
   // Flight phases
   localparam int unsigned FlightActive = 0;
@@ -196,6 +200,8 @@ module tb_gfh_rcv;
   msg_beat_t                           replay;
   logic                                replay_dropped;
   logic                                replay_refusing;
+  logic          [                2:0] seen_valid;
+  msg_len_t      [                2:0] seen_len;
 
   assign refusing = refusing_tb | replay_refusing;
 
@@ -225,6 +231,8 @@ module tb_gfh_rcv;
       .replay_refused_i   (store_refused),
       .refuse_seq_i       (refused_seq),
       .output_stalled_i   (output_stalled),
+      .seen_valid_i       (seen_valid),
+      .seen_len_i         (seen_len),
       .offer_valid_i      (offer_valid),
       .offer_ready_o      (offer_ready),
       .offer_i            (offer),
@@ -503,6 +511,7 @@ module tb_gfh_rcv;
   seq_t                                  refusal_seq;
   bit                                    refusal_latched;
   longint unsigned                       cells_short_at;
+  longint unsigned                       level_next_at;
   int unsigned                           refusal_free;
   bit                                    stall_force;
   bit                                    hold_force;
@@ -560,6 +569,12 @@ module tb_gfh_rcv;
   mode_e                                 mode_hist            [      $];
   seq_t                                  next_hist            [      $];
   int unsigned                           free_hist            [      $];
+  int unsigned                           figure_hist          [      $];
+  int unsigned                           owed_hist            [      $];
+  int unsigned                           seen_length;
+  int unsigned                           figure_last;
+  int unsigned                           figure_top;
+  int unsigned                           req_wait;
 
   // Offers, queries and fills
   span_t                                 owed_q               [      $];
@@ -645,6 +660,14 @@ module tb_gfh_rcv;
     mode_hist.delete();
     next_hist.delete();
     free_hist.delete();
+    figure_hist.delete();
+    owed_hist.delete();
+    seen_length = 0;
+    figure_last = 1;
+    figure_top = 1;
+    req_wait = 0;
+    cells_short_at = 0;
+    level_next_at = 0;
     owed_q.delete();
     answer_q.delete();
     snapshots.delete();
@@ -842,6 +865,11 @@ module tb_gfh_rcv;
     item.timeout_at = cycle;
     timeouts_expected++;
     timeout_expect.push_back(window_at(cycle, 1'b0, item.id));
+    if (trace) begin
+      $display("[%0d] trace: model timeout %s server %0d attempt %0d%s", cycle,
+               span_text(item.first, item.last), item.server, item.attempt,
+               item.spared ? " spared" : "");
+    end
 
     // A deadline that ran on the block's own refusal is no attempt
     if (item.spared) begin
@@ -984,7 +1012,11 @@ module tb_gfh_rcv;
         next_covered = 1'b1;
     end
     held_off = refusing || ((store_refused || refusal_latched) && next_covered);
-    if (hold_free == '0) cells_short_at = cycle;
+    foreach (flights[i]) begin
+      if (next >= flights[i].first && next <= flights[i].last &&
+          (flights[i].phase == FlightResend || (flights[i].phase == FlightActive && flights[i].retry)))
+        level_next_at = cycle;
+    end
     if (store_refused) begin
       refusal_latched = 1'b1;
       refusal_free = hold_free;
@@ -1074,6 +1106,17 @@ module tb_gfh_rcv;
           end
         end
         limit = tight_timing ? item.due + 64 + 24 * item.parts.size() : item.due + 80_000;
+
+        // Parts above next wait while hold has no room, and while a range at next is being
+        // retried, since the entry whose next level holds next sends none of its work above it
+        if (item.parts_known && item.unsent.size() != 0 && item.unsent[0].first > next) begin
+          longint unsigned since;
+          since = (cells_short_at > level_next_at) ? cells_short_at : level_next_at;
+          if (since >= item.due) begin
+            since += tight_timing ? 64 + 24 * item.parts.size() : 80_000;
+            if (since > limit) limit = since;
+          end
+        end
         if (item.phase == FlightResend && item.parts_known && !item.drained && cycle > limit) begin
           fail($sformatf(
                "range %s timed out at %0d but parts %swere not all re-sent by %0d",
@@ -1223,6 +1266,75 @@ module tb_gfh_rcv;
     end
   endfunction
 
+  // Cells of a message of the given length
+  function automatic int unsigned cells_of(int unsigned length);
+    return (length == 0) ? 1 : (length + 63) / 64;
+  endfunction
+
+  // Messages still owed by the requests surely in flight, counted as what is listed in their
+  // ranges. A request close to its deadline may already have ended in the block.
+  function automatic int unsigned owed_listed();
+    int unsigned total;
+    total = 0;
+    foreach (flights[i]) begin
+      if (flights[i].phase != FlightActive || flights[i].remaining < 16) continue;
+      table_runs(flights[i].first, flights[i].last);
+      foreach (runs_q[j]) total += int'(runs_q[j].last - runs_q[j].first) + 1;
+    end
+    return total;
+  endfunction
+
+  // Most messages that the requests in flight can have reserved
+  function automatic int unsigned owed_most();
+    int unsigned total;
+    total = 0;
+    foreach (flights[i]) begin
+      if (flights[i].phase == FlightActive ||
+          (flights[i].phase == FlightResend && cycle < flights[i].timeout_at + 48)) begin
+        total += int'(flights[i].last - flights[i].first) + 1;
+      end
+    end
+    return total;
+  endfunction
+
+  // Record what the cell rule of requests reads this cycle. Hold is short of room once the free
+  // cells of the last cycles, divided by the largest figure the block can hold, leave nothing
+  // beyond what the requests in flight may have reserved.
+  function automatic void cells_step();
+    int unsigned free_least;
+    free_hist.push_back(hold_free);
+    if (free_hist.size() > CellHistory) void'(free_hist.pop_front());
+    figure_hist.push_back(figure_last);
+    if (figure_hist.size() > CellHistory) void'(figure_hist.pop_front());
+    owed_hist.push_back(owed_listed());
+    if (owed_hist.size() > CellHistory) void'(owed_hist.pop_front());
+    free_least = hold_free;
+    for (int i = free_hist.size() - 1; i >= 0 && i + RoomLag + 4 >= free_hist.size(); i--) begin
+      if (free_hist[i] < free_least) free_least = free_hist[i];
+    end
+    if (free_least / figure_top <= owed_most()) cells_short_at = cycle;
+  endfunction
+
+  // Largest count the cell rule allows a request taken now: the room of the free cells of the
+  // last RoomLag cycles and of the time the request waited for the replay port, beyond the
+  // messages owed, plus the message at next
+  function automatic int unsigned cells_allow(bit at_next, output int unsigned free_most,
+                                              output int unsigned figure_least);
+    int unsigned span;
+    int unsigned room;
+    int unsigned owed;
+    span = RoomLag + req_wait + 2;
+    free_most = hold_free;
+    figure_least = figure_last;
+    for (int i = free_hist.size() - 1; i >= 0 && i + span >= free_hist.size(); i--) begin
+      if (free_hist[i] > free_most) free_most = free_hist[i];
+      if (figure_hist[i] < figure_least) figure_least = figure_hist[i];
+    end
+    room = free_most / figure_least;
+    owed = owed_hist.size() != 0 ? owed_hist[$] : 0;
+    return ((room > owed) ? room - owed : 0) + (at_next ? 1 : 0);
+  endfunction
+
   // A request for timed-out parts: each of its sequences lies in a part not yet re-sent. A part
   // may go out in pieces when tokens run short, and parts of timed-out ranges that touch may go
   // out together.
@@ -1324,6 +1436,8 @@ module tb_gfh_rcv;
     seq_t        last;
     seq_t        oldest_next;
     int unsigned free_most;
+    int unsigned figure_least;
+    int unsigned allowed;
     bit          at_next;
     int unsigned surely;
     bit          fresh;
@@ -1365,21 +1479,31 @@ module tb_gfh_rcv;
     check(request.first >= oldest_next && last <= next + Window - 1, $sformatf(
           "request %s outside the window from next %0d", span_text(request.first, last), next));
 
-    // Hold cells unless it starts at next
-    at_next   = (request.first == next);
-    free_most = hold_free;
+    // Room of hold in messages of the figure beyond those owed, one more at next, and the reach
+    // of hold from next
+    at_next = (request.first == next);
     foreach (next_hist[i]) if (next_hist[i] == request.first) at_next = 1'b1;
-    foreach (free_hist[i]) if (free_hist[i] > free_most) free_most = free_hist[i];
-    if (!at_next) begin
-      check(request.count <= free_most, $sformatf(
-            "request %s needs %0d cells but hold had at most %0d free",
-            span_text(
-                request.first, last
-            ),
-            request.count,
-            free_most
-            ));
-    end
+    allowed = cells_allow(at_next, free_most, figure_least);
+    check(request.count <= allowed, $sformatf(
+          "request %s asks for %0d messages but hold had room for at most %0d (%0d free cells, %0d per message, %0d owed%s)",
+          span_text(
+              request.first, last
+          ),
+          request.count,
+          allowed,
+          free_most,
+          figure_least,
+          owed_hist.size() != 0 ? owed_hist[$] : 0,
+          at_next ? ", at next" : ""
+          ));
+    check(last <= next + seq_t'(HOLD_CELLS / figure_least), $sformatf(
+          "request %s ends beyond the reach of hold from next %0d (%0d cells per message)",
+          span_text(
+              request.first, last
+          ),
+          next,
+          figure_least
+          ));
 
     // Requests surely in flight
     surely = 0;
@@ -2117,6 +2241,8 @@ module tb_gfh_rcv;
       output_stalled <= 1'b0;
       tx_tready <= 1'b0;
       replay_ready <= 1'b0;
+      seen_valid <= '0;
+      seen_len <= '0;
     end else begin
       // Commands and state
       watch_commands();
@@ -2290,8 +2416,9 @@ module tb_gfh_rcv;
       if (mode_hist.size() > 6) void'(mode_hist.pop_front());
       next_hist.push_back(next);
       if (next_hist.size() > History) void'(next_hist.pop_front());
-      free_hist.push_back(hold_free);
-      if (free_hist.size() > 8) void'(free_hist.pop_front());
+      cells_step();
+      if (req_valid && !req_ready) req_wait++;
+      else req_wait = 0;
       if (leave_grace && cycle > grace_until) leave_grace = 1'b0;
 
       offer_valid <= offer_valid_d;
@@ -2318,6 +2445,15 @@ module tb_gfh_rcv;
       output_stalled <= stall_force || stall_left != 0;
       tx_tready <= chance(tready_percent);
       replay_ready <= chance(replay_ready_percent);
+
+      // Message starts on the decoders, one every 16 cycles on each in turn
+      seen_valid <= '0;
+      if (seen_length != 0 && cycle % 16 == 0) begin
+        seen_valid <= 3'(1) << ((cycle / 16) % 3);
+        seen_len <= msg_len_t'(seen_length);
+        figure_last = cells_of(seen_length);
+        if (figure_last > figure_top) figure_top = figure_last;
+      end
     end
   end
 
@@ -2888,6 +3024,9 @@ module tb_gfh_rcv;
   endtask
 
   task automatic test_window();
+    seq_t        window_end;
+    bit          window_runs;
+    int unsigned window_first;
     setup_default();
     begin_test("request window");
     count_exact = 1'b1;
@@ -2902,7 +3041,8 @@ module tb_gfh_rcv;
           req_log[1].request.first == 513 && req_log[1].request.count == 512,
         $sformatf("3000-message backlog with next at 1:%s", log_text(0)));
 
-    // Delivering 1 to 300 at once moves the window end to 1324
+    // Delivering 1 to 300 at once moves the window end to 1324. Hold frees the 299 cells at the
+    // same time, and the room can follow a little later, so the range may go in two requests.
     stall_force = 1'b1;
     wait_cycles(3);
     inject(1, 300);
@@ -2912,14 +3052,20 @@ module tb_gfh_rcv;
     wait_requests(3, 1000);
     wait_cycles(300);
     next_steps = 2;
-    check(
-        req_log.size() == 3 && req_log[2].request.first == 1025 && req_log[2].request.count == 300,
-        $sformatf("after next moved to 301:%s", log_text(2)));
+    window_end = 1024;
+    window_runs = 1'b1;
+    for (int i = 2; i < req_log.size(); i++) begin
+      if (req_log[i].request.first != window_end + 1) window_runs = 1'b0;
+      window_end = req_log[i].request.first + seq_t'(req_log[i].request.count) - 1;
+    end
+    check(req_log.size() >= 3 && req_log.size() <= 4 && window_runs && window_end == 1324,
+          $sformatf("after next moved to 301:%s", log_text(2)));
+    window_first = req_log.size();
 
     // Next moving one message at a time opens the window a little at a time
     inject(301, 400);
     wait_cycles(400);
-    for (int i = 3; i < req_log.size(); i++) begin
+    for (int i = window_first; i < req_log.size(); i++) begin
       check(
           req_log[i].request.first == req_log[i-1].request.first + req_log[i-1].request.count &&
             req_log[i].request.first + req_log[i].request.count <= 1425,
@@ -2934,31 +3080,123 @@ module tb_gfh_rcv;
   endtask
 
   task automatic test_admission();
+    int unsigned asked;
+    seq_t        reach_end;
+    bit          reach_runs;
     setup_default();
     setup.pace_burst = 50;
     begin_test("hold admission");
     for (int n = 0; n < SERVERS; n++) server_silent[n] = 1'b1;
     hold_force = 1'b1;
     hold_force_value = 0;
+
+    // Let the room follow the empty hold of the reset before the join
+    wait_cycles(40);
     send_join(SessionA, 1'b1, 1, 4'b0001);
     send_learn(SessionA, 1001, 0);
     wait_init(0, 64);
     wait_requests(1, 500);
     wait_cycles(400);
-    check(req_log.size() == 1 && req_log[0].request.first == 1, $sformatf(
-          "with no free cell only the request at next:%s", log_text(0)));
+    check(
+        req_log.size() == 1 && req_log[0].request.first == 1 && req_log[0].request.count == 1,
+        $sformatf("with no free cell only the message at next:%s", log_text(0)));
+
+    // 120 free cells hold 119 messages beside the one owed at next
     hold_force_value = 120;
     wait_cycles(400);
-    check(req_log.size() == 3, $sformatf(
-          "120 free cells admit two requests of 50 beside the one at next:%s", log_text(0)));
+    asked = 0;
+    for (int i = 1; i < req_log.size(); i++) asked += req_log[i].request.count;
+    check(req_log.size() == 4 && asked == 119, $sformatf(
+          "120 free cells admit 119 messages in requests of 50:%s", log_text(0)));
     hold_force_value = 170;
     wait_cycles(400);
-    check(req_log.size() == 4, $sformatf(
-          "170 free cells admit a third request of 50:%s", log_text(0)));
+    check(req_log.size() == 5 && req_log[4].request.count == 50, $sformatf(
+          "170 free cells admit 50 more:%s", log_text(0)));
+
+    // Messages of 200 bytes take four cells each, so a free hold holds 256 of them
+    seen_length = 200;
+    wait_cycles(100);
     hold_force_value = HOLD_CELLS;
     wait_cycles(400);
-    check(req_log.size() == 8, $sformatf(
-          "a free hold leaves PACE_OUTSTANDING 8 as the limit:%s", log_text(0)));
+    check(req_log.size() == 7 && req_log[6].request.first + seq_t'(req_log[6].request.count) == 257,
+          $sformatf("a free hold admits 86 more messages of four cells:%s", log_text(0)));
+    end_test();
+
+    // A part above next asks only for what hold reaches from next: 1,024 cells hold 64 messages
+    // of 1,000 bytes, so a part from 41 ends at 65 while next stays at 1
+    setup_default();
+    begin_test("hold reach");
+    for (int n = 0; n < SERVERS; n++) server_silent[n] = 1'b1;
+    hold_force = 1'b1;
+    hold_force_value = HOLD_CELLS;
+    seen_length = 1000;
+    wait_cycles(100);
+    send_join(SessionA, 1'b1, 1, 4'b0001);
+    send_learn(SessionA, 2, 0);
+    wait_init(0, 64);
+    wait_requests(1, 500);
+    add_gap(41, 100, 101);
+    wait_requests(2, 2000);
+    wait_cycles(400);
+    check(
+        req_log.size() == 2 && req_log[1].request.first == 41 && req_log[1].request.count == 25,
+        $sformatf("the part from 41 with next at 1 and 64 messages in reach:%s", log_text(0)));
+
+    // As next moves up to 41, the rest of the gap comes into reach, and it is asked for in parts
+    // that run on from 66 as it does
+    inject(1, 1);
+    wait_requests(3, 2000);
+    wait_cycles(200);
+    reach_end = 65;
+    reach_runs = 1'b1;
+    for (int i = 2; i < req_log.size(); i++) begin
+      if (req_log[i].request.first != reach_end + 1) reach_runs = 1'b0;
+      reach_end = req_log[i].request.first + seq_t'(req_log[i].request.count) - 1;
+    end
+    check(reach_runs && reach_end == 100, $sformatf(
+          "the rest of the gap as next moves to 41:%s", log_text(0)));
+    end_test();
+  endtask
+
+  // The room follows the free cells with a delay: a part offered as hold fills may still be
+  // sized on the cells free before, but one offered after the delay waits for a free cell
+  task automatic test_room_lag();
+    longint unsigned filled_at;
+    setup_default();
+    begin_test("room lag");
+    for (int n = 0; n < SERVERS; n++) server_silent[n] = 1'b1;
+    hold_force = 1'b1;
+    hold_force_value = HOLD_CELLS;
+    send_join(SessionA, 1'b1, 1, 4'b0001);
+    send_learn(SessionA, 2, 0);
+    wait_init(0, 64);
+    wait_requests(1, 500);
+    wait_cycles(100);
+
+    // Hold fills as a gap is listed
+    hold_force_value = 0;
+    filled_at = cycle;
+    add_gap(20, 40, 41);
+    wait_cycles(200);
+    foreach (req_log[i]) begin
+      if (i > 0) begin
+        check(req_log[i].cycle <= filled_at + RoomLag + 2, $sformatf(
+              "request %0d taken %0d cycles after hold filled, the room lags by at most %0d:%s", i,
+              req_log[i].cycle - filled_at, RoomLag, log_text(0)));
+      end
+    end
+
+    // A gap listed after the delay waits until hold frees cells
+    add_gap(50, 60, 61);
+    wait_cycles(1500);
+    foreach (req_log[i]) begin
+      check(req_log[i].request.first != 50, $sformatf(
+            "the gap at 50 was requested with no free cell:%s", log_text(0)));
+    end
+    hold_force_value = 40;
+    wait_cycles(400);
+    check(req_log[$].request.first == 50 && req_log[$].request.count == 11, $sformatf(
+          "the gap at 50 once hold has 40 free cells:%s", log_text(0)));
     end_test();
   endtask
 
@@ -3035,8 +3273,11 @@ module tb_gfh_rcv;
     for (int n = 0; n < SERVERS; n++) server_silent[n] = 1'b1;
     hold_force = 1'b1;
     hold_force_value = 0;
+
+    // One message at next, which hold with no cell still lets each request ask for
+    wait_cycles(40);
     send_join(SessionA, 1'b1, 100, 4'b1101);
-    send_learn(SessionA, 110, 0);
+    send_learn(SessionA, 101, 0);
     wait_init(0, 64);
     wait_requests(1, 200);
     start = req_log[0].cycle;
@@ -3080,8 +3321,8 @@ module tb_gfh_rcv;
     end else begin
       fail($sformatf("6 requests expected:%s", log_text(0)));
     end
-    check(lost_log.size() == 1 && lost_log[0].first == 100 && lost_log[0].last == 109, $sformatf(
-          "%0d ranges declared lost, [100, 109] expected", lost_log.size()));
+    check(lost_log.size() == 1 && lost_log[0].first == 100 && lost_log[0].last == 100, $sformatf(
+          "%0d ranges declared lost, [100, 100] expected", lost_log.size()));
     check(requests == 6 && retries == 5, $sformatf(
           "REQUESTS %0d and RETRIES %0d, 6 and 5 expected", requests, retries));
     end_test();
@@ -3104,13 +3345,14 @@ module tb_gfh_rcv;
     for (int n = 0; n < SERVERS; n++) server_silent[n] = 1'b1;
     hold_force = 1'b1;
     hold_force_value = 0;
+    wait_cycles(40);
     send_join(SessionA, 1'b1, 100, 4'b1101);
-    send_learn(SessionA, 110, 0);
+    send_learn(SessionA, 101, 0);
     wait_init(0, 64);
     wait_requests(1, 200);
     start = req_log[0].cycle;
 
-    // A range above next, sent while hold is full, since its first part is handed a free cell
+    // A range above next, sent while hold has a few free cells
     hold_force_value = 20;
     add_gap(120, 121, 130);
     wait_requests(2, 300);
@@ -3802,6 +4044,7 @@ module tb_gfh_rcv;
 
 
 
+
   // ---------------------------------------------------------------------------------------------
   // Sequence
 
@@ -3860,6 +4103,7 @@ module tb_gfh_rcv;
     if (selected("frame")) test_frame();
     if (selected("window")) test_window();
     if (selected("admission")) test_admission();
+    if (selected("room_lag")) test_room_lag();
     if (selected("outstanding")) test_outstanding();
     if (selected("timeouts_at_next")) test_timeouts_at_next();
     if (selected("slots")) test_slots();
