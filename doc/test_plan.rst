@@ -179,6 +179,8 @@ Directed tests
      - Build T. A sequence lost on both lines keeps the merge holding while line B's frame of one 342-byte message, cut 300 bytes in, is released and drained from hold as a speculative record. The RETRACT follows the record, line A's copy is delivered and no assertion fires.
    * - ``refusal_inside_flight``
      - Both builds. Hold refuses an answer above N from a request still in flight. The refused sequence is asked for again only after that request has ended, no two requests in flight overlap, and nothing is lost.
+   * - ``spared_timeout_hold_full``
+     - Build U. In LIVE with 64-byte messages and server 0 alone, N, N + 3 and 60 messages of 1,400 bytes from N + 6 are lost on both lines, and no server sends N or N + 3. The request for the 60 messages is sized by the short messages seen, so hold fills with their answer and refuses the rest (REPLAY_REFUSALS is not zero). While the request at N waits out its BACKOFF, the deadline of the request for N + 3 runs with that refusal held, and its timeout counts no attempt. N + 3 is asked for more than ATTEMPTS times and N exactly ATTEMPTS times, and the only LOSS records are of N and N + 3.
    * - ``reordered_answers_attempts``
      - Both builds. A late join of 600 to 1,400-byte messages with both servers answering every request, each answer datagram delayed by up to 3,000 cycles in shuffled order, ATTEMPTS 3. Every message is delivered with no LOSS and no FAILOVER.
    * - ``split_answers_full_table``

@@ -385,6 +385,69 @@ task test_dead_server_hold_full();
   check(refmodel.losses == 0, "no LOSS");
 endtask
 
+// A request above N to which no server answers, whose deadline runs while hold has no cell and
+// no request covers N. In LIVE with 64-byte messages and server 0 alone, N, X = N + 3 and the 60
+// messages of 1,400 bytes from N + 6 are lost on both lines, and no server sends N or X. The
+// request for the 60 messages is sized by the 64-byte messages seen, so hold fills with their
+// answer and refuses the rest while N waits. The request at N times out and waits out its
+// BACKOFF, and meanwhile the deadline of X runs on the held refusal, so that timeout counts no
+// attempt and X is asked more than ATTEMPTS times. The only LOSS records are of N and X.
+task test_spared_timeout_hold_full();
+  localparam int unsigned Timeout = 30_000;
+  localparam int unsigned Backoff = 16_000;
+  localparam int unsigned Attempts = 2;
+  localparam int unsigned RoundTrip = 6_000;
+  logic [31:0] refusals;
+  u64_t at_next = 0, above = 0;
+  int asked_above = 0, asked_next = 0;
+  start(4'b0001, RoundTrip);
+  write(REG_REQUEST_TIMEOUT, Timeout);
+  write(REG_BACKOFF, Backoff);
+  write(REG_ATTEMPTS, Attempts);
+  publisher.min_length = 64;
+  publisher.max_length = 64;
+  go_live(4'b0001);
+
+  // Lose N and X for good and the long messages on both lines, among short live messages
+  for (int i = 0; i < 90; i++) begin
+    gfh_datagram dgram;
+    publisher.min_length = (i >= 6 && i < 66) ? 1_400 : 64;
+    publisher.max_length = publisher.min_length;
+    dgram = publisher.datagram(1);
+    if (i == 0) at_next = dgram.seq;
+    if (i == 3) above = dgram.seq;
+    if (i == 0 || i == 3) farm.withheld[dgram.seq] = 1'b1;
+    if (i != 0 && i != 3 && (i < 6 || i >= 66)) send_both(dgram, cycle);
+    wait_cycles(100);
+  end
+  $display("[%0d] lost %0d and %0d for good and %0d to %0d on both lines", cycle, at_next, above,
+           above + 3, above + 62);
+  expect_complete(1_000_000);
+
+  // Requests of N and X, all to server 0
+  foreach (farm.log[i]) begin
+    gfh_request_t entry = farm.log[i];
+    if (!entry.valid || entry.server != 0) continue;
+    if (entry.first <= above && entry.first + entry.count > at_next) begin
+      $display("[%0d] %0d+%0d asked", entry.cycle, entry.first, entry.count);
+    end
+    if (entry.first <= above && entry.first + entry.count > above) asked_above++;
+    if (entry.first <= at_next && entry.first + entry.count > at_next) asked_next++;
+  end
+  counter_read(REG_RECOVERY_COUNTERS + 12'(4 * RC_REPLAY_REFUSALS), refusals);
+  $display("[%0d] %0d asked %0d times and %0d %0d times, REPLAY_REFUSALS %0d, %0d LOSS records",
+           cycle, above, asked_above, at_next, asked_next, refusals, refmodel.losses);
+  check(refusals != 0, $sformatf("hold refused answers (REPLAY_REFUSALS %0d)", refusals));
+  check(asked_next == int'(Attempts), $sformatf("%0d asked ATTEMPTS times (%0d)", at_next,
+                                                asked_next));
+  check(asked_above > int'(Attempts), $sformatf(
+        "%0d asked more than ATTEMPTS times, since a timeout counted no attempt (%0d)", above,
+        asked_above));
+  check(refmodel.losses == 2 && refmodel.lost_messages == 2, $sformatf(
+        "LOSS records of %0d and %0d only (%0d records, %0d messages)", at_next, above,
+        refmodel.losses, refmodel.lost_messages));
+endtask
+
 // The gap table lists refused answers again inside ranges that are in flight or being retried.
 // Messages of 512 bytes fill hold while server 0 loses the first datagram of its first answer,
 // one attempt is allowed on each server and GAP_WAIT is 0, so each refused range is offered

@@ -1663,6 +1663,7 @@ task run();
     "relist_beside_flight_full": test_relist_beside_flight(1'b1);
     "latency_short_runs": test_latency_short_runs();
     "dead_server_hold_full": test_dead_server_hold_full();
+    "spared_timeout_hold_full": test_spared_timeout_hold_full();
     "relist_in_retry": test_relist_in_retry();
     "refusal_inside_flight": test_refusal_inside_flight();
     "reordered_answers_attempts": test_reordered_answers_attempts();
