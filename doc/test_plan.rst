@@ -169,6 +169,8 @@ Directed tests
      - In LIVE, both copies of a datagram of one message of 200 to 480 bytes fail their UDP checksum, line B 18 cycles behind line A, in eight rounds. Line B's copy refills the sequence after line A's RETRACT and is still leaving when its own frame fails. Every retract moves ``next`` back within the 4 cycles that ``NextBack`` allows, the message is recovered from replay with no LOSS, and the block is back in LIVE before each round.
    * - ``next_part_first``
      - A late join of 105 messages of 700 bytes, with the answers to the first and third requests lost, the first datagram of the retry of the first lost too, and PACE_OUTSTANDING lowered from 2 to 1. N is asked for again after at most two parts above it, and every message is delivered with no LOSS.
+   * - ``retry_next_level_first``
+     - Both builds. A late join of 20 messages asked for as 1+20 with PACE_OUTSTANDING 1, PACE_BURST then lowered to 5, and server 0's answers to 1+20 and to its retry 1+5 lost, so a next level over N waits out its backoff while its entry holds the retry work 6 to 20. The next request is the retry of N, sent within 400 cycles after that backoff, and every message is delivered with no LOSS.
    * - ``next_part_first_outstanding_1``
      - Build T. A late join of about 1,100 messages of 100 to 700 bytes, line B 2,498 cycles behind, loss and failed frames on both lines, servers that lose or corrupt some answers, and PACE_OUTSTANDING lowered from 2 to 1 during the catch-up. Every message is delivered with no LOSS, and the output never waits at one sequence longer than a bound made of GAP_WAIT, the skew, REQUEST_TIMEOUT, the backoffs, the round trips and the answers owed on the connection.
    * - ``retract_hold_record``, ``retract_hold_cut``
@@ -177,6 +179,8 @@ Directed tests
      - Build T. A sequence lost on both lines keeps the merge holding while line B's frame of one 342-byte message, cut 300 bytes in, is released and drained from hold as a speculative record. The RETRACT follows the record, line A's copy is delivered and no assertion fires.
    * - ``refusal_inside_flight``
      - Both builds. Hold refuses an answer above N from a request still in flight. The refused sequence is asked for again only after that request has ended, no two requests in flight overlap, and nothing is lost.
+   * - ``spared_timeout_hold_full``
+     - Build U. In LIVE with 64-byte messages and server 0 alone, N, N + 3 and 60 messages of 1,400 bytes from N + 6 are lost on both lines, and no server sends N or N + 3. The request for the 60 messages is sized by the short messages seen, so hold fills with their answer and refuses the rest (REPLAY_REFUSALS is not zero). While the request at N waits out its BACKOFF, the deadline of the request for N + 3 runs with that refusal held, and its timeout counts no attempt. N + 3 is asked for more than ATTEMPTS times and N exactly ATTEMPTS times, and the only LOSS records are of N and N + 3.
    * - ``reordered_answers_attempts``
      - Both builds. A late join of 600 to 1,400-byte messages with both servers answering every request, each answer datagram delayed by up to 3,000 cycles in shuffled order, ATTEMPTS 3. Every message is delivered with no LOSS and no FAILOVER.
    * - ``split_answers_full_table``
@@ -193,6 +197,8 @@ Directed tests
      - Build U. The case of ``next_level_own_retry`` with each answer shuffled, so the gap table fills and refuses splits. No range fails over and no request goes to server 1, since server 0 answers every request, and every message is delivered with no LOSS.
    * - ``shuffled_answers_pace``, ``ordered_answers_pace``
      - Build U. The catch-up case of the performance targets with 464-byte messages, each answer sent whole in shuffled order or in order. Cut-through comes within 1.1 x backlog / (pace - live) + one round trip of the JOIN.
+   * - ``catchup_shuffled_answers``
+     - Both builds. A late join behind 2,500 messages of 100 to 1,450 bytes with a full bucket, pace 3 per microsecond, live 1 per microsecond and a 1,200-cycle round trip, each server sending every answer whole in shuffled order. The block reaches cut-through within 1.1 x backlog / (pace - live) plus one round trip (826,200 cycles), counted from the JOIN write to the first record cut through, and delivers every message with no LOSS.
    * - ``first_copy_slow_dram``
      - Both builds. A late join of 600 messages with both lines carrying 200 datagrams, line A 900 cycles behind line B and the DRAM ready on 80 percent of cycles, nothing else impaired. Every message comes from line B's copy, which arrives first, by the exact winners of the reference model.
    * - ``random_answer_faults``

@@ -317,10 +317,11 @@ task test_relist_beside_flight(bit full_table);
 endtask
 
 // A late join of 1,400-byte messages with server 0 answering no request and server 1 alive. The
-// live feed fills hold, so replay above N is refused while server 0 is asked. Time in which hold
-// has no cell and no request covers N counts no attempt, but the request that covers N times out
-// on its own deadline, so the range at N fails over to server 1 after ATTEMPTS timeouts and
-// their backoff, and every message is delivered with no LOSS.
+// live feed fills hold while server 0 is asked, so the requests are kept to the few messages that
+// hold still takes. Time in which hold has no cell and no request covers N counts no attempt, but
+// the request that covers N times out on its own deadline, so the range at N fails over to
+// server 1 after ATTEMPTS timeouts and their backoff, and every message is delivered with no
+// LOSS.
 task test_dead_server_hold_full();
   localparam int unsigned Timeout = 12_000;
   localparam int unsigned Backoff = 1_000;
@@ -373,7 +374,7 @@ task test_dead_server_hold_full();
            cycle, spill_cycle, dead_when_full, refusals);
   $display("[%0d] sequence 1 asked of server 0 %0d times from %0d, of server 1 first at %0d (bound %0d)",
            cycle, asked_dead, first_asked, moved, bound);
-  check(spill_cycle != 0 && refusals != 0, "hold filled: live messages spilled and replay refused");
+  check(spill_cycle != 0, "hold filled: live messages spilled");
   check(dead_when_full != 0, "server 0 was asked while hold was full");
   check(asked_dead >= 1 && asked_dead <= int'(Attempts), $sformatf(
         "sequence 1 asked of server 0 at most ATTEMPTS times (%0d)", asked_dead));
@@ -382,6 +383,69 @@ task test_dead_server_hold_full();
   read(REG_IRQ_STATUS, status);
   check(status[IRQ_FAILOVER], "FAILOVER raised");
   check(refmodel.losses == 0, "no LOSS");
+endtask
+
+// A request above N to which no server answers, whose deadline runs while hold has no cell and
+// no request covers N. In LIVE with 64-byte messages and server 0 alone, N, X = N + 3 and the 60
+// messages of 1,400 bytes from N + 6 are lost on both lines, and no server sends N or X. The
+// request for the 60 messages is sized by the 64-byte messages seen, so hold fills with their
+// answer and refuses the rest while N waits. The request at N times out and waits out its
+// BACKOFF, and meanwhile the deadline of X runs on the held refusal, so that timeout counts no
+// attempt and X is asked more than ATTEMPTS times. The only LOSS records are of N and X.
+task test_spared_timeout_hold_full();
+  localparam int unsigned Timeout = 30_000;
+  localparam int unsigned Backoff = 16_000;
+  localparam int unsigned Attempts = 2;
+  localparam int unsigned RoundTrip = 6_000;
+  logic [31:0] refusals;
+  u64_t at_next = 0, above = 0;
+  int asked_above = 0, asked_next = 0;
+  start(4'b0001, RoundTrip);
+  write(REG_REQUEST_TIMEOUT, Timeout);
+  write(REG_BACKOFF, Backoff);
+  write(REG_ATTEMPTS, Attempts);
+  publisher.min_length = 64;
+  publisher.max_length = 64;
+  go_live(4'b0001);
+
+  // Lose N and X for good and the long messages on both lines, among short live messages
+  for (int i = 0; i < 90; i++) begin
+    gfh_datagram dgram;
+    publisher.min_length = (i >= 6 && i < 66) ? 1_400 : 64;
+    publisher.max_length = publisher.min_length;
+    dgram = publisher.datagram(1);
+    if (i == 0) at_next = dgram.seq;
+    if (i == 3) above = dgram.seq;
+    if (i == 0 || i == 3) farm.withheld[dgram.seq] = 1'b1;
+    if (i != 0 && i != 3 && (i < 6 || i >= 66)) send_both(dgram, cycle);
+    wait_cycles(100);
+  end
+  $display("[%0d] lost %0d and %0d for good and %0d to %0d on both lines", cycle, at_next, above,
+           above + 3, above + 62);
+  expect_complete(1_000_000);
+
+  // Requests of N and X, all to server 0
+  foreach (farm.log[i]) begin
+    gfh_request_t entry = farm.log[i];
+    if (!entry.valid || entry.server != 0) continue;
+    if (entry.first <= above && entry.first + entry.count > at_next) begin
+      $display("[%0d] %0d+%0d asked", entry.cycle, entry.first, entry.count);
+    end
+    if (entry.first <= above && entry.first + entry.count > above) asked_above++;
+    if (entry.first <= at_next && entry.first + entry.count > at_next) asked_next++;
+  end
+  counter_read(REG_RECOVERY_COUNTERS + 12'(4 * RC_REPLAY_REFUSALS), refusals);
+  $display("[%0d] %0d asked %0d times and %0d %0d times, REPLAY_REFUSALS %0d, %0d LOSS records",
+           cycle, above, asked_above, at_next, asked_next, refusals, refmodel.losses);
+  check(refusals != 0, $sformatf("hold refused answers (REPLAY_REFUSALS %0d)", refusals));
+  check(asked_next == int'(Attempts), $sformatf("%0d asked ATTEMPTS times (%0d)", at_next,
+                                                asked_next));
+  check(asked_above > int'(Attempts), $sformatf(
+        "%0d asked more than ATTEMPTS times, since a timeout counted no attempt (%0d)", above,
+        asked_above));
+  check(refmodel.losses == 2 && refmodel.lost_messages == 2, $sformatf(
+        "LOSS records of %0d and %0d only (%0d records, %0d messages)", at_next, above,
+        refmodel.losses, refmodel.lost_messages));
 endtask
 
 // The gap table lists refused answers again inside ranges that are in flight or being retried.
@@ -454,4 +518,62 @@ task test_request_full_burst();
   $display("[%0d] %0d requests for the backlog of %0d", cycle, farm.log.size(), BACKLOG);
   check(refmodel.losses == 0, "no LOSS");
   check_counters();
+endtask
+
+// A late join of 100 to 1,450-byte messages with a full bucket, in which every server sends each
+// answer whole but in shuffled order. Hold takes about 44 messages of 1,450 bytes, so a request
+// for more than that, even one from N, cannot be stored unless its answer comes in order. The
+// block must keep each request to what hold can take and reach cut-through within the catch-up
+// bound of 1.1 x backlog / (pace - live) plus one round trip, with no LOSS.
+task test_catchup_shuffled_answers();
+  localparam int unsigned RoundTrip = 1_200;
+  localparam int unsigned Backlog = 2_500;
+  localparam int unsigned PaceRate = 3;
+  localparam int unsigned LiveInterval = 600;
+  localparam int unsigned CyclesPerTick = 600;
+  logic [31:0] recovery, refusals, timeouts;
+  u64_t join_accepted, figure, bound;
+  gfh_record cut;
+  bit reached;
+  start(4'b0011, RoundTrip);
+  publisher.min_length = 100;
+  publisher.max_length = 1_450;
+  foreach (farm.servers[i]) farm.servers[i].shuffle = 1'b1;
+
+  // Fill the bucket quickly, then set the pace of the test
+  write(REG_TICK_CYCLES, CyclesPerTick);
+  write(REG_PACE_RATE, 64);
+  write(REG_PACE_BURST, 512);
+  write(REG_PACE_OUTSTANDING, 8);
+  wait_cycles(6_000);
+  write(REG_PACE_RATE, PaceRate);
+  read(REG_RECOVERY, recovery);
+  check(recovery[31:16] == 512, $sformatf("TOKENS reads %0d before the join", recovery[31:16]));
+
+  // Live at one message per LiveInterval cycles behind the backlog
+  bound = u64_t'(Backlog) * CyclesPerTick * 11 * LiveInterval /
+      (10 * (u64_t'(PaceRate) * LiveInterval - CyclesPerTick)) + RoundTrip;
+  prepublish(Backlog);
+  join_session(1'b1, '0, 1, 4'b0011);
+  join_accepted = last_command_accepted();
+  $display("[%0d] joined with %0d messages of backlog, pace %0d per %0d cycles, bound %0d cycles",
+           cycle, Backlog, PaceRate, CyclesPerTick, bound);
+  fork
+    feed(4_000, 1, LiveInterval);
+  join_none
+  wait_state(STATE_LIVE, bound + 60_000, reached);
+  counter_read(REG_RECOVERY_COUNTERS + 12'(4 * RC_REPLAY_REFUSALS), refusals);
+  counter_read(REG_RECOVERY_COUNTERS + 12'(4 * RC_TIMEOUTS), timeouts);
+  $display("[%0d] %0d requests, output at %0d of %0d, REPLAY_REFUSALS %0d, TIMEOUTS %0d", cycle,
+           farm.log.size(), refmodel.next_seq, publisher.current.next_seq, refusals, timeouts);
+  check(reached, "block reached LIVE");
+  stop_feeds();
+  wait_cycles(1_000);
+  cut = first_cut_through(join_accepted);
+  check(cut != null, "a message was cut through after the join");
+  figure = cut.valid_cycles[0] - join_accepted;
+  $display("catch-up at the ports: %0d cycles, bound %0d", figure, bound);
+  check(figure <= bound, $sformatf("catch-up within %0d cycles (%0d)", bound, figure));
+  expect_complete(400_000);
+  check(refmodel.losses == 0, "no LOSS");
 endtask
