@@ -152,7 +152,7 @@ Directed tests
    * - ``r5_first_response_lost_lines_1``, ``r5_first_response_lost_lines_2``, ``r5_first_response_lost_server_1``, ``r5_first_response_lost_server_2``, ``r5_first_response_lost_request_1``, ``r5_first_response_lost_request_2``
      - As ``r5_first_response_lost``, with the live lines started one or two cycles later after the JOIN, every server answering one or two cycles later, or the first beat of every request taken one or two cycles late, so that the requests and answers fall on other cycles. Every message is delivered with no LOSS and no failover.
    * - ``refusal_in_flight``
-     - A late join of 512-byte messages, which take 8 hold cells each, with requests of 64 messages and the first answer datagram lost. Hold fills with the answers above N and refuses a replay fill inside the range of a request in flight (REPLAY_REFUSALS is not zero). No request asks again for that range before the request's REQUEST_TIMEOUT, and every message is delivered with no LOSS. Build T has the same test.
+     - A late join behind 512-byte messages, which take 8 hold cells each, with a live feed of 64-byte messages, requests of 64 messages and the first answer datagram lost. Until the first answer the block sizes its requests by the one cell of the live messages, so hold fills with the answers above N and refuses a replay fill inside the range of a request in flight (REPLAY_REFUSALS is not zero). No request asks again for that range before the request's REQUEST_TIMEOUT, and every message is delivered with no LOSS. Build T has the same test.
    * - ``blocked_parts_gap_at_next``
      - A join from 1 with the head at 301, messages of 600 to 1,400 bytes, PACE_BURST 200, PACE_RATE 50, REQUEST_TIMEOUT 20,000 and BACKOFF 1,000. The servers answer after 500 to 1,500 cycles, each datagram a further 0 to 3,000 cycles later, in any order and now and then twice. Hold runs out of cells on answers above N while a gap at N waits. Every message is delivered with no LOSS. Build T has the same test.
    * - ``full_table_spilled_copies``

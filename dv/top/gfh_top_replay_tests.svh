@@ -45,11 +45,12 @@ task test_random_first_answer_lost();
   check(refmodel.losses == 0, "no LOSS");
 endtask
 
-// Hold fills with answers above N while the answer at N is lost. Messages of 512 bytes take 8
-// hold cells each, and short requests of 64 messages leave touching parts of the backlog in
-// flight, so a replay fill is refused inside the range of a request in flight. That range must
-// not be asked for again before its request's REQUEST_TIMEOUT, which the harness checks at every
-// request, and every message must come out with no LOSS.
+// Hold fills with answers above N while the answer at N is lost. The backlog holds messages of
+// 512 bytes (8 hold cells each) and the live feed 64-byte ones, so until the first answer the
+// block sizes its requests of 64 messages by one cell and leaves six touching parts of the
+// backlog in flight. A replay fill is then refused inside the range of a request in flight. That
+// range must not be asked for again before its request's REQUEST_TIMEOUT, which the harness
+// checks at every request, and every message must come out with no LOSS.
 task test_refusal_in_flight();
   logic [31:0] refusals;
   start(4'b0011, 3_000);
@@ -60,6 +61,8 @@ task test_refusal_in_flight();
   write(REG_PACE_OUTSTANDING, 8);
   farm.servers[0].skip_next = 1;
   prepublish(1_024);
+  publisher.min_length = 64;
+  publisher.max_length = 64;
   join_session(1'b1, '0, 1, 4'b0011);
   feed(150, 1, 600);
   expect_complete(2_000_000);
@@ -261,10 +264,11 @@ function automatic bit in_flight_at(u64_t seq, u64_t at, int unsigned timeout);
   return 1'b0;
 endfunction
 
-// A late join of 512-byte messages in which server 0 loses its first answer, so hold fills with
-// answers above N and refuses fills inside ranges next to requests in flight. With a full table
-// the lines also lose every third live datagram, which lists more gaps beyond the request window
-// than the 32 entries hold. No request may ask again for a sequence while an earlier request
+// A late join of 512-byte messages with a live feed of 64-byte ones, in which server 0 loses its
+// first answer. The requests sent before the first answer are sized by one cell, so hold fills
+// with answers above N and refuses fills inside ranges next to requests in flight. With a full
+// table the lines also lose every third live datagram, which lists more gaps beyond the request
+// window than the 32 entries hold. No request may ask again for a sequence while an earlier request
 // covering it is within its REQUEST_TIMEOUT (the harness checks each request), a range listed
 // again after a refused fill waits GAP_WAIT, and no data the servers sent may be lost.
 task test_relist_beside_flight(bit full_table);
@@ -284,6 +288,8 @@ task test_relist_beside_flight(bit full_table);
   farm.servers[0].skip_next = 1;
   foreach (farm.servers[i]) farm.servers[i].jitter = 200;
   prepublish(1_024);
+  publisher.min_length = 64;
+  publisher.max_length = 64;
   join_session(1'b1, '0, 1, 4'b0011);
 
   // Live feed, each third datagram lost on both lines for a full table
@@ -386,9 +392,10 @@ task test_dead_server_hold_full();
 endtask
 
 // The gap table lists refused answers again inside ranges that are in flight or being retried.
-// Messages of 512 bytes fill hold while server 0 loses the first datagram of its first answer,
-// one attempt is allowed on each server and GAP_WAIT is 0, so each refused range is offered
-// again at once while an entry still retries the range around it. The harness fails a request
+// Backlog messages of 512 bytes, asked for by a figure of one cell while the live feed carries
+// 64-byte ones, fill hold while server 0 loses the first datagram of its first answer. One
+// attempt is allowed on each server and GAP_WAIT is 0, so each refused range is offered again at
+// once while an entry still retries the range around it. The harness fails a request
 // that asks again within an earlier one's REQUEST_TIMEOUT, and every message must come out with
 // no LOSS.
 task test_relist_in_retry();
@@ -404,6 +411,8 @@ task test_relist_in_retry();
   write(REG_GAP_WAIT, 0);
   farm.servers[0].skip_next = 1;
   prepublish(1_024);
+  publisher.min_length = 64;
+  publisher.max_length = 64;
   join_session(1'b1, '0, 1, 4'b0011);
   feed(150, 1, 600);
   expect_complete(2_000_000);
