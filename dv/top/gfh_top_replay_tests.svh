@@ -322,12 +322,13 @@ task test_relist_beside_flight(bit full_table);
   check(refmodel.losses == 0, "no LOSS");
 endtask
 
-// A late join of 1,400-byte messages with server 0 answering no request and server 1 alive. The
-// live feed fills hold while server 0 is asked, so the requests are kept to the few messages that
-// hold still takes. Time in which hold has no cell and no request covers N counts no attempt, but
-// the request that covers N times out on its own deadline, so the range at N fails over to
-// server 1 after ATTEMPTS timeouts and their backoff, and every message is delivered with no
-// LOSS.
+// A late join behind 1,400-byte messages with server 0 answering no request and server 1 alive.
+// The live feed of 64-byte messages fills hold while server 0 is asked, and the requests are
+// sized by the one cell of those messages, so the answers of server 1 after the failover carry
+// more cells than hold has left and are partly refused. Time in which hold has no cell and no
+// request covers N counts no attempt, but the request that covers N times out on its own
+// deadline, so the range at N fails over to server 1 after ATTEMPTS timeouts and their backoff,
+// and every message is delivered with no LOSS.
 task test_dead_server_hold_full();
   localparam int unsigned Timeout = 12_000;
   localparam int unsigned Backoff = 1_000;
@@ -348,6 +349,8 @@ task test_dead_server_hold_full();
   farm.servers[0].drop_per_mille = 1_000;
   farm.servers[1].jitter = 300;
   prepublish(120);
+  publisher.min_length = 64;
+  publisher.max_length = 64;
   join_session(1'b1, '0, 1, 4'b0011);
   fork
     begin
@@ -357,7 +360,7 @@ task test_dead_server_hold_full();
   join_none
 
   // Back-to-back live datagrams fill hold, then a slower feed
-  feed(80, 1, 200);
+  feed(80, 20, 200);
   feed(60, 1, 600);
   expect_complete(1_500_000);
 
@@ -380,7 +383,7 @@ task test_dead_server_hold_full();
            cycle, spill_cycle, dead_when_full, refusals);
   $display("[%0d] sequence 1 asked of server 0 %0d times from %0d, of server 1 first at %0d (bound %0d)",
            cycle, asked_dead, first_asked, moved, bound);
-  check(spill_cycle != 0, "hold filled: live messages spilled");
+  check(spill_cycle != 0 && refusals != 0, "hold filled: live messages spilled and replay refused");
   check(dead_when_full != 0, "server 0 was asked while hold was full");
   check(asked_dead >= 1 && asked_dead <= int'(Attempts), $sformatf(
         "sequence 1 asked of server 0 at most ATTEMPTS times (%0d)", asked_dead));
