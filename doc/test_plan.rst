@@ -190,7 +190,7 @@ Directed tests
    * - ``line_skew_phases_random``
      - Both builds. Both lines carry every datagram with identical framing, line A 1 cycle behind for 12,000 cycles and then at random skews of either sign for about 4,000 cycles each. At the end of each phase LINE_SKEW gives the skew of that phase from the beats of both copies.
    * - ``next_level_own_retry``
-     - Build U. A late join of 600 to 1,400-byte messages with answers 500 to 1,500 cycles late and spread over 3,000 cycles more, GAP_WAIT 1,200 and ATTEMPTS 3. The output never waits at a sequence longer than two requests in flight, the longest backoff, GAP_WAIT + 1,024 and a tick without a request for it, and every message is delivered with no LOSS.
+     - Build U. A late join behind 600 to 1,400-byte messages with a live feed of 64-byte messages, so the first requests are sized by one cell and overfill hold, with answers 500 to 1,500 cycles late and spread over 3,000 cycles more, GAP_WAIT 1,200 and ATTEMPTS 3. The output never waits at a sequence longer than two requests in flight, the longest backoff, GAP_WAIT + 1,024 and a tick without a request for it, and every message is delivered with no LOSS.
    * - ``full_table_shuffled_answers``
      - Build U. The case of ``next_level_own_retry`` with each answer shuffled, so the gap table fills and refuses splits. No range fails over and no request goes to server 1, since server 0 answers every request, and every message is delivered with no LOSS.
    * - ``shuffled_answers_pace``, ``ordered_answers_pace``

@@ -238,7 +238,9 @@ task watch_requests_at_next(u64_t bound);
   end
 endtask
 
-// A late join of 600 to 1,400-byte messages with the next level of an entry over N. Two servers
+// A late join behind 600 to 1,400-byte messages with the next level of an entry over N. The live
+// feed carries 64-byte messages, so the requests sent before the first answer are sized by one
+// cell and their answers overfill hold. Two servers
 // answer every request 500 to 1,500 cycles after it with each answer datagram delayed by up to
 // 3,000 cycles more, so requests time out with parts unfilled while all eight entries hold retry
 // work above N. Whatever the entries hold, the output must never wait at a sequence for longer
@@ -270,6 +272,8 @@ task test_next_level_own_retry();
     farm.servers[i].spread = Spread;
   end
   prepublish(rng.range(260, 340));
+  publisher.min_length = 64;
+  publisher.max_length = 64;
   join_session(1'b1, '0, 1, 4'b0011);
   $display("[%0d] joined, request bound at N %0d cycles", cycle, Bound);
   watch_next_requests = 1'b1;
@@ -288,8 +292,8 @@ task test_next_level_own_retry();
   check(refmodel.losses == 0, "no LOSS");
 endtask
 
-// The case of next_level_own_retry with each server's answer shuffled and spread, so the answers
-// above N split the catch-up gap until the gap table is full and later answers inside an entry
+// The case of next_level_own_retry, 64-byte live messages included, with each server's answer
+// shuffled and spread, so the answers above N split the catch-up gap until the gap table is full and later answers inside an entry
 // are dropped as splits. Such drops are the block's own and use up no server: with server 0
 // answering every request, no range may fail over, and every message must come out with no LOSS.
 task test_full_table_shuffled_answers();
@@ -310,6 +314,8 @@ task test_full_table_shuffled_answers();
     farm.servers[i].shuffle = 1'b1;
   end
   prepublish(rng.range(280, 360));
+  publisher.min_length = 64;
+  publisher.max_length = 64;
   join_session(1'b1, '0, 1, 4'b0011);
   feed_random(220, 1, 600, 1_200);
   expect_complete(1_000_000);
