@@ -45,11 +45,12 @@ task test_random_first_answer_lost();
   check(refmodel.losses == 0, "no LOSS");
 endtask
 
-// Hold fills with answers above N while the answer at N is lost. Messages of 512 bytes take 8
-// hold cells each, and short requests of 64 messages leave touching parts of the backlog in
-// flight, so a replay fill is refused inside the range of a request in flight. That range must
-// not be asked for again before its request's REQUEST_TIMEOUT, which the harness checks at every
-// request, and every message must come out with no LOSS.
+// Hold fills with answers above N while the answer at N is lost. The backlog holds messages of
+// 512 bytes (8 hold cells each) and the live feed 64-byte ones, so until the first answer the
+// block sizes its requests of 64 messages by one cell and leaves six touching parts of the
+// backlog in flight. A replay fill is then refused inside the range of a request in flight. That
+// range must not be asked for again before its request's REQUEST_TIMEOUT, which the harness
+// checks at every request, and every message must come out with no LOSS.
 task test_refusal_in_flight();
   logic [31:0] refusals;
   start(4'b0011, 3_000);
@@ -60,6 +61,8 @@ task test_refusal_in_flight();
   write(REG_PACE_OUTSTANDING, 8);
   farm.servers[0].skip_next = 1;
   prepublish(1_024);
+  publisher.min_length = 64;
+  publisher.max_length = 64;
   join_session(1'b1, '0, 1, 4'b0011);
   feed(150, 1, 600);
   expect_complete(2_000_000);
@@ -261,10 +264,11 @@ function automatic bit in_flight_at(u64_t seq, u64_t at, int unsigned timeout);
   return 1'b0;
 endfunction
 
-// A late join of 512-byte messages in which server 0 loses its first answer, so hold fills with
-// answers above N and refuses fills inside ranges next to requests in flight. With a full table
-// the lines also lose every third live datagram, which lists more gaps beyond the request window
-// than the 32 entries hold. No request may ask again for a sequence while an earlier request
+// A late join of 512-byte messages with a live feed of 64-byte ones, in which server 0 loses its
+// first answer. The requests sent before the first answer are sized by one cell, so hold fills
+// with answers above N and refuses fills inside ranges next to requests in flight. With a full
+// table the lines also lose every third live datagram, which lists more gaps beyond the request
+// window than the 32 entries hold. No request may ask again for a sequence while an earlier request
 // covering it is within its REQUEST_TIMEOUT (the harness checks each request), a range listed
 // again after a refused fill waits GAP_WAIT, and no data the servers sent may be lost.
 task test_relist_beside_flight(bit full_table);
@@ -284,6 +288,8 @@ task test_relist_beside_flight(bit full_table);
   farm.servers[0].skip_next = 1;
   foreach (farm.servers[i]) farm.servers[i].jitter = 200;
   prepublish(1_024);
+  publisher.min_length = 64;
+  publisher.max_length = 64;
   join_session(1'b1, '0, 1, 4'b0011);
 
   // Live feed, each third datagram lost on both lines for a full table
@@ -316,12 +322,13 @@ task test_relist_beside_flight(bit full_table);
   check(refmodel.losses == 0, "no LOSS");
 endtask
 
-// A late join of 1,400-byte messages with server 0 answering no request and server 1 alive. The
-// live feed fills hold while server 0 is asked, so the requests are kept to the few messages that
-// hold still takes. Time in which hold has no cell and no request covers N counts no attempt, but
-// the request that covers N times out on its own deadline, so the range at N fails over to
-// server 1 after ATTEMPTS timeouts and their backoff, and every message is delivered with no
-// LOSS.
+// A late join behind 1,400-byte messages with server 0 answering no request and server 1 alive.
+// The live feed of 64-byte messages fills hold while server 0 is asked, and the requests are
+// sized by the one cell of those messages, so the answers of server 1 after the failover carry
+// more cells than hold has left and are partly refused. Time in which hold has no cell and no
+// request covers N counts no attempt, but the request that covers N times out on its own
+// deadline, so the range at N fails over to server 1 after ATTEMPTS timeouts and their backoff,
+// and every message is delivered with no LOSS.
 task test_dead_server_hold_full();
   localparam int unsigned Timeout = 12_000;
   localparam int unsigned Backoff = 1_000;
@@ -342,6 +349,8 @@ task test_dead_server_hold_full();
   farm.servers[0].drop_per_mille = 1_000;
   farm.servers[1].jitter = 300;
   prepublish(120);
+  publisher.min_length = 64;
+  publisher.max_length = 64;
   join_session(1'b1, '0, 1, 4'b0011);
   fork
     begin
@@ -351,7 +360,7 @@ task test_dead_server_hold_full();
   join_none
 
   // Back-to-back live datagrams fill hold, then a slower feed
-  feed(80, 1, 200);
+  feed(80, 20, 200);
   feed(60, 1, 600);
   expect_complete(1_500_000);
 
@@ -374,7 +383,7 @@ task test_dead_server_hold_full();
            cycle, spill_cycle, dead_when_full, refusals);
   $display("[%0d] sequence 1 asked of server 0 %0d times from %0d, of server 1 first at %0d (bound %0d)",
            cycle, asked_dead, first_asked, moved, bound);
-  check(spill_cycle != 0, "hold filled: live messages spilled");
+  check(spill_cycle != 0 && refusals != 0, "hold filled: live messages spilled and replay refused");
   check(dead_when_full != 0, "server 0 was asked while hold was full");
   check(asked_dead >= 1 && asked_dead <= int'(Attempts), $sformatf(
         "sequence 1 asked of server 0 at most ATTEMPTS times (%0d)", asked_dead));
@@ -449,9 +458,10 @@ task test_spared_timeout_hold_full();
 endtask
 
 // The gap table lists refused answers again inside ranges that are in flight or being retried.
-// Messages of 512 bytes fill hold while server 0 loses the first datagram of its first answer,
-// one attempt is allowed on each server and GAP_WAIT is 0, so each refused range is offered
-// again at once while an entry still retries the range around it. The harness fails a request
+// Backlog messages of 512 bytes, asked for by a figure of one cell while the live feed carries
+// 64-byte ones, fill hold while server 0 loses the first datagram of its first answer. One
+// attempt is allowed on each server and GAP_WAIT is 0, so each refused range is offered again at
+// once while an entry still retries the range around it. The harness fails a request
 // that asks again within an earlier one's REQUEST_TIMEOUT, and every message must come out with
 // no LOSS.
 task test_relist_in_retry();
@@ -467,6 +477,8 @@ task test_relist_in_retry();
   write(REG_GAP_WAIT, 0);
   farm.servers[0].skip_next = 1;
   prepublish(1_024);
+  publisher.min_length = 64;
+  publisher.max_length = 64;
   join_session(1'b1, '0, 1, 4'b0011);
   feed(150, 1, 600);
   expect_complete(2_000_000);
