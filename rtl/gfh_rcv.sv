@@ -173,6 +173,7 @@ module gfh_rcv
   logic                     recovering;
   logic                     table_empty;
   logic                     issue_idle;
+  logic                     issue_busy;
 
   assign usable_servers = servers_q & pacing_q.enabled;
   assign recovering = (state_q == RCV_CATCHUP || state_q == RCV_LIVE) && init_step_q == '0;
@@ -334,6 +335,7 @@ module gfh_rcv
   seq_t       [     ENTRIES-1:0]       high_last;
   rcv_meta_t  [     ENTRIES-1:0]       high_meta;
   logic       [     ENTRIES-1:0]       level_due;
+  logic       [     ENTRIES-1:0]       level_waiting;
   logic       [     ENTRIES-1:0]       lost_pending;
   logic       [     ENTRIES-1:0]       merge_valid;
   seq_t       [     ENTRIES-1:0]       merge_last;
@@ -458,6 +460,7 @@ module gfh_rcv
       .backoff_i            (pacing_q.backoff),
       .in_flight_i          (in_flight),
       .due_i                (due),
+      .level_i              (level_waiting),
       .refused_time_i       (refused_time),
       .req_meta_i           (req_meta),
       .write_i              (allocate),
@@ -501,6 +504,8 @@ module gfh_rcv
       .dirty_slot_i     (dirty_slot),
       .issue_owns_i     (issue_owns),
       .issue_bottom_i   (issue_bottom),
+      .claim_valid_i    (issue_busy),
+      .claim_slot_i     (write_slot),
       .hold_slot_i      (hold_slot),
       .write_i          (allocate),
       .write_slot_i     (write_slot),
@@ -542,6 +547,7 @@ module gfh_rcv
       .high_last_o      (high_last),
       .high_meta_o      (high_meta),
       .level_due_o      (level_due),
+      .level_o          (level_waiting),
       .lost_pending_o   (lost_pending),
       .merge_valid_o    (merge_valid),
       .merge_last_o     (merge_last),
@@ -734,7 +740,8 @@ module gfh_rcv
       .owns_o            (issue_owns),
       .bottom_o          (issue_bottom),
       .hold_slot_o       (hold_slot),
-      .idle_o            (issue_idle)
+      .idle_o            (issue_idle),
+      .busy_o            (issue_busy)
   );
 
   // Counters and events

@@ -112,7 +112,8 @@ module gfh_rcv_issue
     output logic       [    ENTRIES-1:0] owns_o,
     output logic                         bottom_o,
     output logic       [ENTRY_WIDTH-1:0] hold_slot_o,
-    output logic                         idle_o
+    output logic                         idle_o,
+    output logic                         busy_o
 );
 
   `include "gfh_assert.svh"
@@ -1128,6 +1129,7 @@ module gfh_rcv_issue
   assign expand_level_o = from_level_o;
   assign expand_range_o = fresh_q;
   assign idle_o = issue_q == ISSUE_IDLE && !fresh_valid_q;
+  assign busy_o = issue_q != ISSUE_IDLE;
 
   // Assertions
   `GFH_ASSERT(OutstandingRespected, allocate |-> in_flight_count_i < issue_limit_q)

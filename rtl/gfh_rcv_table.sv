@@ -32,6 +32,8 @@ module gfh_rcv_table
     // Issue pipeline
     input logic       [    ENTRIES-1:0] issue_owns_i,
     input logic                         issue_bottom_i,
+    input logic                         claim_valid_i,
+    input logic       [ENTRY_WIDTH-1:0] claim_slot_i,
     input logic       [ENTRY_WIDTH-1:0] hold_slot_i,
     input logic                         write_i,
     input logic       [ENTRY_WIDTH-1:0] write_slot_i,
@@ -75,6 +77,7 @@ module gfh_rcv_table
     output seq_t      [ENTRIES-1:0]       high_last_o,
     output rcv_meta_t [ENTRIES-1:0]       high_meta_o,
     output logic      [ENTRIES-1:0]       level_due_o,
+    output logic      [ENTRIES-1:0]       level_o,
     output logic      [ENTRIES-1:0]       lost_pending_o,
     output logic      [ENTRIES-1:0]       merge_valid_o,
     output seq_t      [ENTRIES-1:0]       merge_last_o,
@@ -240,6 +243,80 @@ module gfh_rcv_table
     end
   end
 
+  // Part that times out beside a next level of another count. It keeps its own count as the next
+  // level of a free entry. Its timeout is due a cycle before it is taken, and the issue pipeline
+  // claims no free entry in the cycle after a due one, so only a split of this cycle and the entry
+  // that the pipeline holds for its request are left out.
+  logic      [    ENTRIES-1:0] apart_need;
+  logic      [    ENTRIES-1:0] apart_free;
+  logic      [ENTRY_WIDTH-1:0] apart_index;
+  logic                        apart_exists;
+  logic                        apart;
+  logic      [    ENTRIES-1:0] join_level;
+  seq_t                        apart_first;
+  seq_t                        apart_last;
+  rcv_meta_t                   apart_meta;
+  logic      [           31:0] apart_backoff;
+  logic      [            1:0] apart_age;
+  logic      [            1:0] due_age_q     [ENTRIES];
+
+  always_comb begin
+    apart_free = ~valid_q;
+    if (split_open) apart_free[free_index_o] = 1'b0;
+    if (claim_valid_i) apart_free[claim_slot_i] = 1'b0;
+    apart_index = '0;
+    for (int entry = 0; entry < ENTRIES; entry++) begin
+      if (apart_free[entry]) apart_index = ENTRY_WIDTH'(entry);
+    end
+    apart_exists = apart_free != '0;
+
+    for (int entry = 0; entry < ENTRIES; entry++) begin
+      apart_need[entry] = timeout_i[entry] && !timeout_lost_i[entry] && !borrowed_q[entry] &&
+          high_valid_q[entry] && timeout_meta_i[entry] != high_meta_q[entry];
+    end
+    apart = apart_need != '0 && apart_exists && !cancel_i;
+    for (int entry = 0; entry < ENTRIES; entry++) begin
+      join_level[entry] = timeout_i[entry] && !timeout_lost_i[entry] && !borrowed_q[entry] &&
+          !(apart_need[entry] && apart_exists);
+    end
+
+    apart_first   = '0;
+    apart_last    = '0;
+    apart_meta    = '0;
+    apart_backoff = '0;
+    apart_age     = '0;
+    for (int entry = 0; entry < ENTRIES; entry++) begin
+      if (apart_need[entry]) begin
+        apart_first   = apart_first | req_first_q[entry];
+        apart_last    = apart_last | req_last_q[entry];
+        apart_meta    = apart_meta | timeout_meta_i[entry];
+        apart_backoff = apart_backoff | timeout_backoff_i[entry];
+        apart_age     = apart_age | due_age_q[entry];
+      end
+    end
+  end
+
+  // Count of a level that a part joins when no entry is free. The level keeps the lower count,
+  // the one with fewer servers used up and then fewer attempts, so a part can be asked more often
+  // than its own timeouts give but never less often.
+  localparam int unsigned UsedWidth = $clog2(SERVERS + 1);
+
+  function automatic logic lower_count(logic [SERVERS-1:0] candidate_tried,
+                                       logic [3:0] candidate_attempts,
+                                       logic [SERVERS-1:0] current_tried,
+                                       logic [3:0] current_attempts);
+    logic [UsedWidth-1:0] candidate_used;
+    logic [UsedWidth-1:0] current_used;
+    candidate_used = '0;
+    current_used   = '0;
+    for (int server = 0; server < SERVERS; server++) begin
+      candidate_used += UsedWidth'(candidate_tried[server]);
+      current_used   += UsedWidth'(current_tried[server]);
+    end
+    if (candidate_used != current_used) return candidate_used < current_used;
+    return candidate_attempts < current_attempts;
+  endfunction
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       valid_q        <= '0;
@@ -268,15 +345,14 @@ module gfh_rcv_table
           dirty_q[entry]     <= 1'b0;
         end
 
-        // Next level or loss. A request at next from a borrowed slot only ends.
-        if (timeout_i[entry] && !borrowed_q[entry]) begin
-          if (timeout_lost_i[entry]) begin
-            lost_pending_q[entry] <= 1'b1;
-          end else begin
-            high_valid_q[entry]   <= 1'b1;
-            backoff_q[entry]      <= timeout_backoff_i[entry];
-            backoff_zero_q[entry] <= timeout_backoff_i[entry] == '0;
-          end
+        // Next level or loss. A request at next from a borrowed slot only ends, and a part that
+        // keeps its own count leaves this entry's level as it is.
+        if (timeout_i[entry] && !borrowed_q[entry] && timeout_lost_i[entry]) begin
+          lost_pending_q[entry] <= 1'b1;
+        end else if (join_level[entry]) begin
+          high_valid_q[entry]   <= 1'b1;
+          backoff_q[entry]      <= timeout_backoff_i[entry];
+          backoff_zero_q[entry] <= timeout_backoff_i[entry] == '0;
         end else if (high_valid_q[entry] && !backoff_zero_q[entry]) begin
           backoff_q[entry]      <= backoff_q[entry] - 32'd1;
           backoff_zero_q[entry] <= backoff_q[entry] == 32'd1;
@@ -300,6 +376,21 @@ module gfh_rcv_table
       end
 
       if (dirty_take_i) dirty_q[dirty_slot_i] <= 1'b0;
+
+      // Open an entry for a part that keeps its own count
+      if (apart) begin
+        valid_q[apart_index]        <= 1'b1;
+        req_valid_q[apart_index]    <= 1'b0;
+        dirty_q[apart_index]        <= 1'b0;
+        low_valid_q[apart_index]    <= 1'b0;
+        low_blocked_q[apart_index]  <= 1'b0;
+        high_valid_q[apart_index]   <= 1'b1;
+        lost_pending_q[apart_index] <= 1'b0;
+        merge_valid_q[apart_index]  <= 1'b0;
+        borrowed_q[apart_index]     <= 1'b0;
+        backoff_q[apart_index]      <= apart_backoff;
+        backoff_zero_q[apart_index] <= apart_backoff == '0;
+      end
 
       // Open a split or parked entry. The cancel carries late inputs, so the opening leaves it
       // out and the cancel below clears the entry again.
@@ -362,7 +453,7 @@ module gfh_rcv_table
     for (int entry = 0; entry < ENTRIES; entry++) begin
       // A range that times out joins the next level, above it or, for a part sent from that
       // level, below its rest
-      if (timeout_i[entry] && !timeout_lost_i[entry] && !borrowed_q[entry]) begin
+      if (join_level[entry]) begin
         if (!high_valid_q[entry] ||
             $signed(req_first_q[entry][31:0] - high_first_q[entry][31:0]) < 0) begin
           high_first_q[entry] <= req_first_q[entry];
@@ -371,7 +462,11 @@ module gfh_rcv_table
             $signed(req_last_q[entry][31:0] - high_last_q[entry][31:0]) > 0) begin
           high_last_q[entry] <= req_last_q[entry];
         end
-        high_meta_q[entry] <= timeout_meta_i[entry];
+        if (!high_valid_q[entry] ||
+            lower_count(timeout_meta_i[entry].tried, timeout_meta_i[entry].attempts,
+                        high_meta_q[entry].tried, high_meta_q[entry].attempts)) begin
+          high_meta_q[entry] <= timeout_meta_i[entry];
+        end
       end
       if (level_start[entry]) begin
         low_first_q[entry]  <= high_first_q[entry];
@@ -382,6 +477,11 @@ module gfh_rcv_table
           meta_q[entry]     <= high_meta_q[entry];
         end
       end
+    end
+    if (apart) begin
+      high_first_q[apart_index] <= apart_first;
+      high_last_q[apart_index]  <= apart_last;
+      high_meta_q[apart_index]  <= apart_meta;
     end
     if (split_open) begin
       low_first_q[free_index_o] <= split_first;
@@ -416,7 +516,6 @@ module gfh_rcv_table
   // although they time out one a cycle and start their levels one a cycle.
   logic [        3:0]       age_divider_q;
   logic                     age_tick;
-  logic [        1:0]       due_age_q     [ENTRIES];
   logic [       15:0]       high_age_q    [ENTRIES];
   logic [ENTRIES-1:0][15:0] low_age_q;
 
@@ -447,7 +546,7 @@ module gfh_rcv_table
     for (int entry = 0; entry < ENTRIES; entry++) begin
       if (!due_i[entry]) due_age_q[entry] <= '0;
       else if (age_tick && due_age_q[entry] != '1) due_age_q[entry] <= due_age_q[entry] + 2'd1;
-      if (timeout_i[entry] && !high_valid_q[entry] && !borrowed_q[entry]) begin
+      if (join_level[entry] && !high_valid_q[entry]) begin
         high_age_q[entry] <= aged(16'(due_age_q[entry]), age_tick);
       end else begin
         high_age_q[entry] <= high_aged[entry];
@@ -455,6 +554,7 @@ module gfh_rcv_table
       if (level_start[entry]) low_age_q[entry] <= high_aged[entry];
       else low_age_q[entry] <= aged(low_age_q[entry], age_tick);
     end
+    if (apart) high_age_q[apart_index] <= aged(16'(apart_age), age_tick);
     if (split_open) low_age_q[free_index_o] <= split_age;
     if (park_i) low_age_q[free_index_o] <= '0;
   end
@@ -479,11 +579,12 @@ module gfh_rcv_table
   assign high_first_o   = high_first_q;
   assign high_last_o    = high_last_q;
   assign high_meta_o    = high_meta_q;
+  assign level_o        = valid_q & high_valid_q & ~borrowed_q;
   assign lost_pending_o = lost_pending_q;
   assign merge_valid_o  = merge_valid_q;
   assign merge_last_o   = merge_last_q;
   assign merge_meta_o   = merge_meta_q;
-  assign split_o        = split;
+  assign split_o        = split || apart || (due_i & level_o) != '0;
 
   // Owner of next, one entry a cycle. Next is held while a retry range or a next level in its
   // backoff holds it, or while a range that holds it is declared lost. A next level with its
@@ -606,6 +707,9 @@ module gfh_rcv_table
   `GFH_ASSERT(MoveWhileIdle, !(move_i && issue_bottom_i))
   `GFH_ASSERT(TimeoutInFlight, (timeout_i & ~in_flight) == '0)
   `GFH_ASSERT_ONEHOT0(OneSplitPick, split_pick)
+  `GFH_ASSERT(ApartFree,
+              apart |-> !valid_q[apart_index] && !(split_open && apart_index == free_index_o))
+  `GFH_ASSERT(ApartAlone, apart |-> !park_i && (!write_i || write_slot_i != apart_index))
 
 `ifndef SYNTHESIS
   logic [ENTRIES-1:0] backoff_spent;

@@ -21,6 +21,7 @@ module gfh_rcv_timeout
     // Request table
     input logic      [    ENTRIES-1:0] in_flight_i,
     input logic      [    ENTRIES-1:0] due_i,
+    input logic      [    ENTRIES-1:0] level_i,
     input logic      [    ENTRIES-1:0] refused_time_i,
     input rcv_meta_t [    ENTRIES-1:0] req_meta_i,
     input logic                        write_i,
@@ -80,6 +81,7 @@ module gfh_rcv_timeout
 
   // Retry, failover or loss
   logic [ENTRIES-1:0] timeout_due;
+  logic [ENTRIES-1:0] timeout_armed_q;
   logic [ENTRIES-1:0] timeout_failover;
   logic [ENTRIES-1:0] expired_q;
   logic [ENTRIES-1:0] abandoned_q;
@@ -117,12 +119,21 @@ module gfh_rcv_timeout
     end
   end
 
-  // Take one timeout a cycle, the lowest entry, so each is counted. The others wait at zero.
+  // Take one timeout a cycle, the lowest entry, so each is counted. The others wait at zero. The
+  // timeout of an entry with a next level is taken a cycle after it is due, so that the table can
+  // keep a free entry for a part whose count differs from the level's.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) timeout_armed_q <= '0;
+    else timeout_armed_q <= timeout_due;
+  end
+
   always_comb begin
     for (int entry = 0; entry < ENTRIES; entry++) begin
-      timeout[entry] = timeout_due[entry];
+      timeout[entry] = timeout_due[entry] && (timeout_armed_q[entry] || !level_i[entry]);
       for (int lower = 0; lower < entry; lower++) begin
-        if (timeout_due[lower]) timeout[entry] = 1'b0;
+        if (timeout_due[lower] && (timeout_armed_q[lower] || !level_i[lower])) begin
+          timeout[entry] = 1'b0;
+        end
       end
     end
   end

@@ -132,3 +132,64 @@ task test_retry_next_level_first();
   $display("[%0d] %0d requests", cycle, farm.log.size());
   check(refmodel.losses == 0, "no LOSS");
 endtask
+
+// Each part of a next level keeps its own count of attempts. A late join of 20 messages is asked
+// for as 1+20 with PACE_OUTSTANDING 1 and ATTEMPTS 3, PACE_BURST is then lowered to 5, and
+// server 0 never answers. The timeout of 1+20 leaves a next level 1 to 20, which is sent in parts
+// of 5, so a part times out again while the rest of the level has timed out only once. Every
+// sequence must be asked of server 0 three times before it is asked of server 1, and every
+// message must come out with no LOSS.
+task test_next_level_part_attempts();
+  localparam int unsigned Attempts = 3;
+  int before_failover[int];
+  int moved[int];
+  int short_count = 0;
+  start(4'b0011, 500);
+  publisher.min_length = 200;
+  publisher.max_length = 200;
+  write(REG_PACE_RATE, 20);
+  write(REG_PACE_BURST, 20);
+  write(REG_PACE_OUTSTANDING, 1);
+  write(REG_REQUEST_TIMEOUT, 6_000);
+  write(REG_BACKOFF, 1_000);
+  write(REG_ATTEMPTS, Attempts);
+  prepublish(20);
+  farm.servers[0].drop_per_mille = 1_000;
+  join_session(1'b1, '0, 1, 4'b0011);
+  fork
+    feed(40, 1, 800);
+  join_none
+
+  // Cut the retries into parts
+  wait_requests_logged(1, 40_000);
+  write(REG_PACE_BURST, 5);
+  $display("[%0d] PACE_BURST lowered to 5", cycle);
+  wait_feeds();
+  expect_complete(400_000);
+  foreach (farm.log[i]) begin
+    $display("[%0d] request %0d+%0d to server %0d", farm.log[i].cycle, farm.log[i].first,
+             farm.log[i].count, farm.log[i].server);
+  end
+
+  // Count the requests of each sequence to server 0 before its first to server 1
+  for (int seq = 1; seq <= 20; seq++) begin
+    before_failover[seq] = 0;
+    moved[seq] = 0;
+    foreach (farm.log[i]) begin
+      if (!farm.log[i].valid || moved[seq] != 0) continue;
+      if (u64_t'(seq) < farm.log[i].first || u64_t'(seq) >= farm.log[i].first + farm.log[i].count)
+        continue;
+      if (farm.log[i].server == 0) before_failover[seq]++;
+      else moved[seq] = 1;
+    end
+    if (moved[seq] == 0 || before_failover[seq] < int'(Attempts)) begin
+      short_count++;
+      $display("[%0d] sequence %0d asked of server 0 %0d times%s", cycle, seq,
+               before_failover[seq], moved[seq] != 0 ? " before server 1" : ", never of server 1");
+    end
+  end
+  check(short_count == 0, $sformatf(
+        "every sequence asked of server 0 %0d times before server 1 (%0d sequences short)",
+        Attempts, short_count));
+  check(refmodel.losses == 0, "no LOSS");
+endtask

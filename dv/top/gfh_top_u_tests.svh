@@ -1670,6 +1670,7 @@ task run();
     "split_answers_full_table": test_split_answers_full_table();
     "next_part_first": test_next_part_first();
     "retry_next_level_first": test_retry_next_level_first();
+    "next_level_part_attempts": test_next_level_part_attempts();
     "retract_hold_record": test_retract_hold_record(1'b0);
     "retract_hold_cut": test_retract_hold_record(1'b1);
     "request_full_burst": test_request_full_burst();
