@@ -7,20 +7,23 @@ task wait_requests_logged(int count, u64_t limit);
 endtask
 
 // Retry work that holds N goes before older retry work above N. A late join of 105 messages of
-// 700 bytes is asked for in three requests of 35 with PACE_OUTSTANDING 2. The answers to the
-// first and the third are lost, and the retry of the first, sent after the third, loses its
-// first datagram. The third times out first, so its range is the oldest retry work, and the
-// retry of the first holds N when it times out. With PACE_OUTSTANDING 1 and hold a few cells
-// short of a message, each part of the older range above N finds a cell, is refused by hold
-// and retires, which frees the slot again. The part at N needs no cells, so it must take the
-// slot once the retry of N has waited out its backoff. That backoff is 1,886 cycles (twice
-// BACKOFF, after the second timeout of the range), and a part above N takes about 1,400 cycles
-// from its request to its refusal, so at most two go before the part at N. Every message must
-// come out with no LOSS.
+// 700 bytes is asked for with PACE_OUTSTANDING 2, in parts that hold cells keep below 35 once the
+// first answer shows the message size. The answers to the first and third requests are lost, and
+// from then on every answer loses its first datagram until N is asked for again. The fresh part
+// that takes the slot freed by the timeout of the first request, while the retry of N waits out
+// its BACKOFF, loses its first datagram too. The third request times out before the retry of N,
+// so its range is older retry work above N when the retry of N times out with N still listed.
+// With PACE_OUTSTANDING 1 and hold a few cells short of a message, each part of the older work
+// above N finds a cell, is refused by hold and retires, which frees the slot again. The part at
+// N needs no cells, so it must take the slot once the retry of N has waited out its backoff.
+// That backoff is 1,886 cycles (twice BACKOFF, after the second timeout of the range), and a
+// part above N takes about 1,400 cycles from its request to its refusal, so at most two go
+// before the part at N. Every message must come out with no LOSS.
 task test_next_part_first();
   u64_t stuck_from;
   int   above = 0;
   int   asked_again = 0;
+  int   retry = -1;
   start(4'b0011, 1_200);
   publisher.min_length = 700;
   publisher.max_length = 700;
@@ -37,26 +40,34 @@ task test_next_part_first();
     feed(60, 1, 600);
   join_none
 
-  // Lose the answers to the first and third requests and the first datagram of the fourth
+  // Lose the answers to the first and third requests
   wait_requests_logged(1, 40_000);
   farm.servers[0].drop_per_mille = 0;
   wait_requests_logged(2, 40_000);
   farm.servers[0].drop_per_mille = 1_000;
   wait_requests_logged(3, 40_000);
   farm.servers[0].drop_per_mille = 0;
+
+  // Lose the first datagram of each answer up to the retry of N
   farm.servers[0].lose_first = 1'b1;
-  wait_requests_logged(4, 40_000);
+  stuck_from = cycle;
+  while (retry < 0 && cycle - stuck_from < 60_000) begin
+    wait_cycles(1);
+    for (int i = 1; i < farm.log.size(); i++) begin
+      if (farm.log[i].valid && farm.log[i].first == 1) retry = i;
+    end
+  end
   farm.servers[0].lose_first = 1'b0;
   write(REG_PACE_OUTSTANDING, 1);
   foreach (farm.log[i])
     $display("[%0d] request %0d+%0d", farm.log[i].cycle, farm.log[i].first, farm.log[i].count);
-  check(farm.log.size() == 4 && farm.log[3].first == 1, "the fourth request retries N");
+  check(retry >= 3, $sformatf("N asked for again after the third request (request %0d)", retry));
   $display("[%0d] PACE_OUTSTANDING lowered to 1", cycle);
 
   // Count the requests above N ahead of the next one at N
   stuck_from = cycle;
   while (refmodel.next_seq <= 1 && cycle - stuck_from < 200_000) wait_cycles(64);
-  for (int i = 4; i < farm.log.size() && asked_again == 0; i++) begin
+  for (int i = retry + 1; i < farm.log.size() && asked_again == 0; i++) begin
     if (!farm.log[i].valid) continue;
     if (farm.log[i].first <= 1) asked_again++;
     else above++;
