@@ -1060,7 +1060,7 @@ A fill that a store refuses is dropped, and its sequence is listed again some cy
 
 After ATTEMPTS timeouts on one server, the parts fail over at once, with no backoff, to the next server in index order, wrapping around, among the servers that are enabled and in the join set and that this range has not yet used up. FAILOVER is raised, and new requests go to that server from then on. When a range has used up every usable server, it is declared lost.
 
-Every part of a range counts its own timeouts, also after the parts of one next level have been sent apart. A part that times out while its entry holds a next level with another count is placed in a free entry, where it forms a next level of its own. With no free entry it joins the level, and the level keeps the lower of the two counts, which is the one with fewer servers used up or, on the same number of servers, fewer timeouts. In a full table a part can therefore be asked of a server more than ATTEMPTS times, but it never fails over or is declared lost before it has timed out ATTEMPTS times on each server it has used up.
+Each part of a range counts its own timeouts. A part that times out while its entry holds a next level with a different count is placed in a free entry as a next level of its own. With no free entry it joins the level, and the level keeps the lower count, which is the one with fewer servers used up or, with as many, fewer timeouts on its server. In a full table a part can therefore be asked of a server more than ATTEMPTS times, but it never fails over or is declared lost before it has timed out ATTEMPTS times on each server it has used up.
 
 When a range is declared lost, its sequences stay listed and are never requested again, and the output steps through them in order once it reaches the range. It delivers every sequence that hold or the spill ring contains, waits for every message that a line buffer holds claimed, wherever it waits in that buffer, and sends one LOSS record for each run of sequences stored nowhere. LOSS is raised for each record. A copy that arrives after the declaration is dropped. A sequence is never both delivered and covered by a LOSS, because the output steps over a listed sequence only in a cycle in which nothing claims it.
 

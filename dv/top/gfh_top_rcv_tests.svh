@@ -149,7 +149,8 @@ endtask
 // server 0 never answers. The timeout of 1+20 leaves a next level 1 to 20, which is sent in parts
 // of 5, so a part times out again while the rest of the level has timed out only once. Every
 // sequence must be asked of server 0 three times before it is asked of server 1, and every
-// message must come out with no LOSS.
+// message must come out with no LOSS. The test runs in build U only, since build T sends every
+// request to the server of its one connection, which the first failover moves.
 task test_next_level_part_attempts();
   localparam int unsigned Attempts = 3;
   int before_failover[int];

@@ -1141,7 +1141,6 @@ task run();
     "retract_behind_hold_record": test_retract_behind_hold_record();
     "next_part_first_outstanding_1": test_next_part_first_outstanding_1();
     "retry_next_level_first": test_retry_next_level_first();
-    "next_level_part_attempts": test_next_level_part_attempts();
     "reordered_answers_attempts": test_reordered_answers_attempts();
     "split_answers_full_table": test_split_answers_full_table();
     "retract_hold_record": test_retract_hold_record(1'b0);
