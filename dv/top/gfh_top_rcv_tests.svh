@@ -144,15 +144,17 @@ task test_retry_next_level_first();
   check(refmodel.losses == 0, "no LOSS");
 endtask
 
-// Each part of a next level keeps its own count of attempts. A late join of 20 messages is asked
-// for as 1+20 with PACE_OUTSTANDING 1 and ATTEMPTS 3, PACE_BURST is then lowered to 5, and
-// server 0 never answers. The timeout of 1+20 leaves a next level 1 to 20, which is sent in parts
-// of 5, so a part times out again while the rest of the level has timed out only once. Every
-// sequence must be asked of server 0 three times before it is asked of server 1, and every
+// Each part of a next level keeps its own count of attempts. A late join of 10 messages is
+// asked for as 1+10 with PACE_OUTSTANDING 1 and ATTEMPTS 4, and server 0 never answers.
+// PACE_BURST is lowered to 5 after the first request and to 2 after the second, so the timeout
+// of the retry 1+5 leaves a next level 1 to 5 over N beside the retry work 6 to 10, and the level
+// is sent from its entry in parts of 2. The part 1+2 then times out while the rest of the level,
+// 3 to 5, has timed out only twice. PACE_BURST is raised to 20 again after the third request.
+// Every sequence must be asked of server 0 four times before it is asked of server 1, and every
 // message must come out with no LOSS. The test runs in build U only, since build T sends every
 // request to the server of its one connection, which the first failover moves.
 task test_next_level_part_attempts();
-  localparam int unsigned Attempts = 3;
+  localparam int unsigned Attempts = 4;
   int before_failover[int];
   int moved[int];
   int short_count = 0;
@@ -165,7 +167,7 @@ task test_next_level_part_attempts();
   write(REG_REQUEST_TIMEOUT, 6_000);
   write(REG_BACKOFF, 1_000);
   write(REG_ATTEMPTS, Attempts);
-  prepublish(20);
+  prepublish(10);
   farm.servers[0].drop_per_mille = 1_000;
   join_session(1'b1, '0, 1, 4'b0011);
   fork
@@ -176,15 +178,24 @@ task test_next_level_part_attempts();
   wait_requests_logged(1, 40_000);
   write(REG_PACE_BURST, 5);
   $display("[%0d] PACE_BURST lowered to 5", cycle);
+  wait_requests_logged(2, 40_000);
+  write(REG_PACE_BURST, 2);
+  $display("[%0d] PACE_BURST lowered to 2", cycle);
+  wait_requests_logged(3, 40_000);
+  write(REG_PACE_BURST, 20);
+  $display("[%0d] PACE_BURST raised to 20", cycle);
   wait_feeds();
   expect_complete(400_000);
   foreach (farm.log[i]) begin
     $display("[%0d] request %0d+%0d to server %0d", farm.log[i].cycle, farm.log[i].first,
              farm.log[i].count, farm.log[i].server);
   end
+  check(farm.log.size() >= 3 && farm.log[2].first == 1 && farm.log[2].count == 2, $sformatf(
+        "the third request is the part 1+2 of the next level (%0d+%0d)",
+        farm.log.size() >= 3 ? farm.log[2].first : 0, farm.log.size() >= 3 ? farm.log[2].count : 0));
 
   // Count the requests of each sequence to server 0 before its first to server 1
-  for (int seq = 1; seq <= 20; seq++) begin
+  for (int seq = 1; seq <= 10; seq++) begin
     before_failover[seq] = 0;
     moved[seq] = 0;
     foreach (farm.log[i]) begin
