@@ -39,6 +39,10 @@ module gfh_rcv
     input seq_t                   refuse_seq_i,
     input logic                   output_stalled_i,
 
+    // Message starts on the line and replay decoders, for the cells a message needs
+    input logic     [2:0] seen_valid_i = '0,
+    input msg_len_t [2:0] seen_len_i = '0,
+
     // Gap offers
     input  logic       offer_valid_i,
     output logic       offer_ready_o,
@@ -169,6 +173,7 @@ module gfh_rcv
   logic                     recovering;
   logic                     table_empty;
   logic                     issue_idle;
+  logic                     issue_busy;
 
   assign usable_servers = servers_q & pacing_q.enabled;
   assign recovering = (state_q == RCV_CATCHUP || state_q == RCV_LIVE) && init_step_q == '0;
@@ -328,6 +333,9 @@ module gfh_rcv
   logic       [     ENTRIES-1:0]       high_valid;
   seq_t       [     ENTRIES-1:0]       high_first;
   seq_t       [     ENTRIES-1:0]       high_last;
+  rcv_meta_t  [     ENTRIES-1:0]       high_meta;
+  logic       [     ENTRIES-1:0]       level_due;
+  logic       [     ENTRIES-1:0]       level_waiting;
   logic       [     ENTRIES-1:0]       lost_pending;
   logic       [     ENTRIES-1:0]       merge_valid;
   seq_t       [     ENTRIES-1:0]       merge_last;
@@ -338,7 +346,6 @@ module gfh_rcv
   server_t                             next_server;
   logic       [  EntryWidth-1:0]       next_owner;
   logic                                move;
-  logic                                level_join;
   logic       [  EntryWidth-1:0]       move_slot;
   logic                                split;
   logic       [    EntryWidth:0]       in_flight_count;
@@ -363,6 +370,7 @@ module gfh_rcv
   // Queries
   logic                                expand;
   logic                                expand_fresh;
+  logic                                expand_level;
   seq_range_t                          expand_range;
   logic                                result_valid;
   logic                                result_any;
@@ -384,9 +392,11 @@ module gfh_rcv
 
   // Issue pipeline
   logic       [ReserveWidth-1:0]       admission;
+  logic       [  CELL_WIDTH-1:0]       reach;
   logic       [  EntryWidth-1:0]       write_slot;
   logic                                from_fresh;
   logic                                from_bottom;
+  logic                                from_level;
   logic                                borrow;
   seq_t                                write_first;
   rcv_meta_t                           write_meta;
@@ -450,6 +460,7 @@ module gfh_rcv
       .backoff_i            (pacing_q.backoff),
       .in_flight_i          (in_flight),
       .due_i                (due),
+      .level_i              (level_waiting),
       .refused_time_i       (refused_time),
       .req_meta_i           (req_meta),
       .write_i              (allocate),
@@ -493,11 +504,14 @@ module gfh_rcv
       .dirty_slot_i     (dirty_slot),
       .issue_owns_i     (issue_owns),
       .issue_bottom_i   (issue_bottom),
+      .claim_valid_i    (issue_busy),
+      .claim_slot_i     (write_slot),
       .hold_slot_i      (hold_slot),
       .write_i          (allocate),
       .write_slot_i     (write_slot),
       .from_fresh_i     (from_fresh),
       .from_bottom_i    (from_bottom),
+      .from_level_i     (from_level),
       .borrow_i         (borrow),
       .write_first_i    (write_first),
       .write_count_i    (count),
@@ -511,7 +525,6 @@ module gfh_rcv
       .blocked_i        (blocked),
       .park_i           (park),
       .move_i           (move),
-      .join_i           (level_join),
       .move_slot_i      (move_slot),
       .park_range_i     (park_range),
       .park_meta_i      (park_meta),
@@ -532,6 +545,9 @@ module gfh_rcv
       .high_valid_o     (high_valid),
       .high_first_o     (high_first),
       .high_last_o      (high_last),
+      .high_meta_o      (high_meta),
+      .level_due_o      (level_due),
+      .level_o          (level_waiting),
       .lost_pending_o   (lost_pending),
       .merge_valid_o    (merge_valid),
       .merge_last_o     (merge_last),
@@ -557,13 +573,16 @@ module gfh_rcv
       .rst_ni           (rst_ni),
       .cancel_i         (cancel),
       .hold_free_cells_i(hold_free_cells_i),
+      .seen_valid_i     (seen_valid_i),
+      .seen_len_i       (seen_len_i),
       .in_flight_i      (in_flight),
       .fill_hit_i       (fill_hit),
       .req_end_i        (req_end),
       .pending_i        (pending),
       .reserve_valid_i  (allocate),
       .reserve_count_i  (count),
-      .admission_o      (admission)
+      .admission_o      (admission),
+      .reach_o          (reach)
   );
 
   gfh_rcv_query #(
@@ -581,9 +600,12 @@ module gfh_rcv
       .req_last_i    (req_last),
       .low_first_i   (low_first),
       .low_last_i    (low_last),
+      .high_first_i  (high_first),
+      .high_last_i   (high_last),
       .expand_i      (expand),
       .expand_slot_i (hold_slot),
       .expand_fresh_i(expand_fresh),
+      .expand_level_i(expand_level),
       .expand_range_i(expand_range),
       .scan_i        (scan),
       .scan_range_i  (scan_range),
@@ -638,6 +660,7 @@ module gfh_rcv
       .pace_burst_i      (pacing_q.pace_burst),
       .tokens_i          (tokens),
       .admission_i       (admission),
+      .reach_i           (reach),
       .next_i            (next_i),
       .server_i          (current_server),
       .session_i         (session_q),
@@ -657,6 +680,8 @@ module gfh_rcv
       .high_valid_i      (high_valid),
       .high_first_i      (high_first),
       .high_last_i       (high_last),
+      .high_meta_i       (high_meta),
+      .level_due_i       (level_due),
       .meta_i            (meta),
       .merge_valid_i     (merge_valid),
       .merge_last_i      (merge_last),
@@ -676,6 +701,7 @@ module gfh_rcv
       .free_index_i      (free_index),
       .expand_o          (expand),
       .expand_fresh_o    (expand_fresh),
+      .expand_level_o    (expand_level),
       .expand_range_o    (expand_range),
       .result_valid_i    (result_valid),
       .result_any_i      (result_any),
@@ -694,6 +720,7 @@ module gfh_rcv
       .write_slot_o      (write_slot),
       .from_fresh_o      (from_fresh),
       .from_bottom_o     (from_bottom),
+      .from_level_o      (from_level),
       .borrow_o          (borrow),
       .write_first_o     (write_first),
       .count_o           (count),
@@ -709,12 +736,12 @@ module gfh_rcv
       .park_range_o      (park_range),
       .park_meta_o       (park_meta),
       .move_o            (move),
-      .join_o            (level_join),
       .move_slot_o       (move_slot),
       .owns_o            (issue_owns),
       .bottom_o          (issue_bottom),
       .hold_slot_o       (hold_slot),
-      .idle_o            (issue_idle)
+      .idle_o            (issue_idle),
+      .busy_o            (issue_busy)
   );
 
   // Counters and events

@@ -32,11 +32,14 @@ module gfh_rcv_table
     // Issue pipeline
     input logic       [    ENTRIES-1:0] issue_owns_i,
     input logic                         issue_bottom_i,
+    input logic                         claim_valid_i,
+    input logic       [ENTRY_WIDTH-1:0] claim_slot_i,
     input logic       [ENTRY_WIDTH-1:0] hold_slot_i,
     input logic                         write_i,
     input logic       [ENTRY_WIDTH-1:0] write_slot_i,
     input logic                         from_fresh_i,
     input logic                         from_bottom_i,
+    input logic                         from_level_i,
     input logic                         borrow_i,
     input seq_t                         write_first_i,
     input count_t                       write_count_i,
@@ -50,7 +53,6 @@ module gfh_rcv_table
     input logic                         blocked_i,
     input logic                         park_i,
     input logic                         move_i,
-    input logic                         join_i,
     input logic       [ENTRY_WIDTH-1:0] move_slot_i,
     input seq_range_t                   park_range_i,
     input rcv_meta_t                    park_meta_i,
@@ -73,6 +75,9 @@ module gfh_rcv_table
     output logic      [ENTRIES-1:0]       high_valid_o,
     output seq_t      [ENTRIES-1:0]       high_first_o,
     output seq_t      [ENTRIES-1:0]       high_last_o,
+    output rcv_meta_t [ENTRIES-1:0]       high_meta_o,
+    output logic      [ENTRIES-1:0]       level_due_o,
+    output logic      [ENTRIES-1:0]       level_o,
     output logic      [ENTRIES-1:0]       lost_pending_o,
     output logic      [ENTRIES-1:0]       merge_valid_o,
     output seq_t      [ENTRIES-1:0]       merge_last_o,
@@ -158,17 +163,31 @@ module gfh_rcv_table
     end
   end
 
-  // Start the next level once the current one has nothing in flight. In a full table, parts that
-  // full hold holds back are joined by the next level, so the part at next can go, and so is
-  // retry work above a next level over next that finds no free entry to move to. The joined
-  // range keeps its own attempts, and the parts held back keep theirs.
-  always_comb begin
+  // Next level that ends right below the retry work, or overlaps it. The flag is a cycle late,
+  // which is safe, because a timeout only raises the level's end and the retry work's start
+  // moves only while the entry has a request in flight.
+  logic [ENTRIES-1:0] touches_q;
+
+  always_ff @(posedge clk_i) begin
     for (int entry = 0; entry < ENTRIES; entry++) begin
-      level_start[entry] = level_ready[entry] &&
-          (!low_valid_q[entry] || (low_blocked_q[entry] && valid_q == '1) ||
-           (join_i && move_slot_i == ENTRY_WIDTH'(entry)));
+      touches_q[entry] <= $signed(low_first_q[entry][31:0] - high_last_q[entry][31:0]) <= 1;
     end
   end
+
+  // Start the next level once the current one has nothing in flight. In a full table, parts that
+  // full hold holds back are joined by a next level that touches them. The joined range keeps
+  // its own attempts, and the parts held back keep theirs. A level that does not touch its
+  // retry work is never joined to it, since another entry may own the sequences between them.
+  always_comb begin
+    for (int entry = 0; entry < ENTRIES; entry++) begin
+      level_start[entry] = level_ready[entry] && (!low_valid_q[entry] ||
+          (low_blocked_q[entry] && touches_q[entry] && valid_q == '1));
+    end
+  end
+
+  // Next levels with their backoff spent. One over next whose entry still holds retry work is
+  // sent from the entry's own slot by the issue pipeline.
+  assign level_due_o = valid_q & high_valid_q & backoff_zero_q & ~lost_pending_q;
 
   // Move the next level of an entry whose current level full hold holds back into a free entry,
   // so its lowest part, which may lie at next and need no cells, can go. Only a table with no
@@ -224,6 +243,80 @@ module gfh_rcv_table
     end
   end
 
+  // Part that times out beside a next level of another count. It keeps its own count as the next
+  // level of a free entry. Its timeout is due a cycle before it is taken, and the issue pipeline
+  // claims no free entry in the cycle after a due one, so only a split of this cycle and the entry
+  // that the pipeline holds for its request are left out.
+  logic      [    ENTRIES-1:0] apart_need;
+  logic      [    ENTRIES-1:0] apart_free;
+  logic      [ENTRY_WIDTH-1:0] apart_index;
+  logic                        apart_exists;
+  logic                        apart;
+  logic      [    ENTRIES-1:0] join_level;
+  seq_t                        apart_first;
+  seq_t                        apart_last;
+  rcv_meta_t                   apart_meta;
+  logic      [           31:0] apart_backoff;
+  logic      [            1:0] apart_age;
+  logic      [            1:0] due_age_q     [ENTRIES];
+
+  always_comb begin
+    apart_free = ~valid_q;
+    if (split_open) apart_free[free_index_o] = 1'b0;
+    if (claim_valid_i) apart_free[claim_slot_i] = 1'b0;
+    apart_index = '0;
+    for (int entry = 0; entry < ENTRIES; entry++) begin
+      if (apart_free[entry]) apart_index = ENTRY_WIDTH'(entry);
+    end
+    apart_exists = apart_free != '0;
+
+    for (int entry = 0; entry < ENTRIES; entry++) begin
+      apart_need[entry] = timeout_i[entry] && !timeout_lost_i[entry] && !borrowed_q[entry] &&
+          high_valid_q[entry] && timeout_meta_i[entry] != high_meta_q[entry];
+    end
+    apart = apart_need != '0 && apart_exists && !cancel_i;
+    for (int entry = 0; entry < ENTRIES; entry++) begin
+      join_level[entry] = timeout_i[entry] && !timeout_lost_i[entry] && !borrowed_q[entry] &&
+          !(apart_need[entry] && apart_exists);
+    end
+
+    apart_first   = '0;
+    apart_last    = '0;
+    apart_meta    = '0;
+    apart_backoff = '0;
+    apart_age     = '0;
+    for (int entry = 0; entry < ENTRIES; entry++) begin
+      if (apart_need[entry]) begin
+        apart_first   = apart_first | req_first_q[entry];
+        apart_last    = apart_last | req_last_q[entry];
+        apart_meta    = apart_meta | timeout_meta_i[entry];
+        apart_backoff = apart_backoff | timeout_backoff_i[entry];
+        apart_age     = apart_age | due_age_q[entry];
+      end
+    end
+  end
+
+  // Count of a level that a part joins when no entry is free. The level keeps the lower count,
+  // the one with fewer servers used up and then fewer attempts, so a part can be asked more often
+  // than its own timeouts give but never less often.
+  localparam int unsigned UsedWidth = $clog2(SERVERS + 1);
+
+  function automatic logic lower_count(logic [SERVERS-1:0] candidate_tried,
+                                       logic [3:0] candidate_attempts,
+                                       logic [SERVERS-1:0] current_tried,
+                                       logic [3:0] current_attempts);
+    logic [UsedWidth-1:0] candidate_used;
+    logic [UsedWidth-1:0] current_used;
+    candidate_used = '0;
+    current_used   = '0;
+    for (int server = 0; server < SERVERS; server++) begin
+      candidate_used += UsedWidth'(candidate_tried[server]);
+      current_used   += UsedWidth'(current_tried[server]);
+    end
+    if (candidate_used != current_used) return candidate_used < current_used;
+    return candidate_attempts < current_attempts;
+  endfunction
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       valid_q        <= '0;
@@ -252,15 +345,14 @@ module gfh_rcv_table
           dirty_q[entry]     <= 1'b0;
         end
 
-        // Next level or loss. A request at next from a borrowed slot only ends.
-        if (timeout_i[entry] && !borrowed_q[entry]) begin
-          if (timeout_lost_i[entry]) begin
-            lost_pending_q[entry] <= 1'b1;
-          end else begin
-            high_valid_q[entry]   <= 1'b1;
-            backoff_q[entry]      <= timeout_backoff_i[entry];
-            backoff_zero_q[entry] <= timeout_backoff_i[entry] == '0;
-          end
+        // Next level or loss. A request at next from a borrowed slot only ends, and a part that
+        // keeps its own count leaves this entry's level as it is.
+        if (timeout_i[entry] && !borrowed_q[entry] && timeout_lost_i[entry]) begin
+          lost_pending_q[entry] <= 1'b1;
+        end else if (join_level[entry]) begin
+          high_valid_q[entry]   <= 1'b1;
+          backoff_q[entry]      <= timeout_backoff_i[entry];
+          backoff_zero_q[entry] <= timeout_backoff_i[entry] == '0;
         end else if (high_valid_q[entry] && !backoff_zero_q[entry]) begin
           backoff_q[entry]      <= backoff_q[entry] - 32'd1;
           backoff_zero_q[entry] <= backoff_q[entry] == 32'd1;
@@ -285,6 +377,21 @@ module gfh_rcv_table
 
       if (dirty_take_i) dirty_q[dirty_slot_i] <= 1'b0;
 
+      // Open an entry for a part that keeps its own count
+      if (apart) begin
+        valid_q[apart_index]        <= 1'b1;
+        req_valid_q[apart_index]    <= 1'b0;
+        dirty_q[apart_index]        <= 1'b0;
+        low_valid_q[apart_index]    <= 1'b0;
+        low_blocked_q[apart_index]  <= 1'b0;
+        high_valid_q[apart_index]   <= 1'b1;
+        lost_pending_q[apart_index] <= 1'b0;
+        merge_valid_q[apart_index]  <= 1'b0;
+        borrowed_q[apart_index]     <= 1'b0;
+        backoff_q[apart_index]      <= apart_backoff;
+        backoff_zero_q[apart_index] <= apart_backoff == '0;
+      end
+
       // Open a split or parked entry. The cancel carries late inputs, so the opening leaves it
       // out and the cancel below clears the entry again.
       if (split_open || park_i) begin
@@ -301,8 +408,9 @@ module gfh_rcv_table
         if (split_open && split_pick[entry]) high_valid_q[entry] <= 1'b0;
       end
 
-      // Drop empty retry work
-      if (no_parts_i) low_valid_q[hold_slot_i] <= 1'b0;
+      // Drop empty retry work, or an empty next level
+      if (no_parts_i && !from_level_i) low_valid_q[hold_slot_i] <= 1'b0;
+      if (no_parts_i && from_level_i) high_valid_q[hold_slot_i] <= 1'b0;
 
       // Mark a held-back part
       if (blocked_i) low_blocked_q[hold_slot_i] <= 1'b1;
@@ -321,9 +429,12 @@ module gfh_rcv_table
           high_valid_q[write_slot_i]   <= 1'b0;
           lost_pending_q[write_slot_i] <= 1'b0;
         end
-        if (from_bottom_i) low_blocked_q[write_slot_i] <= 1'b0;
+        if (from_bottom_i && !from_level_i) low_blocked_q[write_slot_i] <= 1'b0;
       end
-      if (finish_i && !from_fresh_i && finish_spent_i) low_valid_q[hold_slot_i] <= 1'b0;
+      if (finish_i && !from_fresh_i && finish_spent_i) begin
+        if (from_level_i) high_valid_q[hold_slot_i] <= 1'b0;
+        else low_valid_q[hold_slot_i] <= 1'b0;
+      end
 
       if (cancel_i) begin
         valid_q        <= '0;
@@ -340,10 +451,22 @@ module gfh_rcv_table
   // Ranges of each level
   always_ff @(posedge clk_i) begin
     for (int entry = 0; entry < ENTRIES; entry++) begin
-      if (timeout_i[entry] && !timeout_lost_i[entry] && !borrowed_q[entry]) begin
-        if (!high_valid_q[entry]) high_first_q[entry] <= req_first_q[entry];
-        high_last_q[entry] <= req_last_q[entry];
-        high_meta_q[entry] <= timeout_meta_i[entry];
+      // A range that times out joins the next level, above it or, for a part sent from that
+      // level, below its rest
+      if (join_level[entry]) begin
+        if (!high_valid_q[entry] ||
+            $signed(req_first_q[entry][31:0] - high_first_q[entry][31:0]) < 0) begin
+          high_first_q[entry] <= req_first_q[entry];
+        end
+        if (!high_valid_q[entry] ||
+            $signed(req_last_q[entry][31:0] - high_last_q[entry][31:0]) > 0) begin
+          high_last_q[entry] <= req_last_q[entry];
+        end
+        if (!high_valid_q[entry] ||
+            lower_count(timeout_meta_i[entry].tried, timeout_meta_i[entry].attempts,
+                        high_meta_q[entry].tried, high_meta_q[entry].attempts)) begin
+          high_meta_q[entry] <= timeout_meta_i[entry];
+        end
       end
       if (level_start[entry]) begin
         low_first_q[entry]  <= high_first_q[entry];
@@ -354,6 +477,11 @@ module gfh_rcv_table
           meta_q[entry]     <= high_meta_q[entry];
         end
       end
+    end
+    if (apart) begin
+      high_first_q[apart_index] <= apart_first;
+      high_last_q[apart_index]  <= apart_last;
+      high_meta_q[apart_index]  <= apart_meta;
     end
     if (split_open) begin
       low_first_q[free_index_o] <= split_first;
@@ -373,7 +501,10 @@ module gfh_rcv_table
     end
     if (finish_i) begin
       req_last_q[write_slot_i] <= finish_last_i;
-      if (from_bottom_i && !finish_spent_i) low_first_q[hold_slot_i] <= rest_first_i;
+      if (from_bottom_i && !from_level_i && !finish_spent_i) begin
+        low_first_q[hold_slot_i] <= rest_first_i;
+      end
+      if (from_level_i && !finish_spent_i) high_first_q[hold_slot_i] <= rest_first_i;
       if (!from_bottom_i && !from_fresh_i && !finish_spent_i) begin
         low_last_q[hold_slot_i] <= rest_last_i;
       end
@@ -385,7 +516,6 @@ module gfh_rcv_table
   // although they time out one a cycle and start their levels one a cycle.
   logic [        3:0]       age_divider_q;
   logic                     age_tick;
-  logic [        1:0]       due_age_q     [ENTRIES];
   logic [       15:0]       high_age_q    [ENTRIES];
   logic [ENTRIES-1:0][15:0] low_age_q;
 
@@ -416,7 +546,7 @@ module gfh_rcv_table
     for (int entry = 0; entry < ENTRIES; entry++) begin
       if (!due_i[entry]) due_age_q[entry] <= '0;
       else if (age_tick && due_age_q[entry] != '1) due_age_q[entry] <= due_age_q[entry] + 2'd1;
-      if (timeout_i[entry] && !high_valid_q[entry] && !borrowed_q[entry]) begin
+      if (join_level[entry] && !high_valid_q[entry]) begin
         high_age_q[entry] <= aged(16'(due_age_q[entry]), age_tick);
       end else begin
         high_age_q[entry] <= high_aged[entry];
@@ -424,6 +554,7 @@ module gfh_rcv_table
       if (level_start[entry]) low_age_q[entry] <= high_aged[entry];
       else low_age_q[entry] <= aged(low_age_q[entry], age_tick);
     end
+    if (apart) high_age_q[apart_index] <= aged(16'(apart_age), age_tick);
     if (split_open) low_age_q[free_index_o] <= split_age;
     if (park_i) low_age_q[free_index_o] <= '0;
   end
@@ -447,11 +578,13 @@ module gfh_rcv_table
   assign high_valid_o   = high_valid_q;
   assign high_first_o   = high_first_q;
   assign high_last_o    = high_last_q;
+  assign high_meta_o    = high_meta_q;
+  assign level_o        = valid_q & high_valid_q & ~borrowed_q;
   assign lost_pending_o = lost_pending_q;
   assign merge_valid_o  = merge_valid_q;
   assign merge_last_o   = merge_last_q;
   assign merge_meta_o   = merge_meta_q;
-  assign split_o        = split;
+  assign split_o        = split || apart || (due_i & level_o) != '0;
 
   // Owner of next, one entry a cycle. Next is held while a retry range or a next level in its
   // backoff holds it, or while a range that holds it is declared lost. A next level with its
@@ -574,6 +707,9 @@ module gfh_rcv_table
   `GFH_ASSERT(MoveWhileIdle, !(move_i && issue_bottom_i))
   `GFH_ASSERT(TimeoutInFlight, (timeout_i & ~in_flight) == '0)
   `GFH_ASSERT_ONEHOT0(OneSplitPick, split_pick)
+  `GFH_ASSERT(ApartFree,
+              apart |-> !valid_q[apart_index] && !(split_open && apart_index == free_index_o))
+  `GFH_ASSERT(ApartAlone, apart |-> !park_i && (!write_i || write_slot_i != apart_index))
 
 `ifndef SYNTHESIS
   logic [ENTRIES-1:0] backoff_spent;

@@ -1141,6 +1141,7 @@ task run();
     "refusal_inside_flight": test_refusal_inside_flight();
     "retract_behind_hold_record": test_retract_behind_hold_record();
     "next_part_first_outstanding_1": test_next_part_first_outstanding_1();
+    "retry_next_level_first": test_retry_next_level_first();
     "reordered_answers_attempts": test_reordered_answers_attempts();
     "split_answers_full_table": test_split_answers_full_table();
     "retract_hold_record": test_retract_hold_record(1'b0);
@@ -1149,6 +1150,7 @@ task run();
     "line_skew_phases": test_line_skew_phases();
     "leave_during_answers": test_leave_during_answers();
     "line_skew_phases_random": test_line_skew_phases_random();
+    "catchup_shuffled_answers": test_catchup_shuffled_answers();
     default: check(1'b0, $sformatf("test %s exists", test_name));
   endcase
   end_test();
@@ -1220,5 +1222,6 @@ task test_old_session_replay_drops();
 endtask
 
 `include "gfh_top_t_owner_tests.svh"
+`include "gfh_top_rcv_tests.svh"
 `include "gfh_top_retract_tests.svh"
 `include "gfh_top_skew_tests.svh"
