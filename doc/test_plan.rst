@@ -199,6 +199,16 @@ Directed tests
      - Both builds. The catch-up case of the performance targets with 464-byte messages, each answer sent whole in shuffled order or in order. Cut-through comes within 1.1 x backlog / (pace - live) + one round trip of the JOIN.
    * - ``catchup_shuffled_answers``
      - Both builds. A late join behind 2,500 messages of 100 to 1,450 bytes with a full bucket, pace 3 per microsecond, live 1 per microsecond and a 1,200-cycle round trip, each server sending every answer whole in shuffled order. The block reaches cut-through within 1.1 x backlog / (pace - live) plus one round trip (826,200 cycles), counted from the JOIN write to the first record cut through, and delivers every message with no LOSS.
+   * - ``next_level_part_attempts``
+     - Build U. A late join of 200-byte messages with server 0 dead, ATTEMPTS 4 and PACE_BURST lowered from 20 to 5 after the first request, so the retries of one range go in parts whose counts differ. Every sequence is asked of server 0 four times before it is asked of server 1, and every message is delivered with no LOSS.
+   * - ``retries_timeouts_at_next``
+     - Build U. A late join of 64-byte messages in which server 0 withholds sequence 1 from its first two answers. RETRIES counts exactly the requests that ask again for part of an earlier request's range, and every message is delivered with no LOSS.
+   * - ``retries_fresh_parts``
+     - Build U. A late join of 1,024 messages of 512 bytes at PACE_OUTSTANDING 8 with the first answer datagram of server 0 lost. RETRIES counts only the requests that ask again for part of an earlier request's range.
+   * - ``next_deadline_hold_full``
+     - Build U. A late join of 512-byte messages asked for in one request whose first answer datagram is lost, so hold fills with the answers above N. The part at N goes again within REQUEST_TIMEOUT, one BACKOFF and a tick of the request's last fill.
+   * - ``refmodel_answered_loss``
+     - Build U, on the reference model alone. A LOSS after an intact answer of a reliable server counts as answered, a LOSS after answers with a bad UDP checksum does not, and a LOSS of a range never asked of a server is rejected.
    * - ``first_copy_slow_dram``
      - Both builds. A late join of 600 messages with both lines carrying 200 datagrams, line A 900 cycles behind line B, and nothing else impaired but the DRAM. It is ready on 80 percent of cycles outside stalls of 200 cycles, which start with a chance of 1 percent a cycle, so its write channel is ready on about a quarter of the cycles. The DRAM is slower than the feed, so line B's buffer fills and loses frames as Spill ring full gives it. Every message comes from line B's copy, which arrives first, by the exact winners of the reference model, unless line B's frame was lost, and then no message of that frame is delivered from it. Line B's DROP_BUFFER_FULL equals the number of line B frames whose first copy lost in this way. Line A's losses do not show at the ports, so line A's DROP_BUFFER_FULL is bounded by its frames that passed, and each frame it counts may take its duplicates off the counter model's DUPLICATES.
    * - ``first_copy_spill_backpressure``
