@@ -1,7 +1,7 @@
 Design review
 =============
 
-The plan was reviewed before any design work by reviewers who had only the requirements and the plan. They worked concrete cases through it and reported only faults that they could show, each with its failing case. Rows R1 to R14 are their findings, and rows S1 to S6 are six further cases found by a later reading of the plan. Rows F1 to F38 are faults that tests, proofs and synthesis runs found in the design later, each reduced to its failing case in the same way. Every fix below is in the architecture or the interface specification. The status column gives the result of the covering test in ``make test`` as it stands.
+The plan was reviewed before any design work by reviewers who had only the requirements and the plan. They worked concrete cases through it and reported only faults that they could show, each with its failing case. Rows R1 to R14 are their findings, and rows S1 to S6 are six further cases found by a later reading of the plan. Rows F1 to F43 are faults that tests, proofs and synthesis runs found in the design later, each reduced to its failing case in the same way. Every fix below is in the architecture or the interface specification. The status column gives the result of the covering test in ``make test`` as it stands.
 
 .. list-table::
    :header-rows: 1
@@ -361,3 +361,33 @@ The plan was reviewed before any design work by reviewers who had only the requi
      - gfh_seq reports a replay copy dropped as a split of a full gap table, and gfh_rcv takes it as an answer. It pushes the deadlines as a fill does and the timeout of its request counts no attempt, as for a refusal by a store.
      - Top test ``split_answers_full_table`` of both builds, and ``top_u.full_table_shuffled_answers``.
      - passes
+   * - F39
+     - An entry whose request 109+14 timed out started a next level over N, and in the same step sent 123+6 from its own retry work above N. It did so each time its request ended, so "once that entry has no request in flight" never held for the level, and no request covering N left for 50,000 cycles.
+     - high
+     - A next level over N whose backoff has passed is sent from its own entry ahead of the entry's retry work above N, and keeps no request slot while its backoff runs.
+     - Top tests ``retry_next_level_first`` of both builds and ``next_level_own_retry`` of build U.
+     - passes
+   * - F40
+     - With each answer sent whole in shuffled order and hold full of live messages, only the datagrams that arrived in order from N got through, since a request at N was taken to need no cells. After 3,000,000 fault-free cycles the output was at 943 of 2,817.
+     - high
+     - A request asks for no more messages than hold can store in any order of arrival, each sized by the largest message seen lately, and for no sequence that hold could not store together with every sequence between N and it.
+     - Top tests ``catchup_shuffled_answers`` of both builds and ``spared_timeout_hold_full`` of build U. ``shuffled_answers_pace`` checks the catch-up pace of the targets with shuffled answers.
+     - ``catchup_shuffled_answers`` passes, ``shuffled_answers_pace`` fails in both builds (listed)
+   * - F41
+     - Parts of one next level that came from requests with different counts shared the level's count, so a part failed over to server 1 after 3 of its own timeouts on server 0 with ATTEMPTS 4.
+     - medium
+     - Each part counts its own timeouts. A part whose count differs from its entry's next level takes a free entry as a level of its own, and with no free entry the level keeps the lower count, so no part fails over early.
+     - Top test ``next_level_part_attempts`` of build U and the gfh_rcv unit testbench. No test reaches the full table in which a part joins a level with another count.
+     - passes
+   * - F42
+     - The classification result from gfh_seq reaches gfh_arb at 1,167 ps, and gfh_arb missed its 500 ps share by 576.1 ps through the line readers, which decoded the answer before every choice that hangs on it.
+     - high
+     - gfh_arb works out each outcome of the answer from registers and picks among them with plain gates in ``gfh_arb_answer``. A fill that passes an empty claim queue is offered the output only while no queued offer is granted.
+     - ``make synth DESIGN_NAME=gfh_arb``, and the arbiter's unit testbench and latency tests.
+     - -121.4 ps on ``result_i``, -247.5 ps on ``replay_fill_valid_o`` (listed)
+   * - F43
+     - The Counters section did not say where a copy that a full line buffer loses is counted, so the DUPLICATES of a line whose buffer filled behind a slow DRAM fell short of the counter model with no counter that showed the difference.
+     - medium
+     - A full line buffer loses the copy with its frame, and each such frame counts under DROP_BUFFER_FULL of its line. Joining a session gives the DRAM write rate the spill needs.
+     - Top tests ``line_buffer_full`` and ``first_copy_spill_backpressure`` of both builds, and the counter check of every random test.
+     - passes; ``top_t.first_copy_slow_dram`` fails (listed)

@@ -110,12 +110,12 @@ You synthesize a unit with `make synth DESIGN_NAME=<unit> UNIT_FILES="..." SYNTH
 | gfh_seq_offer | +52.1 ps | 11,987 | 1,767 | 0 | from the join input (`init_i`) to the mark valid, 3 cells deep, within the 700 ps share of the mark. The edits of gfh_seq go straight into registers |
 | gfh_merge | +31.2 ps (+73.6 ps internal) | 38,585 | 5,203 | 0 | from the replay head (`replay_i`) 4 cells deep to the head offered to hold (`hold_replay_ahead_o`), and internally from the live lane spare 32 cells deep into the output credit. The session end is matched against next a cycle ahead, for every value next can take, so the step only picks a registered compare. No path from hold's write ready is among the ten worst |
 | gfh_hold | +44.8 ps after sizing | 77,998 | 48,301 | 64 | from `replay_i` 8 cells deep to the live write ready (`live_ready_o`) (`make synth DESIGN_NAME=gfh_hold` with the files above). The write readies meet their share by 44.8 ps and the refusals theirs by 57.9 ps. `drain_ready_i` meets its share by 69.6 ps, 9 cells deep into the free cell count, because the drain keeps the beat after the head in a register and only selects between registers with the pop |
-| gfh_arb | -576.1 ps from the classification result (`result_i`) on 2,722 endpoints, +10.7 ps on every other path, after sizing (`make synth DESIGN_NAME=gfh_arb`) | 157,543 | 56,296 | 128 | from `result_i`, which the result row of the timing section of the specification lets arrive at 1,167 ps, through the line readers. Elsewhere from the join session (`join_session_i`) through line A's join compare to the learned session (`learn_o`), 13 cells deep |
+| gfh_arb | -121.4 ps from the classification result (`result_i`) on 335 endpoints inside the line readers, -247.5 ps on the fill valid to gfh_rcv (`replay_fill_valid_o`), -42.6 ps on the learned session, after sizing (`make synth DESIGN_NAME=gfh_arb`) | 178,037 | 58,330 | 128 | from `result_i`, which the result row of the timing section of the specification lets arrive at 1,167 ps, through a fill that passes an empty claim queue into the start mark of its frame slot (`head_spec_sent`). `replay_fill_valid_o` is decoded from `result_i` with no register between, so the 30 percent output budget fails it whatever its logic. The learned session (`learn_o`) from `join_session_i` through line A's join compare gave -61.1 ps, a pass and -42.6 ps in three runs of unchanged RTL on that path |
 | gfh_dgram | +61.3 ps after sizing (`make synth DESIGN_NAME=gfh_dgram`) | 35,084 | 7,806 | 12 | from the tkeep of the arriving beat through the parser into the framing flag of a datagram record, 25 cells deep |
-| gfh_rcv | +174.9 ps (`make synth DESIGN_NAME=gfh_rcv`) | 110,058 | 14,649 | 0 | from `learn_valid_i` into the learned session and sequence, 8 cells deep, and internally +369.4 ps from the end of a top part's rest (`before_low_q`) into the retry range of its entry, 19 cells deep |
+| gfh_rcv | +144.1 ps (`make synth DESIGN_NAME=gfh_rcv`) | 128,156 | 16,654 | 0 | from the request ready (`req_ready_i`) into the lowest refused sequence of the deadline unit (`refused_low_q`), and internally +347.7 ps |
 | gfh_spill with gfh_axi | +39.5 ps (`make synth DESIGN_NAME=gfh_spill`) | 102,473 | 22,584 | 29 | from the writer's published count into the last sequence register of the spill front end, 31 cells deep |
 | gfh_rply_u | +580.3 ps | 21,560 | 4,694 | 6 | from `replay_ready_i` to `refusing_o` |
-| gfh_rply_t | +75.3 ps | 61,857 | 13,079 | 18 | inside its decoder, 28 cells deep |
+| gfh_rply_t | +75.3 ps | 61,857 | 13,079 | 18 | inside its decoder, 28 cells deep, in a run before its DROP_BUFFER_FULL output |
 | gfh_rply_release | +519.2 ps | 18,045 | 4,241 | 6 | from the read pointer to `space_o` |
 | gfh_csr, gfh_rx, gfh_out | see Layout | | | | |
 
@@ -182,7 +182,7 @@ The block is not ready for a release. Recovery still loses data that a server co
 - A fresh part that has waited more than 16 cycles since its offer is checked against the gap table before it is sent. `top_u.random_all.7` asked for 937 to 945 at cycle 135,000 from an offer that gfh_seq had made at cycle 1,143, which waited behind the join backlog while line A filled those sequences. A part sent within 16 cycles of its offer is not checked.
 - No test holds an AHEAD message while its line buffer fills to the release level of 768 beats or entries.
 - gfh_rply_release writes its buffer from a register stage and waits a cycle to read a beat still in that stage. The decoder never sends a beat and its datagram's end in one cycle, so no test reaches the wait.
-- The classification result from gfh_seq to gfh_arb misses 600 MHz by about 576 ps. The timing section of the specification lists the path with gfh_seq driving it by 1,167 ps, which gfh_seq meets by 26.4 ps, and gfh_arb taking it in the remaining 500 ps, which gfh_arb misses by 576.1 ps through its line readers (`make synth DESIGN_NAME=gfh_arb`). Before the path was listed, each unit's run gave the other side only the 500 ps port budget, so each met its own half and the whole path, about 2,200 ps, was checked by neither. It needs a register on the path or a shorter decision on one side. Every other path of the unit runs meets 600 MHz. gfh_seq meets it by 23.0 ps, gfh_hold by 44.8 ps and gfh_merge by 31.2 ps, and none of them has been laid out. gfh_arb meets it on every other path by 10.7 ps, on the learned session, whose share of the period the join compare nearly fills. gfh_seq meets at its ports only under the splits that the timing section lists for next, the results and the edits between gfh_seq and gfh_seq_offer, and its port margins of 26 to 76 ps are thin for a layout. The whole-block figures are of an earlier RTL and took longer than the 30 minutes budgeted for `make synth`.
+- The classification result from gfh_seq to gfh_arb misses 600 MHz. The timing section of the specification lists the path with gfh_seq driving it by 1,167 ps, which gfh_seq meets by 26.4 ps, and gfh_arb taking it in the remaining 500 ps. gfh_arb works out every outcome of the answer from registers and picks among them with plain gates in `gfh_arb_answer`, which took its miss from 576.1 ps to 121.4 ps on 335 endpoints, the worst through a fill that passes an empty claim queue into the start mark of its frame slot (`make synth DESIGN_NAME=gfh_arb`). The fill valid that gfh_arb sends gfh_rcv (`replay_fill_valid_o`) is decoded from the result with no register between and misses by 247.5 ps under the 30 percent output budget, although gfh_rcv takes it straight into registers. The path needs its own row in the timing section, as the offer edits have, or a register. The learned session of gfh_arb (`learn_o`) missed by 42.6 and 61.1 ps in two of three runs of RTL unchanged on that path. Every other path of the unit runs meets 600 MHz. gfh_seq meets it by 23.0 ps, gfh_hold by 44.8 ps, gfh_merge by 31.2 ps and gfh_rcv by 144.1 ps, and none of them has been laid out. gfh_seq meets at its ports only under the splits that the timing section lists for next, the results and the edits between gfh_seq and gfh_seq_offer, and its port margins of 26 to 76 ps are thin for a layout. The whole-block figures are of an earlier RTL and took longer than the 30 minutes budgeted for `make synth`.
 - Layout passes on gfh_rx, gfh_out, gfh_csr, gfh_rply_release, gfh_rply_u and gfh_dgram only, and each of gfh_rply_u and gfh_dgram needs the hold repair margin of 25 ps to pass. The hold budget of the ports is paid in hold buffers, which the flow's repair inserted 1,706 times in gfh_out and 1,987 times in gfh_csr.
 - `gfh_merge.sv` (about 1,050 lines), `gfh_rcv.sv` (774) and `gfh_arb_line.sv` (670) stay past the house size, mostly in ports, declarations and instance connections. `gfh_rcv_issue.sv` (1,073) holds the whole request issue pipeline with its checks against the other entries.
 - The pipeline model of gfh_seq with the relist of refused fills ran past five minutes (851 s loaded, 2,999 s on two threads with the hold of rule 17), so `make model` cuts it.
