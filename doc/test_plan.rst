@@ -33,7 +33,7 @@ The reference model predicts which sequences each epoch delivers and which it re
 
 A test that lets the spill ring overflow may also see a LOSS of sequences that arrived. The model accepts one only if no replay copy of it came, the ring may have lacked room for it when its first good line copy arrived, and that copy was a live message of the epoch. After a join, a live message is one whose last byte came after the join. After a session change it is any copy in the datagram that started the change or in a later frame, because that datagram waits with the frames behind it until the adoption and its messages are then spilled.
 
-Each run ends with the line ``gfh_top_u: N passed, N failed``, where a check is one named comparison or one group of model findings, and calls ``$fatal`` when anything failed. A run stops at its first failure: a failed check, a reference model mismatch or a finding of any model ends it at once with the mismatch printed, so a failing test never runs on to its limits. A run also fails when the output sends no record for 100,000 cycles while published messages remain to be delivered and the output is not held off. That is more than twice the request timeout that most tests set up. In build T the limit is at least twice REQUEST_TIMEOUT, and it runs only while the server owes no Data message on the connection, because the answer at N comes behind every answer owed there. A watchdog fails a run that passes its cycle limit.
+Each run ends with the line ``gfh_top_u: N passed, N failed``, where a check is one named comparison or one group of model findings, and calls ``$fatal`` when anything failed. A run stops at its first failure: a failed check, a reference model mismatch or a finding of any model ends it at once with the mismatch printed, so a failing test never runs on to its limits. A run also fails when the output sends no record for 100,000 cycles while published messages remain to be delivered and the output is not held off. The limit is at least twice REQUEST_TIMEOUT. In build T it runs only while the server owes no Data message on the connection, because the answer at N comes behind every answer owed there. A watchdog fails a run that passes its cycle limit.
 
 Reset
 -----

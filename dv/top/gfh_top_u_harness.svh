@@ -332,15 +332,19 @@ always @(posedge clk) begin
   end
 end
 
-// Stop a run whose output has stalled while published messages remain to be delivered. The
-// limit is well above the longest wait for a request timeout that any test sets up.
+// Longest wait for a record, at least twice the request timeout in force
+function automatic u64_t progress_limit();
+  return stall_limit > 2 * u64_t'(timeout_cycles) ? stall_limit : 2 * u64_t'(timeout_cycles);
+endfunction
+
+// Stop a run whose output has stalled while published messages remain to be delivered
 always @(posedge clk) begin
   if (stall_limit != 0 && refmodel.phase inside {PHASE_WAIT_SESSION, PHASE_ACTIVE}
       && !out.hold_off && publisher.current != null
       && refmodel.next_seq < publisher.current.next_seq) begin
-    if (cycle - last_progress_cycle > stall_limit) begin
+    if (cycle - last_progress_cycle > progress_limit()) begin
       $display("harness: ERROR no output record for %0d cycles, output at sequence %0d of %0d",
-               stall_limit, refmodel.next_seq, publisher.current.next_seq);
+               progress_limit(), refmodel.next_seq, publisher.current.next_seq);
       failed++;
       stop_run("output progress");
     end
