@@ -29,7 +29,7 @@ Every unit of both builds is written and wired into `gfh_top_u` and `gfh_top_t`,
 - Speculative release before a frame ends, with COMMIT and RETRACT records and refill from the other line when a frame fails its FCS or UDP checksum, or carries a corrupted sequence. A speculative record that leaves hold while its frame fails ends at the frame's cut with the aborted flag, and `next` returns to the sequencer at once while the RETRACT follows the record.
 - Gap recovery. Copies are looked up in the gap table inside a sequence window of two aligned 4,096-sequence blocks around `next`, and a copy outside it is classified against `next` and the head alone. The gap table offers each gap once it is due, answers retries with the parts still listed, relists what the stores refuse and what a DRAM error loses, and hands every lost range to the merge. The merge delivers what hold or spill has, waits for a fill that a line holds claimed anywhere in its buffer, and sends LOSS for the rest.
 - Late join from any sequence, with the live feed spilled to DRAM, paced replay, the drain of the spill and the switch to cut-through at the live head.
-- Requests with a token bucket, deadlines that stop only for the block's own refusals as the specification gives them, backoff that doubles with each attempt, failover through the servers for exactly the unfilled range, and loss once every usable server has used its attempts. The retry work that holds N is sent before any part above it, and a fill inside any earlier request also pushes the deadline of the request that covers N, since every answer shares the one replay port. A replay copy that a full gap table drops as a split counts as an answer of its server, so it uses up no attempt.
+- Requests with a token bucket, deadlines that stop only for the block's own refusals as the specification gives them, backoff that doubles with each attempt, failover through the servers for exactly the unfilled range, and loss once every usable server has used its attempts. The retry work that holds N is sent before any part above it, and a fill inside any earlier request also pushes the deadline of the request that covers N, since every answer shares the one replay port. A replay copy that a full gap table drops as a split counts as an answer of its server, so it uses up no attempt. Each request asks for no more messages than hold can store in any order of arrival, and each part of a range counts its own timeouts.
 - A full spill ring reported as LOSS from the first dropped sequence.
 - A session change drains the old session, with its stored messages delivered and LOSS for the rest, while the new session is tracked and spilled. The new session is adopted only from a frame that passed every check, once every line that is up has shown it or the skew window has passed. A further session that appears during the drain is dropped and counted until the drain ends.
 - END_OF_SESSION with the time and line of the datagram that fixed the end, and the return to IDLE after it. LEAVE stops the output at a record boundary and discards the spill ring by reading it back, and STATE and LEAVING hold until the output is empty and the DRAM has answered every burst.
@@ -56,6 +56,9 @@ Each figure below comes from `make test`, which fails when a target is missed, u
 | Catch-up from a 10,000-message backlog, live 2/us, pace 6/us, 20 us round trip, from the JOIN write taken at the register port to the first cut-through record seen at the output | 1.1 x backlog/(pace - live) + one round trip = 2,770 us | 1,712 us (LIVE_SINCE less JOIN_TIME within one cycle of it) | `top_u.catchup` |
 | Drain of 64-byte messages from DRAM at 120-cycle latency | 90 percent data beats | 92.6 percent | `top_u.drain` |
 | Offer to first request byte in gfh_rcv and gfh_rply_u | 10 cycles with gfh_seq | 6 cycles | `gfh_rcv` |
+| Catch-up of 464-byte messages, each answer sent whole in shuffled order, from the JOIN to cut-through | 1.1 x backlog/(pace - live) + one round trip = 1,662,000 cycles | 1,359,923 cycles (build U), 1,497,324 cycles (build T) | `shuffled_answers_pace` |
+| The same case with the answers in order | 1,662,000 cycles | 1,442,124 cycles (build U), 1,485,922 cycles (build T) | `ordered_answers_pace` |
+| Catch-up behind 2,500 messages of 100 to 1,450 bytes, each answer sent whole in shuffled order | 826,200 cycles | 435,622 cycles (build U), 700,825 cycles (build T) | `catchup_shuffled_answers` |
 | Build T live latency, line A | 10 cycles | 10 cycles worst, 7 mean, 1,366 messages | `top_t.latency_line_a` |
 | Build T gap request, session logged in at the join | gap wait + 16 = 1,216 cycles | 34 cycles | `top_t.gap_request` |
 | Build T catch-up, the same case as build U | 2,770 us | 1,728 us | `top_t.catchup` |
@@ -161,17 +164,17 @@ gfh_hold carries 64 macros at full size. For its layout you set a reduced hold o
 
 ## Known issues
 
-The block is not ready for a release. Recovery still loses data that a server could supply, hangs and miscounts under random traffic, a live latency case with both lines misses the 10-cycle target, the classification result between gfh_seq and gfh_arb misses 600 MHz, and most units have not been laid out. The tests that fail on the design as it stands are listed in `dv/known_failures.txt` with their reasons, and the items below give what is known of each cause, then the limits that no test shows.
+The block is not ready for a release. Recovery still crawls and miscounts under random traffic, a live latency case with both lines misses the 10-cycle target, the classification result between gfh_seq and gfh_arb misses 600 MHz, and most units have not been laid out. The tests that fail on the design as it stands are listed in `dv/known_failures.txt` with their reasons, and the items below give what is known of each cause, then the limits that no test shows.
 
-- A sweep, on an earlier RTL, of `random` and `random_all` on 260 seeds outside the suite (65 of each test in each build) failed on 115: 52 end in a LOSS that the reference model rejects, 44 in a counter outside the counter model's bounds (DUPLICATES in 33, TIMEOUTS in 8), 16 stop with no output record for 100,000 cycles and 3 fail an assertion (`query_ordered` of gfh_seq's table once, and twice the testbench check against asking again for a range in flight). Six of them, whose first failures differ, are in the suites as known failures (`random.12`, `random_all.13` and `random_all.20` of build U, `random.12` and `random_all.13` of build T), as is `random.3` of build U, and `random_all.41` of build T, which stopped on `query_ordered`, passes now. The stop of `random_all.20` at 352 was traced to an entry that starts its next level over N only once its current level is spent, so it kept asking a server that no longer answered. The run then stopped at 601, and now ends in a LOSS of 295 to 297 that the reference model rejects. None of the other causes is traced to the end.
-- A replay copy that a full gap table drops as a split pushes the deadlines and spares the timeout of its request as a refused answer does (Gaps and requests), so `split_answers_full_table` of both builds, in which the answers inside the catch-up gap are dropped that way, delivers everything with no FAILOVER, and `top_u.relist_beside_flight_full` and `top_u.full_table_shuffled_answers` pass. `top_u.random.3` no longer ends in a LOSS but stops on RETRIES 252 against the counter model's 5 to 238, a cause that is not traced. The timeout of a request from whose range a store refused a message while it lay above N counts no attempt. The refusal that marks the request also covers a line copy that hold refused, so a request can be spared in that way although its server never answered. Keeping a relisted range out of requested entries, with the gap wait held for it, stopped `blocked_parts_gap_at_next` of both builds, so the gap table still joins such a range to a touching requested entry.
-- `reordered_answers_attempts` (both servers answer every request with each answer datagram delayed by up to 3,000 cycles in shuffled order, ATTEMPTS 3) failed in both builds because hold refused answers above N that came ahead of the answer at N, and the request at N then timed out and counted an attempt each time until the range failed over. Such a timeout is now no attempt once N has reached a refused sequence (see Gaps and requests). Build U passes seeds 1 and 3. Build T stops at 175 of 501, a cause that is not traced.
+- A sweep, on an earlier RTL, of `random` and `random_all` on 260 seeds outside the suite (65 of each test in each build) failed on 115: 52 end in a LOSS that the reference model rejects, 44 in a counter outside the counter model's bounds (DUPLICATES in 33, TIMEOUTS in 8), 16 stop with no output record for 100,000 cycles and 3 fail an assertion. Seven of the random runs in the suites are listed as known failures. On the present tree none of them ends in a LOSS: five stop on RETRIES (see below), and `top_u.random_all.13` and `top_t.random.12` crawl until the test's budget ends, whose causes are not traced.
+- A replay copy that a full gap table drops as a split pushes the deadlines and spares the timeout of its request as a refused answer does (Gaps and requests), so `split_answers_full_table` of both builds, in which the answers inside the catch-up gap are dropped that way, delivers everything with no FAILOVER, and `top_u.relist_beside_flight_full` and `top_u.full_table_shuffled_answers` pass. The timeout of a request from whose range a store refused a message while it lay above N counts no attempt. The refusal that marks the request also covers a line copy that hold refused, so a request can be spared in that way although its server never answered. Keeping a relisted range out of requested entries, with the gap wait held for it, stopped `blocked_parts_gap_at_next` of both builds, so the gap table still joins such a range to a touching requested entry.
+- `reordered_answers_attempts` (both servers answer every request with each answer datagram delayed by up to 3,000 cycles in shuffled order, ATTEMPTS 3) passes in both builds, build U on seeds 1 and 3. A timeout counts no attempt once N has reached a sequence that a store refused from its answer (see Gaps and requests).
 - The gap table merges a range listed again after a refused fill with a touching entry that is already requested, clears its requested mark and offers the merged range again at once. gfh_rcv therefore gives each sequence one owner among its entries (see Gaps and requests). A part stops below another entry's range, a fresh part that starts inside another entry's retry work, next level or lost range moves past it, and a fresh part that another entry's range cuts short is not parked, so the offer behind it waits until the part is sent. `OneOwner` (`dv/sva/gfh_sva_owner.svh`) checks in every top-level run of both builds that no two entries hold overlapping ranges. No test run of the suites fails it. In a full table an entry's next level still joins its retry work into one range, and that range also spans the sequences between the two, which another entry may have taken since. Both top-level testbenches fail a request that asks again for a sequence while an earlier request covering it is within its REQUEST_TIMEOUT (`top_t.random.16`, outside the suite, failed that check on an earlier RTL). A new gap at the head that meets a full table merges into the top entry in the same way.
-- With each answer sent whole in shuffled order, the catch-up case of the performance targets with 464-byte messages stops at 388 of 10,597 (`top_u.shuffled_answers_pace`). A request is admitted while hold has a free cell for each requested message, one cell per message whatever its size, and a request at N needs no cells, so a shuffled answer of large messages does not fit hold and only its datagrams that arrive in order from N get through. `ordered_answers_pace`, the same case with the answers in order, passes.
+- A request asks for no more messages than hold can store in any order of arrival, each sized by the largest message seen lately (Gaps and requests). With it, the catch-up case of the performance targets with each answer sent whole in shuffled order reaches cut-through within its bound in both builds (`shuffled_answers_pace`). Sizing every message by the largest one lately seen makes requests small when message sizes vary widely.
 - A timeout is spared as no attempt when any cycle of its deadline ran while hold had no cell and no request in flight covered N. A dead server can then be asked again without limit while hold stays full in that way. `dead_server_hold_full` of both builds, in which the other server is alive, passes.
-- The Counters section does not say where a copy that a full line buffer loses is counted. `top_t.random.3`, whose line B DUPLICATES fell 4 short of the counter model's bound for that reason on an earlier RTL, now stops before its counters are read (see the next item).
-- Two build T runs stop with no output record for 100,000 cycles. In `random.3` the retry work of one entry holds the whole catch-up gap from 161 to 565, so its bottom part at N needs no cells and goes as one request for up to 405 messages. The server shuffles its answer, hold refuses every answer above N, and each spared timeout moves N by two to eight sequences. In `next_part_first_outstanding_1` the retry at N lost its slot, during its BACKOFF, to a top part above N, and once sent, its answer queued on the connection behind the answers owed to two long requests. It failed over, and the test's corrupted answers then hit the first answer of server 1 twice. The part at N keeps the last slot only while its retry work is ready, not during its BACKOFF. The same test stopped at 524 on the tree before each range had one owner.
-- The ports show neither which copies hold refused nor which answers a full gap table dropped as splits, so the reference model judges a LOSS conservatively. A sequence counts as having arrived only through a good line copy that came as NEW or AHEAD, which needs no listed gap and is always stored. A server that answers every request counts as able to supply a sequence only until it has been asked for it ATTEMPTS times since the join, because a refusal inside the request that covers N still counts an attempt. A LOSS of a sequence that a refused replay copy or line fill had brought is therefore accepted.
+- A full line buffer loses a copy with its frame, counted under DROP_BUFFER_FULL of its line. In `top_t.first_copy_slow_dram`, where the DRAM write channel is ready on about a quarter of the cycles, line B's buffer kept some frames whole, line A's fills of the gaps just above them were spilled first, and line B's copies then reached the merge below the last spilled sequence. Hold had no cell for them, so the merge dropped them and listed them again, and replay supplied them. The specification names that drop only for a fill, and no counter shows it, so line B's DROP_BUFFER_FULL reads 25 against the 29 frames whose first copy lost.
+- RETRIES counts a request sent from an entry's retry work even when no earlier request asked for any of its sequences, while the specification counts only requests sent after a timeout or a failover. The counter model takes RETRIES from the request log, so `line_buffer_full` of both builds, `top_u.first_copy_slow_dram` and five random runs fail on RETRIES (up to 138 where the model gives 0), each after every message was delivered. How sequences that were never asked for reach an entry's retry work is not traced to the end.
+- The ports show neither which copies hold refused nor which answers a full gap table dropped as splits, so the reference model judges a LOSS conservatively. A sequence counts as having arrived only through a good line copy that came as NEW or AHEAD, which needs no listed gap and is always stored. A server that answers every request counts as able to supply a sequence only until it has been asked for it ATTEMPTS times since the join, because a refusal inside the request that covers N still counts an attempt. A LOSS of a sequence that a refused replay copy or line fill had brought is therefore accepted. `random_all` checks no LOSS only against the answers that the reliable servers really sent. A LOSS counts against it only while some reliable server has fewer than ATTEMPTS requests for the range that brought back no good datagram of it.
 - `latency_two_lines` of both builds meets the live latency target with line B 5 to 1,500 cycles behind, but with line B 2 cycles behind, 13 of 751 messages of 17 bytes take 11 to 22 cycles. Line B's copy of the datagram 262 to 265 is stamped a cycle before line A's and wins it, but its frame ends 12 cycles after line A's. Its frame result reaches the arbiter 6 cycles after its tlast, and the tracker answers line A's next datagram PENDING until line B's frame resolves, as Speculation and failed frames requires, so 266 is classified 11 cycles after that result. The arbiter alone cannot meet the target here. Only line B's run may be on the output until its COMMIT, which leaves the output 3 cycles after its frame event leaves the arbiter, and that event leaves a register a cycle after the frame result at the earliest. Line A's 267 has its last byte 3 cycles after line B's tlast, so behind the COMMIT and the two beats of 266 it leaves 11 cycles after its last byte at best, even if the tracker classified line A's next datagram while line B's frame is open. In runs of the same test outside the suite with line B 1 to 4 cycles behind, line A's messages complete up to 24 cycles before line B's winning frame of the previous datagram ends and take up to 47 cycles.
 - LINE_SKEW is measured from the copies as the decoders pass them on. A copy lost on the other line holds the measurement open for 65,535 cycles, as Status gives it, so after a loss on one line LINE_SKEW can keep its last value for that long. `line_skew_phases` of both builds checks the skew in 12 phases from -40 to 20 cycles.
 - `latency_short_runs` of both builds (runs of 1 to 5-byte messages on line A, line B 1 to 40 cycles behind) passes, but with no margin on two messages on seed 1. Its bound adds to the 10 cycles the decoder and arbiter waits that the Arbitration and Short messages sections allow, including the wait behind the other line's copies of a datagram already delivered while that line has taken a later datagram, so it does not show the miss of `latency_two_lines`. The ports do not show when a copy leaves a line buffer, so the test stands in the other line's next header step for it.
@@ -184,8 +187,9 @@ The block is not ready for a release. Recovery still loses data that a server co
 - gfh_rply_release writes its buffer from a register stage and waits a cycle to read a beat still in that stage. The decoder never sends a beat and its datagram's end in one cycle, so no test reaches the wait.
 - The classification result from gfh_seq to gfh_arb misses 600 MHz. The timing section of the specification lists the path with gfh_seq driving it by 1,167 ps, which gfh_seq meets by 26.4 ps, and gfh_arb taking it in the remaining 500 ps. gfh_arb works out every outcome of the answer from registers and picks among them with plain gates in `gfh_arb_answer`, which took its miss from 576.1 ps to 121.4 ps on 335 endpoints, the worst through a fill that passes an empty claim queue into the start mark of its frame slot (`make synth DESIGN_NAME=gfh_arb`). The fill valid that gfh_arb sends gfh_rcv (`replay_fill_valid_o`) is decoded from the result with no register between and misses by 247.5 ps under the 30 percent output budget, although gfh_rcv takes it straight into registers. The path needs its own row in the timing section, as the offer edits have, or a register. The learned session of gfh_arb (`learn_o`) missed by 42.6 and 61.1 ps in two of three runs of RTL unchanged on that path. Every other path of the unit runs meets 600 MHz. gfh_seq meets it by 23.0 ps, gfh_hold by 44.8 ps, gfh_merge by 31.2 ps and gfh_rcv by 144.1 ps, and none of them has been laid out. gfh_seq meets at its ports only under the splits that the timing section lists for next, the results and the edits between gfh_seq and gfh_seq_offer, and its port margins of 26 to 76 ps are thin for a layout. The whole-block figures are of an earlier RTL and took longer than the 30 minutes budgeted for `make synth`.
 - Layout passes on gfh_rx, gfh_out, gfh_csr, gfh_rply_release, gfh_rply_u and gfh_dgram only, and each of gfh_rply_u and gfh_dgram needs the hold repair margin of 25 ps to pass. The hold budget of the ports is paid in hold buffers, which the flow's repair inserted 1,706 times in gfh_out and 1,987 times in gfh_csr.
-- `gfh_merge.sv` (about 1,050 lines), `gfh_rcv.sv` (774) and `gfh_arb_line.sv` (670) stay past the house size, mostly in ports, declarations and instance connections. `gfh_rcv_issue.sv` (1,073) holds the whole request issue pipeline with its checks against the other entries.
+- `gfh_merge.sv` (about 1,220 lines), `gfh_rcv.sv` (805), `gfh_arb_line.sv` (1,140) and `gfh_rcv_table.sv` (724) stay past the house size, mostly in ports, declarations and instance connections, and in gfh_arb_line the outcomes of the classification answer that it prepares from registers. `gfh_rcv_issue.sv` (1,145) holds the whole request issue pipeline with its checks against the other entries.
 - The pipeline model of gfh_seq with the relist of refused fills ran past five minutes (851 s loaded, 2,999 s on two threads with the hold of rule 17), so `make model` cuts it.
+- Each part of a next level counts its own timeouts, and in a full table a part that times out joins its entry's level, which keeps the lower count (Gaps and requests). `next_level_part_attempts` shows the parts keeping their counts, but no test reaches the full table in which a part joins a level with another count.
 
 ## Running the checks
 
