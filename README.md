@@ -154,13 +154,16 @@ The whole block maps to about 800,000 cells, far more than the OpenROAD flow can
 | gfh_dgram, before the RAM write stage | 36,560 | 7,846.2 | 12 | 41.7 % | -8.9 ps | +4.8 ps | +543.4 ps | +4.2 ps | 0 | 5,067 s | failed |
 | gfh_dgram, hold repair margin 10 ps | 39,067 | 8,203.7 | 12 | 42.2 % | +14.7 ps | +48.1 ps | +583.6 ps | -5.8 ps | 0 | 5,864 s | failed |
 | gfh_dgram, with `HOLD_SLACK_MARGIN=25` | 39,911 | 8,265.2 | 12 | 42.5 % | +14.9 ps | +69.9 ps | +569.1 ps | +8.4 ps | 0 | 4,445 s | passed |
+| gfh_merge, with `HOLD_SLACK_MARGIN=25` | 45,316 | 5,811.3 | 0 | 45.1 % | -64.7 ps | +43.4 ps | +45.8 ps | +20.5 ps | 0 | 5,635 s after a restart of detailed routing | failed |
 | gfh_rply_u, with `HOLD_SLACK_MARGIN=25` | 24,408 | 5,033.8 | 6 | 42.2 % | +253.2 ps | +49.1 ps | +530.1 ps | +13.4 ps | 0 | 2,449 s | passed |
 
 Recovery and removal of the reset release are met at both corners in every run, the least margin being +4.2 ps of removal in the first gfh_dgram run at the fast corner. Cells leave out fillers, decaps and tap cells, and slack is the worst over every timed path, ports included. The runs of gfh_rx, gfh_out, gfh_csr and gfh_rply_release used 2 cores and those of gfh_dgram and gfh_rply_u 3 cores, on a host shared with simulations and unit synthesis (a load of 4 to 11 on 8 cores). No ECO or metal change was made to any layout, so the tree holds no such script.
 
 The first layout of gfh_dgram missed setup at the slow corner on 15 endpoints (-71.9 ps in all), every one a path from `beat_i` through the parser into the write data of a message queue RAM macro, whose clock pin sees the clock later than the flops and which adds 50 ps of setup. The queue and the datagram header RAM are now written from a register stage, and the second layout (`make pnr DESIGN_NAME=gfh_dgram UNIT_FILES="<gfh_dgram row>" PNR_CORES=3`) meets setup at both corners. It misses hold at the fast corner by 5.8 ps on 4 endpoints, each from `beat_i` into the write data of a `fakeregfile_128x64` macro of the beat buffer, whose clock pin sees the clock 93 ps after its leaf buffer. The third layout repairs hold to 25 ps, as for gfh_rply_u below, and passes at both corners (`make pnr DESIGN_NAME=gfh_dgram UNIT_FILES="<gfh_dgram row>" HOLD_SLACK_MARGIN=25 PNR_CORES=3`, on a host shared with six simulation and synthesis jobs). A first layout of gfh_rply_u with the default hold repair margin of 10 ps missed hold at the fast corner by 6.2 ps on 6 endpoints, from the read pointer of its release buffer into the read address of a `fakeregfile_128x64` macro, whose clock reaches it through a heavily loaded leaf about 35 ps later than the flop's. Repair runs on global-route parasitics, so the passing run repairs hold to 25 ps (`make pnr DESIGN_NAME=gfh_rply_u UNIT_FILES="rtl/gfh_rply_release.sv rtl/gfh_rply_u.sv" HOLD_SLACK_MARGIN=25`).
 
-gfh_hold carries 64 macros at full size. For its layout you set a reduced hold of 256 sequences and 256 cells with `UNIT_DEFINES="-D GFH_HOLD_REDUCED"`, which leaves 14 macros. gfh_seq, gfh_seq_offer, gfh_hold, gfh_merge, gfh_rcv and gfh_rply_t meet 600 MHz in synthesis but have not been laid out yet, and gfh_arb misses it on the classification result, and a layout of gfh_spill with gfh_axi has not finished.
+The layout of gfh_merge (`make pnr DESIGN_NAME=gfh_merge UNIT_FILES="<gfh_merge row>" HOLD_SLACK_MARGIN=25 PNR_CORES=3`) routes cleanly and meets hold at both corners, but misses setup at the slow corner by 64.7 ps, with 41 violations in the final report. The worst path runs from the replay head (`replay_i`) through three gates of the replay lane to the head it names to hold (`hold_replay_ahead_o`). Under the 500 ps input and 967 ps output shares of that path, gfh_merge has 150 ps for it, which synthesis met by 31.2 ps, and the placed AOI21 that drives two loads alone takes 70 ps. Its detailed routing was killed once for want of memory on the host and restarted from the global route, so the flow time counts only the restarted part.
+
+gfh_hold carries 64 macros at full size. For its layout you set a reduced hold of 256 sequences and 256 cells with `UNIT_DEFINES="-D GFH_HOLD_REDUCED"`, which leaves 14 macros. gfh_seq, gfh_seq_offer, gfh_hold, gfh_rcv and gfh_rply_t meet 600 MHz in synthesis but have not been laid out yet, and gfh_arb misses it on the classification result, and a layout of gfh_spill with gfh_axi has not finished.
 
 ## Known issues
 
@@ -185,8 +188,8 @@ The block is not ready for a release. Recovery still crawls and miscounts under 
 - A fresh part that has waited more than 16 cycles since its offer is checked against the gap table before it is sent. `top_u.random_all.7` asked for 937 to 945 at cycle 135,000 from an offer that gfh_seq had made at cycle 1,143, which waited behind the join backlog while line A filled those sequences. A part sent within 16 cycles of its offer is not checked.
 - No test holds an AHEAD message while its line buffer fills to the release level of 768 beats or entries.
 - gfh_rply_release writes its buffer from a register stage and waits a cycle to read a beat still in that stage. The decoder never sends a beat and its datagram's end in one cycle, so no test reaches the wait.
-- The classification result from gfh_seq to gfh_arb misses 600 MHz. The timing section of the specification lists the path with gfh_seq driving it by 1,167 ps, which gfh_seq meets by 26.4 ps, and gfh_arb taking it in the remaining 500 ps. gfh_arb works out every outcome of the answer from registers and picks among them with plain gates in `gfh_arb_answer`, which took its miss from 576.1 ps to 121.4 ps on 335 endpoints, the worst through a fill that passes an empty claim queue into the start mark of its frame slot (`make synth DESIGN_NAME=gfh_arb`). The fill valid that gfh_arb sends gfh_rcv (`replay_fill_valid_o`) is decoded from the result with no register between and misses by 247.5 ps under the 30 percent output budget, although gfh_rcv takes it straight into registers. The path needs its own row in the timing section, as the offer edits have, or a register. The learned session of gfh_arb (`learn_o`) missed by 42.6 and 61.1 ps in two of three runs of RTL unchanged on that path. Every other path of the unit runs meets 600 MHz. gfh_seq meets it by 23.0 ps, gfh_hold by 44.8 ps, gfh_merge by 31.2 ps and gfh_rcv by 144.1 ps, and none of them has been laid out. gfh_seq meets at its ports only under the splits that the timing section lists for next, the results and the edits between gfh_seq and gfh_seq_offer, and its port margins of 26 to 76 ps are thin for a layout. The whole-block figures are of an earlier RTL and took longer than the 30 minutes budgeted for `make synth`.
-- Layout passes on gfh_rx, gfh_out, gfh_csr, gfh_rply_release, gfh_rply_u and gfh_dgram only, and each of gfh_rply_u and gfh_dgram needs the hold repair margin of 25 ps to pass. The hold budget of the ports is paid in hold buffers, which the flow's repair inserted 1,706 times in gfh_out and 1,987 times in gfh_csr.
+- The classification result from gfh_seq to gfh_arb misses 600 MHz. The timing section of the specification lists the path with gfh_seq driving it by 1,167 ps, which gfh_seq meets by 26.4 ps, and gfh_arb taking it in the remaining 500 ps. gfh_arb works out every outcome of the answer from registers and picks among them with plain gates in `gfh_arb_answer`, which took its miss from 576.1 ps to 121.4 ps on 335 endpoints, the worst through a fill that passes an empty claim queue into the start mark of its frame slot (`make synth DESIGN_NAME=gfh_arb`). The fill valid that gfh_arb sends gfh_rcv (`replay_fill_valid_o`) is decoded from the result with no register between and misses by 247.5 ps under the 30 percent output budget, although gfh_rcv takes it straight into registers. The path needs its own row in the timing section, as the offer edits have, or a register. The learned session of gfh_arb (`learn_o`) missed by 42.6 and 61.1 ps in two of three runs of RTL unchanged on that path. Every other path of the unit runs meets 600 MHz. gfh_seq meets it by 23.0 ps, gfh_hold by 44.8 ps, gfh_merge by 31.2 ps and gfh_rcv by 144.1 ps. Of these only gfh_merge has been laid out, and its layout misses (see Layout). gfh_seq meets at its ports only under the splits that the timing section lists for next, the results and the edits between gfh_seq and gfh_seq_offer, and its port margins of 26 to 76 ps are thin for a layout. The whole-block figures are of an earlier RTL and took longer than the 30 minutes budgeted for `make synth`.
+- Layout passes on gfh_rx, gfh_out, gfh_csr, gfh_rply_release, gfh_rply_u and gfh_dgram only. The layout of gfh_merge misses setup at the slow corner by 64.7 ps from the replay head to the head it names to hold, a port-to-port path with 150 ps of its own, which needs fewer gates or a larger share. Each of gfh_rply_u and gfh_dgram needs the hold repair margin of 25 ps to pass. The hold budget of the ports is paid in hold buffers, which the flow's repair inserted 1,706 times in gfh_out and 1,987 times in gfh_csr.
 - `gfh_merge.sv` (about 1,220 lines), `gfh_rcv.sv` (805), `gfh_arb_line.sv` (1,140) and `gfh_rcv_table.sv` (724) stay past the house size, mostly in ports, declarations and instance connections, and in gfh_arb_line the outcomes of the classification answer that it prepares from registers. `gfh_rcv_issue.sv` (1,145) holds the whole request issue pipeline with its checks against the other entries.
 - The pipeline model of gfh_seq with the relist of refused fills ran past five minutes (851 s loaded, 2,999 s on two threads with the hold of rule 17), so `make model` cuts it.
 - Each part of a next level counts its own timeouts, and in a full table a part that times out joins its entry's level, which keeps the lower count (Gaps and requests). `next_level_part_attempts` shows the parts keeping their counts, but no test reaches the full table in which a part joins a level with another count.
