@@ -1,7 +1,7 @@
 Design review
 =============
 
-The plan was reviewed before any design work by reviewers who had only the requirements and the plan. They worked concrete cases through it and reported only faults that they could show, each with its failing case. Rows R1 to R14 are their findings, and rows S1 to S6 are six further cases found by a later reading of the plan. Rows F1 to F43 are faults that tests, proofs and synthesis runs found in the design later, each reduced to its failing case in the same way. Every fix below is in the architecture or the interface specification. The status column gives the result of the covering test in ``make test`` as it stands.
+The plan was reviewed before any design work by reviewers who had only the requirements and the plan. They worked concrete cases through it and reported only faults that they could show, each with its failing case. Rows R1 to R14 are their findings, and rows S1 to S6 are six further cases found by a later reading of the plan. Rows F1 to F44 are faults that tests, proofs and synthesis runs found in the design later, each reduced to its failing case in the same way. Every fix below is in the architecture or the interface specification. The status column gives the result of the covering test in ``make test`` as it stands.
 
 .. list-table::
    :header-rows: 1
@@ -391,3 +391,9 @@ The plan was reviewed before any design work by reviewers who had only the requi
      - A full line buffer loses the copy with its frame, and each such frame counts under DROP_BUFFER_FULL of its line. Joining a session gives the DRAM write rate the spill needs.
      - Top tests ``line_buffer_full`` and ``first_copy_spill_backpressure`` of both builds, and the counter check of every random test.
      - passes; ``top_t.first_copy_slow_dram`` fails (listed)
+   * - F44
+     - The first layout of gfh_merge missed setup at the slow corner by 64.7 ps from the replay head (``replay_i``) through three gates of the replay lane to the head it names to hold (``hold_replay_ahead_o``). The path has 150 ps between its input and output shares, which synthesis met by 31.2 ps.
+     - medium
+     - None yet. The path needs fewer gates between the ports or a larger share in the timing section of the specification.
+     - ``make pnr`` of gfh_merge with ``HOLD_SLACK_MARGIN=25``.
+     - fails (listed)
