@@ -395,6 +395,7 @@ module gfh_rcv
   logic       [  CELL_WIDTH-1:0]       reach;
   logic       [  EntryWidth-1:0]       write_slot;
   logic                                from_fresh;
+  logic                                asks_again;
   logic                                from_bottom;
   logic                                from_level;
   logic                                borrow;
@@ -524,6 +525,7 @@ module gfh_rcv
       .no_parts_i       (no_parts),
       .blocked_i        (blocked),
       .park_i           (park),
+      .asks_again_o     (asks_again),
       .move_i           (move),
       .move_slot_i      (move_slot),
       .park_range_i     (park_range),
@@ -758,7 +760,7 @@ module gfh_rcv
       retry_taken_q   <= 1'b0;
     end else begin
       request_taken_q <= allocate && !cmd_q.join_session;
-      retry_taken_q   <= allocate && !from_fresh && !cmd_q.join_session;
+      retry_taken_q   <= allocate && !from_fresh && asks_again && !cmd_q.join_session;
     end
   end
 
@@ -772,7 +774,7 @@ module gfh_rcv
       if (request_taken_q) requests_q <= requests_q + 32'd1;
       if (retry_taken_q) retries_q <= retries_q + 32'd1;
       events_o.request <= allocate;
-      events_o.retry   <= allocate && !from_fresh;
+      events_o.retry   <= allocate && !from_fresh && asks_again;
       if (cmd_q.join_session) begin
         requests_q <= '0;
         retries_q  <= '0;

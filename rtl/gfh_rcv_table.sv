@@ -56,6 +56,7 @@ module gfh_rcv_table
     input logic       [ENTRY_WIDTH-1:0] move_slot_i,
     input seq_range_t                   park_range_i,
     input rcv_meta_t                    park_meta_i,
+    output logic                        asks_again_o,
 
     // Entries
     output logic      [ENTRIES-1:0]       valid_o,
@@ -510,6 +511,51 @@ module gfh_rcv_table
       end
     end
   end
+
+  // Lowest sequence of parked retry work that no request has asked for yet. A parked range
+  // holds a fresh part, so a request sent from it counts as a retry only when it starts below
+  // this sequence. Every other range of retry work has timed out, so all of it was asked for.
+  logic [ENTRIES-1:0]       unasked_valid_q;
+  logic [ENTRIES-1:0][31:0] unasked_first_q;
+  logic [         31:0]     asked_after;
+  logic                     asked_from_start;
+
+  assign asked_after = finish_last_i[31:0] + 32'd1;
+  assign asked_from_start =
+      $signed(write_first_i[31:0] - unasked_first_q[hold_slot_i]) <= 0;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      unasked_valid_q <= '0;
+    end else begin
+      // Forget the mark once the work is replaced by ranges that were asked for
+      for (int entry = 0; entry < ENTRIES; entry++) begin
+        if (level_start[entry] && !low_valid_q[entry]) unasked_valid_q[entry] <= 1'b0;
+      end
+      if (apart) unasked_valid_q[apart_index] <= 1'b0;
+      if (split_open) unasked_valid_q[free_index_o] <= 1'b0;
+      if (write_i && !from_bottom_i && !borrow_i) unasked_valid_q[write_slot_i] <= 1'b0;
+
+      // Mark a parked fresh part
+      if (park_i) unasked_valid_q[free_index_o] <= 1'b1;
+
+      if (cancel_i) unasked_valid_q <= '0;
+    end
+  end
+
+  // Move the mark past a part that asks from at or below it. A lowest part may start above the
+  // mark, since what lies below it is filled, so it moves the mark whatever its start.
+  always_ff @(posedge clk_i) begin
+    if (park_i) unasked_first_q[free_index_o] <= park_range_i.first[31:0];
+    if (finish_i && !from_fresh_i && (from_bottom_i || asked_from_start) &&
+        $signed(asked_after - unasked_first_q[hold_slot_i]) > 0) begin
+      unasked_first_q[hold_slot_i] <= asked_after;
+    end
+  end
+
+  // Whether the request being written asks again for a sequence that was asked for before
+  assign asks_again_o = from_level_i || !unasked_valid_q[hold_slot_i] ||
+      $signed(write_first_i[31:0] - unasked_first_q[hold_slot_i]) < 0;
 
   // Age of retry work, in 16-cycle units and saturating. Work ages from the cycle its deadline
   // passed or its connection failed, so the requests of one failed connection keep one age
