@@ -1441,7 +1441,7 @@ Status
      - RETRIES
      - RO
      - 0
-     - Requests sent since the last join after a timeout or a failover. It is cleared and wraps as REQUESTS does.
+     - Requests sent since the last join after a timeout or a failover that ask again for part of an earlier request's range. It is cleared and wraps as REQUESTS does.
    * - 0x064
      - RECOVERY
      - 5:0
@@ -2086,7 +2086,7 @@ The recovery counters sit at 0x500.
      - Requests sent.
    * - 0x510
      - RETRIES
-     - Requests sent after a timeout or a failover.
+     - Requests sent after a timeout or a failover that ask again for part of an earlier request's range.
    * - 0x514
      - TIMEOUTS
      - Request timeouts. A request counts when its deadline passes, and in build T each request in flight on a connection counts once when the connection fails. A request sent before the connection moved is not on the new connection and counts only when its own deadline passes or REPLAY_DOWN declares its range lost.
