@@ -1,7 +1,7 @@
 Design review
 =============
 
-The plan was reviewed before any design work by reviewers who had only the requirements and the plan. They worked concrete cases through it and reported only faults that they could show, each with its failing case. Rows R1 to R14 are their findings, and rows S1 to S6 are six further cases found by a later reading of the plan. Rows F1 to F44 are faults that tests, proofs and synthesis runs found in the design later, each reduced to its failing case in the same way. Every fix below is in the architecture or the interface specification. The status column gives the result of the covering test in ``make test`` as it stands.
+The plan was reviewed before any design work by reviewers who had only the requirements and the plan. They worked concrete cases through it and reported only faults that they could show, each with its failing case. Rows R1 to R14 are their findings, and rows S1 to S6 are six further cases found by a later reading of the plan. Rows F1 to F45 are faults that tests, proofs and synthesis runs found in the design later, each reduced to its failing case in the same way. Every fix below is in the architecture or the interface specification. The status column gives the result of the covering test in ``make test`` as it stands.
 
 .. list-table::
    :header-rows: 1
@@ -397,3 +397,9 @@ The plan was reviewed before any design work by reviewers who had only the requi
      - None yet. The path needs fewer gates between the ports or a larger share in the timing section of the specification.
      - ``make pnr`` of gfh_merge with ``HOLD_SLACK_MARGIN=25``.
      - fails (listed)
+   * - F45
+     - RETRIES counted every request sent from an entry's retry work. A fresh part parked in an entry became retry work that no request had asked for, so ``line_buffer_full``, with no timeout at all, read RETRIES 138 where the request log gave 0.
+     - low
+     - A parked entry keeps its lowest unasked sequence, and a request counts under RETRIES only when it asks again for part of an earlier request's range. The register map gives that definition.
+     - Top tests ``line_buffer_full`` of both builds, ``retries_timeouts_at_next`` and ``retries_fresh_parts``, and the RETRIES check of every random test.
+     - passes
