@@ -324,13 +324,13 @@ The plan was reviewed before any design work by reviewers who had only the requi
      - high
      - The request that covers N keeps the lowest sequence a store refused from its answer. Once N reaches it, the timeout counts no attempt and fires REQUEST_TIMEOUT after the send, however often fills pushed the deadline. A sequence that no server has holds N below every refused one, so it is still given up.
      - ``reordered_answers_attempts`` of both builds, and the gfh_rcv unit testbench, whose model takes the rule.
-     - build U seed 3 passes; build U seed 1 and build T fail, listed
+     - passes
    * - F33
      - A range listed again after a refused fill joined an entry already requested, and gfh_rcv checked a new part only against the other entries' requests in flight, so two entries could hold one range and one could declare it lost while the other still asked for it.
      - high
      - Each range has one owner: a part stops below another entry's range, a fresh part that starts inside another entry's range moves past it, and a part that another range cuts short is not parked. The room to each range is worked out a stage early, so the issue path meets 600 MHz (+174.9 ps).
      - ``OneOwner`` in ``dv/sva/gfh_sva_owner.svh``, bound into gfh_rcv in every top-level run of both builds.
-     - passes except ``top_u.reordered_answers_attempts.1``, where a next level and retry work of one entry join across a sequence another entry holds (listed)
+     - passes
    * - F34
      - gfh_hold missed 600 MHz by 22.6 ps from its drain ready into the drain's head beat register, gfh_merge by 25.5 ps from next through the session end compare, and gfh_seq by 947.5 ps, 662.7 ps of it between registers.
      - medium
