@@ -68,9 +68,9 @@ Line and branch coverage of the RTL over the runs of `make test`, as `make cover
 
 | scope | lines | branches |
 |---|---|---|
-| build U, every top-level run | 96.7 percent (1,358 of 1,404) | 97.4 percent (2,693 of 2,766) |
-| build T, every top-level run | 95.6 percent (1,403 of 1,468) | 96.4 percent (2,797 of 2,902) |
-| total, with the unit testbenches | 97.1 percent (1,449 of 1,492) | 98.0 percent (2,868 of 2,926) |
+| build U, every top-level run | 97.0 percent (1,403 of 1,447) | 97.4 percent (2,803 of 2,878) |
+| build T, every top-level run | 96.2 percent (1,454 of 1,511) | 96.3 percent (2,902 of 3,014) |
+| total, with the unit testbenches | 97.3 percent (1,494 of 1,535) | 98.0 percent (2,976 of 3,038) |
 
 No line or branch is excluded. Every cover point of the test plan is hit except the bin of a commit riding on a message, which is an ignore bin because the block never sends one. A run of a listed known failure leaves no coverage data and is not counted.
 
@@ -221,7 +221,7 @@ A test that fails on the design as it stands is listed in `dv/known_failures.txt
 
 The mutants are deliberate test bugs, each planted alone in a copy of the tree. Every row is killed by the test named in it or proved equivalent to the design, the six rows of the top-level tests (M01, M02, M11, M16, M25 and M30) each by its own top-level test. M07, M19 and M23 are proved by SymbiYosys proofs that the changed reset value is never read before a write, and M08 and M24 by eqy, each with its proof in `dv/mutants/equiv/`. M05 is waived with its reason in `dv/mutants/waived.txt`.
 
-The tools are Verilator 5.052, slang, Yosys with `read_slang`, eqy and SymbiYosys, Icarus Verilog, gcc for the register header check, the OpenROAD flow and Verible for formatting. `.ci/run` installs tshark (Debian package `tshark`) for the request decode and ccache, which shares compiled testbench objects between `make test` and `make mutants`. It then runs the test command, `make coverage`, with `make formal` and `make mutants` beside them, and fails if any of the four fails. In a clean clone with an empty HOME on a quiet 8-core host, `.ci/run` of an earlier tree took 1,223 s, within its half-hour aim. On the present tree, on the same host loaded to about 19 by other simulation and synthesis jobs, it took 2,972 s: 255 tests passed and 16 listed known failures ran, 30 mutant rows were killed, proved equivalent or waived, and four of the five proofs passed while the gap request proof ran past its 600 s limit. Run alone afterwards, `make formal` passed every proof (gap request proof 215 s) and `make coverage` passed. `make model` uses rumur (Debian package `rumur`).
+The tools are Verilator 5.052, slang, Yosys with `read_slang`, eqy and SymbiYosys, Icarus Verilog, gcc for the register header check, the OpenROAD flow and Verible for formatting. `.ci/run` installs tshark (Debian package `tshark`) for the request decode and ccache, which shares compiled testbench objects between `make test` and `make mutants`. It then runs the test command, `make coverage`, with `make formal` and `make mutants` beside them, and fails if any of the four fails. Each proof has a limit of 600 s, and the gap request proof 1,200 s. In a clean clone with an empty HOME on a quiet 8-core host, `.ci/run` of the present tree took 1,860 s: 282 tests passed and the 5 listed known failures ran, 30 mutant rows were killed, proved equivalent or waived, every proof passed (the gap request proof in 287 s beside the tests) and `make coverage` passed. `make model` uses rumur (Debian package `rumur`).
 
 ## Repository
 
