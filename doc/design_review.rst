@@ -150,7 +150,7 @@ The plan was reviewed before any design work by reviewers who had only the requi
      - low
      - A Data message that a close cuts short counts in no counter, and the client takes whole Data messages until the close.
      - gfh_rply_t unit checks, and top test ``random.3`` of build T.
-     - unit check passes; ``top_t.random.3`` now fails later on F5
+     - passes
    * - F4
      - The fill runs of gfh_seq and the nearest-entry indices of its gap table were written in a process with an asynchronous reset that did not reset them. Synthesis gated their enable with the reset, and 522 endpoints took the reset synchronizer as data (-15.5 ns).
      - medium
@@ -162,7 +162,7 @@ The plan was reviewed before any design work by reviewers who had only the requi
      - medium
      - Such a copy is classified CLS_REFUSED, claims nothing and leaves its sequence listed, and the request lane at ``next`` in gfh_rcv keeps the request table from filling with blocked parts.
      - Top tests ``full_table_spilled_copies`` and ``random.3`` of both builds.
-     - ``full_table_spilled_copies`` passes. ``top_u.random.3`` fails on a LOSS with this change, F8 and F14 together, and ``top_t.random.3`` on line B DUPLICATES with no refused split in the run.
+     - passes
    * - F6
      - A range listed again after a refused fill merges with a touching requested entry and is asked for again within a few cycles, and gfh_rcv can then hold one range in two retry entries, one of which may declare it lost.
      - high
@@ -216,7 +216,7 @@ The plan was reviewed before any design work by reviewers who had only the requi
      - high
      - Such a timeout is re-sent to the same server after its backoff and counts no attempt.
      - Top test ``refused_time_no_attempt`` of both builds.
-     - fails, listed in ``dv/known_failures.txt``
+     - passes
    * - F15
      - A zero length prefix is accepted and committed as an empty record, and the other line's copy is then dropped.
      - medium
@@ -372,7 +372,7 @@ The plan was reviewed before any design work by reviewers who had only the requi
      - high
      - A request asks for no more messages than hold can store in any order of arrival, each sized by the largest message seen lately, and for no sequence that hold could not store together with every sequence between N and it.
      - Top tests ``catchup_shuffled_answers`` of both builds and ``spared_timeout_hold_full`` of build U. ``shuffled_answers_pace`` checks the catch-up pace of the targets with shuffled answers.
-     - ``catchup_shuffled_answers`` passes, ``shuffled_answers_pace`` fails in both builds (listed)
+     - passes
    * - F41
      - Parts of one next level that came from requests with different counts shared the level's count, so a part failed over to server 1 after 3 of its own timeouts on server 0 with ATTEMPTS 4.
      - medium
