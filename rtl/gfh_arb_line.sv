@@ -455,7 +455,6 @@ module gfh_arb_line
     assign option_valid[option] = option_from_push[option] ? queue_push : 1'b1;
   end
 
-
   // Room for the claims in flight
   // A rewind leaves none in flight. Otherwise the presented entry may claim, and so may the
   // answered one unless it drops.
@@ -532,7 +531,6 @@ module gfh_arb_line
     assign option_droppable[option] = entry_dead(option_entry[option]);
   end
 
-
   // Judge every queued entry
   logic [QueueDepth-1:0] yield_queue;
 
@@ -551,7 +549,6 @@ module gfh_arb_line
         queue_q[index].entry.seq[SEQ_HALF-1:0]
     );
   end
-
 
   // Judge the pushed entry for each place it may come from, then pick
   // A message that continues its datagram takes the datagram's stamp, and a fresh first message
@@ -644,7 +641,6 @@ module gfh_arb_line
   assign ready_back = option_free[Back] && room_back && !option_yield[Back];
   assign ready_kept = option_free[Kept] && room_kept && !option_yield[Kept];
   assign ready_dropped = option_free[Kept] && room_dropped && !option_yield[Kept];
-
 
   // Show the other line the oldest unanswered entry, from a register
   // An entry stays shown while it is in flight, since the tracker may retry it and rewind the
@@ -772,9 +768,9 @@ module gfh_arb_line
   assign resolve_pick = resolve_due && port_q == PORT_IDLE && !answer_entry &&
       shadow_q != PORT_RESOLVE;
 
-  // Load the query of the resolution or of the entry without waiting for the choice
-  // A query the port does not present is never read, so only the operation decides it.
   // Pick the outcomes of the answer
+  // The query of the resolution or of the entry is loaded without waiting for the choice. A
+  // query the port does not present is never read, so only the operation decides it.
   ring_t queue_next_d;
 
   gfh_arb_answer #(
@@ -947,22 +943,18 @@ module gfh_arb_line
   // Find a fill claimed into the empty queue straight from the answer
   // Only a fill class without a retry can claim it, so none of the other answer decodes is
   // waited for.
-  logic through_ready;
-  logic through_armed;
   logic through_take;
   logic through_gone;
   logic claim_keep;
 
-  assign through_ready = answer_message && claim_count == '0;
-  assign through_armed = through_ready && through_pick_i;
-  assign claim_through = through_ready && !result_i.retry && result_i.cls == CLS_FILL;
-  assign through_take = through_armed && !result_i.retry && result_i.cls == CLS_FILL;
+  assign claim_through = answer_message && claim_count == '0 && !result_i.retry &&
+      result_i.cls == CLS_FILL;
+  assign through_take = claim_through && through_pick_i;
   assign through_gone = through_take && beat_o.last;
   assign through_o = claim_through;
 
   // Keep every claim in the queue but a fill that leaves whole at once
-  assign claim_keep = answer_message && !result_i.retry && (result_i.cls == CLS_NEW ||
-      result_i.cls == CLS_AHEAD || (result_i.cls == CLS_FILL && !(through_armed && beat_o.last)));
+  assign claim_keep = answer_claim && !through_gone;
 
   gfh_arb_claims #(
       .ClaimDepth(ClaimDepth)

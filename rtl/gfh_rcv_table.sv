@@ -248,6 +248,7 @@ module gfh_rcv_table
   // level of a free entry. Its timeout is due a cycle before it is taken, and the issue pipeline
   // claims no free entry in the cycle after a due one, so only a split of this cycle and the entry
   // that the pipeline holds for its request are left out.
+  logic      [    ENTRIES-1:0] level_timeout;
   logic      [    ENTRIES-1:0] apart_need;
   logic      [    ENTRIES-1:0] apart_free;
   logic      [ENTRY_WIDTH-1:0] apart_index;
@@ -271,15 +272,13 @@ module gfh_rcv_table
     end
     apart_exists = apart_free != '0;
 
+    level_timeout = timeout_i & ~timeout_lost_i & ~borrowed_q;
     for (int entry = 0; entry < ENTRIES; entry++) begin
-      apart_need[entry] = timeout_i[entry] && !timeout_lost_i[entry] && !borrowed_q[entry] &&
-          high_valid_q[entry] && timeout_meta_i[entry] != high_meta_q[entry];
+      apart_need[entry] = level_timeout[entry] && high_valid_q[entry] &&
+          timeout_meta_i[entry] != high_meta_q[entry];
     end
     apart = apart_need != '0 && apart_exists && !cancel_i;
-    for (int entry = 0; entry < ENTRIES; entry++) begin
-      join_level[entry] = timeout_i[entry] && !timeout_lost_i[entry] && !borrowed_q[entry] &&
-          !(apart_need[entry] && apart_exists);
-    end
+    join_level = level_timeout & ~(apart_need & {ENTRIES{apart_exists}});
 
     apart_first   = '0;
     apart_last    = '0;
