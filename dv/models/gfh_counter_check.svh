@@ -133,8 +133,8 @@ task automatic compare_counters(const ref rx_counts_t rx[3], const ref recovery_
   end
 
   // Where the test lets the line buffers fill, a line's frames lost that way are bounded by the
-  // frames whose first copy lost to a later one and by the frames that passed, and each of them
-  // takes its duplicates away
+  // frames whose first copy lost to a later one, less those that replay alone replaced, and by
+  // the frames that passed, and each of them takes its duplicates away
   for (int r = 0; r < 3; r++) begin
     buffer_low[r]  = expected_rx[r][RX_DROP_BUFFER_FULL];
     buffer_high[r] = expected_rx[r][RX_DROP_BUFFER_FULL];
@@ -142,24 +142,28 @@ task automatic compare_counters(const ref rx_counts_t rx[3], const ref recovery_
   if (buffer_loss) begin
     for (int r = 0; r < 2; r++) begin
       u64_t taken = counters.buffer_lost_duplicates(source_e'(r), rx[r][RX_DROP_BUFFER_FULL]);
-      buffer_low[r]  = counters.replaced_frames(source_e'(r));
+      buffer_low[r]  = counters.buffer_full_low(source_e'(r));
       buffer_high[r] = counters.passed_frames(source_e'(r));
       duplicates_low[r] = duplicates_low[r] > taken ? duplicates_low[r] - taken : 0;
-      $display("counter %s DROP_BUFFER_FULL: %0d, model %0d to %0d, the frames whose first copy lost to a later one and the frames that passed, and DUPLICATES from %0d for the duplicates of the frames lost",
+      $display("counter %s DROP_BUFFER_FULL: %0d, model %0d to %0d, the frames whose first copy lost to a later one (%0d of them only to replay, which the buffer may have kept) and the frames that passed, and DUPLICATES from %0d for the duplicates of the frames lost",
                receiver_names[r], rx[r][RX_DROP_BUFFER_FULL], buffer_low[r], buffer_high[r],
-               duplicates_low[r]);
+               counters.kept_frames(source_e'(r)), duplicates_low[r]);
     end
+
+    // A frame that its buffer lost delivers nothing, and one that the merge cut short lost the
+    // rest only to replay
     foreach (counters.model.replaced[frame]) begin
       int delivered = counters.replaced_delivered(frame);
-      check(delivered == 0, $sformatf("%s, whose first copy lost to a later one, delivered %0d messages",
-                                      frame.describe(), delivered));
+      check(delivered == 0 || counters.kept_by_buffer(frame), $sformatf(
+            "%s, whose first copy lost to a later one, delivered none or lost the rest only to replay (delivered %0d)",
+            frame.describe(), delivered));
     end
   end
 
   for (int r = 0; r < 3; r++)
     for (int c = 0; c < RX_COUNTERS; c++)
-      if (c == RX_DROP_BUFFER_FULL && buffer_loss)
-        check(rx[r][c] >= buffer_low[r] && rx[r][c] <= buffer_high[r], $sformatf(
+      if (c == RX_DROP_BUFFER_FULL && buffer_loss && r < 2)
+        check(counters.buffer_full_fits(source_e'(r), rx[r][c]), $sformatf(
               "%s DROP_BUFFER_FULL reads %0d, within %0d to %0d",
               receiver_names[r],
               rx[r][c],

@@ -218,7 +218,9 @@ class gfh_counter_model;
   // Bounds of a full line buffer. The ports do not show which frames a line buffer lost, only
   // the frames whose first copy lost to a later one, so DROP_BUFFER_FULL of a line lies between
   // those and the line's frames that passed, and the lost frames take away at most the
-  // duplicates of as many frames as the counter reads, taken from those with the most.
+  // duplicates of as many frames as the counter reads, taken from those with the most. A frame
+  // whose first copy lost only to replay may have been kept whole and dropped at the merge
+  // instead, so the low bound leaves it out.
   function u64_t passed_frames(source_e source);
     u64_t count = 0;
     foreach (model.frames[i])
@@ -232,6 +234,37 @@ class gfh_counter_model;
     u64_t count = 0;
     foreach (model.replaced[frame]) if (frame.source == source) count++;
     return count;
+  endfunction
+
+  // Whether a frame whose first copy lost may have been kept by its line buffer. Fills of the
+  // other line above it can leave that line first and be spilled, and its own messages then
+  // reach the merge at or below the last spilled sequence, find no cell in hold and are listed
+  // again. The other line's copies of them were classified first, as duplicates, so only replay
+  // brings them back, and the frame may deliver the messages that hold did take.
+  function bit kept_by_buffer(gfh_frame frame);
+    session_t id = frame.dgram.session;
+    foreach (frame.dgram.messages[m]) begin
+      u64_t seq = frame.wire_seq + u64_t'(m);
+      gfh_copy winner;
+      if (!model.delivered.exists(id) || !model.delivered[id].exists(seq)) return 1'b0;
+      winner = model.delivered[id][seq];
+      if (winner.frame != frame && winner.frame.source != SRC_REPLAY) return 1'b0;
+    end
+    return 1'b1;
+  endfunction
+
+  function u64_t kept_frames(source_e source);
+    u64_t count = 0;
+    foreach (model.replaced[frame]) if (frame.source == source && kept_by_buffer(frame)) count++;
+    return count;
+  endfunction
+
+  function u64_t buffer_full_low(source_e source);
+    return replaced_frames(source) - kept_frames(source);
+  endfunction
+
+  function bit buffer_full_fits(source_e source, u64_t value);
+    return value >= buffer_full_low(source) && value <= passed_frames(source);
   endfunction
 
   function u64_t buffer_lost_duplicates(source_e source, u64_t frames);

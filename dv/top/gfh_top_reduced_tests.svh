@@ -161,6 +161,7 @@ endtask
 task first_copy_slow_dram(int unsigned stall_cycles, output int unsigned write_waits);
   int unsigned waits = 0;
   logic [31:0] lost_b;
+  u64_t low, high, passed;
   start();
   refmodel.strict_source = 1'b1;
   refmodel.allow_buffer_loss = 1'b1;
@@ -189,15 +190,28 @@ task first_copy_slow_dram(int unsigned stall_cycles, output int unsigned write_w
 
   // Account for every first copy that lost. Line A's copies come 900 cycles later, so every
   // frame that line B's buffer lost shows as a first copy that a later one replaced, and line
-  // A's own losses do not show at the ports.
+  // A's own losses do not show at the ports. A frame that lost only to replay may instead have
+  // been kept whole while line A's fills above it were spilled, and then dropped at the merge.
+  // One that delivered a message of its own was kept.
   counter_read(REG_RX_BASE + 12'(64 + 4 * RX_DROP_BUFFER_FULL), lost_b);
-  $display("[%0d] line B DROP_BUFFER_FULL %0d, line B frames whose first copy lost %0d", cycle,
-           lost_b, counters.replaced_frames(SRC_LINE_B));
-  check(u64_t'(lost_b) == counters.replaced_frames(SRC_LINE_B), $sformatf(
-        "line B DROP_BUFFER_FULL reads %0d, the frames whose first copy lost are %0d", lost_b,
-        counters.replaced_frames(SRC_LINE_B)));
+  low  = counters.buffer_full_low(SRC_LINE_B);
+  high = counters.replaced_frames(SRC_LINE_B);
+  foreach (counters.model.replaced[frame])
+    if (frame.source == SRC_LINE_B && counters.replaced_delivered(frame) != 0) high--;
+  $display("[%0d] line B DROP_BUFFER_FULL %0d, line B frames whose first copy lost %0d, %0d of them only to replay and %0d of these with messages of their own delivered",
+           cycle, lost_b, counters.replaced_frames(SRC_LINE_B), counters.kept_frames(SRC_LINE_B),
+           counters.replaced_frames(SRC_LINE_B) - high);
+  check(u64_t'(lost_b) >= low && u64_t'(lost_b) <= high, $sformatf(
+        "line B DROP_BUFFER_FULL reads %0d, within %0d to %0d", lost_b, low, high));
   check(counters.replaced_frames(SRC_LINE_A) == 0, $sformatf(
         "no first copy of line A lost (%0d frames)", counters.replaced_frames(SRC_LINE_A)));
+
+  // Confirm that the shared bound still refuses a count just outside it
+  passed = counters.passed_frames(SRC_LINE_B);
+  if (low != 0)
+    check(!counters.buffer_full_fits(SRC_LINE_B, low - 1)
+          && !counters.buffer_full_fits(SRC_LINE_B, passed + 1), $sformatf(
+          "the counter model refuses line B counts of %0d and %0d", low - 1, passed + 1));
 endtask
 
 // Stalls of 200 cycles leave the write channel ready on about a quarter of the cycles, which is
