@@ -295,6 +295,115 @@ task test_line_buffer_full();
   check(lost[SRC_REPLAY] == 0, $sformatf("replay DROP_BUFFER_FULL reads %0d", lost[SRC_REPLAY]));
 endtask
 
+// Line A loses a datagram while the block is live, so its next message is AHEAD and held, and
+// line A then sends datagrams back to back until its buffer passes the release level of 768
+// beats (and, with messages of one beat, of 768 entries). Line B runs 8,000 cycles behind and
+// SKEW_WINDOW and GAP_WAIT are 20,000, so nothing else can release the message first, and line
+// B fills the gap later. HEAD stays at or below the top of the held datagram until the release,
+// which must come between the start of the message that takes the buffer to 768 beats and 64
+// cycles after its last byte. HEAD passes the top only once the rest of the held datagram has
+// been classified, so the window also allows a cycle for each of its messages. Line A sends at
+// most 850 beats, below the drop level of 896.
+task ahead_held_line_buffer(int message_length, int messages_per_datagram, int datagrams);
+  localparam int RELEASE_BEATS = 768;
+  localparam u64_t RELEASE_SLACK = 64;
+  gfh_datagram lost;
+  gfh_frame frames_a[$];
+  u64_t reads_issued[$], reads_done[$];
+  logic [31:0] heads[$];
+  u64_t at, held_top, earliest, latest, first_moved = 0, last_still = 0;
+  logic [31:0] still_head = 0, moved_head = 0;
+  int sent_beats = 0, release_frame = -1, release_message = -1, moved = 0, back = 0;
+  int lengths[$];
+  start();
+  refmodel.strict_source = 1'b1;
+  write(REG_SKEW_WINDOW, 20_000);
+  write(REG_GAP_WAIT, 20_000);
+  line_a.duty_percent = 100;
+  go_live();
+  wait_lines_idle();
+  wait_cycles(300);
+
+  // Lose one datagram on line A and queue the rest on both lines
+  repeat (messages_per_datagram) lengths.push_back(message_length);
+  model_b.skew = 8_000;
+  at = cycle;
+  lost = publisher.datagram_of(lengths);
+  line_b.schedule(model_b.frame(lost, at));
+  for (int i = 0; i < datagrams; i++) begin
+    gfh_datagram dgram = publisher.datagram_of(lengths);
+    frames_a.push_back(model_a.frame(dgram, at));
+    line_a.schedule(frames_a[$]);
+    line_b.schedule(model_b.frame(dgram, at));
+  end
+  held_top = frames_a[0].wire_seq + u64_t'(messages_per_datagram);
+  $display("[%0d] line A lost %0d+%0d and holds %0d as AHEAD, %0d datagrams of %0d messages of %0d bytes behind it",
+           cycle, lost.seq, messages_per_datagram, frames_a[0].wire_seq, datagrams,
+           messages_per_datagram, message_length);
+
+  // Read HEAD while line A sends and for a while after
+  while (!line_a.idle() || cycle < frames_a[$].last_cycle + 400) begin
+    logic [31:0] head;
+    reads_issued.push_back(cycle);
+    read(REG_HEAD_LO, head);
+    reads_done.push_back(cycle);
+    heads.push_back(head);
+  end
+
+  // Find the message that takes line A's buffer to the release level
+  foreach (frames_a[f])
+    foreach (frames_a[f].dgram.messages[m]) begin
+      sent_beats += (message_length + 15) / 16;
+      if (release_frame < 0 && sent_beats >= RELEASE_BEATS) begin
+        release_frame = f;
+        release_message = m;
+      end
+    end
+  check(release_frame >= 0 && sent_beats <= 850, $sformatf(
+        "line A sends %0d beats from the held message on, %0d to 850", sent_beats, RELEASE_BEATS));
+  earliest = release_message == 0 ? frames_a[release_frame].beat_cycles[0] :
+      frames_a[release_frame].message_last_cycle(release_message - 1);
+  latest = frames_a[release_frame].message_last_cycle(release_message) + RELEASE_SLACK
+      + u64_t'(messages_per_datagram);
+
+  // HEAD moves past the held datagram once, inside the window
+  foreach (heads[i])
+    if (heads[i] > 32'(held_top)) begin
+      if (moved == 0) begin
+        first_moved = reads_done[i];
+        moved_head  = heads[i];
+      end
+      moved++;
+    end else if (moved == 0) begin
+      last_still = reads_issued[i];
+      still_head = heads[i];
+    end else back++;
+  $display("[%0d] %0d HEAD reads: %0d in the read issued at %0d, %0d in the next, done at %0d, release window %0d to %0d",
+           cycle, heads.size(), still_head, last_still, moved_head, first_moved, earliest, latest);
+  check(moved != 0 && first_moved >= earliest, $sformatf(
+        "the held message is released no earlier than the message that takes line A's buffer to %0d beats (%0d)",
+        RELEASE_BEATS, earliest));
+  check(last_still < latest, $sformatf(
+        "the held message is released within %0d cycles of that message's last byte, and the rest of its datagram classified (%0d)",
+        RELEASE_SLACK, latest));
+  check(back == 0, $sformatf("HEAD stays past the held datagram once there (%0d reads not)", back));
+
+  expect_complete(400_000);
+  check(refmodel.losses == 0, "no LOSS");
+  check(farm.log.size() == 0, "no request: line B filled the gap");
+  check_random_counters(new_counter_model().tcp_replay);
+endtask
+
+// Messages of 200 bytes, 13 beats each, so that 15 datagrams reach the level
+task test_ahead_held_line_buffer();
+  ahead_held_line_buffer(200, 4, 16);
+endtask
+
+// Messages of 8 bytes, one beat and one entry each
+task test_ahead_held_line_buffer_short();
+  ahead_held_line_buffer(8, 50, 17);
+endtask
+
 // The random test of 200 datagrams with only the faults of the servers' answers and, in build
 // T, the pace and stalls of the TCP engine
 task test_random_answer_faults();
@@ -330,6 +439,8 @@ function automatic bit reduced_case(string name);
     "first_copy_slow_dram",
     "first_copy_spill_backpressure",
     "line_buffer_full",
+    "ahead_held_line_buffer",
+    "ahead_held_line_buffer_short",
     "random_answer_faults",
     "random_all_short"
   };
@@ -342,6 +453,8 @@ task run_reduced();
     "first_copy_slow_dram": test_first_copy_slow_dram();
     "first_copy_spill_backpressure": test_first_copy_spill_backpressure();
     "line_buffer_full": test_line_buffer_full();
+    "ahead_held_line_buffer": test_ahead_held_line_buffer();
+    "ahead_held_line_buffer_short": test_ahead_held_line_buffer_short();
     "random_answer_faults": test_random_answer_faults();
     "random_all_short": test_random_all_short();
     default: ;
