@@ -991,7 +991,7 @@ A join takes the session (a value, or any when SESSION_ANY is set), the first se
 
 From that datagram the block learns the session and the live head. The head is one past the datagram's last message, or a heartbeat's sequence. The block adopts the session, sends a SESSION record whose ``seq`` is the first sequence F, raises SESSION, and enters CATCHUP. If F is below the head, the backlog from F to one below the head is listed as one gap that may be requested at once. If F is at or above the head, there is no backlog, the head is moved up to F, and line messages below F are dropped as copies.
 
-From the adoption on, the merge keeps live messages in hold while hold takes them and spills those that hold refuses. Once it spills, it spills every live message until the low-water rule stops it. Replay at N goes straight to the output, replay above N and inside the hold window (N to N + 1,023) goes to hold, and replay at or above the live head is dropped, since the lines deliver those messages. Replay beyond the hold window is dropped too, and its gap stays listed. The output delivers replay in order, then drains the spill. When the spill holds fewer than SPILL_LOW_WATER messages, the merge stops spilling at the next frame boundary and keeps new live messages on chip while the last spilled ones drain. A line message is spilled only if its sequence is above the last one written to the spill ring. Otherwise it goes to hold if the window and the cells that live messages may use allow it, and a copy of a sequence that hold already contains is dropped. A line message at or below the last spilled sequence that hold cannot take is dropped, and its sequence is listed again as a gap, which waits GAP_WAIT like any other. This is usually a fill, but it can also be a first copy that waited in its line buffer while the other line's fills of the gap above it reached the merge first and were spilled. By then the other line's copy of such a message has been dropped as a duplicate, so replay supplies the sequence. No counter counts the drop, and its frame does not count under DROP_BUFFER_FULL even when none of its messages is delivered from it.
+From the adoption on, the merge keeps live messages in hold while hold takes them and spills those that hold refuses. Once it spills, it spills every live message until the low-water rule stops it. Replay at N goes straight to the output, replay above N and inside the hold window (N to N + 1,023) goes to hold, and replay at or above the live head is dropped, since the lines deliver those messages. Replay beyond the hold window is dropped too, and its gap stays listed. The output delivers replay in order, then drains the spill. When the spill holds fewer than SPILL_LOW_WATER messages, the merge stops spilling at the next frame boundary and keeps new live messages on chip while the last spilled ones drain. A line message is spilled only if its sequence is above the last one written to the spill ring. Otherwise it goes to hold if the window and the cells that live messages may use allow it, and a copy of a sequence that hold already contains is dropped. A line message at or below the last spilled sequence that hold cannot take is dropped, and its sequence is listed again as a gap, which waits GAP_WAIT like any other. This is usually a fill, but it can also be a first copy that waited in its line buffer while the other line's fills of the gap above it reached the merge first and were spilled. No counter counts the drop, and its frame does not count under DROP_BUFFER_FULL even when none of its messages is delivered from it.
 
 The block switches to cut-through when N equals the head, no gap is listed and nothing is stored, at the start of a live message whose sequence is N. That message is the first one cut through, and the switch may fall inside a frame. The switch is made only while the merge holds, never straight from spilling, and a retract takes the merge from cut-through back to holding. STATE becomes LIVE, LIVE_SINCE takes ``time_i`` and LIVE is raised. In build T the block has also connected and logged in during this time.
 

@@ -239,8 +239,8 @@ class gfh_counter_model;
   // Whether a frame whose first copy lost may have been kept by its line buffer. Fills of the
   // other line above it can leave that line first and be spilled, and its own messages then
   // reach the merge at or below the last spilled sequence, find no cell in hold and are listed
-  // again. The other line's copies of them were classified first, as duplicates, so only replay
-  // brings them back, and the frame may deliver the messages that hold did take.
+  // again, while the frame delivers the messages that hold did take. Such a frame cannot be told
+  // from one that its buffer lost when replay supplied every message it did not deliver.
   function bit kept_by_buffer(gfh_frame frame);
     session_t id = frame.dgram.session;
     foreach (frame.dgram.messages[m]) begin
