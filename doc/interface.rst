@@ -2216,7 +2216,7 @@ The block is built from units that are synthesized and timed on their own. A sig
      - 870 ps
      - 797 ps
    * - Head ahead (``hold_live_ahead``, ``hold_replay_ahead``)
-     - gfh_merge, from the spare of each lane or the live or replay message entering it
+     - gfh_merge, from the spare of each lane or the message entering it, the live message from its port and the replay message from the register ahead of the replay lane
      - gfh_hold, into the decisions for the next cycle
      - 700 ps
      - 967 ps
@@ -2245,7 +2245,7 @@ The learned session is kept combinational so that recovery starts in the cycle a
 
 The live message and the hold drain are taken into the start of a message in the cycle they arrive, and the merge answers each with its ready in the same cycle. A register on the live message or its ready would add a cycle to the live latency, which is already at its bound of 10 cycles, and a register on the hold drain would add a cycle to each start from hold. The step and load of N reach hold in the cycle N moves, so hold drops the slot at N and restarts its drain before it offers the next message.
 
-gfh_hold decides a cycle ahead whether it would take each head that a lane of gfh_merge can offer next. There are two such heads per lane: the one offered now, which stays if gfh_merge keeps it, and the one that moves in, which gfh_merge names a cycle ahead (``hold_live_ahead``, ``hold_replay_ahead``). The decision uses the slot bits, the map writes and the free cells as they will stand in the next cycle. In the cycle of the write, gfh_hold picks one decision by the moved flag (``hold_live_moved``, ``hold_replay_moved``), which leaves a register of gfh_merge. gfh_merge then applies its own window, the clash of a replay write with a live write of the same slot, and the wait for the end of a retract. The refusal therefore waits on no part of the write, and the write valids and windows, which gfh_merge works out late from its lane positions, feed only the write ports of gfh_hold. The write readies come from the framing of the offered beats and the cells that hold offers in the cycle. gfh_merge spills or drops a live message that hold refuses in the cycle of the refusal, so a refusal adds no cycle to the live stream. gfh_merge compares the spill count with SPILL_LOW_WATER a cycle before it uses the result.
+gfh_hold decides a cycle ahead whether it would take each head that a lane of gfh_merge can offer next. There are two such heads per lane: the one offered now, which stays if gfh_merge keeps it, and the one that moves in, which gfh_merge names a cycle ahead (``hold_live_ahead``, ``hold_replay_ahead``). A replay beat passes a register before it enters the replay lane, so the replay head is named from registers alone and the replay port reaches no output of gfh_merge in the same cycle. The decision uses the slot bits, the map writes and the free cells as they will stand in the next cycle. In the cycle of the write, gfh_hold picks one decision by the moved flag (``hold_live_moved``, ``hold_replay_moved``), which leaves a register of gfh_merge. gfh_merge then applies its own window, the clash of a replay write with a live write of the same slot, and the wait for the end of a retract. The refusal therefore waits on no part of the write, and the write valids and windows, which gfh_merge works out late from its lane positions, feed only the write ports of gfh_hold. The write readies come from the framing of the offered beats and the cells that hold offers in the cycle. gfh_merge spills or drops a live message that hold refuses in the cycle of the refusal, so a refusal adds no cycle to the live stream. gfh_merge compares the spill count with SPILL_LOW_WATER a cycle before it uses the result.
 
 Next leaves a register of gfh_merge with no logic behind it, so the share of gfh_merge is the clock-to-output of that register and the route. gfh_seq compares next with its value of the last cycle to find whether next moved by more than one or past a message that claims it, and holds its ports if so. The hold gates the results, and gfh_arb takes each result in the cycle it is given, the cycle after its query, to rewind or claim the message that asked. The other units that take next keep 500 ps for it.
 

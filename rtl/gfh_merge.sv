@@ -259,7 +259,11 @@ module gfh_merge
 
   // Wake a cycle after reset
   logic alive_q;
+  logic replay_stage_ready;
+  logic replay_in_valid;
   logic replay_in_ready;
+  msg_beat_t replay_in;
+  logic replay_lane_empty;
   logic spill_in_ready;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -270,7 +274,7 @@ module gfh_merge
     end
   end
 
-  assign replay_ready_o   = replay_in_ready && alive_q;
+  assign replay_ready_o   = replay_stage_ready && alive_q;
   assign spill_rd_ready_o = spill_in_ready && alive_q;
 
   // Stop after a leave or the end
@@ -294,12 +298,29 @@ module gfh_merge
     end
   end
 
+  // Register the replay beat ahead of its lane, so that the head named to hold leaves a
+  // register. Straight from the port, which keeps the 500 ps budget, that path had 150 ps.
+  gfh_skid #(
+      .WIDTH($bits(msg_beat_t))
+  ) u_replay_stage (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .in_valid_i (replay_valid_i && alive_q),
+      .in_ready_o (replay_stage_ready),
+      .in_data_i  (replay_i),
+      .out_valid_o(replay_in_valid),
+      .out_ready_i(replay_in_ready),
+      .out_data_o (replay_in)
+  );
+
+  assign replay_empty = replay_lane_empty && !replay_in_valid;
+
   gfh_merge_lane u_replay_lane (
       .clk_i           (clk_i),
       .rst_ni          (rst_ni),
-      .in_valid_i      (replay_valid_i && alive_q),
+      .in_valid_i      (replay_in_valid),
       .in_ready_o      (replay_in_ready),
-      .in_i            (replay_i),
+      .in_i            (replay_in),
       .out_valid_o     (replay_valid),
       .out_ready_i     (replay_ready),
       .out_o           (replay_beat),
@@ -316,7 +337,7 @@ module gfh_merge
       .next_step_i     (next_step),
       .next_load_i     (next_load),
       .mark_i          ('0),
-      .empty_o         (replay_empty)
+      .empty_o         (replay_lane_empty)
   );
 
   gfh_merge_lane u_spill_lane (
@@ -662,6 +683,9 @@ module gfh_merge
   assign start_spec = start_beat.desc.flags.speculative &&
       ((start == SEL_LIVE) || (start == SEL_HOLD));
 
+  logic hold_replay_kept;
+  logic hold_replay_new;
+
   gfh_merge_steer u_steer (
       .clk_i               (clk_i),
       .rst_ni              (rst_ni),
@@ -724,7 +748,8 @@ module gfh_merge
       .hold_live_stored_i  (hold_live_stored_i),
       .hold_live_o         (hold_live_o),
       .hold_live_window_o  (hold_live_window_o),
-      .hold_replay_valid_o (hold_replay_valid_o),
+      .hold_replay_kept_o  (hold_replay_kept),
+      .hold_replay_new_o   (hold_replay_new),
       .hold_replay_ready_i (hold_replay_ready_i),
       .hold_replay_refuse_i(hold_replay_refuse_i),
       .hold_replay_stored_i(hold_replay_stored_i),
@@ -743,6 +768,8 @@ module gfh_merge
       .replay_route_o      (replay_route_q),
       .spill_route_o       (spill_route_q)
   );
+
+  assign hold_replay_valid_o = hold_replay_kept || (hold_replay_new && !frame_valid_i);
 
   // Work out the credit after each possible start here, beside the choice. In the output unit
   // the start would be an early input, and synthesis would share one adder behind the choice.
@@ -851,13 +878,11 @@ module gfh_merge
       lane_open_frame_q  <= '0;
       mark_q             <= '0;
       mark_commit_q      <= '0;
-      spill_open_q       <= '0;
     end else if (join_i) begin
       open_q        <= 1'b0;
       lane_open_q   <= 1'b0;
       mark_q        <= join_first_i;
       mark_commit_q <= join_first_i;
-      spill_open_q  <= '0;
     end else if (change_i) begin
       // Restart the mark at 0, since the new session starts at 1 and is spilled during the drain
       mark_q        <= '0;
@@ -890,26 +915,40 @@ module gfh_merge
       end else if (lane_first_take && lane_above && !lane_beat.desc.flags.speculative) begin
         mark_commit_q <= lane_beat.desc.seq;
       end
+    end
+  end
 
-      if (fe_take) begin
-        spill_open_q <= '0;
-      end else if (lane_spill_first && lane_beat.desc.flags.speculative) begin
-        spill_open_q <= spill_open_q + 1'b1;
-      end
+  // Count the open frame's messages sent to the spill ring a cycle late. The spill of a live
+  // message is decided at the end of the cycle, after hold's refusal, and must not reach the
+  // adder. A retract counts the message still pending.
+  logic spill_open_step_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      spill_open_q      <= '0;
+      spill_open_step_q <= 1'b0;
+    end else if (join_i) begin
+      spill_open_q      <= '0;
+      spill_open_step_q <= 1'b0;
+    end else begin
+      spill_open_q <= (fe_take && !change_i) ? '0 : spill_open_q + 32'(spill_open_step_q);
+      spill_open_step_q <= !change_i && !fe_take && lane_spill_first &&
+          lane_beat.desc.flags.speculative;
     end
   end
 
   // Count the messages sent to the spill ring and not yet out. A message the full ring dropped
   // is counted out as next steps over it, and the messages that a DRAM error discarded inside the
   // ring one a cycle. Every sum is made from registers, and the late steps of the cycle only pick
-  // one. A retract takes the lane and the skip out of the cycle, since both wait for its event.
+  // one. The sums are kept as nets, so that synthesis cannot fold a late step into their carry
+  // chains. A retract takes the lane and the skip out of the cycle, since both wait for its event.
   logic [31:0] spill_lost_next;
   logic [31:0] held_base;
-  logic [31:0] held_up;
-  logic [31:0] held_down;
-  logic [31:0] held_down_two;
-  logic [31:0] held_retract;
-  logic [31:0] held_retract_down;
+  (* keep *) logic [31:0] held_up;
+  (* keep *) logic [31:0] held_down;
+  (* keep *) logic [31:0] held_down_two;
+  (* keep *) logic [31:0] held_retract;
+  (* keep *) logic [31:0] held_retract_down;
   logic [31:0] held_next;
   logic        held_above_one;
   logic        spill_out;
@@ -920,7 +959,7 @@ module gfh_merge
   assign held_up = held_base + 1'b1;
   assign held_down = held_base - 1'b1;
   assign held_down_two = held_base - 32'd2;
-  assign held_retract = held_base - spill_open_q;
+  assign held_retract = held_base - spill_open_q - 32'(spill_open_step_q);
   assign held_retract_down = held_retract - 1'b1;
   assign held_above_one = spill_held_q > 32'd1;
   assign spill_out = start_spill || spill_discard;

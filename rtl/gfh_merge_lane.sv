@@ -160,9 +160,10 @@ module gfh_merge_lane
 
   // Place the beat that is head next cycle against next, one cycle ahead. Both the kept head
   // and the one that replaces it are placed, and the take, which the merge decides late in the
-  // cycle, only picks one.
-  seq_pos_t pos_kept;
-  seq_pos_t pos_moved;
+  // cycle, only picks one. Both places are kept as nets, so that synthesis cannot fold the take
+  // into the compares.
+  (* keep *) seq_pos_t pos_kept;
+  (* keep *) seq_pos_t pos_moved;
 
   assign seq_next_head = spare_valid_q ? spare_q.desc.seq : lane_beat.desc.seq;
   assign pos_kept = seq_position(out_q.desc.seq, next_i, next_hi_plus_i, next_hi_minus_i);

@@ -54,7 +54,8 @@ module gfh_merge_next
   seq_half_t load_hi_minus;
   seq_half_t join_hi;
   seq_t      next_d;
-  seq_t      next_up;
+  (* keep *) seq_t next_up;
+  (* keep *) seq_half_t next_hi_up;
   seq_t      out_q;
 
   assign join_hi = join_first_i[SEQ_WIDTH-1:SEQ_HALF];
@@ -81,7 +82,8 @@ module gfh_merge_next
     end
   end
 
-  // Step in halves, with the high half's neighbours kept ready
+  // Step in halves, with the high half's neighbours kept ready. The sums are kept as nets, so
+  // that synthesis cannot fold the late step into their carry chains.
   always_comb begin
     next_up = next_q;
     if (&next_q[SEQ_HALF-1:0]) begin
@@ -90,6 +92,8 @@ module gfh_merge_next
       next_up[SEQ_HALF-1:0] = next_q[SEQ_HALF-1:0] + 1'b1;
     end
   end
+
+  assign next_hi_up = next_hi_plus_q + 1'b1;
 
   always_comb begin
     next_d = next_q;
@@ -133,7 +137,7 @@ module gfh_merge_next
         next_hi_plus_q  <= load_hi_plus;
         next_hi_minus_q <= load_hi_minus;
       end else if (step_i && (&next_q[SEQ_HALF-1:0])) begin
-        next_hi_plus_q  <= next_hi_plus_q + 1'b1;
+        next_hi_plus_q  <= next_hi_up;
         next_hi_minus_q <= next_q[SEQ_WIDTH-1:SEQ_HALF];
       end
     end

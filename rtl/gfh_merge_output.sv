@@ -140,9 +140,11 @@ module gfh_merge_output
         chan_last       = replay_i.last;
         chan_beat_valid = replay_valid_i;
       end
+      // Keep the start beat out of the idle channel's framing, since the start is late and the
+      // framing reaches the credit
       default: begin
         chan_data       = start_beat_i.data;
-        chan_last       = start_beat_i.last;
+        chan_last       = 1'b0;
         chan_beat_valid = 1'b0;
       end
     endcase
@@ -216,14 +218,16 @@ module gfh_merge_output
   // Pick the credit of the start, worked out beside the choice
   logic    [MSG_BEATS_WIDTH-1:0] reclaim_chan;
   credit_t                       credit_idle;
-  credit_t                       credit_kept;
-  credit_t                       credit_less;
+  (* keep *) credit_t            credit_kept;
+  (* keep *) credit_t            credit_less;
   credit_t                       credit_d;
 
-  // Work out the idle credit with and without a record, which comes late, and pick it last
+  // Work out the idle credit with and without a record, which comes late, and pick it last.
+  // Each sum has an adder of its own and is kept as a net, so that synthesis cannot fold the
+  // record or the start into a carry chain.
   assign reclaim_chan = (chan_beat_valid && !dump_q && chan_end) ? chan_left_q - 1'b1 : '0;
   assign credit_kept = credit_q + credit_t'(out_pop_i) + credit_t'(reclaim_chan);
-  assign credit_less = credit_kept - 1'b1;
+  assign credit_less = credit_q + credit_t'(reclaim_chan) - credit_t'(!out_pop_i);
   assign credit_idle = record_out ? credit_less : credit_kept;
   assign credit_d = ({OUT_CREDIT_WIDTH{start_select_i[0]}} & start_credit_i[0]) |
       ({OUT_CREDIT_WIDTH{start_select_i[1]}} & start_credit_i[1]) |
@@ -267,6 +271,11 @@ module gfh_merge_output
     end
   end
 
+  // Count the run's messages from a kept net, since a start comes late
+  (* keep *) span_t bar_span_up;
+
+  assign bar_span_up = (bar_span_q == SpanMax) ? bar_span_q : bar_span_q + 1'b1;
+
   // Bar other frames during a run
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -285,7 +294,7 @@ module gfh_merge_output
       bar_q <= 1'b0;
     end else if (starting && bar_q) begin
       bar_last_q <= next_i;
-      bar_span_q <= (bar_span_q == SpanMax) ? bar_span_q : bar_span_q + 1'b1;
+      bar_span_q <= bar_span_up;
     end else if (start_spec_i) begin
       bar_q             <= 1'b1;
       bar_source_q      <= start_beat_i.desc.source;

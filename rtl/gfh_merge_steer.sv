@@ -78,7 +78,9 @@ module gfh_merge_steer
     input  logic                               hold_live_stored_i,
     output msg_beat_t                          hold_live_o,
     output logic                               hold_live_window_o,
-    output logic                               hold_replay_valid_o,
+    // The replay write to hold is valid if kept, or if new and no frame event waits
+    output logic                               hold_replay_kept_o,
+    output logic                               hold_replay_new_o,
     input  logic                               hold_replay_ready_i,
     input  logic                               hold_replay_refuse_i,
     input  logic                               hold_replay_stored_i,
@@ -333,7 +335,12 @@ module gfh_merge_steer
     end
   end
 
-  assign hold_replay_valid_o = replay_valid_i && ((replay_route_q == ROUTE_HOLD) || replay_to_hold);
+  // Leave the frame event out of the new write, so that gfh_merge applies it in the last gate
+  // before its port. A frame event arrives with the 500 ps port budget, and the write valid must
+  // reach hold by 850 ps.
+  assign hold_replay_kept_o = replay_valid_i && (replay_route_q == ROUTE_HOLD);
+  assign hold_replay_new_o = replay_first && !stop_i && !replay_new_i && replay_pos_valid_i &&
+      !pos_at(replay_pos_i) && !pos_before(replay_pos_i) && replay_window;
   assign hold_replay_o = replay_i;
   assign hold_replay_window_o = replay_window;
 
@@ -440,11 +447,12 @@ module gfh_merge_steer
   // Checks
   `GFH_ASSERT(live_first_expected, live_valid_i && (live_route_q == ROUTE_NONE) |-> live_i.first)
   `GFH_ASSERT(live_never_below, lane_decide |-> !pos_before(lane_pos_i))
+  `GFH_ASSERT(replay_new_write, replay_to_hold == (hold_replay_new_o && !frame_valid_i))
   `GFH_ASSERT(spill_or_drop, lane_to_spill |-> !lane_drop)
   `GFH_ASSERT(spill_first_exact,
               lane_spill_first_o == (lane_take && lane_i.first && (lane_dest == ROUTE_SPILL)))
   `GFH_ASSERT_HANDSHAKE(spill_write_stable, spill_wr_valid_o, spill_wr_ready_i, spill_wr_o)
   `GFH_ASSERT_KNOWN(valid_known, {live_ready_o, spill_wr_valid_o, hold_live_valid_o,
-                                  hold_replay_valid_o})
+                                  hold_replay_kept_o, hold_replay_new_o})
 
 endmodule
