@@ -91,6 +91,9 @@ task automatic compare_counters(const ref rx_counts_t rx[3], const ref recovery_
                                 input bit bound_failed_duplicates = 1'b0);
   rx_counts_t expected_rx[3];
   u64_t duplicates_low[3];
+  u64_t split_low[3];
+  u64_t splits = recovery[RC_GAP_SPLITS_REFUSED];
+  u64_t short_of_low = 0;
   u64_t buffer_low[3];
   u64_t buffer_high[3];
   bit buffer_loss = counters.model.allow_buffer_loss;
@@ -156,6 +159,25 @@ task automatic compare_counters(const ref rx_counts_t rx[3], const ref recovery_
     end
   end
 
+  // Allow for copies refused as splits of a merged range
+  for (int r = 0; r < 3; r++) begin
+    split_low[r] = duplicates_low[r];
+    if (!bound_failed_duplicates) continue;
+    split_low[r] = duplicates_low[r] > splits ? duplicates_low[r] - splits : 0;
+    if (rx[r][RX_DUPLICATES] < duplicates_low[r])
+      short_of_low += duplicates_low[r] - rx[r][RX_DUPLICATES];
+    $display("counter %s DUPLICATES: %0d, model %0d to %0d, since a merge of a full gap table lists accepted sequences again and a copy of one that would split the entry counts under GAP_SPLITS_REFUSED (%0d) instead",
+             receiver_names[r], rx[r][RX_DUPLICATES], split_low[r], expected_rx[r][RX_DUPLICATES],
+             splits);
+  end
+
+  // Every duplicate missing below the bounds above was refused as a split, and each split
+  // counts once over the three receivers
+  if (bound_failed_duplicates)
+    check(short_of_low <= splits, $sformatf(
+          "DUPLICATES of the three receivers fall %0d short of their bounds before splits, within GAP_SPLITS_REFUSED %0d",
+          short_of_low, splits));
+
   for (int r = 0; r < 3; r++)
     for (int c = 0; c < RX_COUNTERS; c++)
       if (c == RX_DROP_BUFFER_FULL && buffer_loss)
@@ -167,11 +189,11 @@ task automatic compare_counters(const ref rx_counts_t rx[3], const ref recovery_
               buffer_high[r]
               ));
       else if (c == RX_DUPLICATES && (bound_failed_duplicates || buffer_loss))
-        check(rx[r][c] >= duplicates_low[r] && rx[r][c] <= expected_rx[r][c], $sformatf(
+        check(rx[r][c] >= split_low[r] && rx[r][c] <= expected_rx[r][c], $sformatf(
               "%s DUPLICATES reads %0d, within %0d to %0d",
               receiver_names[r],
               rx[r][c],
-              duplicates_low[r],
+              split_low[r],
               expected_rx[r][c]
               ));
       else
