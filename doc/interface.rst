@@ -2005,7 +2005,7 @@ Each receiver has a block of counters, line A at 0x400, line B at 0x440 and the 
 
 Replayed messages enter the block through the release buffer of 256 beats of 16 bytes. A replay datagram (in build T, a Data message) that has passed every check but that the release buffer cannot take is dropped whole. This happens in build U when the buffer lacks room as the datagram arrives, since the replay receiver never stalls, and in either build when its messages need more than 256 beats. Such a datagram counts under DATAGRAMS, each of its messages counts once under REPLAY_REFUSALS, and none of them counts under DUPLICATES or REPLAY_DROPS, because none was classified.
 
-Every other message of a replay data datagram that passed every check is delivered, or counted once under REPLAY_DROPS or once under REPLAY_REFUSALS. A message dropped because another copy of its sequence was accepted first also counts under replay DUPLICATES. A copy dropped because it would split an entry of a full gap table counts under GAP_SPLITS_REFUSED and, from replay, under REPLAY_DROPS. It never counts under DUPLICATES, because no copy of its sequence was accepted.
+Every other message of a replay data datagram that passed every check is delivered, or counted once under REPLAY_DROPS or once under REPLAY_REFUSALS. A message dropped because another copy of its sequence was accepted first also counts under replay DUPLICATES. A copy dropped because it would split an entry of a full gap table counts under GAP_SPLITS_REFUSED and, from replay, under REPLAY_DROPS. It never counts under DUPLICATES, even when an earlier copy of its sequence was accepted, which happens inside a merged range because the merge lists accepted sequences again (see Full gap table).
 
 .. list-table::
    :header-rows: 1
