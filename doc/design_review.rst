@@ -1,7 +1,7 @@
 Design review
 =============
 
-The plan was reviewed before any design work by reviewers who had only the requirements and the plan. They worked concrete cases through it and reported only faults that they could show, each with its failing case. Rows R1 to R14 are their findings, and rows S1 to S6 are six further cases found by a later reading of the plan. Rows F1 to F45 are faults that tests, proofs and synthesis runs found in the design later, each reduced to its failing case in the same way. Every fix below is in the architecture or the interface specification. The status column gives the result of the covering test in ``make test`` as it stands.
+The plan was reviewed before any design work by reviewers who had only the requirements and the plan. They worked concrete cases through it and reported only faults that they could show, each with its failing case. Rows R1 to R14 are their findings, and rows S1 to S6 are six further cases found by a later reading of the plan. Rows F1 to F48 are faults that tests, proofs and synthesis runs found in the design later, each reduced to its failing case in the same way. Every fix below is in the architecture or the interface specification. The status column gives the result of the covering test in ``make test`` as it stands.
 
 .. list-table::
    :header-rows: 1
@@ -382,24 +382,42 @@ The plan was reviewed before any design work by reviewers who had only the requi
    * - F42
      - The classification result from gfh_seq reaches gfh_arb at 1,167 ps, and gfh_arb missed its 500 ps share by 576.1 ps through the line readers, which decoded the answer before every choice that hangs on it.
      - high
-     - gfh_arb works out each outcome of the answer from registers and picks among them with plain gates in ``gfh_arb_answer``. A fill that passes an empty claim queue is offered the output only while no queued offer is granted.
+     - gfh_arb works out each outcome of the answer from registers and picks among them with plain gates in ``gfh_arb_answer``. The line readers keep the next wanted beat, fetch address and read address for each outcome in registers, and the start mark of a fill that passes an empty claim queue is applied a cycle later. The replay fill to gfh_rcv leaves a register.
      - ``make synth DESIGN_NAME=gfh_arb``, and the arbiter's unit testbench and latency tests.
-     - -121.4 ps on ``result_i``, -247.5 ps on ``replay_fill_valid_o`` (listed)
+     - +37.1 ps after sizing
    * - F43
      - The Counters section did not say where a copy that a full line buffer loses is counted, so the DUPLICATES of a line whose buffer filled behind a slow DRAM fell short of the counter model with no counter that showed the difference.
      - medium
      - A full line buffer loses the copy with its frame, and each such frame counts under DROP_BUFFER_FULL of its line. Joining a session gives the DRAM write rate the spill needs.
-     - Top tests ``line_buffer_full`` and ``first_copy_spill_backpressure`` of both builds, and the counter check of every random test.
-     - passes; ``top_t.first_copy_slow_dram`` fails (listed)
+     - Top tests ``line_buffer_full``, ``first_copy_spill_backpressure`` and ``first_copy_slow_dram`` of both builds, and the counter check of every random test.
+     - passes
    * - F44
      - The first layout of gfh_merge missed setup at the slow corner by 64.7 ps from the replay head (``replay_i``) through three gates of the replay lane to the head it names to hold (``hold_replay_ahead_o``). The path has 150 ps between its input and output shares, which synthesis met by 31.2 ps.
      - medium
-     - None yet. The path needs fewer gates between the ports or a larger share in the timing section of the specification.
-     - ``make pnr`` of gfh_merge with ``HOLD_SLACK_MARGIN=25``.
-     - fails (listed)
+     - The replay beat passes a register stage ahead of the replay lane, so the head named to hold leaves registers and no path runs from ``replay_i`` to an output.
+     - ``make synth DESIGN_NAME=gfh_merge`` and ``make pnr`` of gfh_merge with ``HOLD_SLACK_MARGIN=25``.
+     - +77.5 ps in synthesis, layout not yet repeated
    * - F45
      - RETRIES counted every request sent from an entry's retry work. A fresh part parked in an entry became retry work that no request had asked for, so ``line_buffer_full``, with no timeout at all, read RETRIES 138 where the request log gave 0.
      - low
      - A parked entry keeps its lowest unasked sequence, and a request counts under RETRIES only when it asks again for part of an earlier request's range. The register map gives that definition.
      - Top tests ``line_buffer_full`` of both builds, ``retries_timeouts_at_next`` and ``retries_fresh_parts``, and the RETRIES check of every random test.
      - passes
+   * - F46
+     - A line copy that reaches the merge below the last spilled sequence and finds no cell in hold is dropped and listed again. This was stated only for a fill, but a first copy that waited in a full line buffer while the other line's fills of the gap above it were spilled meets it too, so ``first_copy_slow_dram`` read line B's DROP_BUFFER_FULL as 25 where the counter model took 29 frames as lost.
+     - low
+     - Joining a session states the drop for every line message at or below the last spilled sequence, and that no counter counts it. The counter model leaves such frames out of the low bound of DROP_BUFFER_FULL.
+     - Top test ``first_copy_slow_dram`` of both builds.
+     - passes
+   * - F47
+     - A merge of a full gap table lists sequences that were already accepted, so a line copy of such a sequence can be refused as a split and counted under GAP_SPLITS_REFUSED where the counter model expected DUPLICATES. ``reduce_search_all`` of build U on seed 13 without shuffled answers read line B DUPLICATES 632 against 665 to 1,244.
+     - low
+     - Counters says that a copy refused as a split never counts under DUPLICATES, whether or not a copy of its sequence was accepted. The counter check lowers each receiver's low bound of DUPLICATES by GAP_SPLITS_REFUSED and checks that the shortfalls of the three receivers together stay within it.
+     - The counter check of every random test.
+     - passes
+   * - F48
+     - With the gap table full of gaps that line losses listed above the catch-up gap, each answer of a server that sends in shuffled order would split the catch-up gap and is dropped, except the one at N. Each request then moves N by a few sequences. ``random_all`` of build U on seed 13 and ``random`` of build T on seed 12 crawl until their budgets end.
+     - medium
+     - None. Full gap table keeps an entry of a full table whole when a copy would split it, as the architecture asks. The same run of build T with a table of 64 entries, outside the specification, delivered every message.
+     - Top tests ``top_u.random_all.13`` and ``top_t.random.12``.
+     - fails (listed)

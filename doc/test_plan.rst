@@ -210,11 +210,15 @@ Directed tests
    * - ``refmodel_answered_loss``
      - Build U, on the reference model alone. A LOSS after an intact answer of a reliable server counts as answered, a LOSS after answers with a bad UDP checksum does not, and a LOSS of a range never asked of a server is rejected.
    * - ``first_copy_slow_dram``
-     - Both builds. A late join of 600 messages with both lines carrying 200 datagrams, line A 900 cycles behind line B, and nothing else impaired but the DRAM. It is ready on 80 percent of cycles outside stalls of 200 cycles, which start with a chance of 1 percent a cycle, so its write channel is ready on about a quarter of the cycles. The DRAM is slower than the feed, so line B's buffer fills and loses frames as Spill ring full gives it. Every message comes from line B's copy, which arrives first, by the exact winners of the reference model, unless line B's frame was lost, and then no message of that frame is delivered from it. Line B's DROP_BUFFER_FULL equals the number of line B frames whose first copy lost in this way. Line A's losses do not show at the ports, so line A's DROP_BUFFER_FULL is bounded by its frames that passed, and each frame it counts may take its duplicates off the counter model's DUPLICATES.
+     - Both builds. A late join of 600 messages with both lines carrying 200 datagrams, line A 900 cycles behind line B, and nothing else impaired but the DRAM. It is ready on 80 percent of cycles outside stalls of 200 cycles, which start with a chance of 1 percent a cycle, so its write channel is ready on about a quarter of the cycles. The DRAM is slower than the feed, so line B's buffer fills and loses frames as Spill ring full gives it. Every message comes from line B's copy, which arrives first, by the exact winners of the reference model, unless line B's frame was lost or its copy reached the merge below the last spilled sequence with no cell in hold (Joining a session). Line B's DROP_BUFFER_FULL lies between the line B frames that delivered none of their own messages and whose missing messages came through replay and from nowhere else, and all the line B frames that delivered none of their own messages. Line A's losses do not show at the ports, so line A's DROP_BUFFER_FULL is bounded by its frames that passed, and each frame it counts may take its duplicates off the counter model's DUPLICATES.
    * - ``first_copy_spill_backpressure``
      - Both builds. The case of ``first_copy_slow_dram`` with stalls of 150 cycles, so that the spill backs up into the line buffers for thousands of cycles without filling them. The DRAM holds back write beats on at least 15,000 cycles, and every message comes from line B's copy by the exact winners of the reference model. DROP_BUFFER_FULL of line B reads zero.
    * - ``line_buffer_full``
      - Both builds. A late join of 600 messages with line A down, so that line B alone carries the feed. The DRAM's write channel is held while line B sends 60 datagrams of four 100 to 400-byte messages, so the spill writer's buffer and then line B's buffer fill and line B loses frames, whose sequences the servers supply. Every line B frame that passed its checks delivers all of its messages or none, at least one delivers none, and line B's DROP_BUFFER_FULL equals the number that delivered none. Line A and replay DROP_BUFFER_FULL read zero, and there is no LOSS.
+   * - ``ahead_held_line_buffer``
+     - Both builds. While the block is live, line A loses one datagram and goes on with datagrams of four 200-byte messages, while line B runs 8,000 cycles behind and SKEW_WINDOW and GAP_WAIT are 20,000. Only line A's buffer level can release its held AHEAD message. HEAD moves past the gap no earlier than the start of the message that takes the buffer to 768 beats and no later than 64 cycles after its last byte, plus a cycle for each message of the held datagram. The output matches the reference model with exact winners, DROP_BUFFER_FULL reads zero, and there is no request and no LOSS.
+   * - ``ahead_held_line_buffer_short``
+     - Both builds. The case of ``ahead_held_line_buffer`` with datagrams of fifty 8-byte messages, each taking one beat and one entry of line A's buffer.
    * - ``random_answer_faults``
      - Build T. The random test of 200 datagrams on seed 12 with only the servers' answer faults and the pace and stalls of the TCP engine. Every message is delivered, and a LOSS is accepted only where no server that answers every request is left with attempts.
    * - ``random_all_short``

@@ -111,9 +111,9 @@ You synthesize a unit with `make synth DESIGN_NAME=<unit> UNIT_FILES="..." SYNTH
 | gfh_seq_table | +103.4 ps, before the setup uncertainty | 110,316 | 13,216 | 0 | the 128 full-width compares of the entries, in a run before the refusal of splits in a full table |
 | gfh_seq_lost | +261.4 ps | 33,727 | 4,015 | 0 | from the cursor into the run length, 26 cells deep |
 | gfh_seq_offer | +52.1 ps | 11,987 | 1,767 | 0 | from the join input (`init_i`) to the mark valid, 3 cells deep, within the 700 ps share of the mark. The edits of gfh_seq go straight into registers |
-| gfh_merge | +31.2 ps (+73.6 ps internal) | 38,585 | 5,203 | 0 | from the replay head (`replay_i`) 4 cells deep to the head offered to hold (`hold_replay_ahead_o`), and internally from the live lane spare 32 cells deep into the output credit. The session end is matched against next a cycle ahead, for every value next can take, so the step only picks a registered compare. No path from hold's write ready is among the ten worst |
+| gfh_merge | +77.5 ps (+88.1 ps internal) | 42,141 | 5,697 | 0 | from hold's busy flag (`hold_busy_i`) 23 cells deep into the byte count of the output channel, and internally from the live lane position 33 cells deep to the same register. The replay beat passes a register stage ahead of its lane, so no path runs from `replay_i` to an output. The worst path between ports runs from the live message (`live_i`) to the head named to hold (`hold_live_ahead_o`) with +161.9 ps |
 | gfh_hold | +44.8 ps after sizing | 77,998 | 48,301 | 64 | from `replay_i` 8 cells deep to the live write ready (`live_ready_o`) (`make synth DESIGN_NAME=gfh_hold` with the files above). The write readies meet their share by 44.8 ps and the refusals theirs by 57.9 ps. `drain_ready_i` meets its share by 69.6 ps, 9 cells deep into the free cell count, because the drain keeps the beat after the head in a register and only selects between registers with the pop |
-| gfh_arb | -121.4 ps from the classification result (`result_i`) on 335 endpoints inside the line readers, -247.5 ps on the fill valid to gfh_rcv (`replay_fill_valid_o`), -42.6 ps on the learned session, after sizing (`make synth DESIGN_NAME=gfh_arb`) | 178,037 | 58,330 | 128 | from `result_i`, which the result row of the timing section of the specification lets arrive at 1,167 ps, through a fill that passes an empty claim queue into the start mark of its frame slot (`head_spec_sent`). `replay_fill_valid_o` is decoded from `result_i` with no register between, so the 30 percent output budget fails it whatever its logic. The learned session (`learn_o`) from `join_session_i` through line A's join compare gave -61.1 ps, a pass and -42.6 ps in three runs of unchanged RTL on that path |
+| gfh_arb | +37.1 ps after sizing (`make synth DESIGN_NAME=gfh_arb`) | 179,776 | 58,661 | 128 | from the classification result (`result_i`), which the result row of the timing section of the specification lets arrive at 1,167 ps, 10 cells deep into the head of line B's claim queue. Each outcome of the answer is prepared from registers, and the answer only picks among them. Before sizing the worst path reads -299.8 ps, on the unbuffered nets from a line reader's push flag to the read enables of the beat buffer macros. The replay fill to gfh_rcv (`replay_fill_valid_o`) leaves a register, and the learned session (`learn_o`) meets by 81.6 ps |
 | gfh_dgram | +61.3 ps after sizing (`make synth DESIGN_NAME=gfh_dgram`) | 35,084 | 7,806 | 12 | from the tkeep of the arriving beat through the parser into the framing flag of a datagram record, 25 cells deep |
 | gfh_rcv | +16.6 ps (`make synth DESIGN_NAME=gfh_rcv`) | 129,124 | 16,770 | 0 | from the slot that the issue pipeline holds (`hold_slot_o`) through the entry select and a 32-bit compare into the lowest unasked sequence of a parked entry (`unasked_first_q`), which decides whether a request counts as a retry |
 | gfh_spill with gfh_axi | +39.5 ps (`make synth DESIGN_NAME=gfh_spill`) | 102,473 | 22,584 | 29 | from the writer's published count into the last sequence register of the spill front end, 31 cells deep |
@@ -161,13 +161,13 @@ Recovery and removal of the reset release are met at both corners in every run, 
 
 The first layout of gfh_dgram missed setup at the slow corner on 15 endpoints (-71.9 ps in all), every one a path from `beat_i` through the parser into the write data of a message queue RAM macro, whose clock pin sees the clock later than the flops and which adds 50 ps of setup. The queue and the datagram header RAM are now written from a register stage, and the second layout (`make pnr DESIGN_NAME=gfh_dgram UNIT_FILES="<gfh_dgram row>" PNR_CORES=3`) meets setup at both corners. It misses hold at the fast corner by 5.8 ps on 4 endpoints, each from `beat_i` into the write data of a `fakeregfile_128x64` macro of the beat buffer, whose clock pin sees the clock 93 ps after its leaf buffer. The third layout repairs hold to 25 ps, as for gfh_rply_u below, and passes at both corners (`make pnr DESIGN_NAME=gfh_dgram UNIT_FILES="<gfh_dgram row>" HOLD_SLACK_MARGIN=25 PNR_CORES=3`, on a host shared with six simulation and synthesis jobs). A first layout of gfh_rply_u with the default hold repair margin of 10 ps missed hold at the fast corner by 6.2 ps on 6 endpoints, from the read pointer of its release buffer into the read address of a `fakeregfile_128x64` macro, whose clock reaches it through a heavily loaded leaf about 35 ps later than the flop's. Repair runs on global-route parasitics, so the passing run repairs hold to 25 ps (`make pnr DESIGN_NAME=gfh_rply_u UNIT_FILES="rtl/gfh_rply_release.sv rtl/gfh_rply_u.sv" HOLD_SLACK_MARGIN=25`).
 
-The layout of gfh_merge (`make pnr DESIGN_NAME=gfh_merge UNIT_FILES="<gfh_merge row>" HOLD_SLACK_MARGIN=25 PNR_CORES=3`) routes cleanly and meets hold at both corners, but misses setup at the slow corner by 64.7 ps, with 41 violations in the final report. The worst path runs from the replay head (`replay_i`) through three gates of the replay lane to the head it names to hold (`hold_replay_ahead_o`). Under the 500 ps input and 967 ps output shares of that path, gfh_merge has 150 ps for it, which synthesis met by 31.2 ps, and the placed AOI21 that drives two loads alone takes 70 ps. Its detailed routing was killed once for want of memory on the host and restarted from the global route, so the flow time counts only the restarted part.
+The last layout of gfh_merge (`make pnr DESIGN_NAME=gfh_merge UNIT_FILES="<gfh_merge row>" HOLD_SLACK_MARGIN=25 PNR_CORES=3`) routed cleanly and met hold at both corners, but missed setup at the slow corner by 64.7 ps, from the replay head (`replay_i`) through three gates of the replay lane to the head it names to hold (`hold_replay_ahead_o`), a path with 150 ps between its port shares. The replay beat now passes a register stage ahead of the lane, which removes that path, and gfh_merge has not been laid out since.
 
-gfh_hold carries 64 macros at full size. For its layout you set a reduced hold of 256 sequences and 256 cells with `UNIT_DEFINES="-D GFH_HOLD_REDUCED"`, which leaves 14 macros. gfh_seq, gfh_seq_offer, gfh_hold, gfh_rcv and gfh_rply_t meet 600 MHz in synthesis but have not been laid out yet, and gfh_arb misses it on the classification result, and a layout of gfh_spill with gfh_axi has not finished.
+gfh_hold carries 64 macros at full size. For its layout you set a reduced hold of 256 sequences and 256 cells with `UNIT_DEFINES="-D GFH_HOLD_REDUCED"`, which leaves 14 macros. gfh_seq, gfh_seq_offer, gfh_hold, gfh_arb, gfh_rcv and gfh_rply_t meet 600 MHz in synthesis but have not been laid out yet, and a layout of gfh_spill with gfh_axi has not finished.
 
 ## Known issues
 
-The block is not ready for a release. Recovery still crawls and miscounts under random traffic, a live latency case with both lines misses the 10-cycle target, the classification result between gfh_seq and gfh_arb misses 600 MHz, and most units have not been laid out. The tests that fail on the design as it stands are listed in `dv/known_failures.txt` with their reasons, and the items below give what is known of each cause, then the limits that no test shows.
+The block is not ready for a release. Recovery still crawls and miscounts under random traffic, a live latency case with both lines misses the 10-cycle target, and most units have not been laid out. The tests that fail on the design as it stands are listed in `dv/known_failures.txt` with their reasons, and the items below give what is known of each cause, then the limits that no test shows.
 
 - A sweep, on an earlier RTL, of `random` and `random_all` on 260 seeds outside the suite (65 of each test in each build) failed on 115: 52 end in a LOSS that the reference model rejects, 44 in a counter outside the counter model's bounds (DUPLICATES in 33, TIMEOUTS in 8), 16 stop with no output record for 100,000 cycles and 3 fail an assertion. On the present tree every random run of the suites delivers every message with no LOSS except `top_u.random_all.13` and `top_t.random.12`, which crawl until the test's budget ends and are listed, with causes that are not traced.
 - A replay copy that a full gap table drops as a split pushes the deadlines and spares the timeout of its request as a refused answer does (Gaps and requests), so `split_answers_full_table` of both builds, in which the answers inside the catch-up gap are dropped that way, delivers everything with no FAILOVER, and `top_u.relist_beside_flight_full` and `top_u.full_table_shuffled_answers` pass. The timeout of a request from whose range a store refused a message while it lay above N counts no attempt. The refusal that marks the request also covers a line copy that hold refused, so a request can be spared in that way although its server never answered. Keeping a relisted range out of requested entries, with the gap wait held for it, stopped `blocked_parts_gap_at_next` of both builds, so the gap table still joins such a range to a touching requested entry.
@@ -175,7 +175,7 @@ The block is not ready for a release. Recovery still crawls and miscounts under 
 - The gap table merges a range listed again after a refused fill with a touching entry that is already requested, clears its requested mark and offers the merged range again at once. gfh_rcv therefore gives each sequence one owner among its entries (see Gaps and requests). A part stops below another entry's range, a fresh part that starts inside another entry's retry work, next level or lost range moves past it, and a fresh part that another entry's range cuts short is not parked, so the offer behind it waits until the part is sent. `OneOwner` (`dv/sva/gfh_sva_owner.svh`) checks in every top-level run of both builds that no two entries hold overlapping ranges. No test run of the suites fails it. In a full table an entry's next level still joins its retry work into one range, and that range also spans the sequences between the two, which another entry may have taken since. Both top-level testbenches fail a request that asks again for a sequence while an earlier request covering it is within its REQUEST_TIMEOUT (`top_t.random.16`, outside the suite, failed that check on an earlier RTL). A new gap at the head that meets a full table merges into the top entry in the same way.
 - A request asks for no more messages than hold can store in any order of arrival, each sized by the largest message seen lately (Gaps and requests). With it, the catch-up case of the performance targets with each answer sent whole in shuffled order reaches cut-through within its bound in both builds (`shuffled_answers_pace`). Sizing every message by the largest one lately seen makes requests small when message sizes vary widely.
 - A timeout is spared as no attempt when any cycle of its deadline ran while hold had no cell and no request in flight covered N. A dead server can then be asked again without limit while hold stays full in that way. `dead_server_hold_full` of both builds, in which the other server is alive, passes.
-- A full line buffer loses a copy with its frame, counted under DROP_BUFFER_FULL of its line. In `top_t.first_copy_slow_dram`, where the DRAM write channel is ready on about a quarter of the cycles, line B's buffer kept some frames whole, line A's fills of the gaps just above them were spilled first, and line B's copies then reached the merge below the last spilled sequence. Hold had no cell for them, so the merge dropped them and listed them again, and replay supplied them. The specification names that drop only for a fill, and no counter shows it, so line B's DROP_BUFFER_FULL reads 25 against the 29 frames whose first copy lost.
+- A full line buffer loses a copy with its frame, counted under DROP_BUFFER_FULL of its line. A line message that reaches the merge at or below the last spilled sequence and finds no cell in hold is dropped and listed again, and no counter counts it (Joining a session). This happens to a first copy that waited in a full line buffer while the other line's fills of the gap above it were spilled, so `first_copy_slow_dram` bounds DROP_BUFFER_FULL from below only by the frames whose missing messages all came through replay. On seeds outside the suite the bound fails: on seeds 2 and 6 of build T and 6 of build U, a line B frame that passed delivers all its messages but the first, which line A's copy supplies about 700 cycles later with no request, and on seed 4 of build T line B DUPLICATES reads 1 against 0, nine cycles after line A's copy of a frame that line B's buffer lost. Neither case is traced.
 - RETRIES counts a request that asks again for part of an earlier request's range. A parked fresh part keeps its lowest unasked sequence, so a request sent from it counts only when it starts below that sequence. RETRIES can read low: a part at N sent again from a free entry or a borrowed slot after its request timed out, and a gap listed again and then asked for as a fresh part, are not counted. The counter model's bounds allow both.
 - The ports show neither which copies hold refused nor which answers a full gap table dropped as splits, so the reference model judges a LOSS conservatively. A sequence counts as having arrived only through a good line copy that came as NEW or AHEAD, which needs no listed gap and is always stored. A server that answers every request counts as able to supply a sequence only until it has been asked for it ATTEMPTS times since the join, because a refusal inside the request that covers N still counts an attempt. A LOSS of a sequence that a refused replay copy or line fill had brought is therefore accepted. `random_all` checks no LOSS only against the answers that the reliable servers really sent. A LOSS counts against it only while some reliable server has fewer than ATTEMPTS requests for the range that brought back no good datagram of it.
 - `latency_two_lines` of both builds meets the live latency target with line B 5 to 1,500 cycles behind, but with line B 2 cycles behind, 13 of 751 messages of 17 bytes take 11 to 22 cycles. Line B's copy of the datagram 262 to 265 is stamped a cycle before line A's and wins it, but its frame ends 12 cycles after line A's. Its frame result reaches the arbiter 6 cycles after its tlast, and the tracker answers line A's next datagram PENDING until line B's frame resolves, as Speculation and failed frames requires, so 266 is classified 11 cycles after that result. The arbiter alone cannot meet the target here. Only line B's run may be on the output until its COMMIT, which leaves the output 3 cycles after its frame event leaves the arbiter, and that event leaves a register a cycle after the frame result at the earliest. Line A's 267 has its last byte 3 cycles after line B's tlast, so behind the COMMIT and the two beats of 266 it leaves 11 cycles after its last byte at best, even if the tracker classified line A's next datagram while line B's frame is open. In runs of the same test outside the suite with line B 1 to 4 cycles behind, line A's messages complete up to 24 cycles before line B's winning frame of the previous datagram ends and take up to 47 cycles.
@@ -186,10 +186,9 @@ The block is not ready for a release. Recovery still crawls and miscounts under 
 - A run of sequences stored nowhere can get two LOSS records when the bucket cuts a request short and the parts of one lost datagram are declared lost separately. `top_u.many_lost_ranges` therefore loses datagrams of one message each.
 - The request lane at `next` (see Gaps and requests) lets `blocked_parts_gap_at_next` of build U pass on its suite seed, but on seeds 2 and 3 the output stops at sequence 69 or crawls.
 - A fresh part that has waited more than 16 cycles since its offer is checked against the gap table before it is sent. `top_u.random_all.7` asked for 937 to 945 at cycle 135,000 from an offer that gfh_seq had made at cycle 1,143, which waited behind the join backlog while line A filled those sequences. A part sent within 16 cycles of its offer is not checked.
-- No test holds an AHEAD message while its line buffer fills to the release level of 768 beats or entries.
 - gfh_rply_release writes its buffer from a register stage and waits a cycle to read a beat still in that stage. The decoder never sends a beat and its datagram's end in one cycle, so no test reaches the wait.
-- The classification result from gfh_seq to gfh_arb misses 600 MHz. The timing section of the specification lists the path with gfh_seq driving it by 1,167 ps, which gfh_seq meets by 26.4 ps, and gfh_arb taking it in the remaining 500 ps. gfh_arb works out every outcome of the answer from registers and picks among them with plain gates in `gfh_arb_answer`, which took its miss from 576.1 ps to 121.4 ps on 335 endpoints, the worst through a fill that passes an empty claim queue into the start mark of its frame slot (`make synth DESIGN_NAME=gfh_arb`). The fill valid that gfh_arb sends gfh_rcv (`replay_fill_valid_o`) is decoded from the result with no register between and misses by 247.5 ps under the 30 percent output budget, although gfh_rcv takes it straight into registers. The path needs its own row in the timing section, as the offer edits have, or a register. The learned session of gfh_arb (`learn_o`) missed by 42.6 and 61.1 ps in two of three runs of RTL unchanged on that path. Every other path of the unit runs meets 600 MHz. gfh_seq meets it by 23.0 ps, gfh_hold by 44.8 ps, gfh_merge by 31.2 ps and gfh_rcv by 16.6 ps, thin for a layout. Of these only gfh_merge has been laid out, and its layout misses (see Layout). gfh_seq meets at its ports only under the splits that the timing section lists for next, the results and the edits between gfh_seq and gfh_seq_offer, and its port margins of 26 to 76 ps are thin for a layout. The whole-block figures are of an earlier RTL and took longer than the 30 minutes budgeted for `make synth`.
-- Layout passes on gfh_rx, gfh_out, gfh_csr, gfh_rply_release, gfh_rply_u and gfh_dgram only. The layout of gfh_merge misses setup at the slow corner by 64.7 ps from the replay head to the head it names to hold, a port-to-port path with 150 ps of its own, which needs fewer gates or a larger share. Each of gfh_rply_u and gfh_dgram needs the hold repair margin of 25 ps to pass. The hold budget of the ports is paid in hold buffers, which the flow's repair inserted 1,706 times in gfh_out and 1,987 times in gfh_csr.
+- The unit runs meet 600 MHz, several with thin margins for a layout, which lost about 95 ps against synthesis on gfh_merge: gfh_seq by 23.0 ps, gfh_rcv by 16.6 ps, gfh_arb by 37.1 ps after sizing, gfh_hold by 44.8 ps and gfh_merge by 77.5 ps. gfh_seq meets at its ports only under the splits that the timing section lists for next, the results and the edits between gfh_seq and gfh_seq_offer, and its port margins of 26 to 76 ps are thin for a layout. The replay fill from gfh_arb reaches gfh_rcv a cycle after its classification, from a register, which is still before next can pass the filled sequence. The whole-block figures are of an earlier RTL and took longer than the 30 minutes budgeted for `make synth`.
+- Layout passes on gfh_rx, gfh_out, gfh_csr, gfh_rply_release, gfh_rply_u and gfh_dgram only. The last layout of gfh_merge missed setup on a path that the RTL no longer has (see Layout). Each of gfh_rply_u and gfh_dgram needs the hold repair margin of 25 ps to pass. The hold budget of the ports is paid in hold buffers, which the flow's repair inserted 1,706 times in gfh_out and 1,987 times in gfh_csr.
 - `gfh_merge.sv` (about 1,220 lines), `gfh_rcv.sv` (805), `gfh_arb_line.sv` (1,140) and `gfh_rcv_table.sv` (724) stay past the house size, mostly in ports, declarations and instance connections, and in gfh_arb_line the outcomes of the classification answer that it prepares from registers. `gfh_rcv_issue.sv` (1,145) holds the whole request issue pipeline with its checks against the other entries.
 - The pipeline model of gfh_seq with the relist of refused fills ran past five minutes (851 s loaded, 2,999 s on two threads with the hold of rule 17), so `make model` cuts it.
 - Each part of a next level counts its own timeouts, and in a full table a part that times out joins its entry's level, which keeps the lower count (Gaps and requests). `next_level_part_attempts` shows the parts keeping their counts, but no test reaches the full table in which a part joins a level with another count.
