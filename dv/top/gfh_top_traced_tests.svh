@@ -266,3 +266,18 @@ task test_next_deadline_hold_full();
   expect_complete(2_000_000);
   check(refmodel.losses == 0, "no LOSS");
 endtask
+
+// The random test with every fault but the output stalls. On seed 30 server 0 never answers and
+// server 1 answers, and once the first requests have timed out the backlog is asked for one
+// message at a time at N. Each sequence goes to server 1 after its last attempt on server 0, but
+// from sequence 20 every request goes to server 0, about 6,000 cycles after the one before, and
+// the output stops there.
+task test_random_all_output_ready();
+  reduced_knobs_t knobs = random_knobs();
+  int both_lost;
+  knobs.output_stalls = 1'b0;
+  reduced_random(knobs, 1'b1, both_lost);
+  expect_complete(1_200_000);
+  check_random_counters(new_counter_model().tcp_replay);
+  check(refmodel.answered_losses == 0, "no LOSS of a range that a reliable server answered");
+endtask
