@@ -1688,6 +1688,7 @@ task run();
     "retries_fresh_parts": test_retries_fresh_parts();
     "next_deadline_hold_full": test_next_deadline_hold_full();
     "catchup_shuffled_answers": test_catchup_shuffled_answers();
+    "random_all_output_ready": test_random_all_output_ready();
     default: check(1'b0, $sformatf("test %s exists", test_name));
   endcase
   end_test();
