@@ -169,7 +169,7 @@ gfh_hold carries 64 macros at full size. For its layout you set a reduced hold o
 
 The block is not ready for a release. Recovery still crawls and miscounts under random traffic, a live latency case with both lines misses the 10-cycle target, and most units have not been laid out. The tests that fail on the design as it stands are listed in `dv/known_failures.txt` with their reasons, and the items below give what is known of each cause, then the limits that no test shows.
 
-- A sweep, on an earlier RTL, of `random` and `random_all` on 260 seeds outside the suite (65 of each test in each build) failed on 115: 52 end in a LOSS that the reference model rejects, 44 in a counter outside the counter model's bounds (DUPLICATES in 33, TIMEOUTS in 8), 16 stop with no output record for 100,000 cycles and 3 fail an assertion. On the present tree every random run of the suites delivers every message with no LOSS except `top_u.random_all.13` and `top_t.random.12`, which crawl until the test's budget ends and are listed, with causes that are not traced.
+- A sweep of `random` and `random_all` on seeds 21 to 35 outside the suite, 59 runs over both builds, failed on 12, ten of them `random_all`, and none in a LOSS that the reference model rejects. Three stop with no output record. In build U on seeds 30 and 35 the request for N goes to a server that never answers again and again and never fails over (`top_u.random_all_output_ready`, listed). In build T on seed 34 a frame's messages leave hold flagged speculative 23,000 cycles after the frame ended, and no COMMIT, RETRACT or later message follows (`top_t.random_all_answer_at_next`, listed). Three crawl until the test's budget ends (`random_all` of build T on seed 22 and of both builds on seed 28). Five end with a counter outside the counter model's bounds: DUPLICATES on seeds 33 and 35 of build U `random` and seed 30 of build T `random_all`, and in build T on seed 26 replay FRAMES and DATAGRAMS one short where a Data message ended in the beat in which the connection failed, and on seed 33 REQUESTS one above the requests seen at the port. One fails `OneOwner` (build T `random_all` on seed 32). In the suite, `top_u.random_all.13` and `top_t.random.12` crawl because the gap table is full of gaps above the catch-up gap and each shuffled answer that would split the catch-up gap is dropped (Full gap table), and are listed.
 - A replay copy that a full gap table drops as a split pushes the deadlines and spares the timeout of its request as a refused answer does (Gaps and requests), so `split_answers_full_table` of both builds, in which the answers inside the catch-up gap are dropped that way, delivers everything with no FAILOVER, and `top_u.relist_beside_flight_full` and `top_u.full_table_shuffled_answers` pass. The timeout of a request from whose range a store refused a message while it lay above N counts no attempt. The refusal that marks the request also covers a line copy that hold refused, so a request can be spared in that way although its server never answered. Keeping a relisted range out of requested entries, with the gap wait held for it, stopped `blocked_parts_gap_at_next` of both builds, so the gap table still joins such a range to a touching requested entry.
 - `reordered_answers_attempts` (both servers answer every request with each answer datagram delayed by up to 3,000 cycles in shuffled order, ATTEMPTS 3) passes in both builds, build U on seeds 1 and 3. A timeout counts no attempt once N has reached a sequence that a store refused from its answer (see Gaps and requests).
 - The gap table merges a range listed again after a refused fill with a touching entry that is already requested, clears its requested mark and offers the merged range again at once. gfh_rcv therefore gives each sequence one owner among its entries (see Gaps and requests). A part stops below another entry's range, a fresh part that starts inside another entry's retry work, next level or lost range moves past it, and a fresh part that another entry's range cuts short is not parked, so the offer behind it waits until the part is sent. `OneOwner` (`dv/sva/gfh_sva_owner.svh`) checks in every top-level run of both builds that no two entries hold overlapping ranges. No test run of the suites fails it. In a full table an entry's next level still joins its retry work into one range, and that range also spans the sequences between the two, which another entry may have taken since. Both top-level testbenches fail a request that asks again for a sequence while an earlier request covering it is within its REQUEST_TIMEOUT (`top_t.random.16`, outside the suite, failed that check on an earlier RTL). A new gap at the head that meets a full table merges into the top entry in the same way.
@@ -178,13 +178,14 @@ The block is not ready for a release. Recovery still crawls and miscounts under 
 - A full line buffer loses a copy with its frame, counted under DROP_BUFFER_FULL of its line. A line message that reaches the merge at or below the last spilled sequence and finds no cell in hold is dropped and listed again, and no counter counts it (Joining a session). This happens to a first copy that waited in a full line buffer while the other line's fills of the gap above it were spilled, so `first_copy_slow_dram` bounds DROP_BUFFER_FULL from below only by the frames whose missing messages all came through replay. On seeds outside the suite the bound fails: on seeds 2 and 6 of build T and 6 of build U, a line B frame that passed delivers all its messages but the first, which line A's copy supplies about 700 cycles later with no request, and on seed 4 of build T line B DUPLICATES reads 1 against 0, nine cycles after line A's copy of a frame that line B's buffer lost. Neither case is traced.
 - RETRIES counts a request that asks again for part of an earlier request's range. A parked fresh part keeps its lowest unasked sequence, so a request sent from it counts only when it starts below that sequence. RETRIES can read low: a part at N sent again from a free entry or a borrowed slot after its request timed out, and a gap listed again and then asked for as a fresh part, are not counted. The counter model's bounds allow both.
 - The ports show neither which copies hold refused nor which answers a full gap table dropped as splits, so the reference model judges a LOSS conservatively. A sequence counts as having arrived only through a good line copy that came as NEW or AHEAD, which needs no listed gap and is always stored. A server that answers every request counts as able to supply a sequence only until it has been asked for it ATTEMPTS times since the join, because a refusal inside the request that covers N still counts an attempt. A LOSS of a sequence that a refused replay copy or line fill had brought is therefore accepted. `random_all` checks no LOSS only against the answers that the reliable servers really sent. A LOSS counts against it only while some reliable server has fewer than ATTEMPTS requests for the range that brought back no good datagram of it.
+- A merged entry of a full gap table lists sequences that were already accepted. A line copy of such a sequence that the table refuses as a split counts under GAP_SPLITS_REFUSED and not under DUPLICATES (Counters), so the counter check of the random tests lowers each receiver's low bound of DUPLICATES by GAP_SPLITS_REFUSED. A copy of such a sequence at one end of a merged entry, or inside one once the table has room, is taken as a fill and counted under neither, and the check allows for it only as far as GAP_SPLITS_REFUSED gives room.
 - `latency_two_lines` of both builds meets the live latency target with line B 5 to 1,500 cycles behind, but with line B 2 cycles behind, 13 of 751 messages of 17 bytes take 11 to 22 cycles. Line B's copy of the datagram 262 to 265 is stamped a cycle before line A's and wins it, but its frame ends 12 cycles after line A's. Its frame result reaches the arbiter 6 cycles after its tlast, and the tracker answers line A's next datagram PENDING until line B's frame resolves, as Speculation and failed frames requires, so 266 is classified 11 cycles after that result. The arbiter alone cannot meet the target here. Only line B's run may be on the output until its COMMIT, which leaves the output 3 cycles after its frame event leaves the arbiter, and that event leaves a register a cycle after the frame result at the earliest. Line A's 267 has its last byte 3 cycles after line B's tlast, so behind the COMMIT and the two beats of 266 it leaves 11 cycles after its last byte at best, even if the tracker classified line A's next datagram while line B's frame is open. In runs of the same test outside the suite with line B 1 to 4 cycles behind, line A's messages complete up to 24 cycles before line B's winning frame of the previous datagram ends and take up to 47 cycles.
 - LINE_SKEW is measured from the copies as the decoders pass them on. A copy lost on the other line holds the measurement open for 65,535 cycles, as Status gives it, so after a loss on one line LINE_SKEW can keep its last value for that long. `line_skew_phases` of both builds checks the skew in 12 phases from -40 to 20 cycles.
 - `latency_short_runs` of both builds (runs of 1 to 5-byte messages on line A, line B 1 to 40 cycles behind) passes, but with no margin on two messages on seed 1. Its bound adds to the 10 cycles the decoder and arbiter waits that the Arbitration and Short messages sections allow, including the wait behind the other line's copies of a datagram already delivered while that line has taken a later datagram, so it does not show the miss of `latency_two_lines`. The ports do not show when a copy leaves a line buffer, so the test stands in the other line's next header step for it.
 - The claim-once proof of property 2 assumes two rules of the neighbours. A retract reaches the sequencer within 4 cycles of the failure, and a line that asks without the speculative mark while its frame is open then commits that frame. `NextBack` and `PassedFrameCommits` in `gfh_sva_once` check both in every top-level run.
 - The gap request proof of property 4 on gfh_seq runs inside the claim-once harness of property 2 and takes its rules, so every message carries stamp 0 and a gap listed by a message is first seen at stamp 0. It also keeps every entry younger than half the 8-bit stamp range (the table compares ages only within that range) and GAP_WAIT below 64. The request window starts at the lowest next of the last three cycles, since the offer unit judges an entry against next as it stood two cycles earlier. The count of the bound starts again while a merge of several entries holds the widened entry over the ones it has yet to take in, and it pauses in a cycle in which a lower part of a gap split by a fill is offered.
 - A run of sequences stored nowhere can get two LOSS records when the bucket cuts a request short and the parts of one lost datagram are declared lost separately. `top_u.many_lost_ranges` therefore loses datagrams of one message each.
-- The request lane at `next` (see Gaps and requests) lets `blocked_parts_gap_at_next` of build U pass on its suite seed, but on seeds 2 and 3 the output stops at sequence 69 or crawls.
+- The request lane at `next` (see Gaps and requests) lets `blocked_parts_gap_at_next` pass in both builds on its suite seed and on seeds 2 and 3.
 - A fresh part that has waited more than 16 cycles since its offer is checked against the gap table before it is sent. `top_u.random_all.7` asked for 937 to 945 at cycle 135,000 from an offer that gfh_seq had made at cycle 1,143, which waited behind the join backlog while line A filled those sequences. A part sent within 16 cycles of its offer is not checked.
 - gfh_rply_release writes its buffer from a register stage and waits a cycle to read a beat still in that stage. The decoder never sends a beat and its datagram's end in one cycle, so no test reaches the wait.
 - The unit runs meet 600 MHz, several with thin margins for a layout, which lost about 95 ps against synthesis on gfh_merge: gfh_seq by 23.0 ps, gfh_rcv by 16.6 ps, gfh_arb by 37.1 ps after sizing, gfh_hold by 44.8 ps and gfh_merge by 77.5 ps. gfh_seq meets at its ports only under the splits that the timing section lists for next, the results and the edits between gfh_seq and gfh_seq_offer, and its port margins of 26 to 76 ps are thin for a layout. The replay fill from gfh_arb reaches gfh_rcv a cycle after its classification, from a register, which is still before next can pass the filled sequence. The whole-block figures are of an earlier RTL and took longer than the 30 minutes budgeted for `make synth`.
