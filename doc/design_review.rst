@@ -382,9 +382,9 @@ The plan was reviewed before any design work by reviewers who had only the requi
    * - F42
      - The classification result from gfh_seq reaches gfh_arb at 1,167 ps, and gfh_arb missed its 500 ps share by 576.1 ps through the line readers, which decoded the answer before every choice that hangs on it.
      - high
-     - gfh_arb works out each outcome of the answer from registers and picks among them with plain gates in ``gfh_arb_answer``. The line readers keep the next wanted beat, fetch address and read address for each outcome in registers, and the start mark of a fill that passes an empty claim queue is applied a cycle later. The replay fill to gfh_rcv leaves a register.
+     - gfh_arb works out each outcome of the answer from registers and picks among them with plain gates in ``gfh_arb_answer``. A fill that passes an empty claim queue is offered the output only while no queued offer is granted.
      - ``make synth DESIGN_NAME=gfh_arb``, and the arbiter's unit testbench and latency tests.
-     - +37.1 ps after sizing
+     - -121.4 ps on ``result_i``, -247.5 ps on ``replay_fill_valid_o`` (listed)
    * - F43
      - The Counters section did not say where a copy that a full line buffer loses is counted, so the DUPLICATES of a line whose buffer filled behind a slow DRAM fell short of the counter model with no counter that showed the difference.
      - medium
