@@ -56,8 +56,8 @@ Each figure below comes from `make test`, which fails when a target is missed, u
 | Catch-up from a 10,000-message backlog, live 2/us, pace 6/us, 20 us round trip, from the JOIN write taken at the register port to the first cut-through record seen at the output | 1.1 x backlog/(pace - live) + one round trip = 2,770 us | 1,712 us (LIVE_SINCE less JOIN_TIME within one cycle of it) | `top_u.catchup` |
 | Drain of 64-byte messages from DRAM at 120-cycle latency | 90 percent data beats | 92.6 percent | `top_u.drain` |
 | Offer to first request byte in gfh_rcv and gfh_rply_u | 10 cycles with gfh_seq | 6 cycles | `gfh_rcv` |
-| Catch-up of 464-byte messages, each answer sent whole in shuffled order, from the JOIN to cut-through | 1.1 x backlog/(pace - live) + one round trip = 1,662,000 cycles | 1,359,923 cycles (build U), 1,497,324 cycles (build T) | `shuffled_answers_pace` |
-| The same case with the answers in order | 1,662,000 cycles | 1,442,124 cycles (build U), 1,485,922 cycles (build T) | `ordered_answers_pace` |
+| Catch-up of 464-byte messages, each answer sent whole in shuffled order, from the JOIN to cut-through | 1.1 x backlog/(pace - live) + one round trip = 1,662,000 cycles | 1,326,623 cycles (build U), 1,444,526 cycles (build T) | `shuffled_answers_pace` |
+| The same case with the answers in order | 1,662,000 cycles | 1,452,926 cycles (build U), 1,485,922 cycles (build T) | `ordered_answers_pace` |
 | Catch-up behind 2,500 messages of 100 to 1,450 bytes, each answer sent whole in shuffled order | 826,200 cycles | 435,622 cycles (build U), 700,825 cycles (build T) | `catchup_shuffled_answers` |
 | Build T live latency, line A | 10 cycles | 10 cycles worst, 7 mean, 1,366 messages | `top_t.latency_line_a` |
 | Build T gap request, session logged in at the join | gap wait + 16 = 1,216 cycles | 34 cycles | `top_t.gap_request` |
@@ -68,9 +68,9 @@ Line and branch coverage of the RTL over the runs of `make test`, as `make cover
 
 | scope | lines | branches |
 |---|---|---|
-| build U, every top-level run | 97.0 percent (1,403 of 1,447) | 97.4 percent (2,803 of 2,878) |
-| build T, every top-level run | 96.2 percent (1,454 of 1,511) | 96.3 percent (2,902 of 3,014) |
-| total, with the unit testbenches | 97.3 percent (1,494 of 1,535) | 98.0 percent (2,976 of 3,038) |
+| build U, every top-level run | 97.0 percent (1,405 of 1,449) | 97.4 percent (2,804 of 2,878) |
+| build T, every top-level run | 96.2 percent (1,456 of 1,513) | 96.2 percent (2,898 of 3,014) |
+| total, with the unit testbenches | 97.3 percent (1,496 of 1,537) | 98.0 percent (2,977 of 3,038) |
 
 No line or branch is excluded. Every cover point of the test plan is hit except the bin of a commit riding on a message, which is an ignore bin because the block never sends one. A run of a listed known failure leaves no coverage data and is not counted.
 
@@ -221,7 +221,7 @@ A test that fails on the design as it stands is listed in `dv/known_failures.txt
 
 The mutants are deliberate test bugs, each planted alone in a copy of the tree. Every row is killed by the test named in it or proved equivalent to the design, the six rows of the top-level tests (M01, M02, M11, M16, M25 and M30) each by its own top-level test. M07, M19 and M23 are proved by SymbiYosys proofs that the changed reset value is never read before a write, and M08 and M24 by eqy, each with its proof in `dv/mutants/equiv/`. M05 is waived with its reason in `dv/mutants/waived.txt`.
 
-The tools are Verilator 5.052, slang, Yosys with `read_slang`, eqy and SymbiYosys, Icarus Verilog, gcc for the register header check, the OpenROAD flow and Verible for formatting. `.ci/run` installs tshark (Debian package `tshark`) for the request decode and ccache, which shares compiled testbench objects between `make test` and `make mutants`. It then runs the test command, `make coverage`, with `make formal` and `make mutants` beside them, and fails if any of the four fails. Each proof has a limit of 600 s, and the gap request proof 1,200 s. In a clean clone with an empty HOME on a quiet 8-core host, `.ci/run` of the present tree took 1,860 s: 282 tests passed and the 5 listed known failures ran, 30 mutant rows were killed, proved equivalent or waived, every proof passed (the gap request proof in 287 s beside the tests) and `make coverage` passed. `make model` uses rumur (Debian package `rumur`).
+The tools are Verilator 5.052, slang, Yosys with `read_slang`, eqy and SymbiYosys, Icarus Verilog, gcc for the register header check, the OpenROAD flow and Verible for formatting. `.ci/run` installs tshark (Debian package `tshark`) for the request decode and ccache, which shares compiled testbench objects between `make test` and `make mutants`. It then runs the test command, `make coverage`, with `make formal` and `make mutants` beside them, and fails if any of the four fails. Each proof has a limit of 600 s, and the gap request proof 1,200 s. In a clean clone with an empty HOME, `.ci/run` of the present tree took 3,278 s on an 8-core host that also ran other builds and simulations with a load of about 16: 287 tests passed and the 6 listed known failures ran, 30 mutant rows were killed, proved equivalent or waived, every proof passed (the gap request proof in 240 s beside the tests) and `make coverage` passed. The tree before the last changes took 1,860 s on a quiet host. `make model` uses rumur (Debian package `rumur`).
 
 ## Repository
 
