@@ -518,9 +518,12 @@ module gfh_arb_line
   // waiting here as well would hold both. A waiting copy whose datagram is the newest of its line
   // and ends below the entry's sequence, at or below what this line has passed, holds nothing
   // the entry could lose to, so the entry goes on.
+  // A frame that has sent a speculative message never yields either, even once resolved. The
+  // other line starts nothing before that frame's event, which waits for the frame's last entry,
+  // so a yield there would hold both lines for good when the other line's claim queue is full.
   function automatic logic yields(frame_slot_t slot, logic wait_later, logic start_later,
                                   logic floor_later, seq_half_t seq);
-    return !(open_valid_q && open_slot_q == slot) &&
+    return !(open_valid_q && open_slot_q == slot) && !slot_spec_sent[slot] &&
         ((other_wait_i && wait_later && seq_not_below(seq, other_wait_seq_i) &&
           !(other_passed_i && !seq_not_below(other_last_i, seq))) ||
          (other_start_i && start_later && seq_not_below(seq, other_start_seq_i)) ||
