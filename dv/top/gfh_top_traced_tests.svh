@@ -281,3 +281,60 @@ task test_random_all_output_ready();
   check_random_counters(new_counter_model().tcp_replay);
   check(refmodel.answered_losses == 0, "no LOSS of a range that a reliable server answered");
 endtask
+
+// The case of build T seed 34 of random_all_answer_at_next, made by hand. Line A carries a datagram of 6 to 8 messages ahead of
+// the 12-message datagram below it, so its first message is held as AHEAD with its line behind it
+// and line A's copy of the lower datagram waits in its buffer. Line B carries the lower datagram
+// later, first with a bad UDP checksum and then whole. The output is held off, so line B's failed
+// frame is stored in hold and its retract stalls the live stream while line B's second frame
+// arrives. That frame resolves with messages still in its line buffer, and by then line A shows
+// its earlier copy behind a full claim queue. The rest of line B's run must still reach the
+// output, with its COMMIT, in every round.
+task test_run_rest_after_resolve();
+  start();
+  write(REG_SKEW_WINDOW, 3_000);
+  line_a.duty_percent = 100;
+  line_b.duty_percent = 100;
+  go_live();
+  for (int round = 0; round < 9; round++) begin
+    gfh_datagram lower, upper;
+    int lower_lengths[$], upper_lengths[$];
+    int delay = 200 + 50 * (round / 3);
+    u64_t target;
+    wait_lines_idle();
+    wait_cycles(400);
+
+    // Fill the output while it is held off
+    out.hold_off = 1'b1;
+    for (int filler = 0; filler < 2; filler++)
+      send_both(publisher.datagram_of('{240, 240, 240, 240}), cycle);
+    wait_lines_idle();
+
+    // Line A carries the upper datagram first, line B the lower one twice
+    repeat (12) lower_lengths.push_back(40);
+    repeat (6 + round % 3) upper_lengths.push_back(40);
+    lower = publisher.datagram_of(lower_lengths);
+    upper = publisher.datagram_of(upper_lengths);
+    send_line(SRC_LINE_A, model_a.frame(upper, cycle));
+    send_line(SRC_LINE_A, model_a.frame(lower, cycle));
+    wait_cycles(delay);
+    send_line(SRC_LINE_B, model_b.frame(lower, cycle, 0, 1));
+    send_line(SRC_LINE_B, model_b.frame(lower, cycle));
+    send_line(SRC_LINE_B, model_b.frame(upper, cycle));
+    wait_lines_idle();
+    wait_cycles(1_000);
+    out.hold_off = 1'b0;
+
+    // Every message of the round must leave
+    target = publisher.current.next_seq;
+    wait_next(target, 20_000);
+    $display("[%0d] round %0d, %0d then %0d messages, line B %0d cycles later: output at %0d of %0d",
+             cycle, round, upper_lengths.size(), lower_lengths.size(), delay, refmodel.next_seq,
+             target);
+    check(refmodel.next_seq >= target, $sformatf("round %0d reaches sequence %0d", round, target));
+    if (refmodel.next_seq < target) break;
+  end
+  feed(5, 4, 200);
+  expect_complete(200_000);
+  check(refmodel.losses == 0, "no LOSS");
+endtask
