@@ -1010,7 +1010,7 @@ Each line's messages receive an arrival stamp, which is the cycle their first 16
 
 The first copy of each sequence therefore wins, and two copies in one cycle give one claim and one PENDING, never a DUPLICATE before the claim commits.
 
-A frame that claims first holds the other line's later copies of its range until it resolves, so when both lines carry a datagram, the line whose copy of its first message came first delivers the whole datagram, line A on equal stamps. The later messages of a datagram are therefore ordered by the stamp of its first message, also when they reach classification after their frame has resolved. A copy waits while an earlier copy of the other line waits anywhere in that line's buffer, for example behind a held message or for room to leave, unless its sequence lies below the sequence of that copy. It does not wait either when that copy belongs to the newest datagram the other line has taken and the datagram's last sequence lies below the copy's own sequence and at or below the last sequence that the copy's own line has delivered or dropped. The other line's copies of a datagram already delivered therefore hold a live message back only while that line has taken a later datagram behind them, until they have left its buffer, for example when those copies waited for the frame that delivered their datagram to resolve.
+A frame that claims first holds the other line's later copies of its range until it resolves, so when both lines carry a datagram, the line whose copy of its first message came first delivers the whole datagram, line A on equal stamps. The later messages of a datagram are therefore ordered by the stamp of its first message, also when they reach classification after their frame has resolved. A copy waits while an earlier copy of the other line waits anywhere in that line's buffer, for example behind a held message or for room to leave, unless its sequence lies below the sequence of that copy. It does not wait either when that copy belongs to the newest datagram the other line has taken and the datagram's last sequence lies below the copy's own sequence and at or below the last sequence that the copy's own line has delivered or dropped. The other line's copies of a datagram already delivered therefore hold a live message back only while that line has taken a later datagram behind them, until they have left its buffer, for example when those copies waited for the frame that delivered their datagram to resolve. A message of a frame whose speculative run is on the output does not wait for the other line, also after the frame has resolved, because the other line can send nothing before that run's COMMIT or RETRACT.
 
 A decoder is behind its line from the cycle it sends the first beat of any message two or more cycles after that message's line beat, until it sends nothing for a cycle. The message need not be the first of its datagram. A decoder that is late on a run of short messages can already hold the first message of its next datagram, whose stamp is earlier than the cycle it will leave, so the decoder counts as behind before that message leaves. While it is behind, a copy of the other line also waits when its stamp is later than the earliest stamp a message still in that decoder can carry (or equal to it, for a copy on line B), unless its sequence lies below that of the last message the decoder started. That earliest stamp is the stamp of the last message started, or 15 cycles before the current cycle if that is later. A first message can therefore wait up to 15 cycles for the other line's decoder while that decoder works off a run whose datagrams all started on time.
 
