@@ -47,8 +47,9 @@ endtask
 // later, first with a bad UDP checksum and then whole. The output is held off, so line B's failed
 // frame is stored in hold and its retract stalls the live stream while line B's second frame
 // arrives. That frame resolves with messages still in its line buffer, and by then line A shows
-// its earlier copy behind a full claim queue. The rest of line B's run must still reach the
-// output, with its COMMIT, in every round.
+// its earlier copy behind a full claim queue. The rest of line B's frame must still reach hold
+// in every round, and the datagram's last message must leave hold from line B without the
+// speculative flag once the output is let go.
 task test_run_rest_after_resolve();
   start();
   write(REG_SKEW_WINDOW, 3_000);
@@ -59,9 +60,11 @@ task test_run_rest_after_resolve();
     gfh_datagram lower, upper;
     int lower_lengths[$], upper_lengths[$];
     int delay = 200 + 50 * (round / 3);
+    int first_record, last_lower = -1;
     u64_t target;
     wait_lines_idle();
     wait_cycles(400);
+    first_record = records.size();
 
     // Fill the output while it is held off
     out.hold_off = 1'b1;
@@ -92,6 +95,19 @@ task test_run_rest_after_resolve();
              target);
     check(refmodel.next_seq >= target, $sformatf("round %0d reaches sequence %0d", round, target));
     if (refmodel.next_seq < target) break;
+
+    // Line B's frame committed while its messages waited in hold, so its last one leaves
+    // from hold without the speculative flag
+    for (int i = first_record; i < records.size(); i++)
+      if (records[i].user.kind == REC_MESSAGE && records[i].user.seq == lower.seq + 11)
+        last_lower = i;
+    check(last_lower >= 0, $sformatf("round %0d: %0d delivered", round, lower.seq + 11));
+    if (last_lower >= 0) begin
+      out_user_t last = records[last_lower].user;
+      $display("[%0d] round %0d: %s", cycle, round, records[last_lower].describe());
+      check(last.source == SRC_LINE_B && last.flags.stored && !last.flags.speculative,
+            $sformatf("round %0d: line B's %0d leaves hold committed", round, last.seq));
+    end
   end
   feed(5, 4, 200);
   expect_complete(200_000);
