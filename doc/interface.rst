@@ -1062,6 +1062,8 @@ After ATTEMPTS timeouts on one server, the parts fail over at once, with no back
 
 Each part of a range counts its own timeouts. A part that times out while its entry holds a next level with a different count is placed in a free entry as a next level of its own. With no free entry it joins the level, and the level keeps the lower count, which is the one with fewer servers used up or, with as many, fewer timeouts on its server. In a full table a part can therefore be asked of a server more than ATTEMPTS times, but it never fails over or is declared lost before it has timed out ATTEMPTS times on each server it has used up.
 
+The part at N keeps its own count even in a full table, because a server that never answers would otherwise hold N for good. When a request whose range covers N times out, the block keeps that range with the request's count, and the next request that starts at N from retry work or a next level takes that count and ends where that range ends. The part at N therefore fails over after ATTEMPTS timeouts on its server and is declared lost once it has used up every usable server, whatever count the level that it joined keeps.
+
 When a range is declared lost, its sequences stay listed and are never requested again, and the output steps through them in order once it reaches the range. It delivers every sequence that hold or the spill ring contains, waits for every message that a line buffer holds claimed, wherever it waits in that buffer, and sends one LOSS record for each run of sequences stored nowhere. LOSS is raised for each record. A copy that arrives after the declaration is dropped. A sequence is never both delivered and covered by a LOSS, because the output steps over a listed sequence only in a cycle in which nothing claims it.
 
 Special cases

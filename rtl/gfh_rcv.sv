@@ -345,6 +345,9 @@ module gfh_rcv
   logic                                next_due;
   server_t                             next_server;
   logic       [  EntryWidth-1:0]       next_owner;
+  logic                                own_valid;
+  seq_range_t                          own_range;
+  rcv_meta_t                           own_meta;
   logic                                move;
   logic       [  EntryWidth-1:0]       move_slot;
   logic                                split;
@@ -489,6 +492,7 @@ module gfh_rcv
       .rst_ni           (rst_ni),
       .cancel_i         (cancel),
       .next_i           (next_q),
+      .covers_next_i    (covers_next),
       .fill_hit_i       (fill_hit),
       .due_i            (timeout_due),
       .passed_i         (passed),
@@ -559,6 +563,9 @@ module gfh_rcv
       .next_due_o       (next_due),
       .next_server_o    (next_server),
       .next_owner_o     (next_owner),
+      .own_valid_o      (own_valid),
+      .own_range_o      (own_range),
+      .own_meta_o       (own_meta),
       .split_o          (split),
       .in_flight_count_o(in_flight_count),
       .free_count_o     (free_count),
@@ -696,6 +703,9 @@ module gfh_rcv
       .next_due_i        (next_due),
       .next_server_i     (next_server),
       .next_owner_i      (next_owner),
+      .own_valid_i       (own_valid),
+      .own_range_i       (own_range),
+      .own_meta_i        (own_meta),
       .split_i           (split),
       .in_flight_count_i (in_flight_count),
       .free_count_i      (free_count),

@@ -58,6 +58,9 @@ module gfh_rcv_issue
     input logic                              next_due_i,
     input server_t                           next_server_i,
     input logic      [ENTRY_WIDTH-1:0]       next_owner_i,
+    input logic                              own_valid_i,
+    input seq_range_t                        own_range_i,
+    input rcv_meta_t                         own_meta_i,
     input logic                              split_i,
     input logic      [  ENTRY_WIDTH:0]       in_flight_count_i,
     input logic      [  ENTRY_WIDTH:0]       free_count_i,
@@ -260,6 +263,11 @@ module gfh_rcv_issue
   logic       [           31:0]                       merge_first_q;
   logic                                               merge_beyond_q;
   logic                                               merge_hit;
+  logic                                               own_holds_q;
+  logic       [           31:0]                       own_offset_q;
+  logic                                               own_beyond_q;
+  rcv_meta_t                                          own_meta_q;
+  logic                                               own_hit;
   logic                                               clamped_q;
   logic                                               room_bind_q;
   logic       [           31:0]                       flight_offset_q [ENTRIES];
@@ -812,6 +820,11 @@ module gfh_rcv_issue
         merge_offset_q <= merge_last_i[hold_slot_q][31:0] - issue_next_q[31:0];
         merge_first_q  <= part_q.first[31:0] - merge_last_i[hold_slot_q][31:0];
         merge_beyond_q <= $signed(merge_last_i[hold_slot_q][31:0] - part_q.last[31:0]) < 0;
+        own_holds_q <= own_valid_i && $signed(own_range_i.first[31:0] - issue_next_q[31:0]) <= 0 &&
+            $signed(own_range_i.last[31:0] - issue_next_q[31:0]) >= 0;
+        own_offset_q <= own_range_i.last[31:0] - issue_next_q[31:0];
+        own_beyond_q <= $signed(own_range_i.last[31:0] - part_q.last[31:0]) < 0;
+        own_meta_q <= own_meta_i;
         for (int entry = 0; entry < ENTRIES; entry++) begin
           flight_offset_q[entry] <= req_first_i[entry][31:0] - issue_next_q[31:0];
           flight_valid_q[entry] <= in_flight_i[entry];
@@ -851,9 +864,11 @@ module gfh_rcv_issue
         // Start no lower than next
         issue_first_q <= first_offset_q[31] ? issue_next_q : part_q.first;
         covers_next_q <= source_q != SOURCE_TOP && (first_offset_q[31] || first_offset_q == '0);
-        clamped_q <= merge_hit && merge_beyond_q;
-        if (merge_hit) issue_meta_q <= merge_meta_i[hold_slot_q];
-        span_q <= ((merge_hit && merge_beyond_q) ? merge_offset_q : last_offset_q) -
+        clamped_q <= own_hit ? own_beyond_q : (merge_hit && merge_beyond_q);
+        if (own_hit) issue_meta_q <= own_meta_q;
+        else if (merge_hit) issue_meta_q <= merge_meta_i[hold_slot_q];
+        if (own_hit) span_q <= own_beyond_q ? own_offset_q : last_offset_q;
+        else span_q <= ((merge_hit && merge_beyond_q) ? merge_offset_q : last_offset_q) -
             (first_offset_q[31] ? '0 : first_offset_q);
         if (source_q == SOURCE_TOP) begin
           window_room_q <= (last_offset_q >= 32'(WINDOW)) ? '0 : '1;
@@ -1044,6 +1059,11 @@ module gfh_rcv_issue
           (!covers_next_q && (admission_i == '0 || beyond_reach)) || guard_veto;
     end
   end
+
+  // A part of retry work or of a next level that starts at next goes with the own count of the
+  // part at next, and stops where that part's range ends
+  assign own_hit = source_q == SOURCE_BOTTOM && own_holds_q &&
+      (first_offset_q[31] || first_offset_q == '0);
 
   // A part that starts in the range of a joined level goes with that level's attempts, and
   // stops where that range ends

@@ -12,6 +12,7 @@ module gfh_rcv_table
     input seq_t next_i,
 
     // Deadlines and timeouts
+    input logic      [ENTRIES-1:0]       covers_next_i,
     input logic      [ENTRIES-1:0]       fill_hit_i,
     input logic      [ENTRIES-1:0]       due_i,
     input logic      [ENTRIES-1:0]       passed_i,
@@ -88,6 +89,9 @@ module gfh_rcv_table
     output logic                          next_due_o,
     output server_t                       next_server_o,
     output logic      [ENTRY_WIDTH-1:0]   next_owner_o,
+    output logic                          own_valid_o,
+    output seq_range_t                    own_range_o,
+    output rcv_meta_t                     own_meta_o,
     output logic                          split_o,
 
     // Occupancy
@@ -741,6 +745,46 @@ module gfh_rcv_table
   assign next_due_o    = next_due_q;
   assign next_server_o = next_server_q;
   assign next_owner_o  = next_owner_q;
+
+  // Own count of the part at next. A part at next that times out beside a next level of another
+  // count joins that level when no entry is free, and the level keeps the lower count. Sent again
+  // with it, the part would never reach its own failover, so a silent server would hold next for
+  // good. Its range and count are kept here until a later request at next times out, and the
+  // issue pipeline sends a part from next with that count.
+  logic       [ENTRIES-1:0] own_take;
+  logic                     own_valid_q;
+  seq_range_t               own_range_q;
+  rcv_meta_t                own_meta_q;
+
+  assign own_take = timeout_i & covers_next_i & ~borrowed_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) own_valid_q <= 1'b0;
+    else if (cancel_i) own_valid_q <= 1'b0;
+    else if (own_take != '0) own_valid_q <= (own_take & ~timeout_lost_i) != '0;
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (own_take != '0) begin
+      seq_range_t range;
+      rcv_meta_t  meta;
+      range = '0;
+      meta  = '0;
+      for (int entry = 0; entry < ENTRIES; entry++) begin
+        if (own_take[entry]) begin
+          range.first = range.first | req_first_q[entry];
+          range.last  = range.last | req_last_q[entry];
+          meta        = meta | timeout_meta_i[entry];
+        end
+      end
+      own_range_q <= range;
+      own_meta_q  <= meta;
+    end
+  end
+
+  assign own_valid_o = own_valid_q;
+  assign own_range_o = own_range_q;
+  assign own_meta_o  = own_meta_q;
 
   // Assertions
   `GFH_ASSERT(InFlightHasEntry, (req_valid_q & ~valid_q) == '0)
