@@ -281,3 +281,59 @@ task test_random_all_output_ready();
   check_random_counters(new_counter_model().tcp_replay);
   check(refmodel.answered_losses == 0, "no LOSS of a range that a reliable server answered");
 endtask
+
+// A late join of 40 messages with server 0 silent, server 1 answering, ATTEMPTS 3 and every
+// request entry holding a range of the backlog, as in random_all on seed 35. PACE_BURST is 4 for
+// the first eight requests, 2 for their retries and 1 after, so the second timeout of 1+2 leaves
+// a next level 1 to 2 over N beside the retry work 3 to 4, and the level is sent as 1+1. The third
+// timeout of 1+1 fails over, but with no free entry the part joins the level, whose rest 2 has
+// timed out only twice on server 0. The part at N keeps its own count, so sequence 1 is asked of
+// server 0 exactly ATTEMPTS times and then of server 1, and every message comes out with no LOSS.
+task test_silent_server_part_at_next();
+  localparam int unsigned Attempts = 3;
+  int asked_dead = 0, asked_live = 0;
+  start(4'b0011, 400);
+  publisher.min_length = 64;
+  publisher.max_length = 64;
+  write(REG_TICK_CYCLES, 16);
+  write(REG_PACE_RATE, 4);
+  write(REG_PACE_BURST, 4);
+  write(REG_PACE_OUTSTANDING, 8);
+  write(REG_REQUEST_TIMEOUT, 4_000);
+  write(REG_BACKOFF, 500);
+  write(REG_ATTEMPTS, Attempts);
+  prepublish(40);
+  farm.servers[0].silent = 1'b1;
+  join_session(1'b1, '0, 1, 4'b0011);
+  fork
+    feed(60, 1, 2_000);
+  join_none
+
+  // Cut the first retries to 2 and the later ones to 1
+  wait_requests_logged(8, 40_000);
+  write(REG_PACE_BURST, 2);
+  $display("[%0d] %0d requests, PACE_BURST lowered to 2", cycle, farm.log.size());
+  wait_requests_logged(16, 40_000);
+  write(REG_PACE_BURST, 1);
+  $display("[%0d] %0d requests, PACE_BURST lowered to 1", cycle, farm.log.size());
+  wait_feeds();
+  expect_complete(1_000_000);
+
+  // Requests for sequence 1, on server 0 until the first on server 1
+  foreach (farm.log[i]) begin
+    if (!farm.log[i].valid || farm.log[i].first > 1 || farm.log[i].first + farm.log[i].count <= 1)
+      continue;
+    $display("[%0d] request %0d+%0d to server %0d", farm.log[i].cycle, farm.log[i].first,
+             farm.log[i].count, farm.log[i].server);
+    if (farm.log[i].server == 1) asked_live++;
+    else if (asked_live == 0) asked_dead++;
+  end
+  $display("[%0d] %0d requests, sequence 1 asked of server 0 %0d times, then of server 1 %0d times",
+           cycle, farm.log.size(), asked_dead, asked_live);
+  check(farm.log.size() >= 16 && farm.log[0].count == 4 && farm.log[8].count == 2,
+        "the first requests ask for 4 messages and their retries for 2");
+  check(asked_dead == int'(Attempts) && asked_live != 0, $sformatf(
+        "sequence 1 asked of server 0 %0d times and then of server 1 (%0d and %0d)", Attempts,
+        asked_dead, asked_live));
+  check(refmodel.losses == 0, "no LOSS");
+endtask
