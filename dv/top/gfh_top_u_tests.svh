@@ -1689,6 +1689,7 @@ task run();
     "next_deadline_hold_full": test_next_deadline_hold_full();
     "catchup_shuffled_answers": test_catchup_shuffled_answers();
     "random_all_output_ready": test_random_all_output_ready();
+    "silent_server_part_at_next": test_silent_server_part_at_next();
     default: check(1'b0, $sformatf("test %s exists", test_name));
   endcase
   end_test();
