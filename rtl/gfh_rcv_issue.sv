@@ -867,8 +867,9 @@ module gfh_rcv_issue
         clamped_q <= own_hit ? own_beyond_q : (merge_hit && merge_beyond_q);
         if (own_hit) issue_meta_q <= own_meta_q;
         else if (merge_hit) issue_meta_q <= merge_meta_i[hold_slot_q];
-        if (own_hit) span_q <= own_beyond_q ? own_offset_q : last_offset_q;
-        else span_q <= ((merge_hit && merge_beyond_q) ? merge_offset_q : last_offset_q) -
+        // A part with the own count starts at next, so nothing is taken off its span
+        span_q <= ((merge_hit && merge_beyond_q && !own_hit) ? merge_offset_q :
+            ((own_hit && own_beyond_q) ? own_offset_q : last_offset_q)) -
             (first_offset_q[31] ? '0 : first_offset_q);
         if (source_q == SOURCE_TOP) begin
           window_room_q <= (last_offset_q >= 32'(WINDOW)) ? '0 : '1;
