@@ -1,7 +1,7 @@
 Design review
 =============
 
-The plan was reviewed before any design work by reviewers who had only the requirements and the plan. They worked concrete cases through it and reported only faults that they could show, each with its failing case. Rows R1 to R14 are their findings, and rows S1 to S6 are six further cases found by a later reading of the plan. Rows F1 to F48 are faults that tests, proofs and synthesis runs found in the design later, each reduced to its failing case in the same way. Every fix below is in the architecture or the interface specification. The status column gives the result of the covering test in ``make test`` as it stands.
+The plan was reviewed before any design work by reviewers who had only the requirements and the plan. They worked concrete cases through it and reported only faults that they could show, each with its failing case. Rows R1 to R14 are their findings, and rows S1 to S6 are six further cases found by a later reading of the plan. Rows F1 to F50 are faults that tests, proofs and synthesis runs found in the design later, each reduced to its failing case in the same way. Every fix below is in the architecture or the interface specification. The status column gives the result of the covering test in ``make test`` as it stands.
 
 .. list-table::
    :header-rows: 1
@@ -377,7 +377,7 @@ The plan was reviewed before any design work by reviewers who had only the requi
      - Parts of one next level that came from requests with different counts shared the level's count, so a part failed over to server 1 after 3 of its own timeouts on server 0 with ATTEMPTS 4.
      - medium
      - Each part counts its own timeouts. A part whose count differs from its entry's next level takes a free entry as a level of its own, and with no free entry the level keeps the lower count, so no part fails over early.
-     - Top test ``next_level_part_attempts`` of build U and the gfh_rcv unit testbench. No test reaches the full table in which a part joins a level with another count.
+     - Top tests ``next_level_part_attempts`` and ``silent_server_part_at_next`` of build U and the gfh_rcv unit testbench.
      - passes
    * - F42
      - The classification result from gfh_seq reaches gfh_arb at 1,167 ps, and gfh_arb missed its 500 ps share by 576.1 ps through the line readers, which decoded the answer before every choice that hangs on it.
@@ -420,4 +420,16 @@ The plan was reviewed before any design work by reviewers who had only the requi
      - medium
      - None. Full gap table keeps an entry of a full table whole when a copy would split it, as the architecture asks. The same run of build T with a table of 64 entries, outside the specification, delivered every message.
      - Top tests ``top_u.random_all.13`` and ``top_t.random.12``.
+     - fails (listed)
+   * - F49
+     - With server 0 silent and every entry taken, the part 10+1 at N failed over on its third timeout, joined its entry's next level 10 to 11 and took the level's lower count, two timeouts on server 0. It went to server 0 again at once, every REQUEST_TIMEOUT, and ``random_all`` of build U on seed 35 stopped at sequence 10.
+     - high
+     - The block keeps the range and count of the last request over N that timed out, and a part of retry work or of a next level that starts at N goes with that count up to the end of that range.
+     - Top test ``silent_server_part_at_next`` of build U.
+     - passes
+   * - F50
+     - A part whose count differs from its entry's next level takes a free entry, and a later part of the entry that does not touch the level then joins it across the sequences that the free entry holds. ``random_all`` of build U on seed 35 joins 333 to 334 to the level 328 to 329 while another entry owns 330 to 332.
+     - medium
+     - None yet. A part should join its entry's next level only where the two touch.
+     - Top test ``top_u.random_all.35``.
      - fails (listed)

@@ -201,6 +201,8 @@ Directed tests
      - Both builds. A late join behind 2,500 messages of 100 to 1,450 bytes with a full bucket, pace 3 per microsecond, live 1 per microsecond and a 1,200-cycle round trip, each server sending every answer whole in shuffled order. The block reaches cut-through within 1.1 x backlog / (pace - live) plus one round trip (826,200 cycles), counted from the JOIN write to the first record cut through, and delivers every message with no LOSS.
    * - ``next_level_part_attempts``
      - Build U. A late join of 200-byte messages with server 0 dead, ATTEMPTS 4 and PACE_BURST lowered from 20 to 5 after the first request, so the retries of one range go in parts whose counts differ. Every sequence is asked of server 0 four times before it is asked of server 1, and every message is delivered with no LOSS.
+   * - ``silent_server_part_at_next``
+     - Build U. A late join of 40 messages of 64 bytes with server 0 silent, ATTEMPTS 3 and every request entry holding four messages of the backlog. PACE_BURST is lowered from 4 to 2 after eight requests and to 1 after sixteen, so the part 1+1 at N fails over while its rest 2 stays in the same next level with fewer timeouts and no entry is free. Sequence 1 is asked of server 0 exactly three times and then of server 1, and every message is delivered with no LOSS.
    * - ``retries_timeouts_at_next``
      - Build U. A late join of 64-byte messages in which server 0 withholds sequence 1 from its first two answers. RETRIES counts exactly the requests that ask again for part of an earlier request's range, and every message is delivered with no LOSS.
    * - ``retries_fresh_parts``
