@@ -115,7 +115,7 @@ You synthesize a unit with `make synth DESIGN_NAME=<unit> UNIT_FILES="..." SYNTH
 | gfh_hold | +44.8 ps after sizing | 77,998 | 48,301 | 64 | from `replay_i` 8 cells deep to the live write ready (`live_ready_o`) (`make synth DESIGN_NAME=gfh_hold` with the files above). The write readies meet their share by 44.8 ps and the refusals theirs by 57.9 ps. `drain_ready_i` meets its share by 69.6 ps, 9 cells deep into the free cell count, because the drain keeps the beat after the head in a register and only selects between registers with the pop |
 | gfh_arb | +37.1 ps after sizing (`make synth DESIGN_NAME=gfh_arb`) | 179,776 | 58,661 | 128 | from the classification result (`result_i`), which the result row of the timing section of the specification lets arrive at 1,167 ps, 10 cells deep into the head of line B's claim queue. Each outcome of the answer is prepared from registers, and the answer only picks among them. Before sizing the worst path reads -299.8 ps, on the unbuffered nets from a line reader's push flag to the read enables of the beat buffer macros. The replay fill to gfh_rcv (`replay_fill_valid_o`) leaves a register, and the learned session (`learn_o`) meets by 81.6 ps |
 | gfh_dgram | +61.3 ps after sizing (`make synth DESIGN_NAME=gfh_dgram`) | 35,084 | 7,806 | 12 | from the tkeep of the arriving beat through the parser into the framing flag of a datagram record, 25 cells deep |
-| gfh_rcv | +16.6 ps (`make synth DESIGN_NAME=gfh_rcv`) | 129,124 | 16,770 | 0 | from the slot that the issue pipeline holds (`hold_slot_o`) through the entry select and a 32-bit compare into the lowest unasked sequence of a parked entry (`unasked_first_q`), which decides whether a request counts as a retry |
+| gfh_rcv | +52.5 ps (`make synth DESIGN_NAME=gfh_rcv`) | 132,468 | 17,142 | 0 | from the slot that the issue pipeline holds (`hold_slot_o`) through the entry select and a 32-bit compare into the lowest unasked sequence of a parked entry (`unasked_first_q`), which decides whether a request counts as a retry |
 | gfh_spill with gfh_axi | +39.5 ps (`make synth DESIGN_NAME=gfh_spill`) | 102,473 | 22,584 | 29 | from the writer's published count into the last sequence register of the spill front end, 31 cells deep |
 | gfh_rply_u | +580.3 ps | 21,560 | 4,694 | 6 | from `replay_ready_i` to `refusing_o` |
 | gfh_rply_t | +75.3 ps | 61,857 | 13,079 | 18 | inside its decoder, 28 cells deep, in a run before its DROP_BUFFER_FULL output |
@@ -187,9 +187,9 @@ The block is not ready for a release. Recovery still crawls and miscounts under 
 - The request lane at `next` (see Gaps and requests) lets `blocked_parts_gap_at_next` of build U pass on its suite seed, but on seeds 2 and 3 the output stops at sequence 69 or crawls.
 - A fresh part that has waited more than 16 cycles since its offer is checked against the gap table before it is sent. `top_u.random_all.7` asked for 937 to 945 at cycle 135,000 from an offer that gfh_seq had made at cycle 1,143, which waited behind the join backlog while line A filled those sequences. A part sent within 16 cycles of its offer is not checked.
 - gfh_rply_release writes its buffer from a register stage and waits a cycle to read a beat still in that stage. The decoder never sends a beat and its datagram's end in one cycle, so no test reaches the wait.
-- The unit runs meet 600 MHz, several with thin margins for a layout, which lost about 95 ps against synthesis on gfh_merge: gfh_seq by 23.0 ps, gfh_rcv by 16.6 ps, gfh_arb by 37.1 ps after sizing, gfh_hold by 44.8 ps and gfh_merge by 77.5 ps. gfh_seq meets at its ports only under the splits that the timing section lists for next, the results and the edits between gfh_seq and gfh_seq_offer, and its port margins of 26 to 76 ps are thin for a layout. The replay fill from gfh_arb reaches gfh_rcv a cycle after its classification, from a register, which is still before next can pass the filled sequence. The whole-block figures are of an earlier RTL and took longer than the 30 minutes budgeted for `make synth`.
+- The unit runs meet 600 MHz, several with thin margins for a layout, which lost about 95 ps against synthesis on gfh_merge: gfh_seq by 23.0 ps, gfh_rcv by 52.5 ps, gfh_arb by 37.1 ps after sizing, gfh_hold by 44.8 ps and gfh_merge by 77.5 ps. gfh_seq meets at its ports only under the splits that the timing section lists for next, the results and the edits between gfh_seq and gfh_seq_offer, and its port margins of 26 to 76 ps are thin for a layout. The replay fill from gfh_arb reaches gfh_rcv a cycle after its classification, from a register, which is still before next can pass the filled sequence. The whole-block figures are of an earlier RTL and took longer than the 30 minutes budgeted for `make synth`.
 - Layout passes on gfh_rx, gfh_out, gfh_csr, gfh_rply_release, gfh_rply_u and gfh_dgram only. The last layout of gfh_merge missed setup on a path that the RTL no longer has (see Layout). Each of gfh_rply_u and gfh_dgram needs the hold repair margin of 25 ps to pass. The hold budget of the ports is paid in hold buffers, which the flow's repair inserted 1,706 times in gfh_out and 1,987 times in gfh_csr.
-- `gfh_merge.sv` (about 1,220 lines), `gfh_rcv.sv` (805), `gfh_arb_line.sv` (1,140) and `gfh_rcv_table.sv` (724) stay past the house size, mostly in ports, declarations and instance connections, and in gfh_arb_line the outcomes of the classification answer that it prepares from registers. `gfh_rcv_issue.sv` (1,145) holds the whole request issue pipeline with its checks against the other entries.
+- `gfh_merge.sv` (about 1,220 lines), `gfh_rcv.sv` (817), `gfh_arb_line.sv` (1,140) and `gfh_rcv_table.sv` (813) stay past the house size, mostly in ports, declarations and instance connections, and in gfh_arb_line the outcomes of the classification answer that it prepares from registers. `gfh_rcv_issue.sv` (1,166) holds the whole request issue pipeline with its checks against the other entries.
 - The pipeline model of gfh_seq with the relist of refused fills ran past five minutes (851 s loaded, 2,999 s on two threads with the hold of rule 17), so `make model` cuts it.
 - Each part of a next level counts its own timeouts, and in a full table a part that times out joins its entry's level, which keeps the lower count (Gaps and requests). `next_level_part_attempts` shows the parts keeping their counts. `silent_server_part_at_next` reaches the full table in which the part at N joins a level with another count, and the part at N keeps its own count there. A part above N that joins its entry's level across sequences that another entry took from it gives them two owners, which `top_u.random_all.35` shows (known failure).
 
