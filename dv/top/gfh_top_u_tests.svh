@@ -1690,6 +1690,7 @@ task run();
     "catchup_shuffled_answers": test_catchup_shuffled_answers();
     "random_all_output_ready": test_random_all_output_ready();
     "run_rest_after_resolve": test_run_rest_after_resolve();
+    "silent_server_part_at_next": test_silent_server_part_at_next();
     default: check(1'b0, $sformatf("test %s exists", test_name));
   endcase
   end_test();

@@ -115,7 +115,7 @@ You synthesize a unit with `make synth DESIGN_NAME=<unit> UNIT_FILES="..." SYNTH
 | gfh_hold | +44.8 ps after sizing | 77,998 | 48,301 | 64 | from `replay_i` 8 cells deep to the live write ready (`live_ready_o`) (`make synth DESIGN_NAME=gfh_hold` with the files above). The write readies meet their share by 44.8 ps and the refusals theirs by 57.9 ps. `drain_ready_i` meets its share by 69.6 ps, 9 cells deep into the free cell count, because the drain keeps the beat after the head in a register and only selects between registers with the pop |
 | gfh_arb | -121.4 ps from the classification result (`result_i`) on 335 endpoints inside the line readers, -247.5 ps on the fill valid to gfh_rcv (`replay_fill_valid_o`), -42.6 ps on the learned session, after sizing (`make synth DESIGN_NAME=gfh_arb`) | 178,037 | 58,330 | 128 | from `result_i`, which the result row of the timing section of the specification lets arrive at 1,167 ps, through a fill that passes an empty claim queue into the start mark of its frame slot (`head_spec_sent`). `replay_fill_valid_o` is decoded from `result_i` with no register between, so the 30 percent output budget fails it whatever its logic. The learned session (`learn_o`) from `join_session_i` through line A's join compare gave -61.1 ps, a pass and -42.6 ps in three runs of unchanged RTL on that path |
 | gfh_dgram | +61.3 ps after sizing (`make synth DESIGN_NAME=gfh_dgram`) | 35,084 | 7,806 | 12 | from the tkeep of the arriving beat through the parser into the framing flag of a datagram record, 25 cells deep |
-| gfh_rcv | +16.6 ps (`make synth DESIGN_NAME=gfh_rcv`) | 129,124 | 16,770 | 0 | from the slot that the issue pipeline holds (`hold_slot_o`) through the entry select and a 32-bit compare into the lowest unasked sequence of a parked entry (`unasked_first_q`), which decides whether a request counts as a retry |
+| gfh_rcv | +52.5 ps (`make synth DESIGN_NAME=gfh_rcv`) | 132,468 | 17,142 | 0 | from the slot that the issue pipeline holds (`hold_slot_o`) through the entry select and a 32-bit compare into the lowest unasked sequence of a parked entry (`unasked_first_q`), which decides whether a request counts as a retry |
 | gfh_spill with gfh_axi | +39.5 ps (`make synth DESIGN_NAME=gfh_spill`) | 102,473 | 22,584 | 29 | from the writer's published count into the last sequence register of the spill front end, 31 cells deep |
 | gfh_rply_u | +580.3 ps | 21,560 | 4,694 | 6 | from `replay_ready_i` to `refusing_o` |
 | gfh_rply_t | +75.3 ps | 61,857 | 13,079 | 18 | inside its decoder, 28 cells deep, in a run before its DROP_BUFFER_FULL output |
@@ -188,11 +188,11 @@ The block is not ready for a release. Recovery still crawls and miscounts under 
 - The request lane at `next` (see Gaps and requests) lets `blocked_parts_gap_at_next` pass in both builds on its suite seed and on seeds 2 and 3.
 - A fresh part that has waited more than 16 cycles since its offer is checked against the gap table before it is sent. `top_u.random_all.7` asked for 937 to 945 at cycle 135,000 from an offer that gfh_seq had made at cycle 1,143, which waited behind the join backlog while line A filled those sequences. A part sent within 16 cycles of its offer is not checked.
 - gfh_rply_release writes its buffer from a register stage and waits a cycle to read a beat still in that stage. The decoder never sends a beat and its datagram's end in one cycle, so no test reaches the wait.
-- The classification result from gfh_seq to gfh_arb misses 600 MHz. The timing section of the specification lists the path with gfh_seq driving it by 1,167 ps, which gfh_seq meets by 26.4 ps, and gfh_arb taking it in the remaining 500 ps. gfh_arb works out every outcome of the answer from registers and picks among them with plain gates in `gfh_arb_answer`, which took its miss from 576.1 ps to 121.4 ps on 335 endpoints, the worst through a fill that passes an empty claim queue into the start mark of its frame slot (`make synth DESIGN_NAME=gfh_arb`). The fill valid that gfh_arb sends gfh_rcv (`replay_fill_valid_o`) is decoded from the result with no register between and misses by 247.5 ps under the 30 percent output budget, although gfh_rcv takes it straight into registers. The path needs its own row in the timing section, as the offer edits have, or a register. The learned session of gfh_arb (`learn_o`) missed by 42.6 and 61.1 ps in two of three runs of RTL unchanged on that path. Every other path of the unit runs meets 600 MHz. gfh_seq meets it by 23.0 ps, gfh_hold by 44.8 ps, gfh_merge by 77.5 ps and gfh_rcv by 16.6 ps, thin for a layout, which lost about 95 ps against synthesis on gfh_merge. gfh_seq meets at its ports only under the splits that the timing section lists for next, the results and the edits between gfh_seq and gfh_seq_offer, and its port margins of 26 to 76 ps are thin for a layout. The whole-block figures are of an earlier RTL and took longer than the 30 minutes budgeted for `make synth`.
+- The classification result from gfh_seq to gfh_arb misses 600 MHz. The timing section of the specification lists the path with gfh_seq driving it by 1,167 ps, which gfh_seq meets by 26.4 ps, and gfh_arb taking it in the remaining 500 ps. gfh_arb works out every outcome of the answer from registers and picks among them with plain gates in `gfh_arb_answer`, which took its miss from 576.1 ps to 121.4 ps on 335 endpoints, the worst through a fill that passes an empty claim queue into the start mark of its frame slot (`make synth DESIGN_NAME=gfh_arb`). The fill valid that gfh_arb sends gfh_rcv (`replay_fill_valid_o`) is decoded from the result with no register between and misses by 247.5 ps under the 30 percent output budget, although gfh_rcv takes it straight into registers. The path needs its own row in the timing section, as the offer edits have, or a register. The learned session of gfh_arb (`learn_o`) missed by 42.6 and 61.1 ps in two of three runs of RTL unchanged on that path. Every other path of the unit runs meets 600 MHz. gfh_seq meets it by 23.0 ps, gfh_hold by 44.8 ps, gfh_merge by 77.5 ps and gfh_rcv by 52.5 ps, thin for a layout, which lost about 95 ps against synthesis on gfh_merge. gfh_seq meets at its ports only under the splits that the timing section lists for next, the results and the edits between gfh_seq and gfh_seq_offer, and its port margins of 26 to 76 ps are thin for a layout. The whole-block figures are of an earlier RTL and took longer than the 30 minutes budgeted for `make synth`.
 - Layout passes on gfh_rx, gfh_out, gfh_csr, gfh_rply_release, gfh_rply_u and gfh_dgram only. The last layout of gfh_merge missed setup on a path that the RTL no longer has (see Layout). Each of gfh_rply_u and gfh_dgram needs the hold repair margin of 25 ps to pass. The hold budget of the ports is paid in hold buffers, which the flow's repair inserted 1,706 times in gfh_out and 1,987 times in gfh_csr.
-- `gfh_merge.sv` (about 1,220 lines), `gfh_rcv.sv` (805), `gfh_arb_line.sv` (1,140) and `gfh_rcv_table.sv` (724) stay past the house size, mostly in ports, declarations and instance connections, and in gfh_arb_line the outcomes of the classification answer that it prepares from registers. `gfh_rcv_issue.sv` (1,145) holds the whole request issue pipeline with its checks against the other entries.
+- `gfh_merge.sv` (about 1,220 lines), `gfh_rcv.sv` (817), `gfh_arb_line.sv` (1,140) and `gfh_rcv_table.sv` (813) stay past the house size, mostly in ports, declarations and instance connections, and in gfh_arb_line the outcomes of the classification answer that it prepares from registers. `gfh_rcv_issue.sv` (1,166) holds the whole request issue pipeline with its checks against the other entries.
 - The pipeline model of gfh_seq with the relist of refused fills ran past five minutes (851 s loaded, 2,999 s on two threads with the hold of rule 17), so `make model` cuts it.
-- Each part of a next level counts its own timeouts, and in a full table a part that times out joins its entry's level, which keeps the lower count (Gaps and requests). `next_level_part_attempts` shows the parts keeping their counts, but no test reaches the full table in which a part joins a level with another count.
+- Each part of a next level counts its own timeouts, and in a full table a part that times out joins its entry's level, which keeps the lower count (Gaps and requests). `next_level_part_attempts` shows the parts keeping their counts. `silent_server_part_at_next` reaches the full table in which the part at N joins a level with another count, and the part at N keeps its own count there. A part above N that joins its entry's level across sequences that another entry took from it gives them two owners, which `top_u.random_all.35` shows (known failure).
 
 ## Running the checks
 
