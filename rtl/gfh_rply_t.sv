@@ -138,6 +138,9 @@ module gfh_rply_t
 
   // Receive path
   logic                                flush;
+  logic                                disconnected;
+  logic                                finishing;
+  logic                                rx_whole;
   logic                                closing_up;
   logic                                rx_ready;
   logic                                parse;
@@ -224,8 +227,8 @@ module gfh_rply_t
   assign enter_open = !failure && (
       (state_q == CONN_IDLE && active_i && usable != '0) ||
       (state_q == CONN_BACKOFF && !leave && timer_zero) ||
-      (state_q == CONN_CLOSING && tcp_state_q == TcpClosed && !tcp_close_o && !leave &&
-       after_q == AFTER_OPEN));
+      (state_q == CONN_CLOSING && tcp_state_q == TcpClosed && !tcp_close_o && !finishing &&
+       !leave && after_q == AFTER_OPEN));
 
   // A failed connection is closed at once. The engine takes no more bytes, so a message still
   // being sent is withdrawn in the cycle of the close.
@@ -352,7 +355,7 @@ module gfh_rply_t
             end
           end
           CONN_CLOSING: begin
-            if (tcp_state_q == TcpClosed && !tcp_close_o) begin
+            if (tcp_state_q == TcpClosed && !tcp_close_o && !finishing) begin
               if (enter_open) state_q <= CONN_OPEN;
               else if (after_q == AFTER_BACKOFF && !leave) state_q <= CONN_BACKOFF;
               else state_q <= CONN_IDLE;
@@ -466,14 +469,21 @@ module gfh_rply_t
   // Data is still taken while a Logout waits to go out before the close, because the
   // connection is up until then and the engine hands such a message over whole.
   assign closing_up = state_q == CONN_CLOSE && !abort_q;
-  assign flush = !(state_q inside {CONN_CONNECTING, CONN_LOGIN, CONN_LOGIN_WAIT, CONN_READY,
-                                   CONN_LOGOUT} || closing_up);
+  assign disconnected = !(state_q inside {CONN_CONNECTING, CONN_LOGIN, CONN_LOGIN_WAIT, CONN_READY,
+                                          CONN_LOGOUT} || closing_up);
+
+  // Finish a Data message whose last byte was taken before the connection went, with the
+  // engine held off, and only then empty the ring. A close cuts short only what it did not
+  // receive whole. The connection opens again only after the ring is empty.
+  assign finishing = disconnected && rx_whole;
+  assign flush = disconnected && !rx_whole;
   assign parse = state_q != CONN_CONNECTING;
   assign data_enable = state_q inside {CONN_READY, CONN_LOGOUT} || closing_up;
 
-  // Take no byte from a failed connection or in the cycle of the close, since the
-  // receiver would drop it
-  assign tcp_rx_tready_o = rx_ready && !(state_q == CONN_CLOSE && abort_q) && !tcp_close_o;
+  // Take no byte from a failed connection, in the cycle of the close or while a whole message
+  // finishes, since the receiver would drop it
+  assign tcp_rx_tready_o = rx_ready && !(state_q == CONN_CLOSE && abort_q) && !tcp_close_o &&
+      !finishing;
   assign frame_done = count.fail_fcs || count.fail_checksum || count.fail_framing || count.datagram;
 
   gfh_rply_t_rx #(
@@ -502,7 +512,8 @@ module gfh_rply_t
       .end_of_session_o(server_end),
       .error_o         (rx_error),
       .data_frame_o    (data_frame),
-      .cut_o           (rx_cut)
+      .cut_o           (rx_cut),
+      .whole_o         (rx_whole)
   );
 
   gfh_dgram #(

@@ -41,7 +41,8 @@ module gfh_rply_t_rx
     output logic     end_of_session_o,
     output logic     error_o,
     output logic     data_frame_o,
-    output logic     cut_o
+    output logic     cut_o,
+    output logic     whole_o
 );
 
   `include "gfh_assert.svh"
@@ -243,6 +244,9 @@ module gfh_rply_t_rx
   // Cut off a datagram in the decoder when the connection goes
   assign abort = flush_i && feed_open_q;
   assign cut_o = abort;
+
+  // The ring holds every byte left of the Data message being fed
+  assign whole_o = phase_q == PHASE_PAYLOAD && forward_q && LeftWidth'(fill_q) >= left_q;
 
   // Next ring state, for the registered ready
   always_comb begin
