@@ -52,6 +52,7 @@ module gfh_core
     input  logic                  rply_server_exhausted_i = 1'b0,
     input  logic                  rply_moved_i = 1'b0,
     input  logic                  rply_replay_down_i = 1'b0,
+    input  logic                  rply_request_sent_i = 1'b0,
 
     // Output records
     output logic [     MSG_WIDTH-1:0] out_tdata_o,
@@ -932,6 +933,16 @@ module gfh_core
   assign out_user    = out_user_t'(out_tuser_o);
   assign record_sent = out_tvalid_o && out_tready_i && out_tlast_o;
 
+  // Keep whether the request that the session client is sending asks again. Build T counts a
+  // request only once its last byte has gone, since a failed connection drops a request that is
+  // still being sent. The client sends one message at a time, so one flag covers it.
+  logic rply_retry_q;
+
+  always_ff @(posedge clk_i or negedge unit_rst_n[RST_CORE]) begin
+    if (!unit_rst_n[RST_CORE]) rply_retry_q <= 1'b0;
+    else if (rcv_events.request) rply_retry_q <= rcv_events.retry;
+  end
+
   always_comb begin
     events = '0;
     for (int line = 0; line < 2; line++) begin
@@ -953,8 +964,8 @@ module gfh_core
     events.gap_opened = seq_events.opened;
     events.gap_merge = seq_events.merged;
     events.gap_split_refused = seq_events.split_refused;
-    events.request = rcv_events.request;
-    events.retry = rcv_events.retry;
+    events.request = BUILD_T ? rply_request_sent_i : rcv_events.request;
+    events.retry = BUILD_T ? rply_request_sent_i && rply_retry_q : rcv_events.retry;
     events.timeouts = 4'(rcv_events.timeout) + 4'(rcv_connection_timeouts);
     events.failover = BUILD_T ? rply_moved_i : rcv_events.failover;
     events.loss = record_sent && out_user.kind == REC_LOSS;
