@@ -133,6 +133,7 @@ module gfh_top_t
   logic                         server_exhausted;
   logic                         connection_moved;
   logic                         replay_down;
+  logic                         request_sent;
 
   // Recovery state from the core
   logic                         core_joined;
@@ -177,6 +178,7 @@ module gfh_top_t
       .exhausted_o        (server_exhausted),
       .moved_o            (connection_moved),
       .replay_down_o      (replay_down),
+      .request_sent_o     (request_sent),
       .dropped_o          (),
       .drops_o            (replay_drops),
       .refused_o          (replay_refused),
@@ -231,6 +233,7 @@ module gfh_top_t
       .rply_server_exhausted_i (server_exhausted),
       .rply_moved_i            (connection_moved),
       .rply_replay_down_i      (replay_down),
+      .rply_request_sent_i     (request_sent),
       .out_tdata_o             (out_tdata_o),
       .out_tkeep_o             (out_tkeep_o),
       .out_tvalid_o            (out_tvalid_o),
