@@ -10,7 +10,8 @@ endtask
 
 // Dispatch of the traced cases, ahead of the test table of the build
 function automatic bit traced_case(string name);
-  return name inside {"shuffled_answers_pace", "ordered_answers_pace", "random_all_answer_at_next"};
+  return name inside {"shuffled_answers_pace", "ordered_answers_pace", "random_all_answer_at_next",
+                      "connection_fails_after_whole_data", "connection_fails_request_offered"};
 endfunction
 
 task run_traced();
@@ -18,6 +19,8 @@ task run_traced();
     "shuffled_answers_pace": test_traced_answers_pace(1'b1);
     "ordered_answers_pace": test_traced_answers_pace(1'b0);
     "random_all_answer_at_next": test_random_all_answer_at_next();
+    "connection_fails_after_whole_data": test_connection_fails_after_whole_data();
+    "connection_fails_request_offered": test_connection_fails_request_offered();
     default: ;
   endcase
   end_test();
@@ -37,4 +40,142 @@ task test_random_all_answer_at_next();
   expect_complete(1_200_000);
   check_random_counters(new_counter_model().tcp_replay);
   check(refmodel.losses == 0, "no LOSS while a server stays reliable");
+endtask
+
+// Replay frame whose last byte the engine handed over in a cycle
+function gfh_frame data_ended_at(u64_t at);
+  foreach (refmodel.frames[i])
+  if (refmodel.frames[i].source == SRC_REPLAY && refmodel.frames[i].ended()
+        && refmodel.frames[i].last_cycle == at)
+    return refmodel.frames[i];
+  return null;
+endfunction
+
+// The engine fails the connection in the cycle in which it hands over the last byte of a Data
+// message in one beat with at least four bytes of the next. A Data message of 13 messages of
+// 103 bytes takes 1,388 bytes, so with every beat full every second such message ends in lane 3,
+// in one beat with four bytes of the next. The block takes a Data message of more than six
+// messages at one beat in three, so the last bytes of the message are still in the block when
+// the failure is seen. The test fails the connection after one more Data message on each new
+// connection until three failures have fallen on the beat that ended a message. It stops there
+// because every failure times out the request at N again, and its backoff doubles each time.
+// Each such message arrived whole, so it counts as a replay frame and its messages are used, and
+// only the next one is cut short.
+task test_connection_fails_after_whole_data();
+  gfh_frame whole[$];
+  u64_t failed_at[$];
+  start(4'b0011);
+  use_build_t_counters();
+  model_b.down = 1'b1;
+  write(REG_ATTEMPTS, 8);
+  write(REG_IRQ_ENABLE, 32'h0);
+  tcp.random_splits = 1'b0;
+  farm.spacing = 0;
+  write(REG_PACE_RATE, 60);
+  publisher.min_length = 103;
+  publisher.max_length = 103;
+  prepublish(800);
+
+  // Let the bucket fill, so that each answer carries several messages back to back
+  wait_cycles(20_000);
+  join_session(1'b1, '0, 1, 4'b0011);
+  fork
+    feed(80, 1, 1_500);
+  join_none
+  for (int after = 1; after <= 12 && whole.size() < 3; after++) begin
+    int drops = tcp.drops;
+    gfh_frame ended;
+    tcp.drop_after_data[0] = after;
+    while (tcp.drops == drops && cycle < 900_000) wait_cycles(4);
+    if (tcp.drops == drops) break;
+
+    // Give the harness time to pass the last Data message to the reference model
+    wait_cycles(8);
+    ended = data_ended_at(tcp.failure_cycles[$]);
+    if (ended == null) begin
+      $display("[%0d] connection failed inside Data message %0d", cycle, after + 1);
+      continue;
+    end
+    $display("[%0d] connection failed in the beat that ended Data message %0d, %0d+%0d", cycle,
+             after, ended.wire_seq, ended.dgram.messages.size());
+    whole.push_back(ended);
+    failed_at.push_back(tcp.failure_cycles[$]);
+  end
+  check(whole.size() == 3, $sformatf(
+        "the connection failed three times in the beat that ended a Data message (%0d)",
+        whole.size()));
+  wait_feeds();
+  expect_complete(900_000);
+  check(refmodel.losses == 0, "no LOSS");
+
+  // The messages of each whole Data message are not asked for again
+  foreach (whole[w]) begin
+    int asked_again = 0;
+    foreach (farm.log[i])
+    if (farm.log[i].valid && farm.log[i].cycle > failed_at[w]
+          && farm.log[i].first < whole[w].wire_seq + whole[w].dgram.messages.size()
+          && whole[w].wire_seq < farm.log[i].first + farm.log[i].count)
+      asked_again++;
+    check(asked_again == 0, $sformatf(
+          "no request after the failure at %0d asks for %0d+%0d again (%0d do)", failed_at[w],
+          whole[w].wire_seq, whole[w].dgram.messages.size(), asked_again));
+  end
+  wait_cycles(200);
+  check_replay_counters();
+  check_request_counters();
+  check_counters(RECOVERY_COUNTERS'(7) << RC_REQUESTS);
+endtask
+
+// The engine stops taking client bytes while the first beat of a Request waits at the port,
+// and the connection then fails on a server message of a type not in the table. The Request is
+// withdrawn at the close and never reaches the server, so REQUESTS counts exactly the requests
+// that the server received whole.
+task test_connection_fails_request_offered();
+  logic [31:0] value;
+  recovery_counts_t expected;
+  bit offered = 1'b0;
+  int closes;
+  start(4'b0011);
+  use_build_t_counters();
+  model_b.down = 1'b1;
+  write(REG_ATTEMPTS, 3);
+  write(REG_IRQ_ENABLE, 32'h0);
+  prepublish(1_000);
+  join_session(1'b1, '0, 1, 4'b0011);
+  fork
+    feed(100, 4, 300);
+  join_none
+  while (tcp.data_sent < 4 && cycle < 200_000) wait_cycles(16);
+
+  // Hold the client stream until a Request of 21 bytes is offered with answers still owed
+  tcp.tx_ready_percent = 0;
+  for (int wait_count = 0; wait_count < 20_000 && !offered; wait_count++) begin
+    @(posedge clk);
+    offered = tcp_tx_tvalid && !tcp_tx_tready && tcp_tx_tdata[23:0] == 24'h52_15_00;
+  end
+  check(offered && answers_owed(), "a Request waits at the port while Data is still owed");
+  if (!offered) return;
+  closes = tcp.closes;
+  tcp.unknown_after_data[0] = tcp.data_since_open + 1;
+  while (tcp.closes == closes && cycle < 400_000) wait_cycles(4);
+  tcp.tx_ready_percent = 100;
+  check(close_requests.size() != 0 && close_requests[$] == 1, $sformatf(
+        "the close withdrew the Request (%0d requests cut)",
+        close_requests.size() == 0 ? 0 : close_requests[$]));
+  wait_feeds();
+  expect_complete(800_000);
+  check(refmodel.losses == 0, "no LOSS");
+  wait_cycles(200);
+
+  // REQUESTS and the status count since the join follow the requests that the server received
+  counters_t.predict_recovery(dram.write_errors_sent + dram.read_errors_sent, expected);
+  read(REG_RECOVERY_COUNTERS + 12'(4 * RC_REQUESTS), value);
+  check(u64_t'(value) == expected[RC_REQUESTS], $sformatf(
+        "REQUESTS reads %0d, %0d requests reached the server", value, expected[RC_REQUESTS]));
+  read(REG_REQUESTS, value);
+  check(u64_t'(value) == expected[RC_REQUESTS], $sformatf(
+        "status REQUESTS reads %0d, %0d requests reached the server", value,
+        expected[RC_REQUESTS]));
+  check_request_counters();
+  check_counters(RECOVERY_COUNTERS'(7) << RC_REQUESTS);
 endtask
