@@ -132,7 +132,6 @@ module gfh_rply_t
   logic          [    TxBeatWidth-1:0] tx_beat_q;
   logic          [    TxBeatWidth-1:0] tx_last_beat_q;
   logic          [                2:0] tx_last_lanes_q;
-  logic                                tx_request_q;
   logic                                tx_done;
   logic                                load_login;
   logic                                load_request;
@@ -397,18 +396,17 @@ module gfh_rply_t
       tx_beat_q       <= '0;
       tx_last_beat_q  <= '0;
       tx_last_lanes_q <= '0;
-      tx_request_q    <= 1'b0;
       request_sent_o  <= 1'b0;
     end else begin
-      // Report a Request once its last byte has been taken
-      request_sent_o <= tx_done && tx_request_q;
+      // Report a Request once its last byte has been taken. Only a Request takes three beats.
+      request_sent_o <= tx_done &&
+          tx_last_beat_q == TxBeatWidth'((RequestBytes - 1) / LINE_KEEP_WIDTH);
 
       if (withdraw) begin
         tx_busy_q <= 1'b0;
       end else if (load_login || load_request || load_logout) begin
-        tx_busy_q    <= 1'b1;
-        tx_beat_q    <= '0;
-        tx_request_q <= load_request;
+        tx_busy_q <= 1'b1;
+        tx_beat_q <= '0;
         if (load_login) begin
           tx_last_beat_q  <= TxBeatWidth'((LoginBytes - 1) / LINE_KEEP_WIDTH);
           tx_last_lanes_q <= 3'((LoginBytes - 1) % LINE_KEEP_WIDTH);
