@@ -91,6 +91,7 @@ task automatic compare_counters(const ref rx_counts_t rx[3], const ref recovery_
                                 input bit bound_failed_duplicates = 1'b0);
   rx_counts_t expected_rx[3];
   u64_t duplicates_low[3];
+  u64_t duplicates_high[3];
   u64_t split_low[3];
   u64_t splits = recovery[RC_GAP_SPLITS_REFUSED];
   u64_t short_of_low = 0;
@@ -125,7 +126,8 @@ task automatic compare_counters(const ref rx_counts_t rx[3], const ref recovery_
 
   // A duplicate in a failed line frame counts only if it was classified before the frame ended
   for (int r = 0; r < 3; r++) begin
-    duplicates_low[r] = expected_rx[r][RX_DUPLICATES];
+    duplicates_low[r]  = expected_rx[r][RX_DUPLICATES];
+    duplicates_high[r] = expected_rx[r][RX_DUPLICATES];
     if (bound_failed_duplicates) begin
       duplicates_low[r] -= counters.failed_duplicates(source_e'(r)) +
           counters.refused_duplicates(source_e'(r));
@@ -134,6 +136,15 @@ task automatic compare_counters(const ref rx_counts_t rx[3], const ref recovery_
                expected_rx[r][RX_DUPLICATES]);
     end
   end
+
+  // A held line copy whose sequence the other line's copy claimed and the merge then dropped
+  if (bound_failed_duplicates || buffer_loss)
+    for (int r = 0; r < 2; r++) begin
+      u64_t passed = counters.passed_then_dropped(source_e'(r));
+      duplicates_high[r] += passed;
+      $display("counter %s DUPLICATES: %0d, model up to %0d, since %0d held copies were passed by the other line's copy, which replay replaced after the merge dropped it",
+               receiver_names[r], rx[r][RX_DUPLICATES], duplicates_high[r], passed);
+    end
 
   // Where the test lets the line buffers fill, a line's frames lost that way are bounded by the
   // frames whose first copy lost to a later one, less those that replay alone replaced, and by
@@ -171,8 +182,7 @@ task automatic compare_counters(const ref rx_counts_t rx[3], const ref recovery_
     if (rx[r][RX_DUPLICATES] < duplicates_low[r])
       short_of_low += duplicates_low[r] - rx[r][RX_DUPLICATES];
     $display("counter %s DUPLICATES: %0d, model %0d to %0d, since a merge of a full gap table lists accepted sequences again and a copy of one that would split the entry counts under GAP_SPLITS_REFUSED (%0d) instead",
-             receiver_names[r], rx[r][RX_DUPLICATES], split_low[r], expected_rx[r][RX_DUPLICATES],
-             splits);
+             receiver_names[r], rx[r][RX_DUPLICATES], split_low[r], duplicates_high[r], splits);
   end
 
   // Every duplicate missing below the bounds above was refused as a split, and each split
@@ -193,12 +203,12 @@ task automatic compare_counters(const ref rx_counts_t rx[3], const ref recovery_
               buffer_high[r]
               ));
       else if (c == RX_DUPLICATES && (bound_failed_duplicates || buffer_loss))
-        check(rx[r][c] >= split_low[r] && rx[r][c] <= expected_rx[r][c], $sformatf(
+        check(rx[r][c] >= split_low[r] && rx[r][c] <= duplicates_high[r], $sformatf(
               "%s DUPLICATES reads %0d, within %0d to %0d",
               receiver_names[r],
               rx[r][c],
               split_low[r],
-              expected_rx[r][c]
+              duplicates_high[r]
               ));
       else
       check(rx[r][c] == expected_rx[r][c], $sformatf(

@@ -477,6 +477,49 @@ class gfh_counter_model;
     return behind_higher(frame, winner.seq);
   endfunction
 
+  // Copies left out of the prediction that the block may still count. A line copy held behind a
+  // higher sequence of its own line is passed by the other line's copy, which claims the sequence.
+  // The merge can then drop that copy at or below the last spilled sequence and list the sequence
+  // again, so that replay delivers it. The held copy is a duplicate if it is classified before
+  // the sequence is listed again, and counts nowhere after that.
+  function u64_t passed_then_dropped(source_e source);
+    u64_t count = 0;
+    if (source == SRC_REPLAY) return 0;
+    foreach (model.frames[i]) begin
+      gfh_frame frame = model.frames[i];
+      rx_counter_e verdict;
+      if (frame.source != source || !frame.ended() || frame.dgram == null
+          || frame.dgram.kind != DG_DATA)
+        continue;
+      verdict = classify(frame);
+      if (!(verdict inside {RX_PASSED, RX_FAIL_FCS, RX_FAIL_CHECKSUM, RX_FAIL_FRAMING})
+          || other_session(frame))
+        continue;
+      foreach (frame.dgram.messages[m]) begin
+        u64_t seq = frame.wire_seq + u64_t'(m);
+        session_t id = frame.dgram.session;
+        if (!model.delivered.exists(id) || !model.delivered[id].exists(seq)) continue;
+        if (model.delivered[id][seq].frame.source != SRC_REPLAY || claimed_before(frame, m))
+          continue;
+        if (other_line_copy(frame, seq) && behind_higher(frame, seq)) count++;
+      end
+    end
+    return count;
+  endfunction
+
+  // Whether the other line carried a good copy of a sequence
+  function bit other_line_copy(gfh_frame frame, u64_t seq);
+    session_t id = frame.dgram.session;
+    if (!model.copies.exists(id) || !model.copies[id].exists(seq)) return 1'b0;
+    foreach (model.copies[id][seq][k]) begin
+      gfh_frame other = model.copies[id][seq][k].frame;
+      if (other.source != SRC_REPLAY && other.source != frame.source && other.good()
+          && other.ended())
+        return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
   function bit behind_higher(gfh_frame frame, u64_t seq);
     foreach (model.frames[i]) begin
       gfh_frame earlier = model.frames[i];
