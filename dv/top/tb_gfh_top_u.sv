@@ -142,6 +142,7 @@ module tb_gfh_top_u;
     `include "gfh_top_u_tests.svh"
     `include "gfh_top_u_model_tests.svh"
     `include "gfh_top_counter_tests.svh"
+    `include "gfh_top_sweep_tests.svh"
   endclass
 
   gfh_top_u_tests env;
@@ -157,6 +158,7 @@ module tb_gfh_top_u;
     $display("test %s seed %0d", test_name, seed);
     power_up();
     if (env.reduced_case(test_name)) env.run_reduced();
+    else if (env.sweep_case(test_name)) env.run_sweep();
     else env.run();
   end
 

@@ -155,6 +155,7 @@ module tb_gfh_top_t;
     `include "gfh_top_spill_tests.svh"
     `include "gfh_top_recovery_checks.svh"
     `include "gfh_top_t_traced_tests.svh"
+    `include "gfh_top_t_sweep_tests.svh"
   endclass
 
   gfh_top_t_tests env;
@@ -170,6 +171,7 @@ module tb_gfh_top_t;
     power_up();
     if (env.reduced_case(test_name)) env.run_reduced();
     else if (env.traced_case(test_name)) env.run_traced();
+    else if (env.sweep_case(test_name)) env.run_sweep();
     else env.run();
   end
 
