@@ -2168,7 +2168,7 @@ The block is built from units that are synthesized and timed on their own. A sig
      - Driver's share
      - Taker's share
    * - Learned session (``learn_valid``, ``learn``)
-     - gfh_arb, from the oldest stored datagram of each line and the join registers of gfh_rcv through the session compares
+     - gfh_arb, from the oldest stored datagram of each line through the compares with its copy of the join session
      - gfh_rcv, into its state, the learned session and the cancel of its request engine
      - 1,100 ps
      - 567 ps

@@ -175,6 +175,7 @@ module gfh_arb
   logic          [      2:0]                       settle_q;
   logic                                            replay_drop;
   logic                                            replay_duplicate;
+  logic                                            replay_fill_claim;
 
   assign msg_valid     = {line_b_msg_valid_i, line_a_msg_valid_i};
   assign msg           = {line_b_msg_i, line_a_msg_i};
@@ -208,14 +209,33 @@ module gfh_arb
   logic                         adopt_pending_q;
   epoch_t                       adopt_epoch_q;
   logic     [        Lines-1:0] learn_match;
+  logic     [        Lines-1:0] report_joined;
+  session_t                     join_copy_q;
+  logic                         join_fresh_q;
   logic     [        Lines-1:0] candidate_match;
   logic                         adopt_now;
   logic                         candidate_expired_q;
 
+  // Compare the reports with a copy of the join session
+  // The join session changes only as the block leaves IDLE, so the copy is stale at most in the
+  // first cycle after IDLE. A report waits through that cycle unless any session joins, which
+  // keeps the join session input off the learn output.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      join_copy_q  <= '0;
+      join_fresh_q <= 1'b1;
+    end else begin
+      join_copy_q  <= join_session_i;
+      join_fresh_q <= state_i == RCV_IDLE;
+    end
+  end
+
+  assign report_joined = join_fresh_q ? '0 : report_join;
+
   // Learn from the judged report without its session compares, which cannot apply while the
   // block learns, to keep the session and state inputs off the learn output
   for (genvar line = 0; line < Lines; line++) begin : g_match
-    assign learn_match[line] = report_judged[line] && (join_any_i || report_join[line]);
+    assign learn_match[line] = report_judged[line] && (join_any_i || report_joined[line]);
     assign candidate_match[line] = report_valid[line] && candidate_valid_q &&
         report[line].session == candidate_q.session;
     // Without SESSION_ANY a joined session never changes, so other sessions are dropped. So are
@@ -223,7 +243,8 @@ module gfh_arb
     // The intake reads the drop only for a datagram of no current or past session, where the
     // judged report is the valid one, so the drop leaves out the session compares.
     assign report_drop[line] = report_judged[line] &&
-        (learning_i ? !learn_match[line] : session_known && (!join_any_i || draining_i));
+        (learning_i ? !learn_match[line] && !join_fresh_q :
+        session_known && (!join_any_i || draining_i));
   end
 
   // Learn the first session from the first datagram that passed its checks
@@ -235,7 +256,7 @@ module gfh_arb
   assign learn_valid_o = learning_i && |learn_match;
   assign learn_joined = report_judged[0] ? report[0] : report[1];
   assign learn_unjoined = report_judged[0] && join_any_i ? report[0] : report[1];
-  assign learn_o = report_join[0] ? learn_joined : learn_unjoined;
+  assign learn_o = report_joined[0] ? learn_joined : learn_unjoined;
 
   // Adopt a new session once every line that is up shows it, or the skew window has passed
   assign adopt_now = candidate_valid_q && !adopt_pending_q && (
@@ -388,7 +409,7 @@ module gfh_arb
         .past_valid_i      (past_valid_q),
         .past_i            (past_q),
         .report_drop_i     (report_drop[line]),
-        .join_session_i    (join_session_i),
+        .join_session_i    (join_copy_q),
         .skew_window_i     (cfg_i.skew_window),
         .other_up_i        (up_q[1-line]),
         .other_progress_i  (progress[1-line]),
@@ -634,7 +655,7 @@ module gfh_arb
       query_busy_q <= 1'b0;
     end else begin
       claim_wait_q <= |(claim_sample & ~claim_top) || |fill_queued || |out_fill ||
-          replay_fill_valid_o;
+          replay_fill_claim;
       query_busy_q <= |query_valid_o[Lines-1:0];
     end
   end
@@ -710,6 +731,7 @@ module gfh_arb
       .out_o                (replay_out_o),
       .drop_o               (replay_drop),
       .duplicate_o          (replay_duplicate),
+      .fill_claim_o         (replay_fill_claim),
       .fill_valid_o         (replay_fill_valid_o),
       .fill_seq_o           (replay_fill_seq_o)
   );
@@ -816,6 +838,7 @@ module gfh_arb
   `GFH_ASSERT(live_messages_whole, |grant && !granted_beat.first |-> !beat_start[grant[1]])
   `GFH_ASSERT(no_ready_in_reset, !rst_ni |-> !replay_ready_o, clk_i, 1'b1)
   `GFH_ASSERT(learning_while_waiting, learning_i |-> state_i == RCV_WAIT_LIVE)
+  `GFH_ASSERT(join_session_steady, !join_fresh_q |-> join_session_i == join_copy_q)
   `GFH_ASSERT(past_sessions_in_order, (past_valid_q & (past_valid_q + 1'b1)) == '0)
   `GFH_ASSERT(learn_from_valid_report, learning_i |-> learn_match == (learn_match & report_valid))
   `GFH_ASSERT(learn_from_first_match,

@@ -9,6 +9,7 @@ module gfh_arb_answer
 #(
     parameter type         entry_t   = logic,
     parameter type         query_t   = logic,
+    parameter type         shown_t   = logic,
     parameter int unsigned RingWidth = 3
 ) (
     // Only the retry and the class are read
@@ -35,6 +36,8 @@ module gfh_arb_answer
     input query_t                 query_kept_i,
     input logic                   resolve_due_i,
     input query_t                 resolve_query_i,
+    input shown_t                 shown_back_i,
+    input shown_t                 shown_kept_i,
 
     // Prepared outcomes that also weigh a drop of the answered entry
     input logic                   free_back_i,
@@ -56,6 +59,7 @@ module gfh_arb_answer
     output logic                 passed_o,
     output logic                 ranged_o,
     output query_t               query_o,
+    output shown_t               shown_o,
     output logic                 free_o,
     output logic                 ready_o,
     output logic [RingWidth-1:0] next_o
@@ -84,6 +88,8 @@ module gfh_arb_answer
   assign query_o = ({$bits(query_t){resolve_due_i}} & resolve_query_i) |
       ({$bits(query_t){!resolve_due_i && back}} & query_back_i) |
       ({$bits(query_t){!resolve_due_i && !back}} & query_kept_i);
+  assign shown_o = ({$bits(shown_t){back}} & shown_back_i) |
+      ({$bits(shown_t){!back}} & shown_kept_i);
   assign free_o = (back && free_back_i) || (dropped && free_dropped_i) || (kept && free_kept_i);
   assign ready_o = (back && ready_back_i) || (dropped && ready_dropped_i) ||
       (kept && ready_kept_i);

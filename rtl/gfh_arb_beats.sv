@@ -51,6 +51,7 @@ module gfh_arb_beats
     input  logic      through_take_i,
     output logic      start_taken_o,
     output logic      spec_mark_o,
+    output logic      spec_through_o,
     output logic      streaming_o
 );
 
@@ -75,15 +76,14 @@ module gfh_arb_beats
   logic             claim_drop;
   logic             claim_pop;
   logic             spec_mark;
-  beat_addr_t       fetch_addr_q;
+  beat_addr_t       fetch_addr;
   // Fetch address copy for the RAM pins, which load it heavily
-  beat_addr_t       fetch_raddr_q;
+  beat_addr_t       fetch_raddr;
   line_beat_t       beat_rdata;
   logic             beat_read;
   logic             streaming_q;
-  beat_addr_t       want_q;
+  beat_addr_t       want_held;
   beat_addr_t       want;
-  beat_addr_t       want_next;
   logic             want_valid;
   logic             current_speculative_q;
   held_beat_t       recent_q;
@@ -115,7 +115,7 @@ module gfh_arb_beats
   assign claim_count_q = claim_count_i;
   assign beat_rdata = beat_rdata_i;
 
-  assign want = streaming_q ? want_q : claim_head.start;
+  assign want = streaming_q ? want_held : claim_head.start;
   assign want_valid = streaming_q || claim_head_valid;
 
   // Drop dead head claims
@@ -126,7 +126,7 @@ module gfh_arb_beats
   // Find the wanted beat
   assign fetch_in_sync = fetched_count_q != '0 ? fetched_q[0].addr == want :
       (fetch_inflight_q ? fetch_inflight_addr_q == want :
-      (fetch_addr_q == want || (middle_valid_q && middle_q.addr == want) ||
+      (fetch_addr == want || (middle_valid_q && middle_q.addr == want) ||
       (older_valid_q && older_q.addr == want) || (recent_valid_q && recent_q.addr == want)));
   assign from_fetched = fetched_count_q != '0 && fetched_q[0].addr == want;
   assign from_landing = fetched_count_q == '0 && fetch_inflight_q && fetch_inflight_addr_q == want;
@@ -153,7 +153,7 @@ module gfh_arb_beats
   assign beat_ticket_o = claim_head.ticket;
   assign beat_owner_o = slot_spec_sent_i[claim_head.slot];
   assign beat_take = grant_i || through_take_i;
-  assign spec_mark = beat_take && beat_start_o && speculative_now;
+  assign spec_mark = grant_i && beat_start_o && speculative_now;
 
   always_comb begin
     beat_o                        = '0;
@@ -190,31 +190,69 @@ module gfh_arb_beats
   assign want_kept = !claim_drop ? want : (claim_count_q >= 3'd2 ? claim_next_start_i :
       claim_push_start_i);
 
-  // Pick by the classification answer at the end, with plain gates
-  // The push and a fill leaving at once follow the answer late, and a mux would let synthesis
-  // move them ahead of the adders. A fill leaving at once goes on to its next beat.
-  beat_addr_t want_if_pushed;
-  beat_addr_t want_if_alone;
+  // Keep the next wanted beat for each outcome of the answer
+  // The push and a fill leaving at once follow the answer late, so they only go into the
+  // outcome flops, and the outcome is picked with plain gates at the start of the next cycle.
+  // A fill leaving at once goes on to its next beat.
+  localparam int unsigned Through = 0;
+  localparam int unsigned Pushed = 1;
+  localparam int unsigned Alone = 2;
 
-  assign want_if_pushed = grant_i ? want_pushed : want_kept;
-  assign want_if_alone = grant_i ? want_alone : want_kept;
-  assign want_next = ({LINE_ADDR_WIDTH{through_take_i}} & want_step) |
-      ({LINE_ADDR_WIDTH{!through_take_i && claim_push_i}} & want_if_pushed) |
-      ({LINE_ADDR_WIDTH{!through_take_i && !claim_push_i}} & want_if_alone);
+  beat_addr_t want_option     [3];
+  beat_addr_t want_option_q   [3];
+  beat_addr_t fetch_option    [3];
+  beat_addr_t fetch_option_q  [3];
+  beat_addr_t raddr_option_q  [3];
+  logic       through_q;
+  logic       pushed_q;
+  logic       pick_through;
+  logic       pick_pushed;
+  logic       pick_alone;
+
+  assign want_option[Through] = want_step;
+  assign want_option[Pushed] = grant_i ? want_pushed : want_kept;
+  assign want_option[Alone] = grant_i ? want_alone : want_kept;
+
+  assign pick_through = through_q;
+  assign pick_pushed = !through_q && pushed_q;
+  assign pick_alone = !through_q && !pushed_q;
+
+  function automatic beat_addr_t pick_option(beat_addr_t options[3]);
+    return ({LINE_ADDR_WIDTH{pick_through}} & options[Through]) |
+        ({LINE_ADDR_WIDTH{pick_pushed}} & options[Pushed]) |
+        ({LINE_ADDR_WIDTH{pick_alone}} & options[Alone]);
+  endfunction
+
+  assign want_held = pick_option(want_option_q);
+  assign fetch_addr = pick_option(fetch_option_q);
+  assign fetch_raddr = pick_option(raddr_option_q);
 
   // Fetch ahead from the beat buffer, skipping the beat that the just-written path will offer
-  assign fetch_distance = {1'b0, write_addr_i - fetch_addr_q};
+  assign fetch_distance = {1'b0, write_addr_i - fetch_addr};
   assign beat_read = want_valid && fetch_in_sync && !from_middle && !from_older && !from_recent &&
       (32'(fetched_count_q) + 32'(fetch_inflight_q)) < 2 &&
       fetch_distance != '0 && fetch_distance <= beats_used_i &&
-      !(recent_valid_q && recent_q.addr == fetch_addr_q) &&
-      !(middle_valid_q && middle_q.addr == fetch_addr_q) &&
-      !(older_valid_q && older_q.addr == fetch_addr_q);
+      !(recent_valid_q && recent_q.addr == fetch_addr) &&
+      !(middle_valid_q && middle_q.addr == fetch_addr) &&
+      !(older_valid_q && older_q.addr == fetch_addr);
+
+  // Move the fetch address to the wanted beat out of sync, else step it past each read
+  logic       fetch_resync;
+  beat_addr_t fetch_kept;
+
+  assign fetch_resync = !fetch_in_sync || !want_valid ||
+      (!beat_read && (from_middle || from_older || from_recent) && grant_i);
+  assign fetch_kept = beat_read ? fetch_addr + 1'b1 : fetch_addr;
+
+  for (genvar option = 0; option < 3; option++) begin : g_fetch_option
+    assign fetch_option[option] = fetch_resync ? want_option[option] : fetch_kept;
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       streaming_q           <= 1'b0;
-      want_q                <= '0;
+      through_q             <= 1'b0;
+      pushed_q              <= 1'b0;
       current_speculative_q <= 1'b0;
       recent_valid_q        <= 1'b0;
       middle_valid_q        <= 1'b0;
@@ -222,8 +260,11 @@ module gfh_arb_beats
       fetched_count_q       <= '0;
       fetch_inflight_q      <= 1'b0;
       fetch_inflight_addr_q <= '0;
-      fetch_addr_q          <= '0;
-      fetch_raddr_q         <= '0;
+      for (int option = 0; option < 3; option++) begin
+        want_option_q[option]  <= '0;
+        fetch_option_q[option] <= '0;
+        raddr_option_q[option] <= '0;
+      end
     end else begin
       if (beat_take) begin
         streaming_q <= !candidate.last;
@@ -231,7 +272,15 @@ module gfh_arb_beats
           current_speculative_q <= speculative_now;
         end
       end
-      want_q <= want_next;
+
+      // Take the answer's outcome straight into flops
+      through_q <= through_take_i;
+      pushed_q  <= claim_push_i;
+      for (int option = 0; option < 3; option++) begin
+        want_option_q[option]  <= want_option[option];
+        fetch_option_q[option] <= fetch_option[option];
+        raddr_option_q[option] <= fetch_option[option];
+      end
 
       // Keep the three newest beats
       recent_valid_q <= written_i;
@@ -241,18 +290,9 @@ module gfh_arb_beats
       if (!fetch_in_sync || !want_valid) begin
         fetched_count_q  <= '0;
         fetch_inflight_q <= 1'b0;
-        fetch_addr_q     <= want_next;
-        fetch_raddr_q    <= want_next;
       end else begin
         fetch_inflight_q <= beat_read;
-        fetch_inflight_addr_q <= fetch_addr_q;
-        if (beat_read) begin
-          fetch_addr_q  <= fetch_addr_q + 1'b1;
-          fetch_raddr_q <= fetch_raddr_q + 1'b1;
-        end else if ((from_middle || from_older || from_recent) && grant_i) begin
-          fetch_addr_q  <= want_next;
-          fetch_raddr_q <= want_next;
-        end
+        fetch_inflight_addr_q <= fetch_addr;
         fetched_count_q <= fetched_count_q + 2'(fetch_inflight_q && !(from_landing && grant_i)) -
             2'(from_fetched && grant_i);
       end
@@ -281,10 +321,11 @@ module gfh_arb_beats
 
   assign claim_pop_o   = claim_pop;
   assign spec_mark_o   = spec_mark;
+  assign spec_through_o = through_take_i && speculative_now;
   assign streaming_o   = streaming_q;
   assign start_taken_o = beat_take && beat_start_o;
   assign beat_read_o   = beat_read;
-  assign beat_raddr_o  = fetch_raddr_q;
+  assign beat_raddr_o  = fetch_raddr;
 
   // Checks
   `GFH_ASSERT(grant_only_when_offered, grant_i |-> beat_valid_o)
@@ -292,7 +333,7 @@ module gfh_arb_beats
   `GFH_ASSERT(through_into_empty_queue, beat_through_o |-> !beat_valid_o)
   `GFH_ASSERT(message_beats_in_order, beat_take && streaming_q |-> !candidate.first)
   `GFH_ASSERT(message_starts_first, beat_take && !streaming_q |-> candidate.first)
-  `GFH_ASSERT(fetch_copy_matches, fetch_raddr_q == fetch_addr_q)
+  `GFH_ASSERT(fetch_copy_matches, fetch_raddr == fetch_addr)
   `GFH_ASSERT(fetch_within_two, 32'(fetched_count_q) + 32'(fetch_inflight_q) <= 2)
   `GFH_ASSERT(tail_of_length, beat_take && !(candidate.aborted && candidate.last) |->
                                   candidate.tail == claim_head.len[3:0])

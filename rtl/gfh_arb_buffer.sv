@@ -57,6 +57,7 @@ module gfh_arb_buffer
 
     // Frame slots
     input  logic                          spec_mark_i,
+    input  logic                          spec_through_i,
     input  frame_slot_t                   spec_slot_i,
     input  logic                          slot_retire_i,
     output logic        [LINE_FRAMES-1:0] slot_resolved_o,
@@ -293,6 +294,15 @@ module gfh_arb_buffer
     end
   end
 
+  // Compare every staged session with the join session, then pick the oldest
+  // The pointer to the oldest staged entry fans out to every bit of it, so the compares read
+  // the staged entries directly to keep that fanout off the learn output.
+  logic [StageDepth-1:0] stage_joined;
+
+  for (genvar index = 0; index < StageDepth; index++) begin : g_stage_joined
+    assign stage_joined[index] = stage_q[index].session == join_session_i;
+  end
+
   assign stage_valid = stage_count_q != '0 || stage_new != '0;
   assign stage_head  = stage_count_q != '0 ? stage_q[2'(stage_head_q)] : stage_first_new;
 
@@ -330,6 +340,7 @@ module gfh_arb_buffer
       .last_count_i     (marker.count),
       .last_slot_i      (marker.slot),
       .spec_mark_i      (spec_mark_i),
+      .spec_through_i   (spec_through_i),
       .spec_slot_i      (spec_slot_i),
       .slot_retire_i    (slot_retire_i),
       .skip_slot_i      (skip_slot_i),
@@ -367,6 +378,7 @@ module gfh_arb_buffer
       .stage_head_i    (stage_head),
       .stage_any_i     (stage_count_q != '0),
       .stage_oldest_i  (stage_q[2'(stage_head_q)]),
+      .stage_joined_i  (stage_joined[2'(stage_head_q)]),
       .header_entry_i  (header_entry),
       .header_take_i   (header_take),
       .message_new_i   (message_new),
@@ -411,20 +423,25 @@ module gfh_arb_buffer
   assign backlog_o      = entries_used != '0 || stage_count_q > (intake_stored ? 3'd0 : 3'd1);
 
   // Free up to the oldest holder
+  // Each holder's start is weighed for the wrap before the choice, which the intake valid
+  // reaches late from the decoder.
+  function automatic beat_ptr_t free_up_to(beat_addr_t start);
+    return {free_ptr_q[LINE_ADDR_WIDTH] ^ (start < free_ptr_q[LINE_ADDR_WIDTH-1:0]), start};
+  endfunction
+
   always_comb begin
     free_ptr_d = free_ptr_q;
     if (claim_held_i) begin
-      free_ptr_d = {free_ptr_q[LINE_ADDR_WIDTH], claim_start_i};
+      free_ptr_d = free_up_to(claim_start_i);
     end else if (queue_held_i) begin
-      free_ptr_d = {free_ptr_q[LINE_ADDR_WIDTH], queue_start_i};
+      free_ptr_d = free_up_to(queue_start_i);
     end else if (intake_valid) begin
-      free_ptr_d = {free_ptr_q[LINE_ADDR_WIDTH], intake.start};
+      free_ptr_d = free_up_to(intake.start);
     end else if (entries_used == '0 && !stage_valid) begin
       free_ptr_d = write_ptr_q;
-    end
-    // Carry the wrap bit
-    if (free_ptr_d[LINE_ADDR_WIDTH-1:0] < free_ptr_q[LINE_ADDR_WIDTH-1:0]) begin
-      free_ptr_d[LINE_ADDR_WIDTH] = !free_ptr_q[LINE_ADDR_WIDTH];
+      if (write_ptr_q[LINE_ADDR_WIDTH-1:0] < free_ptr_q[LINE_ADDR_WIDTH-1:0]) begin
+        free_ptr_d[LINE_ADDR_WIDTH] = !free_ptr_q[LINE_ADDR_WIDTH];
+      end
     end
   end
 

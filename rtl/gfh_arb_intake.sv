@@ -25,6 +25,7 @@ module gfh_arb_intake
     input  line_entry_t stage_head_i,
     input  logic        stage_any_i,
     input  line_entry_t stage_oldest_i,
+    input  logic        stage_joined_i,
     input  line_entry_t header_entry_i,
     input  logic        header_take_i,
     input  logic        message_new_i,
@@ -265,7 +266,8 @@ module gfh_arb_intake
 
   // Match the current and the joined session, the latter kept off the learn path into gfh_rcv
   assign stored_current = stored_session_is(session_i);
-  assign report_join_o = stored_session_is(join_session_i);
+  assign report_join_o = (entry_rdata_valid_q && entry_rdata.session == join_session_i) ||
+      (!entry_rdata_valid_q && stage_joined_i);
 
   assign report_o.session = stored.session;
   assign report_o.seq = stored.seq;

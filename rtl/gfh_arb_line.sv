@@ -184,6 +184,7 @@ module gfh_arb_line
   frame_slot_t                   skip_start_slot;
   logic                          slot_retire;
   logic                          spec_mark;
+  logic                          spec_through;
 
   // Frame slots and the line buffer
   logic        [LINE_FRAMES-1:0] slot_resolved;
@@ -281,6 +282,7 @@ module gfh_arb_line
       .skip_start_i     (skip_start),
       .skip_slot_i      (skip_start_slot),
       .spec_mark_i      (spec_mark),
+      .spec_through_i   (spec_through),
       .spec_slot_i      (claim_head.slot),
       .slot_retire_i    (slot_retire),
       .slot_resolved_o  (slot_resolved),
@@ -651,10 +653,15 @@ module gfh_arb_line
   // registers and from the raw first beats of their decoders, and no path runs from one line's
   // intake into the other's choice. A marker that waits for its session verdict is not shown,
   // since the other line may have to finish the old session first.
+  typedef struct packed {
+    stamp_t      order;
+    seq_half_t   seq;
+    frame_slot_t slot;
+  } shown_t;
+
   logic        shown_from_queue;
-  stamp_t      shown_order;
-  seq_half_t   shown_seq;
-  frame_slot_t shown_slot;
+  shown_t      option_shown[2];
+  shown_t      shown_d;
   frame_slot_t wait_slot_q;
   logic        passed_q;
   seq_half_t   last_q;
@@ -666,8 +673,24 @@ module gfh_arb_line
   assign shown_from_queue = queue_count != '0 && !entry_dead(queue_head);
 
   // Weigh the shown slot against the newest datagram for each option, then pick
+  // The shown entry is worked out for each option too, so the answer picks the wait registers.
   for (genvar option = 0; option < 2; option++) begin : g_option_shown
     frame_slot_t slot;
+
+    always_comb begin
+      option_shown[option].order = wait_stamp_q;
+      option_shown[option].seq   = wait_seq_q;
+      option_shown[option].slot  = wait_slot_q;
+      if (shown_from_queue) begin
+        option_shown[option].order = queue_head.order;
+        option_shown[option].seq   = queue_head.entry.seq[SEQ_HALF-1:0];
+        option_shown[option].slot  = queue_head.entry.slot;
+      end else if (option_live[option]) begin
+        option_shown[option].order = option_entry[option].order;
+        option_shown[option].seq   = option_entry[option].entry.seq[SEQ_HALF-1:0];
+        option_shown[option].slot  = option_entry[option].entry.slot;
+      end
+    end
 
     assign option_live[option] = option_valid[option] && !option_droppable[option];
     assign slot = shown_from_queue ? queue_head.entry.slot : (option_live[option] ?
@@ -676,10 +699,6 @@ module gfh_arb_line
         seq_not_below(other_progress_i[SEQ_HALF-1:0], newest_last);
   end
 
-  assign shown_order = shown_from_queue ? queue_head.order : present_entry.order;
-  assign shown_seq = shown_from_queue ? queue_head.entry.seq[SEQ_HALF-1:0] :
-      present_entry.entry.seq[SEQ_HALF-1:0];
-  assign shown_slot = shown_from_queue ? queue_head.entry.slot : present_entry.entry.slot;
   assign wait_d = candidate_live || port_q == PORT_ENTRY ||
       (backlog && (!intake_valid || intake_take));
 
@@ -692,12 +711,10 @@ module gfh_arb_line
       passed_q     <= 1'b0;
       last_q       <= '0;
     end else begin
-      wait_q <= wait_d;
-      if (candidate_live || shown_from_queue) begin
-        wait_stamp_q <= shown_order;
-        wait_seq_q   <= shown_seq;
-        wait_slot_q  <= shown_slot;
-      end
+      wait_q       <= wait_d;
+      wait_stamp_q <= shown_d.order;
+      wait_seq_q   <= shown_d.seq;
+      wait_slot_q  <= shown_d.slot;
       // Mark the shown entry passed while no later datagram has come in behind it
       passed_q <= passed_d;
       last_q <= newest_last;
@@ -779,6 +796,7 @@ module gfh_arb_line
   gfh_arb_answer #(
       .entry_t  (queued_t),
       .query_t  (seq_query_t),
+      .shown_t  (shown_t),
       .RingWidth($bits(ring_t))
   ) u_answer (
       .result_i        (result_i),
@@ -800,6 +818,8 @@ module gfh_arb_line
       .query_kept_i    (option_query[Kept]),
       .resolve_due_i   (resolve_due),
       .resolve_query_i (resolve_query),
+      .shown_back_i    (option_shown[Back]),
+      .shown_kept_i    (option_shown[Kept]),
       .free_back_i     (option_free[Back] && room_back),
       .free_kept_i     (option_free[Kept] && room_kept),
       .free_dropped_i  (option_free[Kept] && room_dropped),
@@ -818,12 +838,19 @@ module gfh_arb_line
       .passed_o        (passed_d),
       .ranged_o        (port_ranged_d),
       .query_o         (port_query_d),
+      .shown_o         (shown_d),
       .free_o          (present_free),
       .ready_o         (present_ready),
       .next_o          (queue_next_d)
   );
 
   assign port_entry_d = present_entry;
+
+  // Open a frame on a speculative claim, or on an AHEAD answer to its marker
+  logic open_set;
+
+  assign open_set = shadow_speculative_q && (answer_claim || (answer_entry && !rewind &&
+      shadow_entry_q.entry.kind != ENTRY_MESSAGE && result_i.cls == CLS_AHEAD));
   assign port_d = resolve_pick ? PORT_RESOLVE : (present_ready ? PORT_ENTRY : PORT_IDLE);
 
   // Present, remember and rewind
@@ -844,14 +871,12 @@ module gfh_arb_line
       queue_tail_q  <= queue_tail_q + ring_t'(queue_push);
       queue_head_q  <= queue_head_q + ring_t'(queue_pop);
       queue_next_q  <= queue_next_d;
-      if (answer_claim && shadow_speculative_q) begin
-        open_valid_q <= 1'b1;
-        open_slot_q  <= shadow_entry_q.entry.slot;
+      // An open frame only answers its own entries, so the slot is taken while none is open
+      if (!open_valid_q) begin
+        open_slot_q <= shadow_entry_q.entry.slot;
       end
-      if (answer_entry && !rewind && shadow_entry_q.entry.kind != ENTRY_MESSAGE &&
-          result_i.cls == CLS_AHEAD && shadow_speculative_q) begin
+      if (open_set) begin
         open_valid_q <= 1'b1;
-        open_slot_q  <= shadow_entry_q.entry.slot;
       end
       if (answer_resolve || hold_i) begin
         open_valid_q <= 1'b0;
@@ -950,9 +975,13 @@ module gfh_arb_line
   logic through_gone;
   logic claim_keep;
 
-  assign claim_through = answer_message && claim_count == '0 && !result_i.retry &&
-      result_i.cls == CLS_FILL;
-  assign through_take = claim_through && through_pick_i;
+  logic fill_answer;
+  logic through_ready;
+
+  assign fill_answer = !result_i.retry && result_i.cls == CLS_FILL;
+  assign through_ready = answer_message && claim_count == '0 && through_pick_i;
+  assign claim_through = answer_message && claim_count == '0 && fill_answer;
+  assign through_take = through_ready && fill_answer;
   assign through_gone = through_take && beat_o.last;
   assign through_o = claim_through;
 
@@ -1031,6 +1060,7 @@ module gfh_arb_line
       .through_take_i    (through_take),
       .start_taken_o     (start_taken),
       .spec_mark_o       (spec_mark),
+      .spec_through_o    (spec_through),
       .streaming_o       (streaming)
   );
 
@@ -1079,6 +1109,17 @@ module gfh_arb_line
   seq_t progress_q;
   logic started_q;
   seq_t started_seq_q;
+  seq_t progress_dropped;
+  seq_t progress_kept;
+  seq_t progress_d;
+
+  // Work out the progress for a drop and without one, then pick by the drop
+  assign progress_dropped = result_i.committed && shadow_ranged_q &&
+      slot_last_valid[shadow_entry_q.entry.slot] ? slot_last[shadow_entry_q.entry.slot] :
+      shadow_entry_q.entry.seq;
+  assign progress_kept = started_q ? started_seq_q : progress_q;
+  assign progress_d = ({SEQ_WIDTH{answer_drop}} & progress_dropped) |
+      ({SEQ_WIDTH{!answer_drop}} & progress_kept);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -1095,12 +1136,8 @@ module gfh_arb_line
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       progress_q <= '0;
-    end else if (frame_skipped_o && slot_last_valid[shadow_entry_q.entry.slot]) begin
-      progress_q <= slot_last[shadow_entry_q.entry.slot];
-    end else if (answer_drop) begin
-      progress_q <= shadow_entry_q.entry.seq;
-    end else if (started_q) begin
-      progress_q <= started_seq_q;
+    end else begin
+      progress_q <= progress_d;
     end
   end
 
@@ -1115,6 +1152,8 @@ module gfh_arb_line
   endfunction
 
   `GFH_ASSERT(queue_within_depth, queue_count <= 3'(QueueDepth))
+  `GFH_ASSERT(open_frame_answers_own, open_valid_q && open_set |->
+                                      shadow_entry_q.entry.slot == open_slot_q)
   `GFH_ASSERT(next_within_queue, 3'(queue_next_q - queue_head_q) <= queue_count)
   `GFH_ASSERT(answer_matches_head, answer_entry |-> queue_count != '0)
   `GFH_ASSERT(one_open_frame, open_valid_q |-> slot_any)

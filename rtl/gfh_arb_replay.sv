@@ -39,6 +39,7 @@ module gfh_arb_replay
 
     output logic drop_o,
     output logic duplicate_o,
+    output logic fill_claim_o,
     output logic fill_valid_o,
     output seq_t fill_seq_o
 );
@@ -74,9 +75,6 @@ module gfh_arb_replay
   logic                  rewind;
   logic                  answer;
   logic                  present;
-  ring_t                 present_slot;
-  logic                  cursor_skip;
-  logic                  present_first;
   seq_t                  present_seq;
   frame_id_t             present_frame;
 
@@ -115,25 +113,74 @@ module gfh_arb_replay
       result_i.cls == CLS_NONE);
 
   // Ask about first beats only, one per cycle
-  assign present_slot = rewind ? shadow_slot_q : next_q;
-  assign present_first = beat_q[2'(present_slot)].first;
-  assign present_seq = beat_q[2'(present_slot)].desc.seq;
-  assign present_frame = beat_q[2'(present_slot)].desc.frame;
-  assign cursor_skip = present_slot != tail_q && !present_first;
-  assign present = present_slot != tail_q && present_first && !hold_i && accept_q[2'(present_slot)];
+  // The beat at the cursor and the one a rewind goes back to are both read ahead of the answer,
+  // which then only picks the query.
+  localparam int unsigned Kept = 0;
+  localparam int unsigned Back = 1;
+
+  ring_t     option_slot   [2];
+  logic      option_present[2];
+  seq_t      option_seq    [2];
+  frame_id_t option_frame  [2];
+  logic      load_back;
+  logic      load_kept;
+  logic      load_none;
+
+  assign option_slot[Kept] = next_q;
+  assign option_slot[Back] = shadow_slot_q;
+
+  for (genvar option = 0; option < 2; option++) begin : g_option
+    assign option_present[option] = option_slot[option] != tail_q &&
+        beat_q[2'(option_slot[option])].first && !hold_i && accept_q[2'(option_slot[option])];
+    assign option_seq[option] = beat_q[2'(option_slot[option])].desc.seq;
+    assign option_frame[option] = beat_q[2'(option_slot[option])].desc.frame;
+  end
+
+  // Move the cursor past examined beats, for either option
+  // A rewind goes back to the answered beat unless that beat is presented again at once.
+  ring_t option_next[2];
+
+  for (genvar option = 0; option < 2; option++) begin : g_option_next
+    logic here;
+    logic first;
+
+    assign here = option_slot[option] != tail_q;
+    assign first = beat_q[2'(option_slot[option])].first;
+    logic accept;
+    logic step;
+
+    assign accept = accept_q[2'(option_slot[option])];
+    if (option == Back) begin : g_back
+      assign step = here && (!first || (!hold_i && accept));
+    end else begin : g_kept
+      assign step = here && (!first || !hold_i || !accept);
+    end
+    assign option_next[option] = step ? option_slot[option] + 1'b1 : option_slot[option];
+  end
+
+  assign present = (rewind && option_present[Back]) || (!rewind && option_present[Kept]);
+
+  assign load_back = rewind && option_present[Back];
+  assign load_kept = !rewind && option_present[Kept];
+  assign load_none = !load_back && !load_kept;
+
+  assign present_seq = ({SEQ_WIDTH{load_back}} & option_seq[Back]) |
+      ({SEQ_WIDTH{load_kept}} & option_seq[Kept]) | ({SEQ_WIDTH{load_none}} & query_o.seq);
+  assign present_frame = ({$bits(frame_id_t){load_back}} & option_frame[Back]) |
+      ({$bits(frame_id_t){load_kept}} & option_frame[Kept]) |
+      ({$bits(frame_id_t){load_none}} & query_o.frame);
 
   assign query_valid_o = port_valid_q;
   always_ff @(posedge clk_i) begin
-    if (present) begin
-      query_o.op          <= SEQ_OP_MESSAGE;
-      query_o.seq         <= present_seq;
-      query_o.last        <= present_seq;
-      query_o.speculative <= 1'b0;
-      query_o.frame       <= present_frame;
-      query_o.stamp       <= '0;
-      port_slot_q         <= present_slot;
-    end
-    shadow_slot_q <= port_slot_q;
+    query_o.op          <= SEQ_OP_MESSAGE;
+    query_o.speculative <= 1'b0;
+    query_o.stamp       <= '0;
+    query_o.seq         <= present_seq;
+    query_o.last        <= present_seq;
+    query_o.frame       <= present_frame;
+    port_slot_q         <= ({$bits(ring_t){load_back}} & shadow_slot_q) |
+        ({$bits(ring_t){load_kept}} & next_q) | ({$bits(ring_t){load_none}} & port_slot_q);
+    shadow_slot_q       <= port_slot_q;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -155,14 +202,8 @@ module gfh_arb_replay
       shadow_valid_q <= port_valid_q;
       shadow_void_q  <= rewind;
 
-      // Move the cursor past examined beats
-      if (present || cursor_skip) begin
-        next_q <= present_slot + 1'b1;
-      end else if (rewind) begin
-        next_q <= shadow_slot_q;
-      end else if (present_slot != tail_q && present_first && !accept_q[2'(present_slot)]) begin
-        next_q <= present_slot + 1'b1;
-      end
+      next_q <= ({$bits(ring_t){rewind}} & option_next[Back]) |
+          ({$bits(ring_t){!rewind}} & option_next[Kept]);
 
       if (take) begin
         accept_q[2'(tail_q)] <= replay_i.first ? session_ok_q : accept_q[2'(tail_q-1'b1)];
@@ -195,9 +236,26 @@ module gfh_arb_replay
   assign drop_o = pop && head_beat.first && head_fate == FATE_DROP;
   assign duplicate_o = drop_o && head_beat.desc.cls == CLS_DUPLICATE;
 
-  // Tell the recovery engine about every replayed fill
-  assign fill_valid_o = answer && !rewind && result_i.cls == CLS_FILL;
-  assign fill_seq_o = beat_q[2'(shadow_slot_q)].desc.seq;
+  // Tell the recovery engine about every replayed fill, a cycle after its answer
+  logic fill_valid_q;
+  seq_t fill_seq_q;
+
+  assign fill_claim_o = answer && !rewind && result_i.cls == CLS_FILL;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fill_valid_q <= 1'b0;
+    end else begin
+      fill_valid_q <= fill_claim_o;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    fill_seq_q <= beat_q[2'(shadow_slot_q)].desc.seq;
+  end
+
+  assign fill_valid_o = fill_valid_q;
+  assign fill_seq_o = fill_seq_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

@@ -33,8 +33,9 @@ module gfh_arb_slots
     input count_t      last_count_i,
     input frame_slot_t last_slot_i,
 
-    // Speculative start and retirement
+    // Speculative start, from a grant or from a fill passing straight through, and retirement
     input logic        spec_mark_i,
+    input logic        spec_through_i,
     input frame_slot_t spec_slot_i,
     input logic        slot_retire_i,
 
@@ -99,6 +100,29 @@ module gfh_arb_slots
   assign done_ok = done_i.ok && !slot_overflow_q[slot_done_q] &&
       !(overflow_now_i && frame_slot_i == slot_done_q);
 
+  // Take the start mark of a fill passing through straight into flops
+  // The mark follows the classification answer late, so it is applied a cycle later, and the
+  // slot flags and the oldest slot show it in the meantime.
+  logic                   through_mark_q;
+  logic [LINE_FRAMES-1:0] through_slots_q;
+  logic                   through_head_q;
+  logic [LINE_FRAMES-1:0] through_sent;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      through_mark_q <= 1'b0;
+    end else begin
+      through_mark_q <= spec_through_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    through_slots_q <= LINE_FRAMES'(1) << spec_slot_i;
+    through_head_q  <= spec_slot_i == (slot_retire_i ? slot_read_q + 1'b1 : slot_read_q);
+  end
+
+  assign through_sent = {LINE_FRAMES{through_mark_q}} & through_slots_q;
+
   // Allocate at a header, resolve at done, retire in order
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -115,6 +139,7 @@ module gfh_arb_slots
       last_capture_q    <= 1'b0;
       last_start_q      <= 1'b0;
     end else begin
+      slot_spec_sent_q <= slot_spec_sent_q | through_sent;
       if (header_take_i) begin
         slot_resolved_q[slot_write_q]   <= 1'b0;
         slot_ok_q[slot_write_q]         <= 1'b0;
@@ -199,7 +224,8 @@ module gfh_arb_slots
     always_comb begin
       head_next[option].resolved  = slot_resolved_q[head_slot[option]];
       head_next[option].ok        = slot_ok_q[head_slot[option]];
-      head_next[option].spec_sent = slot_spec_sent_q[head_slot[option]];
+      head_next[option].spec_sent = slot_spec_sent_q[head_slot[option]] ||
+          through_sent[head_slot[option]];
       head_next[option].frame     = slot_frame_q[head_slot[option]];
       head_next[option].end_id    = slot_end_id_q[head_slot[option]];
       if (header_take_i && slot_write_q == head_slot[option]) begin
@@ -236,14 +262,14 @@ module gfh_arb_slots
   assign slot_resolved_o   = slot_resolved_q;
   assign slot_ok_o         = slot_ok_q;
   assign slot_last_valid_o = slot_last_valid_q;
-  assign slot_spec_sent_o  = slot_spec_sent_q;
+  assign slot_spec_sent_o  = slot_spec_sent_q | through_sent;
   for (genvar slot = 0; slot < LINE_FRAMES; slot++) begin : g_slot_out
     assign slot_frame_o[slot] = slot_frame_q[slot];
     assign slot_last_o[slot]  = slot_last_q[slot];
   end
   assign head_resolved_o  = head_q.resolved;
   assign head_ok_o        = head_q.ok;
-  assign head_spec_sent_o = head_q.spec_sent;
+  assign head_spec_sent_o = head_q.spec_sent || (through_mark_q && through_head_q);
   assign head_frame_o     = head_q.frame;
   assign head_end_id_o    = head_q.end_id;
 
@@ -253,7 +279,7 @@ module gfh_arb_slots
   `GFH_ASSERT(no_header_when_full, header_take_i |-> !slots_full_o)
   `GFH_ASSERT(
       head_matches_slot,
-      head_q.resolved == slot_resolved_q[slot_read_q] && head_q.ok == slot_ok_q[slot_read_q] && head_q.spec_sent == slot_spec_sent_q[slot_read_q])
+      head_q.resolved == slot_resolved_q[slot_read_q] && head_q.ok == slot_ok_q[slot_read_q] && head_spec_sent_o == slot_spec_sent_o[slot_read_q])
   `GFH_ASSERT(
       head_fields_match,
       slot_count_q != '0 && slot_resolved_q[slot_read_q] |-> head_q.frame == slot_frame_q[slot_read_q] && head_q.end_id == slot_end_id_q[slot_read_q])
