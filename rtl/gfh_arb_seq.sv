@@ -138,29 +138,7 @@ module gfh_arb_seq
   logic        [GAP_ENTRIES-1:0] past;
   logic        [GAP_ENTRIES-1:0] near;
   stamp_t                        stamp;
-  logic                          split_refused_valid;
-  seq_t                          split_refused_seq;
-  logic                          split_refused_valid_q;
-  seq_t                          split_refused_seq_q;
-
   assign line_up_o = line_up;
-
-  // Delay a replay copy dropped as a split by the cycle that the replay fill spends in its
-  // register, so that gfh_rcv still takes the two answers of one classification together
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      split_refused_valid_q <= 1'b0;
-    end else begin
-      split_refused_valid_q <= split_refused_valid;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    split_refused_seq_q <= split_refused_seq;
-  end
-
-  assign replay_split_valid_o = split_refused_valid_q;
-  assign replay_split_seq_o   = split_refused_seq_q;
 
   gfh_arb #(
       .WAIT_WIDTH(WAIT_WIDTH)
@@ -364,8 +342,8 @@ module gfh_arb_seq
       .answer_part_o     (answer_part_o),
       .answer_o          (answer_o),
       .answer_end_o      (answer_end_o),
-      .split_refused_valid_o(split_refused_valid),
-      .split_refused_seq_o  (split_refused_seq),
+      .split_refused_valid_o(replay_split_valid_o),
+      .split_refused_seq_o  (replay_split_seq_o),
       .gaps_o            (gaps),
       .events_o          (seq_events_o)
   );

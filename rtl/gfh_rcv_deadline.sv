@@ -20,7 +20,8 @@ module gfh_rcv_deadline
     input seq_t                  refuse_seq_i,
     input logic                  output_stalled_i,
 
-    // Replay fills, and replay copies dropped as splits of a full gap table a cycle later
+    // Replay fills from a register of gfh_arb, and replay copies dropped as splits of a full gap
+    // table, each a cycle after its classification
     input logic replay_fill_valid_i,
     input seq_t replay_fill_seq_i,
     input logic replay_split_valid_i,
@@ -71,10 +72,8 @@ module gfh_rcv_deadline
 
   // Offsets from each request. A replay answer is a fill or a copy dropped as a split, and both
   // show that the server has sent the message.
-  logic                   fill_valid_q;
   logic                   answer_valid_qq;
   logic                   answer_split_qq;
-  logic [OffsetWidth-1:0] fill_low_q;
   logic [OffsetWidth-1:0] next_offset_q  [ENTRIES];
   logic [OffsetWidth-1:0] answer_offset_q[ENTRIES];
   logic [    ENTRIES-1:0] settled_q;
@@ -93,28 +92,25 @@ module gfh_rcv_deadline
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      fill_valid_q    <= 1'b0;
       answer_valid_qq <= 1'b0;
       answer_split_qq <= 1'b0;
       refuse_valid_q  <= 1'b0;
       refuse_valid_qq <= 1'b0;
     end else begin
-      fill_valid_q    <= replay_fill_valid_i;
-      answer_valid_qq <= fill_valid_q || replay_split_valid_i;
+      answer_valid_qq <= replay_fill_valid_i || replay_split_valid_i;
       answer_split_qq <= replay_split_valid_i;
       refuse_valid_q  <= replay_refused_i;
       refuse_valid_qq <= refuse_valid_q;
     end
   end
 
-  // A split is reported a cycle after the classification, which gives the fill of that cycle
-  // its place in the pipeline
+  // A fill and a split each come a cycle after their classification
   logic [OffsetWidth-1:0] answer_low;
 
-  assign answer_low = replay_split_valid_i ? replay_split_seq_i[OffsetWidth-1:0] : fill_low_q;
+  assign answer_low = replay_split_valid_i ? replay_split_seq_i[OffsetWidth-1:0] :
+                                             replay_fill_seq_i[OffsetWidth-1:0];
 
   always_ff @(posedge clk_i) begin
-    fill_low_q   <= replay_fill_seq_i[OffsetWidth-1:0];
     refuse_low_q <= refuse_seq_i[OffsetWidth-1:0];
     for (int entry = 0; entry < ENTRIES; entry++) begin
       next_offset_q[entry]   <= next_i[OffsetWidth-1:0] - req_first_i[entry][OffsetWidth-1:0];
@@ -339,6 +335,6 @@ module gfh_rcv_deadline
   // Assertions
   `GFH_ASSERT(CoversOrPassed, (covers_next_q & passed_q) == '0)
   `GFH_ASSERT(FillHitAfterFill, fill_hit_q != '0 |-> $past(answer_valid_qq && !answer_split_qq))
-  `GFH_ASSERT(SplitApartFromFill, !(fill_valid_q && replay_split_valid_i))
+  `GFH_ASSERT(SplitApartFromFill, !(replay_fill_valid_i && replay_split_valid_i))
 
 endmodule
