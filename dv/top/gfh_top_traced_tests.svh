@@ -352,6 +352,9 @@ task test_run_rest_after_resolve();
   end
   feed(5, 4, 200);
   expect_complete(200_000);
+  check(refmodel.losses == 0, "no LOSS");
+endtask
+
 // A late join of 40 messages with server 0 silent, server 1 answering, ATTEMPTS 3 and every
 // request entry holding a range of the backlog, as in random_all on seed 35. PACE_BURST is 4 for
 // the first eight requests, 2 for their retries and 1 after, so the second timeout of 1+2 leaves

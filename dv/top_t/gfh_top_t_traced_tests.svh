@@ -115,6 +115,8 @@ task test_run_rest_after_resolve();
   feed(5, 4, 200);
   expect_complete(200_000);
   check(refmodel.losses == 0, "no LOSS");
+endtask
+
 // Replay frame whose last byte the engine handed over in a cycle
 function gfh_frame data_ended_at(u64_t at);
   foreach (refmodel.frames[i])
