@@ -1,7 +1,7 @@
 Design review
 =============
 
-The plan was reviewed before any design work by reviewers who had only the requirements and the plan. They worked concrete cases through it and reported only faults that they could show, each with its failing case. Rows R1 to R14 are their findings, and rows S1 to S6 are six further cases found by a later reading of the plan. Rows F1 to F50 are faults that tests, proofs and synthesis runs found in the design later, each reduced to its failing case in the same way. Every fix below is in the architecture or the interface specification. The status column gives the result of the covering test in ``make test`` as it stands.
+The plan was reviewed before any design work by reviewers who had only the requirements and the plan. They worked concrete cases through it and reported only faults that they could show, each with its failing case. Rows R1 to R14 are their findings, and rows S1 to S6 are six further cases found by a later reading of the plan. Rows F1 to F53 are faults that tests, proofs and synthesis runs found in the design later, each reduced to its failing case in the same way. Every fix below is in the architecture or the interface specification. The status column gives the result of the covering test in ``make test`` as it stands.
 
 .. list-table::
    :header-rows: 1
@@ -382,9 +382,9 @@ The plan was reviewed before any design work by reviewers who had only the requi
    * - F42
      - The classification result from gfh_seq reaches gfh_arb at 1,167 ps, and gfh_arb missed its 500 ps share by 576.1 ps through the line readers, which decoded the answer before every choice that hangs on it.
      - high
-     - gfh_arb works out each outcome of the answer from registers and picks among them with plain gates in ``gfh_arb_answer``. A fill that passes an empty claim queue is offered the output only while no queued offer is granted.
+     - gfh_arb works out each outcome of the answer from registers and picks among them with plain gates in ``gfh_arb_answer``. The line readers keep the next wanted beat, fetch address and read address for each outcome in registers, and the start mark of a fill that passes an empty claim queue is applied a cycle later. The replay fill to gfh_rcv leaves a register, and gfh_rcv takes it straight into its deadlines.
      - ``make synth DESIGN_NAME=gfh_arb``, and the arbiter's unit testbench and latency tests.
-     - -121.4 ps on ``result_i``, -247.5 ps on ``replay_fill_valid_o`` (listed)
+     - +48.3 ps after sizing
    * - F43
      - The Counters section did not say where a copy that a full line buffer loses is counted, so the DUPLICATES of a line whose buffer filled behind a slow DRAM fell short of the counter model with no counter that showed the difference.
      - medium
@@ -433,3 +433,21 @@ The plan was reviewed before any design work by reviewers who had only the requi
      - None yet. A part should join its entry's next level only where the two touch.
      - Top test ``top_u.random_all.35``.
      - fails (listed)
+   * - F51
+     - A frame whose speculative run was on the output yielded to the other line's earlier copy once it had resolved. In ``random_all`` of build T on seed 34 line B's frame resolved with 2761 to 2764 still in its buffer, line A showed its earlier copy of 2753 behind a full claim queue, and neither line could move: the output waited inside line B's run for good.
+     - high
+     - A message of a frame that has sent a speculative message does not yield to the other line, also after the frame has resolved (Arbitration).
+     - Top test ``run_rest_after_resolve`` of both builds.
+     - passes
+   * - F52
+     - When the connection failed in the beat that ended a Data message taken at one beat in three, the block emptied its byte ring before parsing the rest, so the whole message was dropped as cut short and its messages were asked for again. ``random_all`` of build T on seed 26 read replay FRAMES and DATAGRAMS one short.
+     - medium
+     - The session client parses the Data message whose bytes are all in its ring before it empties the ring, and only then leaves the closing state.
+     - Top test ``connection_fails_after_whole_data`` of build T.
+     - passes
+   * - F53
+     - Build T counted a request under REQUESTS when it was decided, so a Request that a close withdrew before the engine took it still counted. ``random_all`` of build T on seed 33 read REQUESTS one above the requests seen at the port.
+     - low
+     - Build T counts REQUESTS and RETRIES when the last byte of the Request has been taken.
+     - Top test ``connection_fails_request_offered`` of build T.
+     - passes

@@ -221,6 +221,14 @@ Directed tests
      - Both builds. While the block is live, line A loses one datagram and goes on with datagrams of four 200-byte messages, while line B runs 8,000 cycles behind and SKEW_WINDOW and GAP_WAIT are 20,000. Only line A's buffer level can release its held AHEAD message. HEAD moves past the gap no earlier than the start of the message that takes the buffer to 768 beats and no later than 64 cycles after its last byte, plus a cycle for each message of the held datagram. The output matches the reference model with exact winners, DROP_BUFFER_FULL reads zero, and there is no request and no LOSS.
    * - ``ahead_held_line_buffer_short``
      - Both builds. The case of ``ahead_held_line_buffer`` with datagrams of fifty 8-byte messages, each taking one beat and one entry of line A's buffer.
+   * - ``run_rest_after_resolve``
+     - Both builds, nine rounds. While the output is held off, line A carries a datagram of 6 to 8 messages ahead of the 12-message datagram below it, so its first message is held as AHEAD, and line B carries the lower datagram 200 to 300 cycles later, first with a bad UDP checksum and then whole. Line B's second frame resolves while its messages still wait in its line buffer and line A shows its earlier copy behind a full claim queue. Every message of the round leaves once the output is let go, the lower datagram's last message leaves hold from line B without the speculative flag, and there is no LOSS.
+   * - ``connection_fails_after_whole_data``
+     - Build T. The engine fails the connection in the cycle in which it hands over the last byte of a Data message of 13 messages in one beat with four bytes of the next, three times. Each such Data message arrived whole, so it counts as a replay frame and its messages are used, no later request asks for them again, and only the next Data message is cut short.
+   * - ``connection_fails_request_offered``
+     - Build T. The connection fails while a Request waits at the engine's port with Data still owed. The close withdraws the Request, which never reaches the server, and REQUESTS counts exactly the requests that the server received whole.
+   * - ``run_parts_at_reach``
+     - Both builds. 1,400-byte messages with line B bringing the messages at N two at a time, a full gap table and later parts dropped as splits, so that the request entries hold many small parts of one gap as requests and next levels. No two entries overlap (``OneOwner``) and every message comes out with no LOSS. The case was drawn from a ``OneOwner`` failure of ``random_all`` in build T on seed 32, which this test does not reach.
    * - ``random_answer_faults``
      - Build T. The random test of 200 datagrams on seed 12 with only the servers' answer faults and the pace and stalls of the TCP engine. Every message is delivered, and a LOSS is accepted only where no server that answers every request is left with attempts.
    * - ``random_all_short``

@@ -113,12 +113,12 @@ You synthesize a unit with `make synth DESIGN_NAME=<unit> UNIT_FILES="..." SYNTH
 | gfh_seq_offer | +52.1 ps | 11,987 | 1,767 | 0 | from the join input (`init_i`) to the mark valid, 3 cells deep, within the 700 ps share of the mark. The edits of gfh_seq go straight into registers |
 | gfh_merge | +77.5 ps (+88.1 ps internal) | 42,141 | 5,697 | 0 | from hold's busy flag (`hold_busy_i`) 23 cells deep into the byte count of the output channel, and internally from the live lane position 33 cells deep to the same register. The replay beat passes a register stage ahead of its lane, so no path runs from `replay_i` to an output. The worst path between ports runs from the live message (`live_i`) to the head named to hold (`hold_live_ahead_o`) with +161.9 ps |
 | gfh_hold | +44.8 ps after sizing | 77,998 | 48,301 | 64 | from `replay_i` 8 cells deep to the live write ready (`live_ready_o`) (`make synth DESIGN_NAME=gfh_hold` with the files above). The write readies meet their share by 44.8 ps and the refusals theirs by 57.9 ps. `drain_ready_i` meets its share by 69.6 ps, 9 cells deep into the free cell count, because the drain keeps the beat after the head in a register and only selects between registers with the pop |
-| gfh_arb | -121.4 ps from the classification result (`result_i`) on 335 endpoints inside the line readers, -247.5 ps on the fill valid to gfh_rcv (`replay_fill_valid_o`), -42.6 ps on the learned session, after sizing (`make synth DESIGN_NAME=gfh_arb`) | 178,037 | 58,330 | 128 | from `result_i`, which the result row of the timing section of the specification lets arrive at 1,167 ps, through a fill that passes an empty claim queue into the start mark of its frame slot (`head_spec_sent`). `replay_fill_valid_o` is decoded from `result_i` with no register between, so the 30 percent output budget fails it whatever its logic. The learned session (`learn_o`) from `join_session_i` through line A's join compare gave -61.1 ps, a pass and -42.6 ps in three runs of unchanged RTL on that path |
+| gfh_arb | +48.3 ps after sizing (`make synth DESIGN_NAME=gfh_arb`) | 180,752 | 58,744 | 128 | from the classification result (`result_i`), which the result row of the timing section of the specification lets arrive at 1,167 ps, 10 cells deep into the head of line B's claim queue. Each outcome of the answer is prepared from registers, and the answer only picks among them. Before sizing the worst path reads -299.8 ps, on the unbuffered nets from a line reader's push flag to the read enables of the beat buffer macros. The replay fill to gfh_rcv (`replay_fill_valid_o`) leaves a register, and gfh_rcv takes it straight into its deadlines |
 | gfh_dgram | +61.3 ps after sizing (`make synth DESIGN_NAME=gfh_dgram`) | 35,084 | 7,806 | 12 | from the tkeep of the arriving beat through the parser into the framing flag of a datagram record, 25 cells deep |
 | gfh_rcv | +52.5 ps (`make synth DESIGN_NAME=gfh_rcv`) | 132,468 | 17,142 | 0 | from the slot that the issue pipeline holds (`hold_slot_o`) through the entry select and a 32-bit compare into the lowest unasked sequence of a parked entry (`unasked_first_q`), which decides whether a request counts as a retry |
 | gfh_spill with gfh_axi | +39.5 ps (`make synth DESIGN_NAME=gfh_spill`) | 102,473 | 22,584 | 29 | from the writer's published count into the last sequence register of the spill front end, 31 cells deep |
 | gfh_rply_u | +580.3 ps | 21,560 | 4,694 | 6 | from `replay_ready_i` to `refusing_o` |
-| gfh_rply_t | +75.3 ps | 61,857 | 13,079 | 18 | inside its decoder, 28 cells deep, in a run before its DROP_BUFFER_FULL output |
+| gfh_rply_t | +10.7 ps (`make synth DESIGN_NAME=gfh_rply_t`) | 64,623 | 13,558 | 18 | inside its decoder, from the current parse state (`u_dgram/current`) 28 to 29 cells deep into the queue total and start. The decoder is a copy of gfh_dgram, unchanged, but its mapping moves with every change to the session client, and its slack has ranged from -37.9 to +90.1 ps |
 | gfh_rply_release | +519.2 ps | 18,045 | 4,241 | 6 | from the read pointer to `space_o` |
 | gfh_csr, gfh_rx, gfh_out | see Layout | | | | |
 
@@ -163,13 +163,13 @@ The first layout of gfh_dgram missed setup at the slow corner on 15 endpoints (-
 
 The last layout of gfh_merge (`make pnr DESIGN_NAME=gfh_merge UNIT_FILES="<gfh_merge row>" HOLD_SLACK_MARGIN=25 PNR_CORES=3`) routed cleanly and met hold at both corners, but missed setup at the slow corner by 64.7 ps, from the replay head (`replay_i`) through three gates of the replay lane to the head it names to hold (`hold_replay_ahead_o`), a path with 150 ps between its port shares. The replay beat now passes a register stage ahead of the lane, which removes that path, and gfh_merge has not been laid out since.
 
-gfh_hold carries 64 macros at full size. For its layout you set a reduced hold of 256 sequences and 256 cells with `UNIT_DEFINES="-D GFH_HOLD_REDUCED"`, which leaves 14 macros. gfh_seq, gfh_seq_offer, gfh_hold, gfh_rcv and gfh_rply_t meet 600 MHz in synthesis but have not been laid out yet, gfh_arb misses it on the classification result, and a layout of gfh_spill with gfh_axi has not finished.
+gfh_hold carries 64 macros at full size. For its layout you set a reduced hold of 256 sequences and 256 cells with `UNIT_DEFINES="-D GFH_HOLD_REDUCED"`, which leaves 14 macros. gfh_seq, gfh_seq_offer, gfh_hold, gfh_arb, gfh_rcv and gfh_rply_t meet 600 MHz in synthesis but have not been laid out yet, and a layout of gfh_spill with gfh_axi has not finished.
 
 ## Known issues
 
-The block is not ready for a release. Recovery still crawls and miscounts under random traffic, a live latency case with both lines misses the 10-cycle target, the classification result between gfh_seq and gfh_arb misses 600 MHz, and most units have not been laid out. The tests that fail on the design as it stands are listed in `dv/known_failures.txt` with their reasons, and the items below give what is known of each cause, then the limits that no test shows.
+The block is not ready for a release. Recovery still crawls and miscounts under random traffic, a live latency case with both lines misses the 10-cycle target, and most units have not been laid out. The tests that fail on the design as it stands are listed in `dv/known_failures.txt` with their reasons, and the items below give what is known of each cause, then the limits that no test shows.
 
-- A sweep of `random` and `random_all` on seeds 21 to 35 outside the suite, 59 runs over both builds, failed on 12, ten of them `random_all`, and none in a LOSS that the reference model rejects. Three stop with no output record. In build U on seeds 30 and 35 the request for N goes to a server that never answers again and again and never fails over (`top_u.random_all_output_ready`, listed). In build T on seed 34 a frame's messages leave hold flagged speculative 23,000 cycles after the frame ended, and no COMMIT, RETRACT or later message follows (`top_t.random_all_answer_at_next`, listed). Three crawl until the test's budget ends (`random_all` of build T on seed 22 and of both builds on seed 28). Five end with a counter outside the counter model's bounds: DUPLICATES on seeds 33 and 35 of build U `random` and seed 30 of build T `random_all`, and in build T on seed 26 replay FRAMES and DATAGRAMS one short where a Data message ended in the beat in which the connection failed, and on seed 33 REQUESTS one above the requests seen at the port. One fails `OneOwner` (build T `random_all` on seed 32). In the suite, `top_u.random_all.13` and `top_t.random.12` crawl because the gap table is full of gaps above the catch-up gap and each shuffled answer that would split the catch-up gap is dropped (Full gap table), and are listed.
+- A sweep of `random` and `random_all` on seeds 21 to 35 outside the suite, 59 runs over both builds, failed on 12, none in a LOSS that the reference model rejects. The causes of seven are mended. In build U on seed 35 the part at N went to a silent server again and again (F49), in build T on seed 34 the output waited inside a speculative run for good (F51), in build T on seeds 26 and 33 replay FRAMES and REQUESTS were one off at a connection failure (F52, F53), and the DUPLICATES bounds of build U `random` on seeds 33 and 35 and build T `random_all` on seed 30 were too tight in the counter model. On the present tree `top_u.random_all.35` fails `OneOwner` (F50, listed), `top_u.random_all_output_ready`, the case reduced from the stop of build U on seed 30, passes without a change traced to it, and `random_all` of build T on seed 32, which failed `OneOwner` on an earlier tree, crawls to 1,299 of 3,408. `random_all` of build T on seed 22 and of both builds on seed 28 crawl until the test's budget ends, with causes not traced. In the suite, `top_u.random_all.13` and `top_t.random.12` crawl because the gap table is full of gaps above the catch-up gap and each shuffled answer that would split the catch-up gap is dropped (Full gap table, F48), and are listed.
 - A replay copy that a full gap table drops as a split pushes the deadlines and spares the timeout of its request as a refused answer does (Gaps and requests), so `split_answers_full_table` of both builds, in which the answers inside the catch-up gap are dropped that way, delivers everything with no FAILOVER, and `top_u.relist_beside_flight_full` and `top_u.full_table_shuffled_answers` pass. The timeout of a request from whose range a store refused a message while it lay above N counts no attempt. The refusal that marks the request also covers a line copy that hold refused, so a request can be spared in that way although its server never answered. Keeping a relisted range out of requested entries, with the gap wait held for it, stopped `blocked_parts_gap_at_next` of both builds, so the gap table still joins such a range to a touching requested entry.
 - `reordered_answers_attempts` (both servers answer every request with each answer datagram delayed by up to 3,000 cycles in shuffled order, ATTEMPTS 3) passes in both builds, build U on seeds 1 and 3. A timeout counts no attempt once N has reached a sequence that a store refused from its answer (see Gaps and requests).
 - The gap table merges a range listed again after a refused fill with a touching entry that is already requested, clears its requested mark and offers the merged range again at once. gfh_rcv therefore gives each sequence one owner among its entries (see Gaps and requests). A part stops below another entry's range, a fresh part that starts inside another entry's retry work, next level or lost range moves past it, and a fresh part that another entry's range cuts short is not parked, so the offer behind it waits until the part is sent. `OneOwner` (`dv/sva/gfh_sva_owner.svh`) checks in every top-level run of both builds that no two entries hold overlapping ranges. No test run of the suites fails it. In a full table an entry's next level still joins its retry work into one range, and that range also spans the sequences between the two, which another entry may have taken since. Both top-level testbenches fail a request that asks again for a sequence while an earlier request covering it is within its REQUEST_TIMEOUT (`top_t.random.16`, outside the suite, failed that check on an earlier RTL). A new gap at the head that meets a full table merges into the top entry in the same way.
@@ -188,7 +188,7 @@ The block is not ready for a release. Recovery still crawls and miscounts under 
 - The request lane at `next` (see Gaps and requests) lets `blocked_parts_gap_at_next` pass in both builds on its suite seed and on seeds 2 and 3.
 - A fresh part that has waited more than 16 cycles since its offer is checked against the gap table before it is sent. `top_u.random_all.7` asked for 937 to 945 at cycle 135,000 from an offer that gfh_seq had made at cycle 1,143, which waited behind the join backlog while line A filled those sequences. A part sent within 16 cycles of its offer is not checked.
 - gfh_rply_release writes its buffer from a register stage and waits a cycle to read a beat still in that stage. The decoder never sends a beat and its datagram's end in one cycle, so no test reaches the wait.
-- The classification result from gfh_seq to gfh_arb misses 600 MHz. The timing section of the specification lists the path with gfh_seq driving it by 1,167 ps, which gfh_seq meets by 26.4 ps, and gfh_arb taking it in the remaining 500 ps. gfh_arb works out every outcome of the answer from registers and picks among them with plain gates in `gfh_arb_answer`, which took its miss from 576.1 ps to 121.4 ps on 335 endpoints, the worst through a fill that passes an empty claim queue into the start mark of its frame slot (`make synth DESIGN_NAME=gfh_arb`). The fill valid that gfh_arb sends gfh_rcv (`replay_fill_valid_o`) is decoded from the result with no register between and misses by 247.5 ps under the 30 percent output budget, although gfh_rcv takes it straight into registers. The path needs its own row in the timing section, as the offer edits have, or a register. The learned session of gfh_arb (`learn_o`) missed by 42.6 and 61.1 ps in two of three runs of RTL unchanged on that path. Every other path of the unit runs meets 600 MHz. gfh_seq meets it by 23.0 ps, gfh_hold by 44.8 ps, gfh_merge by 77.5 ps and gfh_rcv by 52.5 ps, thin for a layout, which lost about 95 ps against synthesis on gfh_merge. gfh_seq meets at its ports only under the splits that the timing section lists for next, the results and the edits between gfh_seq and gfh_seq_offer, and its port margins of 26 to 76 ps are thin for a layout. The whole-block figures are of an earlier RTL and took longer than the 30 minutes budgeted for `make synth`.
+- The unit runs meet 600 MHz, several with thin margins for a layout, which lost about 95 ps against synthesis on gfh_merge: gfh_seq by 23.0 ps, gfh_rcv by 52.5 ps, gfh_arb by 48.3 ps after sizing, gfh_rply_t by 10.7 ps, gfh_hold by 44.8 ps and gfh_merge by 77.5 ps. gfh_seq meets at its ports only under the splits that the timing section lists for next, the results and the edits between gfh_seq and gfh_seq_offer, and its port margins of 26 to 76 ps are thin for a layout. The worst paths of gfh_rply_t lie inside its decoder, a copy of gfh_dgram, whose mapping moves with any change to the session client: with the decoder unchanged, its slack has ranged from -37.9 to +90.1 ps. The whole-block figures are of an earlier RTL and took longer than the 30 minutes budgeted for `make synth`.
 - Layout passes on gfh_rx, gfh_out, gfh_csr, gfh_rply_release, gfh_rply_u and gfh_dgram only. The last layout of gfh_merge missed setup on a path that the RTL no longer has (see Layout). Each of gfh_rply_u and gfh_dgram needs the hold repair margin of 25 ps to pass. The hold budget of the ports is paid in hold buffers, which the flow's repair inserted 1,706 times in gfh_out and 1,987 times in gfh_csr.
 - `gfh_merge.sv` (about 1,220 lines), `gfh_rcv.sv` (817), `gfh_arb_line.sv` (1,140) and `gfh_rcv_table.sv` (813) stay past the house size, mostly in ports, declarations and instance connections, and in gfh_arb_line the outcomes of the classification answer that it prepares from registers. `gfh_rcv_issue.sv` (1,166) holds the whole request issue pipeline with its checks against the other entries.
 - The pipeline model of gfh_seq with the relist of refused fills ran past five minutes (851 s loaded, 2,999 s on two threads with the hold of rule 17), so `make model` cuts it.
