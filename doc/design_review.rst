@@ -396,7 +396,7 @@ The plan was reviewed before any design work by reviewers who had only the requi
      - medium
      - The replay beat passes a register stage ahead of the replay lane, so the head named to hold leaves registers and no path runs from ``replay_i`` to an output.
      - ``make synth DESIGN_NAME=gfh_merge`` and ``make pnr`` of gfh_merge with ``HOLD_SLACK_MARGIN=25``.
-     - +77.5 ps in synthesis, layout not yet repeated
+     - passes, +9.8 ps of setup slack at the slow corner
    * - F45
      - RETRIES counted every request sent from an entry's retry work. A fresh part parked in an entry became retry work that no request had asked for, so ``line_buffer_full``, with no timeout at all, read RETRIES 138 where the request log gave 0.
      - low

@@ -68,9 +68,9 @@ Line and branch coverage of the RTL over the runs of `make test`, as `make cover
 
 | scope | lines | branches |
 |---|---|---|
-| build U, every top-level run | 97.0 percent (1,405 of 1,449) | 97.4 percent (2,804 of 2,878) |
-| build T, every top-level run | 96.2 percent (1,456 of 1,513) | 96.2 percent (2,898 of 3,014) |
-| total, with the unit testbenches | 97.3 percent (1,496 of 1,537) | 98.0 percent (2,977 of 3,038) |
+| build U, every top-level run | 97.1 percent (1,421 of 1,463) | 97.4 percent (2,821 of 2,896) |
+| build T, every top-level run | 96.4 percent (1,472 of 1,527) | 96.3 percent (2,920 of 3,032) |
+| total, with the unit testbenches | 97.4 percent (1,510 of 1,551) | 98.0 percent (2,996 of 3,056) |
 
 No line or branch is excluded. Every cover point of the test plan is hit except the bin of a commit riding on a message, which is an ignore bin because the block never sends one. A run of a listed known failure leaves no coverage data and is not counted.
 
@@ -154,16 +154,17 @@ The whole block maps to about 800,000 cells, far more than the OpenROAD flow can
 | gfh_dgram, before the RAM write stage | 36,560 | 7,846.2 | 12 | 41.7 % | -8.9 ps | +4.8 ps | +543.4 ps | +4.2 ps | 0 | 5,067 s | failed |
 | gfh_dgram, hold repair margin 10 ps | 39,067 | 8,203.7 | 12 | 42.2 % | +14.7 ps | +48.1 ps | +583.6 ps | -5.8 ps | 0 | 5,864 s | failed |
 | gfh_dgram, with `HOLD_SLACK_MARGIN=25` | 39,911 | 8,265.2 | 12 | 42.5 % | +14.9 ps | +69.9 ps | +569.1 ps | +8.4 ps | 0 | 4,445 s | passed |
-| gfh_merge, with `HOLD_SLACK_MARGIN=25` | 45,316 | 5,811.3 | 0 | 45.1 % | -64.7 ps | +43.4 ps | +45.8 ps | +20.5 ps | 0 | 5,635 s after a restart of detailed routing | failed |
+| gfh_merge, before the replay register stage, with `HOLD_SLACK_MARGIN=25` | 45,316 | 5,811.3 | 0 | 45.1 % | -64.7 ps | +43.4 ps | +45.8 ps | +20.5 ps | 0 | 5,635 s after a restart of detailed routing | failed |
+| gfh_merge, with `HOLD_SLACK_MARGIN=25` | 47,324 | 6,175.5 | 0 | 43.9 % | +9.8 ps | +42.3 ps | +174.6 ps | +22.1 ps | 0 | 5,909 s | passed |
 | gfh_rply_u, with `HOLD_SLACK_MARGIN=25` | 24,408 | 5,033.8 | 6 | 42.2 % | +253.2 ps | +49.1 ps | +530.1 ps | +13.4 ps | 0 | 2,449 s | passed |
 
 Recovery and removal of the reset release are met at both corners in every run, the least margin being +4.2 ps of removal in the first gfh_dgram run at the fast corner. Cells leave out fillers, decaps and tap cells, and slack is the worst over every timed path, ports included. The runs of gfh_rx, gfh_out, gfh_csr and gfh_rply_release used 2 cores and those of gfh_dgram and gfh_rply_u 3 cores, on a host shared with simulations and unit synthesis (a load of 4 to 11 on 8 cores). No ECO or metal change was made to any layout, so the tree holds no such script.
 
 The first layout of gfh_dgram missed setup at the slow corner on 15 endpoints (-71.9 ps in all), every one a path from `beat_i` through the parser into the write data of a message queue RAM macro, whose clock pin sees the clock later than the flops and which adds 50 ps of setup. The queue and the datagram header RAM are now written from a register stage, and the second layout (`make pnr DESIGN_NAME=gfh_dgram UNIT_FILES="<gfh_dgram row>" PNR_CORES=3`) meets setup at both corners. It misses hold at the fast corner by 5.8 ps on 4 endpoints, each from `beat_i` into the write data of a `fakeregfile_128x64` macro of the beat buffer, whose clock pin sees the clock 93 ps after its leaf buffer. The third layout repairs hold to 25 ps, as for gfh_rply_u below, and passes at both corners (`make pnr DESIGN_NAME=gfh_dgram UNIT_FILES="<gfh_dgram row>" HOLD_SLACK_MARGIN=25 PNR_CORES=3`, on a host shared with six simulation and synthesis jobs). A first layout of gfh_rply_u with the default hold repair margin of 10 ps missed hold at the fast corner by 6.2 ps on 6 endpoints, from the read pointer of its release buffer into the read address of a `fakeregfile_128x64` macro, whose clock reaches it through a heavily loaded leaf about 35 ps later than the flop's. Repair runs on global-route parasitics, so the passing run repairs hold to 25 ps (`make pnr DESIGN_NAME=gfh_rply_u UNIT_FILES="rtl/gfh_rply_release.sv rtl/gfh_rply_u.sv" HOLD_SLACK_MARGIN=25`).
 
-The last layout of gfh_merge (`make pnr DESIGN_NAME=gfh_merge UNIT_FILES="<gfh_merge row>" HOLD_SLACK_MARGIN=25 PNR_CORES=3`) routed cleanly and met hold at both corners, but missed setup at the slow corner by 64.7 ps, from the replay head (`replay_i`) through three gates of the replay lane to the head it names to hold (`hold_replay_ahead_o`), a path with 150 ps between its port shares. The replay beat now passes a register stage ahead of the lane, which removes that path, and gfh_merge has not been laid out since.
+The first layout of gfh_merge missed setup at the slow corner by 64.7 ps, from the replay head (`replay_i`) through three gates of the replay lane to the head it names to hold (`hold_replay_ahead_o`), a path with 150 ps between its port shares. The replay beat now passes a register stage ahead of the lane, and the second layout (`make pnr DESIGN_NAME=gfh_merge UNIT_FILES="<gfh_merge row>" HOLD_SLACK_MARGIN=25 PNR_CORES=3`) passes. Its worst setup path at the slow corner runs between ports, from the frame event (`frame_i`) to the load of hold (`hold_load_o`), with 9.8 ps to spare.
 
-gfh_hold carries 64 macros at full size. For its layout you set a reduced hold of 256 sequences and 256 cells with `UNIT_DEFINES="-D GFH_HOLD_REDUCED"`, which leaves 14 macros. gfh_seq, gfh_seq_offer, gfh_hold, gfh_arb, gfh_rcv and gfh_rply_t meet 600 MHz in synthesis but have not been laid out yet, and a layout of gfh_spill with gfh_axi has not finished.
+gfh_hold carries 64 macros at full size. For its layout you set a reduced hold of 256 sequences and 256 cells with `UNIT_DEFINES="-D GFH_HOLD_REDUCED"`, which leaves 14 macros. gfh_seq, gfh_seq_offer, gfh_hold, gfh_arb, gfh_rcv and gfh_rply_t meet 600 MHz in synthesis but have not been laid out yet. gfh_seq_offer has 5,966 ports, more than the die that the default utilization of 40 percent gives it can place, so its layout needs `CORE_UTILIZATION=8`, and a layout of gfh_spill with gfh_axi has not finished.
 
 ## Known issues
 
@@ -188,8 +189,8 @@ The block is not ready for a release. Recovery still crawls and miscounts under 
 - The request lane at `next` (see Gaps and requests) lets `blocked_parts_gap_at_next` pass in both builds on its suite seed and on seeds 2 and 3.
 - A fresh part that has waited more than 16 cycles since its offer is checked against the gap table before it is sent. `top_u.random_all.7` asked for 937 to 945 at cycle 135,000 from an offer that gfh_seq had made at cycle 1,143, which waited behind the join backlog while line A filled those sequences. A part sent within 16 cycles of its offer is not checked.
 - gfh_rply_release writes its buffer from a register stage and waits a cycle to read a beat still in that stage. The decoder never sends a beat and its datagram's end in one cycle, so no test reaches the wait.
-- The unit runs meet 600 MHz, several with thin margins for a layout, which lost about 95 ps against synthesis on gfh_merge: gfh_seq by 23.0 ps, gfh_rcv by 52.5 ps, gfh_arb by 48.3 ps after sizing, gfh_rply_t by 10.7 ps, gfh_hold by 44.8 ps and gfh_merge by 77.5 ps. gfh_seq meets at its ports only under the splits that the timing section lists for next, the results and the edits between gfh_seq and gfh_seq_offer, and its port margins of 26 to 76 ps are thin for a layout. The worst paths of gfh_rply_t lie inside its decoder, a copy of gfh_dgram, whose mapping moves with any change to the session client: with the decoder unchanged, its slack has ranged from -37.9 to +90.1 ps. The whole-block figures are of an earlier RTL and took longer than the 30 minutes budgeted for `make synth`.
-- Layout passes on gfh_rx, gfh_out, gfh_csr, gfh_rply_release, gfh_rply_u and gfh_dgram only. The last layout of gfh_merge missed setup on a path that the RTL no longer has (see Layout). Each of gfh_rply_u and gfh_dgram needs the hold repair margin of 25 ps to pass. The hold budget of the ports is paid in hold buffers, which the flow's repair inserted 1,706 times in gfh_out and 1,987 times in gfh_csr.
+- The unit runs meet 600 MHz, several with thin margins for a layout, which lost 67.7 ps against synthesis on gfh_merge: gfh_seq by 23.0 ps, gfh_rcv by 52.5 ps, gfh_arb by 48.3 ps after sizing, gfh_rply_t by 10.7 ps, gfh_hold by 44.8 ps and gfh_merge by 77.5 ps. gfh_seq meets at its ports only under the splits that the timing section lists for next, the results and the edits between gfh_seq and gfh_seq_offer, and its port margins of 26 to 76 ps are thin for a layout. The worst paths of gfh_rply_t lie inside its decoder, a copy of gfh_dgram, whose mapping moves with any change to the session client: with the decoder unchanged, its slack has ranged from -37.9 to +90.1 ps. The whole-block figures are of an earlier RTL and took longer than the 30 minutes budgeted for `make synth`.
+- Layout passes on gfh_rx, gfh_out, gfh_csr, gfh_rply_release, gfh_rply_u, gfh_dgram and gfh_merge only. gfh_merge passes with 9.8 ps of setup slack at the slow corner, between two ports. Each of gfh_rply_u and gfh_dgram needs the hold repair margin of 25 ps to pass. The hold budget of the ports is paid in hold buffers, which the flow's repair inserted 1,706 times in gfh_out and 1,987 times in gfh_csr.
 - `gfh_merge.sv` (about 1,220 lines), `gfh_rcv.sv` (817), `gfh_arb_line.sv` (1,140) and `gfh_rcv_table.sv` (813) stay past the house size, mostly in ports, declarations and instance connections, and in gfh_arb_line the outcomes of the classification answer that it prepares from registers. `gfh_rcv_issue.sv` (1,166) holds the whole request issue pipeline with its checks against the other entries.
 - The pipeline model of gfh_seq with the relist of refused fills ran past five minutes (851 s loaded, 2,999 s on two threads with the hold of rule 17), so `make model` cuts it.
 - Each part of a next level counts its own timeouts, and in a full table a part that times out joins its entry's level, which keeps the lower count (Gaps and requests). `next_level_part_attempts` shows the parts keeping their counts. `silent_server_part_at_next` reaches the full table in which the part at N joins a level with another count, and the part at N keeps its own count there. A part above N that joins its entry's level across sequences that another entry took from it gives them two owners, which `top_u.random_all.35` shows (known failure).
@@ -221,7 +222,7 @@ A test that fails on the design as it stands is listed in `dv/known_failures.txt
 
 The mutants are deliberate test bugs, each planted alone in a copy of the tree. Every row is killed by the test named in it or proved equivalent to the design, the six rows of the top-level tests (M01, M02, M11, M16, M25 and M30) each by its own top-level test. M07, M19 and M23 are proved by SymbiYosys proofs that the changed reset value is never read before a write, and M08 and M24 by eqy, each with its proof in `dv/mutants/equiv/`. M05 is waived with its reason in `dv/mutants/waived.txt`.
 
-The tools are Verilator 5.052, slang, Yosys with `read_slang`, eqy and SymbiYosys, Icarus Verilog, gcc for the register header check, the OpenROAD flow and Verible for formatting. `.ci/run` installs tshark (Debian package `tshark`) for the request decode and ccache, which shares compiled testbench objects between `make test` and `make mutants`. It then runs the test command, `make coverage`, with `make formal` and `make mutants` beside them, and fails if any of the four fails. Each proof has a limit of 600 s, and the gap request proof 1,200 s. In a clean clone with an empty HOME, `.ci/run` of the present tree took 3,278 s on an 8-core host that also ran other builds and simulations with a load of about 16: 287 tests passed and the 6 listed known failures ran, 30 mutant rows were killed, proved equivalent or waived, every proof passed (the gap request proof in 240 s beside the tests) and `make coverage` passed. The tree before the last changes took 1,860 s on a quiet host. `make model` uses rumur (Debian package `rumur`).
+The tools are Verilator 5.052, slang, Yosys with `read_slang`, eqy and SymbiYosys, Icarus Verilog, gcc for the register header check, the OpenROAD flow and Verible for formatting. `.ci/run` installs tshark (Debian package `tshark`) for the request decode and ccache, which shares compiled testbench objects between `make test` and `make mutants`. It then runs the test command, `make coverage`, with `make formal` and `make mutants` beside them, and fails if any of the four fails. Each proof has a limit of 600 s, and the gap request proof 1,200 s. In a clean clone with an empty HOME, `.ci/run` of the present tree with `JOBS=5` took 2,875 s on an 8-core host that also ran a layout on three cores: 296 tests passed and the 5 listed known failures ran, 30 mutant rows were killed, proved equivalent or waived, every proof passed (the gap request proof in 310 s beside the tests) and `make coverage` passed. An earlier tree took 1,860 s on a quiet host with every core. `make model` uses rumur (Debian package `rumur`).
 
 ## Repository
 
