@@ -1,7 +1,7 @@
 Design review
 =============
 
-The plan was reviewed before any design work by reviewers who had only the requirements and the plan. They worked concrete cases through it and reported only faults that they could show, each with its failing case. Rows R1 to R14 are their findings, and rows S1 to S6 are six further cases found by a later reading of the plan. Rows F1 to F53 are faults that tests, proofs and synthesis runs found in the design later, each reduced to its failing case in the same way. Every fix below is in the architecture or the interface specification. The status column gives the result of the covering test in ``make test`` as it stands.
+The plan was reviewed before any design work by reviewers who had only the requirements and the plan. They worked concrete cases through it and reported only faults that they could show, each with its failing case. Rows R1 to R14 are their findings, and rows S1 to S6 are six further cases found by a later reading of the plan. Rows F1 to F54 are faults that tests, proofs and synthesis runs found in the design later, each reduced to its failing case in the same way. Every fix below is in the architecture or the interface specification. The status column gives the result of the covering test in ``make test`` as it stands.
 
 .. list-table::
    :header-rows: 1
@@ -451,3 +451,9 @@ The plan was reviewed before any design work by reviewers who had only the requi
      - Build T counts REQUESTS and RETRIES when the last byte of the Request has been taken.
      - Top test ``connection_fails_request_offered`` of build T.
      - passes
+   * - F54
+     - gfh_seq_offer has 5,966 ports, which a die at the default utilization of 40 percent cannot place. At 8 percent its first layout routed cleanly and met hold but missed setup at the slow corner by 24.2 ps from the join input (``init_i``) to the mark valid (``mark_valid_o``), a path between ports that synthesis met by 52.1 ps within the 700 ps share of the mark.
+     - medium
+     - None yet. The mark valid needs fewer gates behind ``init_i`` or a register, or the die a denser placement around its ports.
+     - ``make pnr`` of gfh_seq_offer with ``CORE_UTILIZATION=8`` and ``HOLD_SLACK_MARGIN=25``.
+     - fails (listed)

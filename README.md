@@ -156,6 +156,7 @@ The whole block maps to about 800,000 cells, far more than the OpenROAD flow can
 | gfh_dgram, with `HOLD_SLACK_MARGIN=25` | 39,911 | 8,265.2 | 12 | 42.5 % | +14.9 ps | +69.9 ps | +569.1 ps | +8.4 ps | 0 | 4,445 s | passed |
 | gfh_merge, before the replay register stage, with `HOLD_SLACK_MARGIN=25` | 45,316 | 5,811.3 | 0 | 45.1 % | -64.7 ps | +43.4 ps | +45.8 ps | +20.5 ps | 0 | 5,635 s after a restart of detailed routing | failed |
 | gfh_merge, with `HOLD_SLACK_MARGIN=25` | 47,324 | 6,175.5 | 0 | 43.9 % | +9.8 ps | +42.3 ps | +174.6 ps | +22.1 ps | 0 | 5,909 s | passed |
+| gfh_seq_offer, with `CORE_UTILIZATION=8` and `HOLD_SLACK_MARGIN=25` | 14,816 | 2,021.2 | 0 | 9.2 % | -24.2 ps | +28.2 ps | +65.4 ps | +18.5 ps | 0 | 3,048 s | failed |
 | gfh_rply_u, with `HOLD_SLACK_MARGIN=25` | 24,408 | 5,033.8 | 6 | 42.2 % | +253.2 ps | +49.1 ps | +530.1 ps | +13.4 ps | 0 | 2,449 s | passed |
 
 Recovery and removal of the reset release are met at both corners in every run, the least margin being +4.2 ps of removal in the first gfh_dgram run at the fast corner. Cells leave out fillers, decaps and tap cells, and slack is the worst over every timed path, ports included. The runs of gfh_rx, gfh_out, gfh_csr and gfh_rply_release used 2 cores and those of gfh_dgram and gfh_rply_u 3 cores, on a host shared with simulations and unit synthesis (a load of 4 to 11 on 8 cores). No ECO or metal change was made to any layout, so the tree holds no such script.
@@ -164,7 +165,7 @@ The first layout of gfh_dgram missed setup at the slow corner on 15 endpoints (-
 
 The first layout of gfh_merge missed setup at the slow corner by 64.7 ps, from the replay head (`replay_i`) through three gates of the replay lane to the head it names to hold (`hold_replay_ahead_o`), a path with 150 ps between its port shares. The replay beat now passes a register stage ahead of the lane, and the second layout (`make pnr DESIGN_NAME=gfh_merge UNIT_FILES="<gfh_merge row>" HOLD_SLACK_MARGIN=25 PNR_CORES=3`) passes. Its worst setup path at the slow corner runs between ports, from the frame event (`frame_i`) to the load of hold (`hold_load_o`), with 9.8 ps to spare.
 
-gfh_hold carries 64 macros at full size. For its layout you set a reduced hold of 256 sequences and 256 cells with `UNIT_DEFINES="-D GFH_HOLD_REDUCED"`, which leaves 14 macros. gfh_seq, gfh_seq_offer, gfh_hold, gfh_arb, gfh_rcv and gfh_rply_t meet 600 MHz in synthesis but have not been laid out yet. gfh_seq_offer has 5,966 ports, more than the die that the default utilization of 40 percent gives it can place, so its layout needs `CORE_UTILIZATION=8`, and a layout of gfh_spill with gfh_axi has not finished.
+gfh_hold carries 64 macros at full size. For its layout you set a reduced hold of 256 sequences and 256 cells with `UNIT_DEFINES="-D GFH_HOLD_REDUCED"`, which leaves 14 macros. gfh_seq, gfh_hold, gfh_arb, gfh_rcv and gfh_rply_t meet 600 MHz in synthesis but have not been laid out yet. A layout of gfh_rply_t was stopped in detailed routing, where it held 21 GB of memory, and its RTL has changed since. gfh_seq_offer has 5,966 ports, more than the die that the default utilization of 40 percent gives it can place, so its layout needs `CORE_UTILIZATION=8`. That layout (`make pnr DESIGN_NAME=gfh_seq_offer UNIT_FILES=rtl/gfh_seq_offer.sv CORE_UTILIZATION=8 HOLD_SLACK_MARGIN=25 PNR_CORES=3`) routes cleanly and meets hold, but misses setup at the slow corner by 24.2 ps from the join input (`init_i`) to the mark valid (`mark_valid_o`), a path between ports within the 700 ps share of the mark that synthesis met by 52.1 ps. The ports spread over a die of which the cells fill 9.2 percent, so the path crosses long wires. A layout of gfh_spill with gfh_axi has not finished.
 
 ## Known issues
 
@@ -190,7 +191,7 @@ The block is not ready for a release. Recovery still crawls and miscounts under 
 - A fresh part that has waited more than 16 cycles since its offer is checked against the gap table before it is sent. `top_u.random_all.7` asked for 937 to 945 at cycle 135,000 from an offer that gfh_seq had made at cycle 1,143, which waited behind the join backlog while line A filled those sequences. A part sent within 16 cycles of its offer is not checked.
 - gfh_rply_release writes its buffer from a register stage and waits a cycle to read a beat still in that stage. The decoder never sends a beat and its datagram's end in one cycle, so no test reaches the wait.
 - The unit runs meet 600 MHz, several with thin margins for a layout, which lost 67.7 ps against synthesis on gfh_merge: gfh_seq by 23.0 ps, gfh_rcv by 52.5 ps, gfh_arb by 48.3 ps after sizing, gfh_rply_t by 10.7 ps, gfh_hold by 44.8 ps and gfh_merge by 77.5 ps. gfh_seq meets at its ports only under the splits that the timing section lists for next, the results and the edits between gfh_seq and gfh_seq_offer, and its port margins of 26 to 76 ps are thin for a layout. The worst paths of gfh_rply_t lie inside its decoder, a copy of gfh_dgram, whose mapping moves with any change to the session client: with the decoder unchanged, its slack has ranged from -37.9 to +90.1 ps. The whole-block figures are of an earlier RTL and took longer than the 30 minutes budgeted for `make synth`.
-- Layout passes on gfh_rx, gfh_out, gfh_csr, gfh_rply_release, gfh_rply_u, gfh_dgram and gfh_merge only. gfh_merge passes with 9.8 ps of setup slack at the slow corner, between two ports. Each of gfh_rply_u and gfh_dgram needs the hold repair margin of 25 ps to pass. The hold budget of the ports is paid in hold buffers, which the flow's repair inserted 1,706 times in gfh_out and 1,987 times in gfh_csr.
+- Layout passes on gfh_rx, gfh_out, gfh_csr, gfh_rply_release, gfh_rply_u, gfh_dgram and gfh_merge only. gfh_merge passes with 9.8 ps of setup slack at the slow corner, between two ports. The first layout of gfh_seq_offer misses setup by 24.2 ps from `init_i` to `mark_valid_o` (see Layout), which needs the mark valid from fewer gates or a denser die. Each of gfh_rply_u and gfh_dgram needs the hold repair margin of 25 ps to pass. The hold budget of the ports is paid in hold buffers, which the flow's repair inserted 1,706 times in gfh_out and 1,987 times in gfh_csr.
 - `gfh_merge.sv` (about 1,220 lines), `gfh_rcv.sv` (817), `gfh_arb_line.sv` (1,140) and `gfh_rcv_table.sv` (813) stay past the house size, mostly in ports, declarations and instance connections, and in gfh_arb_line the outcomes of the classification answer that it prepares from registers. `gfh_rcv_issue.sv` (1,166) holds the whole request issue pipeline with its checks against the other entries.
 - The pipeline model of gfh_seq with the relist of refused fills ran past five minutes (851 s loaded, 2,999 s on two threads with the hold of rule 17), so `make model` cuts it.
 - Each part of a next level counts its own timeouts, and in a full table a part that times out joins its entry's level, which keeps the lower count (Gaps and requests). `next_level_part_attempts` shows the parts keeping their counts. `silent_server_part_at_next` reaches the full table in which the part at N joins a level with another count, and the part at N keeps its own count there. A part above N that joins its entry's level across sequences that another entry took from it gives them two owners, which `top_u.random_all.35` shows (known failure).
