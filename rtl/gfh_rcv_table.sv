@@ -788,6 +788,7 @@ module gfh_rcv_table
 
   // Assertions
   `GFH_ASSERT(InFlightHasEntry, (req_valid_q & ~valid_q) == '0)
+  `GFH_ASSERT(OwnTakeOneEntry, $onehot0(own_take))
   `GFH_ASSERT(WriteFreeSlot, write_i && !from_bottom_i && !borrow_i |-> !valid_q[write_slot_i])
   `GFH_ASSERT(WriteBorrowed, write_i && borrow_i |-> !req_valid_q[write_slot_i])
   `GFH_ASSERT(WriteInPlace,
