@@ -15,8 +15,8 @@ package gfh_pkg;
   localparam int unsigned SEQ_WIDTH = 64;
   localparam int unsigned GAP_ENTRIES = 32;
   localparam int unsigned OUTSTANDING = 8;
-`ifdef GFH_HOLD_REDUCED
-  // Reduced hold for the unit layout, which cannot route the full map
+`ifdef GFH_REDUCED
+  // Reduced sizes for the layout of a unit past 40,000 cells
   localparam int unsigned HOLD_WINDOW = 256;
   localparam int unsigned HOLD_CELLS = 256;
 `else

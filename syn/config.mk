@@ -20,7 +20,7 @@ else
   export VERILOG_FILES = $(addprefix $(GFH_ROOT)/,$(filter %.sv %.v,$(shell sed -e 's://.*$$::' $(RTL_LIST))))
 endif
 export VERILOG_INCLUDE_DIRS = $(GFH_ROOT)/rtl
-# UNIT_DEFINES sets reduced sizes for a unit layout (-D GFH_HOLD_REDUCED)
+# UNIT_DEFINES sets reduced sizes for a unit layout (-D GFH_REDUCED)
 export VERILOG_DEFINES = -D GFH_ASAP7 -D SYNTHESIS $(UNIT_DEFINES)
 export SDC_FILE = $(GFH_ROOT)/syn/constraint.sdc
 
