@@ -79,83 +79,135 @@ formal:
 	@BUILD=$(BUILD) dv/formal/run.sh
 
 # Synthesis and timing with the OpenROAD flow, outside CI
-# DESIGN_NAME and UNIT_FILES select a single unit, as syn/config.mk describes.
-# The run fails past SYNTH_LIMIT seconds, the budget of the whole block.
-# The whole block also has its reset release timed after gain buffering.
-# Synthesis uses at most four cores to leave room on a shared host.
-SYNTH_DESIGN := $(or $(DESIGN_NAME),$(TOP_u))
-SYNTH_CORES ?= $(shell n=$$(nproc); echo $$(( n < 4 ? n : 4 )))
+# Plain make synth takes both builds whole, side by side. DESIGN_NAME picks one
+# top or one unit of syn/units.mk, whose files UNIT_FILES can replace. Each run
+# fails past SYNTH_LIMIT seconds, the budget of a whole block, and on a negative
+# setup slack after sizing, outside the reset synchronizers. A whole block also has
+# its reset release timed after gain buffering, which must not be negative either.
+# Each run takes one core, since Yosys and ABC run single-threaded.
+include syn/units.mk
+
+SYNTH_DESIGNS := $(or $(DESIGN_NAME),$(TOP_u) $(TOP_t))
+SYNTH_CORES ?= 1
 SYNTH_LIMIT ?= 1800
 SYNTH_WORK = $(abspath $(BUILD))/synth
 SYNTH_FLOW = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
   DESIGN_CONFIG=$(CURDIR)/syn/config.mk WORK_HOME=$(SYNTH_WORK) NUM_CORES=$(SYNTH_CORES)
-SYNTH_REPORTS = $(SYNTH_WORK)/reports/asap7/$(SYNTH_DESIGN)/base
 
 synth:
 	@test -d "$(FLOW_HOME)" || { echo "synth: FLOW_HOME does not name the flow"; exit 1; }
 	@mkdir -p $(SYNTH_WORK)
-	@echo "synth: $(SYNTH_DESIGN) on $(SYNTH_CORES) cores, limit $(SYNTH_LIMIT) s, log $(SYNTH_WORK)/synth.log"
-	@start=$$(date +%s); \
-	if ! timeout $(SYNTH_LIMIT) $(SYNTH_FLOW) synth > $(SYNTH_WORK)/synth.log 2>&1; then \
-	  tail -n 20 $(SYNTH_WORK)/synth.log; \
-	  echo "synth: flow failed or ran past $(SYNTH_LIMIT) s"; exit 1; \
-	fi; \
-	echo "synth: netlist written after $$(( $$(date +%s) - start )) s, timing it"; \
-	rm -f $(SYNTH_REPORTS)/sta_summary.txt; \
-	left=$$(( $(SYNTH_LIMIT) - ($$(date +%s) - start) )); \
-	if ! timeout $$(( left > 0 ? left : 1 )) $(SYNTH_FLOW) run RUN_SCRIPT=$(CURDIR)/syn/sta.tcl \
-	    RUN_LOG_NAME_STEM=sta_synth > $(SYNTH_WORK)/sta.log 2>&1; then \
-	  tail -n 20 $(SYNTH_WORK)/sta.log; \
-	  echo "synth: timing failed or ran past $(SYNTH_LIMIT) s"; exit 1; \
-	fi; \
-	awk -f syn/summary.awk $(SYNTH_REPORTS)/sta_summary.txt; \
-	echo "synth: full timing report in $(SYNTH_REPORTS)/sta_synth.txt"; \
-	if [ -z "$(UNIT_FILES)" ]; then \
-	  left=$$(( $(SYNTH_LIMIT) - ($$(date +%s) - start) )); \
-	  if ! timeout $$(( left > 0 ? left : 1 )) $(SYNTH_FLOW) run RUN_SCRIPT=$(CURDIR)/syn/reset.tcl \
-	      RUN_LOG_NAME_STEM=reset_synth > $(SYNTH_WORK)/reset.log 2>&1; then \
-	    tail -n 20 $(SYNTH_WORK)/reset.log; \
-	    echo "synth: reset timing failed or ran past $(SYNTH_LIMIT) s"; exit 1; \
-	  fi; \
-	  sed -e 's/^/synth: /' $(SYNTH_REPORTS)/reset_summary.txt; \
-	  grep -qE '^release WC -?[0-9.]+ ps$$' $(SYNTH_REPORTS)/reset_summary.txt; \
-	fi; \
-	echo "synth: done in $$(( $$(date +%s) - start )) s"
+	@for design in $(SYNTH_DESIGNS); do \
+	  $(MAKE) --no-print-directory synth_one SYNTH_ONE=$$design > $(SYNTH_WORK)/$$design.out 2>&1 & \
+	done; \
+	failed=0; \
+	for design in $(SYNTH_DESIGNS); do \
+	  wait -n || failed=1; \
+	done; \
+	for design in $(SYNTH_DESIGNS); do \
+	  cat $(SYNTH_WORK)/$$design.out; \
+	  tail -n 1 $(SYNTH_WORK)/$$design.out | grep -qx "synth: $$design passed" || failed=1; \
+	done; \
+	[ $$failed = 0 ] || { echo "synth: FAILED"; exit 1; }; \
+	echo "synth: $(SYNTH_DESIGNS) passed"
 
-# Place and route of one unit with the OpenROAD flow, outside CI
-# The whole block is far past what the host can route, so the target takes a
-# unit only. PNR_VARIANT keeps a second run of the same unit apart.
-PNR_CORES ?= 2
+# One synthesis run, started by the synth target
+SYNTH_ONE_FILES = $(or $(UNIT_FILES),$(UNIT_FILES_$(SYNTH_ONE)))
+SYNTH_ONE_FLOW = $(SYNTH_FLOW) DESIGN_NAME=$(SYNTH_ONE) UNIT_FILES="$(SYNTH_ONE_FILES)"
+SYNTH_ONE_REPORTS = $(SYNTH_WORK)/reports/asap7/$(SYNTH_ONE)/base
+SYNTH_ONE_LOG = $(SYNTH_WORK)/$(SYNTH_ONE)
+
+synth_one:
+	@case " $(TOP_u) $(TOP_t) $(PNR_UNITS) gfh_rply_release " in *" $(SYNTH_ONE) "*) ;; \
+	  *) test -n "$(UNIT_FILES)" || { echo "synth: $(SYNTH_ONE) is no top or unit of syn/units.mk"; exit 1; };; esac
+	@echo "synth: $(SYNTH_ONE) on $(SYNTH_CORES) cores, limit $(SYNTH_LIMIT) s, log $(SYNTH_ONE_LOG)_synth.log"
+	@start=$$(date +%s); \
+	if ! timeout $(SYNTH_LIMIT) $(SYNTH_ONE_FLOW) synth > $(SYNTH_ONE_LOG)_synth.log 2>&1; then \
+	  tail -n 20 $(SYNTH_ONE_LOG)_synth.log; \
+	  echo "synth: $(SYNTH_ONE) flow failed or ran past $(SYNTH_LIMIT) s"; exit 1; \
+	fi; \
+	echo "synth: $(SYNTH_ONE) netlist written after $$(( $$(date +%s) - start )) s, timing it"; \
+	rm -f $(SYNTH_ONE_REPORTS)/sta_summary.txt $(SYNTH_ONE_REPORTS)/reset_summary.txt; \
+	left=$$(( $(SYNTH_LIMIT) - ($$(date +%s) - start) )); \
+	if ! timeout $$(( left > 0 ? left : 1 )) $(SYNTH_ONE_FLOW) run RUN_SCRIPT=$(CURDIR)/syn/sta.tcl \
+	    RUN_LOG_NAME_STEM=sta_synth > $(SYNTH_ONE_LOG)_sta.log 2>&1; then \
+	  tail -n 20 $(SYNTH_ONE_LOG)_sta.log; \
+	  echo "synth: $(SYNTH_ONE) timing failed or ran past $(SYNTH_LIMIT) s"; exit 1; \
+	fi; \
+	awk -f syn/summary.awk $(SYNTH_ONE_REPORTS)/sta_summary.txt; \
+	echo "synth: full timing report in $(SYNTH_ONE_REPORTS)/sta_synth.txt"; \
+	if [ -z "$(SYNTH_ONE_FILES)" ]; then \
+	  left=$$(( $(SYNTH_LIMIT) - ($$(date +%s) - start) )); \
+	  if ! timeout $$(( left > 0 ? left : 1 )) $(SYNTH_ONE_FLOW) run RUN_SCRIPT=$(CURDIR)/syn/reset.tcl \
+	      RUN_LOG_NAME_STEM=reset_synth > $(SYNTH_ONE_LOG)_reset.log 2>&1; then \
+	    tail -n 20 $(SYNTH_ONE_LOG)_reset.log; \
+	    echo "synth: $(SYNTH_ONE) reset timing failed or ran past $(SYNTH_LIMIT) s"; exit 1; \
+	  fi; \
+	  sed -e 's/^/synth: /' $(SYNTH_ONE_REPORTS)/reset_summary.txt; \
+	  grep -qE '^release WC [0-9.]+ ps$$' $(SYNTH_ONE_REPORTS)/reset_summary.txt \
+	    || { echo "synth: $(SYNTH_ONE) reset release misses or is unreadable"; exit 1; }; \
+	fi; \
+	awk '/^logic 1 -?[0-9.]+ ps / { slack = $$3 } END { exit !(slack ~ /^[0-9.]+$$/) }' \
+	  $(SYNTH_ONE_REPORTS)/sta_summary.txt \
+	  || { echo "synth: $(SYNTH_ONE) misses setup after sizing"; exit 1; }; \
+	echo "synth: $(SYNTH_ONE) done in $$(( $$(date +%s) - start )) s"; \
+	echo "synth: $(SYNTH_ONE) passed"
+
+# Place and route with the OpenROAD flow, outside CI
+# The whole block is far past what the host can route, so plain make pnr lays out
+# every unit of syn/units.mk, PNR_JOBS at a time, each with its own settings
+# there, and fails if any unit misses. DESIGN_NAME lays out one unit. PNR_VARIANT
+# keeps a second run of the same unit apart.
+PNR_JOBS ?= 1
+PNR_CORES ?= $(shell n=$$(( $$(nproc) / $(PNR_JOBS) )); echo $$(( n < 1 ? 1 : n )))
 PNR_LIMIT ?= 7200
 PNR_VARIANT ?= base
 PNR_WORK = $(abspath $(BUILD))/pnr
-PNR_FLOW = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
-  DESIGN_CONFIG=$(CURDIR)/syn/config.mk WORK_HOME=$(PNR_WORK) NUM_CORES=$(PNR_CORES) \
-  FLOW_VARIANT=$(PNR_VARIANT)
-PNR_REPORTS = $(PNR_WORK)/reports/asap7/$(DESIGN_NAME)/$(PNR_VARIANT)
-PNR_LOGS = $(PNR_WORK)/logs/asap7/$(DESIGN_NAME)/$(PNR_VARIANT)
-PNR_RESULTS = $(PNR_WORK)/results/asap7/$(DESIGN_NAME)/$(PNR_VARIANT)
-PNR_LOG = $(PNR_WORK)/$(DESIGN_NAME)_$(PNR_VARIANT).log
 
 pnr:
 	@test -d "$(FLOW_HOME)" || { echo "pnr: FLOW_HOME does not name the flow"; exit 1; }
-	@test -n "$(DESIGN_NAME)" -a -n "$(UNIT_FILES)" \
-	  || { echo "pnr: name a unit with DESIGN_NAME and UNIT_FILES"; exit 1; }
 	@mkdir -p $(PNR_WORK)
-	@echo "pnr: $(DESIGN_NAME) ($(PNR_VARIANT)) on $(PNR_CORES) cores, limit $(PNR_LIMIT) s, log $(PNR_LOG)"
+	@units="$(or $(DESIGN_NAME),$(PNR_UNITS))"; \
+	echo "pnr: laying out $$units, $(PNR_JOBS) at a time on $(PNR_CORES) cores each"; \
+	printf '%s\n' $$units | xargs -P $(PNR_JOBS) -I{} sh -c \
+	  '$(MAKE) --no-print-directory pnr_one PNR_ONE={} > $(PNR_WORK)/{}_$(PNR_VARIANT).out 2>&1; \
+	   echo "pnr: {} finished"' ; \
+	failed=""; \
+	for unit in $$units; do \
+	  cat $(PNR_WORK)/$${unit}_$(PNR_VARIANT).out; \
+	  tail -n 1 $(PNR_WORK)/$${unit}_$(PNR_VARIANT).out | grep -qx "pnr: $$unit passed" \
+	    || failed="$$failed $$unit"; \
+	done; \
+	[ -z "$$failed" ] || { echo "pnr: FAILED:$$failed"; exit 1; }; \
+	echo "pnr: every unit passed"
+
+# One layout, started by the pnr target
+PNR_ONE_FILES = $(or $(UNIT_FILES),$(UNIT_FILES_$(PNR_ONE)))
+PNR_ONE_FLOW = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
+  DESIGN_CONFIG=$(CURDIR)/syn/config.mk WORK_HOME=$(PNR_WORK) NUM_CORES=$(PNR_CORES) \
+  FLOW_VARIANT=$(PNR_VARIANT) DESIGN_NAME=$(PNR_ONE) UNIT_FILES="$(PNR_ONE_FILES)" \
+  $(PNR_SETTINGS_$(PNR_ONE))
+PNR_REPORTS = $(PNR_WORK)/reports/asap7/$(PNR_ONE)/$(PNR_VARIANT)
+PNR_LOGS = $(PNR_WORK)/logs/asap7/$(PNR_ONE)/$(PNR_VARIANT)
+PNR_RESULTS = $(PNR_WORK)/results/asap7/$(PNR_ONE)/$(PNR_VARIANT)
+PNR_LOG = $(PNR_WORK)/$(PNR_ONE)_$(PNR_VARIANT).log
+
+pnr_one:
+	@test -n "$(PNR_ONE_FILES)" || { echo "pnr: $(PNR_ONE) is no unit of syn/units.mk"; exit 1; }
+	@echo "pnr: $(PNR_ONE) ($(PNR_VARIANT)) on $(PNR_CORES) cores, limit $(PNR_LIMIT) s, log $(PNR_LOG)"
+	@echo "pnr: $(PNR_ONE) settings: $(or $(strip $(PNR_SETTINGS_$(PNR_ONE))),none)"
 	@start=$$(date +%s); \
-	if ! timeout $(PNR_LIMIT) $(PNR_FLOW) $(PNR_LOGS)/6_report.log $(PNR_RESULTS)/6_final.sdc elapsed > $(PNR_LOG) 2>&1; then \
+	if ! timeout $(PNR_LIMIT) $(PNR_ONE_FLOW) $(PNR_LOGS)/6_report.log $(PNR_RESULTS)/6_final.sdc elapsed > $(PNR_LOG) 2>&1; then \
 	  tail -n 20 $(PNR_LOG); \
 	  echo "pnr: flow failed or ran past $(PNR_LIMIT) s"; exit 1; \
 	fi; \
 	echo "pnr: routed after $$(( $$(date +%s) - start )) s, signing off"; \
 	rm -f $(PNR_REPORTS)/signoff_summary.txt; \
-	if ! $(PNR_FLOW) run RUN_SCRIPT=$(CURDIR)/syn/signoff.tcl \
-	    RUN_LOG_NAME_STEM=signoff > $(PNR_WORK)/$(DESIGN_NAME)_$(PNR_VARIANT)_signoff.log 2>&1; then \
+	if ! $(PNR_ONE_FLOW) run RUN_SCRIPT=$(CURDIR)/syn/signoff.tcl \
+	    RUN_LOG_NAME_STEM=signoff > $(PNR_WORK)/$(PNR_ONE)_$(PNR_VARIANT)_signoff.log 2>&1; then \
 	  echo "pnr: sign-off script reported a miss or failed, see its log"; \
 	fi; \
 	syn/pnr_check.sh $(PNR_REPORTS) $(PNR_LOGS)
-
 # Gate-level reset check of the synthesized top in Icarus, outside CI
 GATE_NETLIST ?= $(SYNTH_WORK)/results/asap7/$(TOP_u)/base/1_2_yosys.v
 GATE_CELLS = $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/*RVT*.v) \
@@ -177,12 +229,13 @@ gate:
 # compares a data output only while its valid output is set (out_tdata_o=out_tvalid_o).
 GATE_UNIT_WORK = $(abspath $(BUILD))/gate/$(DESIGN_NAME)
 GATE_UNIT_NETLIST = $(SYNTH_WORK)/results/asap7/$(DESIGN_NAME)/base/1_2_yosys.v
+GATE_UNIT_FILES = $(or $(UNIT_FILES),$(UNIT_FILES_$(DESIGN_NAME)))
 GATE_CYCLES ?= 20000
 GATE_QUALIFY ?=
 GATE_MASK ?=
 
 gate_unit:
-	@test -n "$(DESIGN_NAME)" -a -n "$(UNIT_FILES)" \
+	@test -n "$(DESIGN_NAME)" -a -n "$(GATE_UNIT_FILES)" \
 	  || { echo "gate_unit: name a unit with DESIGN_NAME and UNIT_FILES"; exit 1; }
 	@test -f $(GATE_UNIT_NETLIST) || { echo "gate_unit: no netlist at $(GATE_UNIT_NETLIST), run make synth first"; exit 1; }
 	@mkdir -p $(GATE_UNIT_WORK)
@@ -202,7 +255,7 @@ gate_unit:
 	  --output $(GATE_UNIT_WORK)/tb_compare_$(DESIGN_NAME).sv | sed -e 's/^/gate_unit: /'
 	@echo "gate_unit: compiling the RTL, the model and the lockstep testbench"
 	@verilator --binary --timing --assert --x-assign unique --x-initial unique -Wno-fatal \
-	  -Wno-lint -Wno-style -Irtl rtl/gfh_pkg.sv $(sort $(wildcard rtl/common/*.sv)) $(UNIT_FILES) \
+	  -Wno-lint -Wno-style -Irtl rtl/gfh_pkg.sv $(sort $(wildcard rtl/common/*.sv)) $(GATE_UNIT_FILES) \
 	  $(GATE_UNIT_WORK)/$(DESIGN_NAME)_gates.v dv/macros/*.v $(GATE_UNIT_WORK)/tb_compare_$(DESIGN_NAME).sv \
 	  --top-module tb_compare_$(DESIGN_NAME) -Mdir $(GATE_UNIT_WORK)/obj -o sim -j 2 \
 	  --output-split-cfuncs 1000 > $(GATE_UNIT_WORK)/build.log 2>&1 \

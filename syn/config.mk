@@ -11,7 +11,7 @@ export DESIGN_NAME ?= gfh_top_u
 # (repository paths), the whole block from the file list RTL_LIST. Options
 # such as +incdir+ in the list are skipped because the include folder is
 # passed below.
-RTL_LIST ?= $(GFH_ROOT)/rtl/gfh_u.f
+RTL_LIST ?= $(GFH_ROOT)/rtl/$(if $(filter gfh_top_t,$(DESIGN_NAME)),gfh_t.f,gfh_u.f)
 ifneq ($(strip $(UNIT_FILES)),)
   export VERILOG_FILES = $(GFH_ROOT)/rtl/gfh_pkg.sv \
                          $(sort $(wildcard $(GFH_ROOT)/rtl/common/*.sv)) \
@@ -20,7 +20,8 @@ else
   export VERILOG_FILES = $(addprefix $(GFH_ROOT)/,$(filter %.sv %.v,$(shell sed -e 's://.*$$::' $(RTL_LIST))))
 endif
 export VERILOG_INCLUDE_DIRS = $(GFH_ROOT)/rtl
-# UNIT_DEFINES sets reduced sizes for a unit layout (-D GFH_REDUCED)
+# UNIT_DEFINES sets reduced sizes for a unit layout (-D GFH_REDUCED), as
+# syn/units.mk gives them
 export VERILOG_DEFINES = -D GFH_ASAP7 -D SYNTHESIS $(UNIT_DEFINES)
 export SDC_FILE = $(GFH_ROOT)/syn/constraint.sdc
 
