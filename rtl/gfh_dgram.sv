@@ -5,6 +5,9 @@ module gfh_dgram
 #(
     parameter source_e     SOURCE         = SRC_LINE_A,
     parameter int unsigned WAIT_WIDTH     = 4,
+    // Recent line beats and front queue entries held in flops
+    parameter int unsigned RECENT_BEATS   = 16,
+    parameter int unsigned QUEUE_FRONT    = DGRAM_QUEUE_DEPTH,
     // The receiver counts a frame that ends before its UDP length under DROP_LENGTH
     parameter bit          RX_LENGTH_DROP = 1'b0
 ) (
@@ -261,7 +264,7 @@ module gfh_dgram
 
   gfh_dgram_queue #(
       .WIDTH ($bits(entry_t)),
-      .FRONT (DGRAM_QUEUE_DEPTH),
+      .FRONT (QUEUE_FRONT),
       .BACK  (QueueBack),
       .PUSHES(Pushes)
   ) u_queue (
@@ -311,7 +314,8 @@ module gfh_dgram
   end
 
   gfh_dgram_buffer #(
-      .BEATS(BufferBeats)
+      .BEATS (BufferBeats),
+      .RECENT(RECENT_BEATS)
   ) u_buffer (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),

@@ -4,7 +4,10 @@ module gfh_rply_t
   import gfh_pkg::*;
 #(
     parameter int unsigned BUFFER_BEATS = 256,
-    parameter int unsigned DATAGRAMS = 16
+    parameter int unsigned DATAGRAMS = 16,
+    // Recent beats and front queue entries of the decoder
+    parameter int unsigned DECODER_RECENT_BEATS = 16,
+    parameter int unsigned DECODER_QUEUE_FRONT = DGRAM_QUEUE_DEPTH
 ) (
     input logic     clk_i,
     input logic     rst_ni,
@@ -523,7 +526,9 @@ module gfh_rply_t
   );
 
   gfh_dgram #(
-      .SOURCE(SRC_REPLAY)
+      .SOURCE      (SRC_REPLAY),
+      .RECENT_BEATS(DECODER_RECENT_BEATS),
+      .QUEUE_FRONT (DECODER_QUEUE_FRONT)
   ) u_dgram (
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
