@@ -1152,6 +1152,15 @@ module gfh_rcv_issue
   assign idle_o = issue_q == ISSUE_IDLE && !fresh_valid_q;
   assign busy_o = issue_q != ISSUE_IDLE;
 
+  // With fewer than eight entries the top clamps the outstanding limit below four bits, so the
+  // bits above the in-flight count width stay zero and are left unread.
+  if (ENTRY_WIDTH + 1 < 4) begin : g_pace_high
+    /* verilator lint_off UNUSEDSIGNAL */
+    logic unused_pace;
+    /* verilator lint_on UNUSEDSIGNAL */
+    assign unused_pace = ^pace_outstanding_i[3:ENTRY_WIDTH+1];
+  end
+
   // Assertions
   `GFH_ASSERT(OutstandingRespected, allocate |-> in_flight_count_i < issue_limit_q)
   `GFH_ASSERT(RequestNonEmpty, req_valid_o |-> count_q != '0)
