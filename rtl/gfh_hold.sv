@@ -2,7 +2,11 @@
 
 module gfh_hold
   import gfh_pkg::*;
-(
+#(
+    // Data banks and drain entries, fewer only in a reduced layout
+    parameter int unsigned BANKS         = HOLD_BANKS,
+    parameter int unsigned DRAIN_ENTRIES = 8
+) (
     input  logic                             clk_i,
     // Assertions sample rst_ni in disable iff
     /* verilator lint_off SYNCASYNCNET */
@@ -53,10 +57,17 @@ module gfh_hold
 
   `include "gfh_assert.svh"
 
-  localparam int unsigned BankWidth = $clog2(HOLD_BANKS);
+  localparam int unsigned BankWidth = $clog2(BANKS);
+  localparam int unsigned BankAddrWidth = $clog2(HOLD_CELLS * 2 / BANKS);
   localparam int unsigned MapDepth = HOLD_WINDOW / 2;
   localparam int unsigned MaxCells = 1 << (MSG_LEN_WIDTH - 6);
   localparam bit ReserveCovers = HOLD_RESERVE >= MaxCells;
+
+  // Check the bank count, because the second word of a cell goes to the bank with the top bit
+  // flipped
+  if ((BANKS < 2) || ((BANKS & (BANKS - 1)) != 0)) begin : g_banks_check
+    $error("gfh_hold: BANKS must be a power of two and at least 2");
+  end
 
   typedef logic [HOLD_INDEX_WIDTH-1:0] index_t;
   typedef logic [HOLD_CELL_WIDTH-1:0] cell_t;
@@ -87,12 +98,12 @@ module gfh_hold
   logic        [               1:0]                           cell_valid;
   cell_t       [               1:0]                           cell_offer;
   logic        [               1:0]                           cell_take;
-  logic        [               1:0][          HOLD_BANKS-1:0] slot_free;
-  logic        [               1:0][          HOLD_BANKS-1:0] slot_valid;
-  logic        [               1:0][          HOLD_BANKS-1:0] slot_written;
+  logic        [               1:0][               BANKS-1:0] slot_free;
+  logic        [               1:0][               BANKS-1:0] slot_valid;
+  logic        [               1:0][               BANKS-1:0] slot_written;
   logic        [               1:0]                           slot_push;
   logic        [               1:0][           BankWidth-1:0] slot_bank;
-  logic        [               1:0][HOLD_BANK_ADDR_WIDTH-1:0] slot_addr;
+  logic        [               1:0][       BankAddrWidth-1:0] slot_addr;
   logic        [               1:0][     HOLD_WORD_WIDTH-1:0] slot_data;
   logic        [               1:0]                           map_we;
   index_t      [               1:0]                           map_widx;
@@ -291,7 +302,8 @@ module gfh_hold
 
   for (genvar p = 0; p < 2; p++) begin : g_write
     gfh_hold_write #(
-        .REPLAY(p == 1)
+        .REPLAY(p == 1),
+        .BANKS (BANKS)
     ) u_write (
         .clk_i        (clk_i),
         .rst_ni       (rst_ni),
@@ -331,12 +343,14 @@ module gfh_hold
   // Data banks
   logic                            read;
   logic [           BankWidth-1:0] read_bank;
-  logic [HOLD_BANK_ADDR_WIDTH-1:0] read_addr;
+  logic [       BankAddrWidth-1:0] read_addr;
   logic                            read_grant;
   logic [     HOLD_WORD_WIDTH-1:0] read_data;
   logic                            banks_idle;
 
-  gfh_hold_banks u_banks (
+  gfh_hold_banks #(
+      .BANKS(BANKS)
+  ) u_banks (
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
       .push_i        (slot_push),
@@ -498,7 +512,10 @@ module gfh_hold
   assign drain_own_step = drain_take_first;
   assign drain_flush = (step_i && !drain_own_step) || load_i || retract_i || flush_i;
 
-  gfh_hold_drain u_drain (
+  gfh_hold_drain #(
+      .BANKS  (BANKS),
+      .ENTRIES(DRAIN_ENTRIES)
+  ) u_drain (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
       .next_idx_i   (next_idx),
@@ -566,7 +583,9 @@ module gfh_hold
   assign discard_push = sweep || (walk_hit && discard_ready);
   assign discard_push_idx = sweep_at_next ? next_idx : walk_idx_q;
 
-  gfh_hold_discard u_discard (
+  gfh_hold_discard #(
+      .BANKS(BANKS)
+  ) u_discard (
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
       .push_i        (discard_push),

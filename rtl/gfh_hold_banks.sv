@@ -3,40 +3,43 @@
 module gfh_hold_banks
   import gfh_pkg::*;
 #(
-    localparam int unsigned BankWidth = $clog2(HOLD_BANKS)
+    parameter  int unsigned BANKS         = HOLD_BANKS,
+    localparam int unsigned BankWidth     = $clog2(BANKS),
+    localparam int unsigned BankDepth     = HOLD_CELLS * 2 / BANKS,
+    localparam int unsigned BankAddrWidth = $clog2(BankDepth)
 ) (
-    input  logic                                                      clk_i,
+    input  logic                                            clk_i,
     // Assertions sample rst_ni in disable iff
     /* verilator lint_off SYNCASYNCNET */
-    input  logic                                                      rst_ni,
+    input  logic                                            rst_ni,
     /* verilator lint_on SYNCASYNCNET */
     // One write slot per bank for each of the two write ports
-    input  logic [                     1:0]                           push_i,
-    input  logic [                     1:0][           BankWidth-1:0] push_bank_i,
-    input  logic [                     1:0][HOLD_BANK_ADDR_WIDTH-1:0] push_addr_i,
-    input  logic [                     1:0][     HOLD_WORD_WIDTH-1:0] push_data_i,
-    output logic [                     1:0][          HOLD_BANKS-1:0] slot_free_o,
-    output logic [                     1:0][          HOLD_BANKS-1:0] slot_valid_o,
-    output logic [                     1:0][          HOLD_BANKS-1:0] slot_written_o,
+    input  logic [                1:0]                      push_i,
+    input  logic [                1:0][      BankWidth-1:0] push_bank_i,
+    input  logic [                1:0][  BankAddrWidth-1:0] push_addr_i,
+    input  logic [                1:0][HOLD_WORD_WIDTH-1:0] push_data_i,
+    output logic [                1:0][          BANKS-1:0] slot_free_o,
+    output logic [                1:0][          BANKS-1:0] slot_valid_o,
+    output logic [                1:0][          BANKS-1:0] slot_written_o,
     // Drain read, data the cycle after the grant
-    input  logic                                                      read_i,
-    input  logic [           BankWidth-1:0]                           read_bank_i,
-    input  logic [HOLD_BANK_ADDR_WIDTH-1:0]                           read_addr_i,
-    output logic                                                      read_grant_o,
-    output logic [     HOLD_WORD_WIDTH-1:0]                           read_data_o,
-    output logic                                                      idle_o
+    input  logic                                            read_i,
+    input  logic [      BankWidth-1:0]                      read_bank_i,
+    input  logic [  BankAddrWidth-1:0]                      read_addr_i,
+    output logic                                            read_grant_o,
+    output logic [HOLD_WORD_WIDTH-1:0]                      read_data_o,
+    output logic                                            idle_o
 );
 
   `include "gfh_assert.svh"
 
-  logic [     HOLD_BANKS-1:0]                                           grant;
-  logic [HOLD_WORD_WIDTH-1:0]                                           rdata        [HOLD_BANKS];
-  logic [      BankWidth-1:0]                                           read_bank_q;
-  logic [                1:0][HOLD_BANKS-1:0]                           slot_valid_q;
-  logic [                1:0][HOLD_BANKS-1:0][HOLD_BANK_ADDR_WIDTH-1:0] slot_addr_q;
-  logic [                1:0][HOLD_BANKS-1:0][     HOLD_WORD_WIDTH-1:0] slot_data_q;
+  logic [          BANKS-1:0]                                 grant;
+  logic [HOLD_WORD_WIDTH-1:0]                                 rdata        [BANKS];
+  logic [      BankWidth-1:0]                                 read_bank_q;
+  logic [                1:0][BANKS-1:0]                      slot_valid_q;
+  logic [                1:0][BANKS-1:0][  BankAddrWidth-1:0] slot_addr_q;
+  logic [                1:0][BANKS-1:0][HOLD_WORD_WIDTH-1:0] slot_data_q;
 
-  for (genvar b = 0; b < HOLD_BANKS; b++) begin : g_bank
+  for (genvar b = 0; b < BANKS; b++) begin : g_bank
     logic       read_here;
     logic [1:0] hit;
     logic       write;
@@ -101,7 +104,7 @@ module gfh_hold_banks
 
     gfh_ram_1p #(
         .WIDTH(HOLD_WORD_WIDTH),
-        .DEPTH(HOLD_BANK_DEPTH)
+        .DEPTH(BankDepth)
     ) u_ram (
         .clk_i  (clk_i),
         .req_i  (grant[b] || write),

@@ -2,7 +2,9 @@
 
 module gfh_hold_discard
   import gfh_pkg::*;
-(
+#(
+    parameter int unsigned BANKS = HOLD_BANKS
+) (
     input  logic                                                     clk_i,
     // Assertions sample rst_ni in disable iff
     /* verilator lint_off SYNCASYNCNET */
@@ -14,8 +16,8 @@ module gfh_hold_discard
     // Write ports and their bank slots
     input  logic        [                 1:0]                       wr_busy_i,
     input  logic        [                 1:0][HOLD_INDEX_WIDTH-1:0] wr_idx_i,
-    input  logic        [                 1:0][      HOLD_BANKS-1:0] slot_valid_i,
-    input  logic        [                 1:0][      HOLD_BANKS-1:0] slot_written_i,
+    input  logic        [                 1:0][           BANKS-1:0] slot_valid_i,
+    input  logic        [                 1:0][           BANKS-1:0] slot_written_i,
     // Map and link reads
     output logic                                                     map_re_o,
     output logic        [HOLD_INDEX_WIDTH-1:0]                       map_idx_o,
@@ -46,15 +48,15 @@ module gfh_hold_discard
     DISCARD_LINK_WAIT = 3'd6
   } discard_e;
 
-  discard_e                                        state_q;
-  logic                                            queue_valid;
-  logic                                            queue_pop;
-  logic     [HOLD_INDEX_WIDTH-1:0]                 idx;
-  logic     [                 1:0][HOLD_BANKS-1:0] pending_q;
-  logic     [ HOLD_CELL_WIDTH-1:0]                 cell_q;
-  logic     [ MSG_CELLS_WIDTH-1:0]                 left_q;
-  logic                                            replay_q;
-  logic                                            writer_done;
+  discard_e                                   state_q;
+  logic                                       queue_valid;
+  logic                                       queue_pop;
+  logic     [HOLD_INDEX_WIDTH-1:0]            idx;
+  logic     [                 1:0][BANKS-1:0] pending_q;
+  logic     [ HOLD_CELL_WIDTH-1:0]            cell_q;
+  logic     [ MSG_CELLS_WIDTH-1:0]            left_q;
+  logic                                       replay_q;
+  logic                                       writer_done;
 
   gfh_fifo #(
       .WIDTH(HOLD_INDEX_WIDTH),

@@ -3,7 +3,11 @@
 module gfh_hold_drain
   import gfh_pkg::*;
 #(
-    localparam int unsigned BankWidth = $clog2(HOLD_BANKS)
+    parameter  int unsigned BANKS         = HOLD_BANKS,
+    // An entry lives five cycles from fetch to its last beat, so eight keep one message a cycle
+    parameter  int unsigned ENTRIES       = 8,
+    localparam int unsigned BankWidth     = $clog2(BANKS),
+    localparam int unsigned BankAddrWidth = $clog2(HOLD_CELLS * 2 / BANKS)
 ) (
     input  logic                                                         clk_i,
     // Assertions sample rst_ni in disable iff
@@ -34,7 +38,7 @@ module gfh_hold_drain
     // Bank read
     output logic                                                         read_o,
     output logic        [           BankWidth-1:0]                       read_bank_o,
-    output logic        [HOLD_BANK_ADDR_WIDTH-1:0]                       read_addr_o,
+    output logic        [       BankAddrWidth-1:0]                       read_addr_o,
     input  logic                                                         read_grant_i,
     input  logic        [     HOLD_WORD_WIDTH-1:0]                       read_data_i,
     // Messages at next
@@ -52,11 +56,15 @@ module gfh_hold_drain
 
   `include "gfh_assert.svh"
 
-  // An entry lives five cycles from fetch to its last beat, so eight keep one message a cycle
-  localparam int unsigned Entries = 8;
+  // Check the entry count, which the slot index wraps and a 4-bit count holds. The entry two
+  // after the head must differ from the head, so at least four are kept.
+  if ((ENTRIES < 4) || (ENTRIES > 8) || ((ENTRIES & (ENTRIES - 1)) != 0)) begin : g_entries_check
+    $error("gfh_hold_drain: ENTRIES must be 4 or 8");
+  end
+
   localparam int unsigned Beats = 6;
 
-  typedef logic [2:0] slot_t;
+  typedef logic [$clog2(ENTRIES)-1:0] slot_t;
   typedef logic [3:0] count_t;
   typedef logic [2:0] beat_slot_t;
   typedef logic [HOLD_CELL_WIDTH-1:0] cell_t;
@@ -73,10 +81,10 @@ module gfh_hold_drain
   // Fetched map entries, oldest at the head
   logic        [HOLD_INDEX_WIDTH-1:0] fetch_idx_q;
   logic                               restart_q;
-  logic        [HOLD_INDEX_WIDTH-1:0] entry_idx_q    [Entries];
-  hold_entry_t                        entry_q        [Entries];
-  logic        [         Entries-1:0] entry_spec_q;
-  logic        [         Entries-1:0] entry_loaded_q;
+  logic        [HOLD_INDEX_WIDTH-1:0] entry_idx_q    [ENTRIES];
+  hold_entry_t                        entry_q        [ENTRIES];
+  logic        [         ENTRIES-1:0] entry_spec_q;
+  logic        [         ENTRIES-1:0] entry_loaded_q;
   slot_t                              head_q;
   count_t                             count_q;
   logic                               map_pending_q;
@@ -90,7 +98,7 @@ module gfh_hold_drain
   logic                               restart;
   count_t                             count;
   logic                               map_pending;
-  logic        [         Entries-1:0] entry_loaded;
+  logic        [         ENTRIES-1:0] entry_loaded;
   count_t                             read_pos;
   beats_t                             read_word;
   logic                               link_ok;
@@ -100,7 +108,7 @@ module gfh_hold_drain
 
   assign fetch_idx_o = fetch_idx_q;
   // A fetch in a flush cycle is dropped like a read, since the flush takes priority over it
-  assign map_re_o = !block_i && !restart && (count < count_t'(Entries)) && fetch_valid_i;
+  assign map_re_o = !block_i && !restart && (count < count_t'(ENTRIES)) && fetch_valid_i;
   assign fetch = map_re_o && map_grant_i;
 
   // Read state of the entry being read
@@ -195,8 +203,8 @@ module gfh_hold_drain
 
   assign read_room = (buffer_count + count_t'(push_count)) <= count_t'(Beats - 2);
   assign read_o = read_active && cell_known && (read_word < allowed) && read_room;
-  assign read_bank_o = BankWidth'(word_cell) ^ BankWidth'({read_word[0], 2'b00});
-  assign read_addr_o = HOLD_BANK_ADDR_WIDTH'((32'(word_cell) >> 3) * 2 + 32'(read_word[0]));
+  assign read_bank_o = BankWidth'(word_cell) ^ (BankWidth'(read_word[0]) << (BankWidth - 1));
+  assign read_addr_o = BankAddrWidth'((32'(word_cell) >> BankWidth) * 2 + 32'(read_word[0]));
   assign issue = read_o && read_grant_i;
   assign word_last = read_word == words - 1'b1;
 
@@ -454,7 +462,7 @@ module gfh_hold_drain
       !read_pending && !link_pending;
 
   // Checks
-  `GFH_ASSERT(fetch_bound, count <= count_t'(Entries))
+  `GFH_ASSERT(fetch_bound, count <= count_t'(ENTRIES))
   `GFH_ASSERT(buffer_bound, buffer_count <= count_t'(Beats))
   `GFH_ASSERT(valid_follows_count, out_valid_q == (buffer_count != '0))
   `GFH_ASSERT(no_flush_on_take, flush_i |-> !pop)

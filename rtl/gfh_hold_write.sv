@@ -3,7 +3,10 @@
 module gfh_hold_write
   import gfh_pkg::*;
 #(
-    parameter bit REPLAY = 1'b0
+    parameter  bit          REPLAY        = 1'b0,
+    parameter  int unsigned BANKS         = HOLD_BANKS,
+    localparam int unsigned BankWidth     = $clog2(BANKS),
+    localparam int unsigned BankAddrWidth = $clog2(HOLD_CELLS * 2 / BANKS)
 ) (
     input  logic                                   clk_i,
     // Assertions sample rst_ni in disable iff
@@ -20,10 +23,10 @@ module gfh_hold_write
     input  logic        [     HOLD_CELL_WIDTH-1:0] cell_i,
     output logic                                   cell_take_o,
     // Bank write slot of this port
-    input  logic        [          HOLD_BANKS-1:0] slot_free_i,
+    input  logic        [               BANKS-1:0] slot_free_i,
     output logic                                   slot_push_o,
-    output logic        [  $clog2(HOLD_BANKS)-1:0] slot_bank_o,
-    output logic        [HOLD_BANK_ADDR_WIDTH-1:0] slot_addr_o,
+    output logic        [           BankWidth-1:0] slot_bank_o,
+    output logic        [       BankAddrWidth-1:0] slot_addr_o,
     output logic        [     HOLD_WORD_WIDTH-1:0] slot_data_o,
     // Map entry of a new message
     output logic                                   map_we_o,
@@ -40,8 +43,6 @@ module gfh_hold_write
 );
 
   `include "gfh_assert.svh"
-
-  localparam int unsigned BankWidth = $clog2(HOLD_BANKS);
 
   logic                        busy_q;
   logic [ MSG_BEATS_WIDTH-1:0] beat_q;
@@ -62,8 +63,8 @@ module gfh_hold_write
   assign push = beat[0] || in_i.last;
   assign cur_cell = new_cell ? cell_i : cell_q;
 
-  assign slot_bank_o = BankWidth'(cur_cell) ^ BankWidth'({beat[1], 2'b00});
-  assign slot_addr_o = HOLD_BANK_ADDR_WIDTH'((32'(cur_cell) >> 3) * 2 + 32'(beat[1]));
+  assign slot_bank_o = BankWidth'(cur_cell) ^ (BankWidth'(beat[1]) << (BankWidth - 1));
+  assign slot_addr_o = BankAddrWidth'((32'(cur_cell) >> BankWidth) * 2 + 32'(beat[1]));
   assign slot_data_o = beat[0] ? {in_i.data, half_q} : {{MSG_WIDTH{1'b0}}, in_i.data};
 
   // The ready of a first beat leaves out its admission, which the sender reads as a refusal.
@@ -74,7 +75,7 @@ module gfh_hold_write
   logic [BankWidth-1:0] more_bank;
 
   assign more_new_cell = beat_q[1:0] == 2'd0;
-  assign more_bank = BankWidth'(more_new_cell ? cell_i : cell_q) ^ BankWidth'({beat_q[1], 2'b00});
+  assign more_bank = BankWidth'(more_new_cell ? cell_i : cell_q) ^ (BankWidth'(beat_q[1]) << (BankWidth - 1));
   assign ready_first = start_ready_i && cell_valid_i &&
       (!in_i.last || slot_free_i[BankWidth'(cell_i)]);
   assign ready_more = (!more_new_cell || cell_valid_i) &&

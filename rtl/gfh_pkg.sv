@@ -17,8 +17,11 @@ package gfh_pkg;
   localparam int unsigned OUTSTANDING = 8;
 `ifdef GFH_REDUCED
   // Reduced sizes for the layout of a unit past 40,000 cells
-  localparam int unsigned HOLD_WINDOW = 256;
-  localparam int unsigned HOLD_CELLS = 256;
+
+  // Hold window and cells. The hold keeps 512 cells because its links and free lists leave the
+  // RAM macros below 4,096 bits, and at 256 cells their flops outweighed the full-size hold.
+  localparam int unsigned HOLD_WINDOW = 128;
+  localparam int unsigned HOLD_CELLS = 512;
 `else
   localparam int unsigned HOLD_WINDOW = 1024;
   localparam int unsigned HOLD_CELLS = 1024;
