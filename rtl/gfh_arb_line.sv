@@ -4,7 +4,7 @@ module gfh_arb_line
   import gfh_pkg::*;
 #(
     parameter source_e     SOURCE       = SRC_LINE_A,
-    parameter int unsigned HIGH_WATER   = 768,
+    parameter int unsigned HIGH_WATER   = LINE_BEATS * 3 / 4,
     parameter int unsigned MESSAGE_ROOM = 128,
     parameter int unsigned WAIT_WIDTH   = 4
 ) (

@@ -9,6 +9,9 @@ package gfh_pkg;
   localparam int unsigned OUTSTANDING = 2;
   localparam int unsigned HOLD_WINDOW = 8;
   localparam int unsigned HOLD_CELLS = 8;
+  localparam int unsigned LINE_BEATS = 1024;
+  localparam int unsigned LINE_ENTRIES = 1024;
+  localparam int unsigned LINE_FRAMES = 32;
   localparam int unsigned SERVERS = 2;
   localparam int unsigned STAMP_WIDTH = 8;
 `else
@@ -19,9 +22,16 @@ package gfh_pkg;
   // Reduced sizes for the layout of a unit past 40,000 cells
   localparam int unsigned HOLD_WINDOW = 256;
   localparam int unsigned HOLD_CELLS = 256;
+  // Arbiter line buffers
+  localparam int unsigned LINE_BEATS = 256;
+  localparam int unsigned LINE_ENTRIES = 256;
+  localparam int unsigned LINE_FRAMES = 8;
 `else
   localparam int unsigned HOLD_WINDOW = 1024;
   localparam int unsigned HOLD_CELLS = 1024;
+  localparam int unsigned LINE_BEATS = 1024;
+  localparam int unsigned LINE_ENTRIES = 1024;
+  localparam int unsigned LINE_FRAMES = 32;
 `endif
   localparam int unsigned SERVERS = 4;
   localparam int unsigned STAMP_WIDTH = 32;
@@ -338,12 +348,9 @@ package gfh_pkg;
 
   // gfh_arb and gfh_seq
 
-  localparam int unsigned LINE_BEATS = 1024;
   localparam int unsigned LINE_ADDR_WIDTH = $clog2(LINE_BEATS);
-  localparam int unsigned LINE_ENTRIES = 1024;
   localparam int unsigned ENTRY_ADDR_WIDTH = $clog2(LINE_ENTRIES);
   localparam int unsigned ENTRY_ID_WIDTH = 12;
-  localparam int unsigned LINE_FRAMES = 32;
   localparam int unsigned FRAME_SLOT_WIDTH = $clog2(LINE_FRAMES);
   localparam int unsigned TICKET_WIDTH = 5;
 
