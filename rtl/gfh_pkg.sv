@@ -9,6 +9,9 @@ package gfh_pkg;
   localparam int unsigned OUTSTANDING = 2;
   localparam int unsigned HOLD_WINDOW = 8;
   localparam int unsigned HOLD_CELLS = 8;
+  localparam int unsigned LINE_BEATS = 1024;
+  localparam int unsigned LINE_ENTRIES = 1024;
+  localparam int unsigned LINE_FRAMES = 32;
   localparam int unsigned SERVERS = 2;
   localparam int unsigned STAMP_WIDTH = 8;
 `else
@@ -22,9 +25,17 @@ package gfh_pkg;
   // RAM macros below 4,096 bits, and at 256 cells their flops outweighed the full-size hold.
   localparam int unsigned HOLD_WINDOW = 128;
   localparam int unsigned HOLD_CELLS = 512;
+
+  // Arbiter line buffers
+  localparam int unsigned LINE_BEATS = 256;
+  localparam int unsigned LINE_ENTRIES = 256;
+  localparam int unsigned LINE_FRAMES = 8;
 `else
   localparam int unsigned HOLD_WINDOW = 1024;
   localparam int unsigned HOLD_CELLS = 1024;
+  localparam int unsigned LINE_BEATS = 1024;
+  localparam int unsigned LINE_ENTRIES = 1024;
+  localparam int unsigned LINE_FRAMES = 32;
 `endif
   localparam int unsigned SERVERS = 4;
   localparam int unsigned STAMP_WIDTH = 32;
@@ -57,8 +68,14 @@ package gfh_pkg;
   localparam int unsigned DRAM_DATA_WIDTH = 128;
   localparam int unsigned DRAM_STRB_WIDTH = DRAM_DATA_WIDTH / 8;
   localparam int unsigned DRAM_ID_WIDTH = 6;
+`ifdef GFH_REDUCED
+  // DRAM reads and writes in flight, reduced for the layout of gfh_spill
+  localparam int unsigned DRAM_READS = 8;
+  localparam int unsigned DRAM_WRITES = 4;
+`else
   localparam int unsigned DRAM_READS = 32;
   localparam int unsigned DRAM_WRITES = 16;
+`endif
   localparam int unsigned CSR_ADDR_WIDTH = 12;
   localparam int unsigned CSR_DATA_WIDTH = 32;
 
@@ -341,12 +358,9 @@ package gfh_pkg;
 
   // gfh_arb and gfh_seq
 
-  localparam int unsigned LINE_BEATS = 1024;
   localparam int unsigned LINE_ADDR_WIDTH = $clog2(LINE_BEATS);
-  localparam int unsigned LINE_ENTRIES = 1024;
   localparam int unsigned ENTRY_ADDR_WIDTH = $clog2(LINE_ENTRIES);
   localparam int unsigned ENTRY_ID_WIDTH = 12;
-  localparam int unsigned LINE_FRAMES = 32;
   localparam int unsigned FRAME_SLOT_WIDTH = $clog2(LINE_FRAMES);
   localparam int unsigned TICKET_WIDTH = 5;
 
