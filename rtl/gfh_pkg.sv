@@ -6,6 +6,7 @@ package gfh_pkg;
 `ifdef GFH_FORMAL
   localparam int unsigned SEQ_WIDTH = 8;
   localparam int unsigned GAP_ENTRIES = 3;
+  localparam int unsigned FILL_RUNS = 4;
   localparam int unsigned OUTSTANDING = 2;
   localparam int unsigned HOLD_WINDOW = 8;
   localparam int unsigned HOLD_CELLS = 8;
@@ -13,15 +14,19 @@ package gfh_pkg;
   localparam int unsigned STAMP_WIDTH = 8;
 `else
   localparam int unsigned SEQ_WIDTH = 64;
-  localparam int unsigned GAP_ENTRIES = 32;
   localparam int unsigned OUTSTANDING = 8;
 `ifdef GFH_REDUCED
   // Reduced sizes for the layout of a unit past 40,000 cells
   localparam int unsigned HOLD_WINDOW = 256;
   localparam int unsigned HOLD_CELLS = 256;
+  // Gap table and fill runs
+  localparam int unsigned GAP_ENTRIES = 4;
+  localparam int unsigned FILL_RUNS = 2;
 `else
   localparam int unsigned HOLD_WINDOW = 1024;
   localparam int unsigned HOLD_CELLS = 1024;
+  localparam int unsigned GAP_ENTRIES = 32;
+  localparam int unsigned FILL_RUNS = 4;
 `endif
   localparam int unsigned SERVERS = 4;
   localparam int unsigned STAMP_WIDTH = 32;
@@ -418,7 +423,6 @@ package gfh_pkg;
   } table_op_e;
 
   localparam int unsigned GAP_INDEX_WIDTH = $clog2(GAP_ENTRIES);
-  localparam int unsigned FILL_RUNS = 4;
 
   typedef logic [GAP_INDEX_WIDTH-1:0] gap_index_t;
 
