@@ -140,7 +140,6 @@ module gfh_seq_offer
   // Pick the lowest ready entry, but none in the cycles after a join, which the table clears a
   // few cycles late
   gap_index_t pick;
-  logic       joining;
 
   gfh_lowest_index #(
       .WIDTH(Entries)
@@ -149,8 +148,12 @@ module gfh_seq_offer
       .index_o(pick)
   );
 
-  assign joining = init_i || init_q || init_qq || init_qqq;
-  assign mark_valid_o = !offer_valid_o && ready != '0 && !joining;
+  // Gate the mark with the join input last
+  // The join input has only the 150 ps between the port budgets of the mark, so the
+  // rest of the mark is kept apart and meets it in a single gate.
+  (* keep *) logic mark_ready;
+  assign mark_ready = !offer_valid_o && ready != '0 && !init_q && !init_qq && !init_qqq;
+  assign mark_valid_o = mark_ready && !init_i;
   assign mark_index_o = pick;
 
   // Hold the offer
