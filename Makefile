@@ -11,7 +11,7 @@ LIST_u := rtl/gfh_u.f
 TOP_t := gfh_top_t
 LIST_t := rtl/gfh_t.f
 
-.PHONY: all lint test elab coverage model mutants formal synth pnr gate gate_unit gate_top clean
+.PHONY: all lint test elab coverage model mutants formal synth synth_one synth_piece pnr gate gate_unit gate_top clean
 
 all: lint test elab
 
@@ -84,28 +84,37 @@ formal:
 # fails past SYNTH_LIMIT seconds, the budget of a whole block, and on a negative
 # setup slack after sizing, outside the reset synchronizers. A whole block also has
 # its reset release timed after gain buffering, which must not be negative either.
-# Each run takes one core, since Yosys and ABC run single-threaded.
+# Yosys and ABC run single-threaded, so a whole block is mapped in pieces, SYNTH_JOBS
+# processes at a time: each unit of its SYNTH_PARTS list alone, and the rest (the
+# glue) with those units as black boxes. The netlists are then joined and timed as
+# one block. Plain make synth therefore keeps up to twice SYNTH_JOBS cores busy.
+# The setup and reset timing of a block run side by side, each in about 5 GB, and
+# SYNTH_TIMING_JOBS=1 runs them one after the other where memory is short.
 include syn/units.mk
 
 SYNTH_DESIGNS := $(or $(DESIGN_NAME),$(TOP_u) $(TOP_t))
 SYNTH_CORES ?= 1
+SYNTH_JOBS ?= 4
+SYNTH_TIMING_JOBS ?= 2
 SYNTH_LIMIT ?= 1800
 SYNTH_WORK = $(abspath $(BUILD))/synth
 SYNTH_FLOW = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
   DESIGN_CONFIG=$(CURDIR)/syn/config.mk WORK_HOME=$(SYNTH_WORK) NUM_CORES=$(SYNTH_CORES)
 
+# Show the progress lines of each run as they come and its summary at the end
 synth:
 	@test -d "$(FLOW_HOME)" || { echo "synth: FLOW_HOME does not name the flow"; exit 1; }
 	@mkdir -p $(SYNTH_WORK)
 	@for design in $(SYNTH_DESIGNS); do \
-	  $(MAKE) --no-print-directory synth_one SYNTH_ONE=$$design > $(SYNTH_WORK)/$$design.out 2>&1 & \
+	  $(MAKE) --no-print-directory synth_one SYNTH_ONE=$$design 2>&1 \
+	    | tee $(SYNTH_WORK)/$$design.out | sed -u -n -e "/^synth: $$design /p" & \
 	done; \
 	failed=0; \
 	for design in $(SYNTH_DESIGNS); do \
 	  wait -n || failed=1; \
 	done; \
 	for design in $(SYNTH_DESIGNS); do \
-	  cat $(SYNTH_WORK)/$$design.out; \
+	  grep -v "^synth: $$design " $(SYNTH_WORK)/$$design.out || true; \
 	  tail -n 1 $(SYNTH_WORK)/$$design.out | grep -qx "synth: $$design passed" || failed=1; \
 	done; \
 	[ $$failed = 0 ] || { echo "synth: FAILED"; exit 1; }; \
@@ -113,33 +122,85 @@ synth:
 
 # One synthesis run, started by the synth target
 SYNTH_ONE_FILES = $(or $(UNIT_FILES),$(UNIT_FILES_$(SYNTH_ONE)))
+SYNTH_ONE_PARTS = $(if $(SYNTH_ONE_FILES),,$(SYNTH_PARTS_$(SYNTH_ONE)))
 SYNTH_ONE_FLOW = $(SYNTH_FLOW) DESIGN_NAME=$(SYNTH_ONE) UNIT_FILES="$(SYNTH_ONE_FILES)"
 SYNTH_ONE_REPORTS = $(SYNTH_WORK)/reports/asap7/$(SYNTH_ONE)/base
+SYNTH_ONE_RESULTS = $(SYNTH_WORK)/results/asap7/$(SYNTH_ONE)/base
 SYNTH_ONE_LOG = $(SYNTH_WORK)/$(SYNTH_ONE)
+
+# Pieces of a whole block
+# A part runs in the flow variant named after its block, and the glue in the
+# variant glue of the block itself.
+synth_variant = $(if $(filter $(1),$(SYNTH_ONE)),glue,$(SYNTH_ONE))
+synth_results = $(SYNTH_WORK)/results/asap7/$(1)/$(call synth_variant,$(1))
+SYNTH_PIECES = $(SYNTH_ONE) $(SYNTH_ONE_PARTS)
+SYNTH_NETLISTS = $(foreach piece,$(SYNTH_PIECES),$(call synth_results,$(piece))/1_2_yosys.v)
+SYNTH_MAPS = $(foreach piece,$(SYNTH_PIECES),\
+  $(piece) $(call synth_results,$(piece))/1_1_yosys_canonicalize.rtlil)
+SYNTH_JOIN_FLOW = $(SYNTH_ONE_FLOW) $(if $(SYNTH_ONE_PARTS),\
+  SYNTH_NETLIST_FILES="$(SYNTH_NETLISTS)" SYNTH_MODULE_MAPS="$(SYNTH_MAPS)")
 
 synth_one:
 	@case " $(TOP_u) $(TOP_t) $(PNR_UNITS) gfh_rply_release " in *" $(SYNTH_ONE) "*) ;; \
 	  *) test -n "$(UNIT_FILES)" || { echo "synth: $(SYNTH_ONE) is no top or unit of syn/units.mk"; exit 1; };; esac
 	@echo "synth: $(SYNTH_ONE) on $(SYNTH_CORES) cores, limit $(SYNTH_LIMIT) s, log $(SYNTH_ONE_LOG)_synth.log"
 	@start=$$(date +%s); \
-	if ! timeout $(SYNTH_LIMIT) $(SYNTH_ONE_FLOW) synth > $(SYNTH_ONE_LOG)_synth.log 2>&1; then \
+	if [ -n "$(SYNTH_ONE_PARTS)" ]; then \
+	  echo "synth: $(SYNTH_ONE) in $(words $(SYNTH_PIECES)) pieces, $(SYNTH_JOBS) at a time: glue $(SYNTH_ONE_PARTS)"; \
+	  printf '%s\n' $(SYNTH_PIECES) | xargs -P $(SYNTH_JOBS) -I{} $(MAKE) --no-print-directory \
+	    synth_piece SYNTH_ONE=$(SYNTH_ONE) SYNTH_PIECE={} SYNTH_DEADLINE=$$(( start + $(SYNTH_LIMIT) )) \
+	    || { echo "synth: $(SYNTH_ONE) a piece failed or ran past $(SYNTH_LIMIT) s"; exit 1; }; \
+	  echo "synth: $(SYNTH_ONE) pieces mapped after $$(( $$(date +%s) - start )) s, joining them"; \
+	fi; \
+	left=$$(( $(SYNTH_LIMIT) - ($$(date +%s) - start) )); \
+	if ! timeout $$(( left > 0 ? left : 1 )) $(SYNTH_JOIN_FLOW) synth > $(SYNTH_ONE_LOG)_synth.log 2>&1; then \
 	  tail -n 20 $(SYNTH_ONE_LOG)_synth.log; \
 	  echo "synth: $(SYNTH_ONE) flow failed or ran past $(SYNTH_LIMIT) s"; exit 1; \
+	fi; \
+	if [ -n "$(SYNTH_ONE_PARTS)" ]; then \
+	  awk -v parts="$(SYNTH_ONE_PARTS)" '$$1 == "module" { name = $$2; sub(/\(.*/, "", name); count[name]++ } \
+	    END { for (name in count) if (count[name] > 1) { print "module " name " defined twice"; bad = 1 } \
+	      n = split(parts, list, " "); \
+	      for (i = 1; i <= n; i++) if (!(list[i] in count)) { print "part " list[i] " missing"; bad = 1 } \
+	      exit bad }' $(SYNTH_ONE_RESULTS)/1_2_yosys.v | sed -e 's/^/synth: $(SYNTH_ONE) joined netlist: /' \
+	    || { echo "synth: $(SYNTH_ONE) joined netlist does not link"; exit 1; }; \
 	fi; \
 	echo "synth: $(SYNTH_ONE) netlist written after $$(( $$(date +%s) - start )) s, timing it"; \
 	rm -f $(SYNTH_ONE_REPORTS)/sta_summary.txt $(SYNTH_ONE_REPORTS)/reset_summary.txt; \
 	left=$$(( $(SYNTH_LIMIT) - ($$(date +%s) - start) )); \
-	if ! timeout $$(( left > 0 ? left : 1 )) $(SYNTH_ONE_FLOW) run RUN_SCRIPT=$(CURDIR)/syn/sta.tcl \
-	    RUN_LOG_NAME_STEM=sta_synth > $(SYNTH_ONE_LOG)_sta.log 2>&1; then \
+	timeout $$(( left > 0 ? left : 1 )) $(SYNTH_JOIN_FLOW) run RUN_SCRIPT=$(CURDIR)/syn/sta.tcl \
+	  RUN_LOG_NAME_STEM=sta_synth > $(SYNTH_ONE_LOG)_sta.log 2>&1 & sta=$$!; \
+	sta_failed=0; side=$$([ $(SYNTH_TIMING_JOBS) -gt 1 ] && echo 1 || echo 0); \
+	[ $$side = 1 ] || wait $$sta || sta_failed=1; \
+	left=$$(( $(SYNTH_LIMIT) - ($$(date +%s) - start) )); \
+	if [ -z "$(SYNTH_ONE_FILES)" ]; then \
+	  timeout $$(( left > 0 ? left : 1 )) $(SYNTH_JOIN_FLOW) run RUN_SCRIPT=$(CURDIR)/syn/reset.tcl \
+	    RUN_LOG_NAME_STEM=reset_synth > $(SYNTH_ONE_LOG)_reset.log 2>&1 & reset=$$!; \
+	fi; \
+	[ $$side = 0 ] || wait $$sta || sta_failed=1; \
+	reset_failed=0; [ -z "$(SYNTH_ONE_FILES)" ] && { wait $$reset || reset_failed=1; }; \
+	if [ $$sta_failed = 1 ]; then \
 	  tail -n 20 $(SYNTH_ONE_LOG)_sta.log; \
 	  echo "synth: $(SYNTH_ONE) timing failed or ran past $(SYNTH_LIMIT) s"; exit 1; \
 	fi; \
+	echo "synth: $(SYNTH_ONE) timed after $$(( $$(date +%s) - start )) s"; \
 	awk -f syn/summary.awk $(SYNTH_ONE_REPORTS)/sta_summary.txt; \
 	echo "synth: full timing report in $(SYNTH_ONE_REPORTS)/sta_synth.txt"; \
+	if [ -n "$(SYNTH_ONE_PARTS)" ]; then \
+	  for piece in $(SYNTH_PIECES); do \
+	    case $$piece in $(SYNTH_ONE)) variant=glue;; *) variant=$(SYNTH_ONE);; esac; \
+	    awk '/^ +[0-9]+ +[^ ]+ cells$$/ { cells = $$1 } END { print cells + 0 }' \
+	      $(SYNTH_WORK)/reports/asap7/$$piece/$$variant/synth_stat.txt; \
+	  done | awk -v parts=$(words $(SYNTH_ONE_PARTS)) \
+	    -v joined=$$(awk '/^cells / { print $$2 }' $(SYNTH_ONE_REPORTS)/sta_summary.txt) \
+	    '{ sum += $$1 } END { \
+	      printf "synth: $(SYNTH_ONE) %d cells joined, %d in the pieces less %d black-box instances\n", \
+	        joined, sum, parts; \
+	      exit joined != sum - parts }' \
+	    || { echo "synth: $(SYNTH_ONE) joined netlist lost or gained cells"; exit 1; }; \
+	fi; \
 	if [ -z "$(SYNTH_ONE_FILES)" ]; then \
-	  left=$$(( $(SYNTH_LIMIT) - ($$(date +%s) - start) )); \
-	  if ! timeout $$(( left > 0 ? left : 1 )) $(SYNTH_ONE_FLOW) run RUN_SCRIPT=$(CURDIR)/syn/reset.tcl \
-	      RUN_LOG_NAME_STEM=reset_synth > $(SYNTH_ONE_LOG)_reset.log 2>&1; then \
+	  if [ $$reset_failed = 1 ]; then \
 	    tail -n 20 $(SYNTH_ONE_LOG)_reset.log; \
 	    echo "synth: $(SYNTH_ONE) reset timing failed or ran past $(SYNTH_LIMIT) s"; exit 1; \
 	  fi; \
@@ -152,6 +213,34 @@ synth_one:
 	  || { echo "synth: $(SYNTH_ONE) misses setup after sizing"; exit 1; }; \
 	echo "synth: $(SYNTH_ONE) done in $$(( $$(date +%s) - start )) s"; \
 	echo "synth: $(SYNTH_ONE) passed"
+
+# One piece of a whole block, started by synth_one
+# Every piece takes the other parts as black boxes, and the glue takes them all.
+# A part may hold other parts, as gfh_seq holds gfh_seq_table and gfh_seq_compare.
+SYNTH_PIECE_NAME = $(if $(filter $(SYNTH_PIECE),$(SYNTH_ONE)),glue,part $(SYNTH_PIECE))
+SYNTH_PIECE_RESULTS = $(call synth_results,$(SYNTH_PIECE))
+SYNTH_PIECE_BOXES = $(sort $(filter-out $(SYNTH_PIECE),$(SYNTH_ONE_PARTS)))
+SYNTH_PIECE_FLOW = $(SYNTH_FLOW) DESIGN_NAME=$(SYNTH_PIECE) FLOW_VARIANT=$(call synth_variant,$(SYNTH_PIECE)) \
+  SYNTH_BLACKBOXES="$(SYNTH_PIECE_BOXES)" SYNTH_CANONICALIZE_TCL=$(CURDIR)/syn/keep_parts.tcl \
+  $(if $(filter $(SYNTH_PIECE),$(SYNTH_ONE)),,UNIT_FILES="$(UNIT_FILES_$(SYNTH_PIECE))")
+SYNTH_PIECE_LOG = $(SYNTH_WORK)/$(SYNTH_ONE)_$(subst part ,,$(SYNTH_PIECE_NAME)).log
+
+# Elaborate a piece again when its black boxes change, since the flow does not
+# see them as a dependency
+synth_piece:
+	@echo "synth: $(SYNTH_ONE) $(SYNTH_PIECE_NAME) started"
+	@mkdir -p $(SYNTH_PIECE_RESULTS)
+	@[ "$$(cat $(SYNTH_PIECE_RESULTS)/black_boxes.txt 2>/dev/null)" = "$(SYNTH_PIECE_BOXES)" ] || { \
+	  rm -f $(SYNTH_PIECE_RESULTS)/1_1_yosys_canonicalize.rtlil; \
+	  echo "$(SYNTH_PIECE_BOXES)" > $(SYNTH_PIECE_RESULTS)/black_boxes.txt; }
+	@start=$$(date +%s); left=$$(( $(SYNTH_DEADLINE) - start )); \
+	if ! timeout $$(( left > 0 ? left : 1 )) $(SYNTH_PIECE_FLOW) \
+	    $(SYNTH_PIECE_RESULTS)/1_2_yosys.v > $(SYNTH_PIECE_LOG) 2>&1; then \
+	  tail -n 20 $(SYNTH_PIECE_LOG); \
+	  echo "synth: $(SYNTH_ONE) $(SYNTH_PIECE_NAME) failed after $$(( $$(date +%s) - start )) s, log $(SYNTH_PIECE_LOG)"; \
+	  exit 1; \
+	fi; \
+	echo "synth: $(SYNTH_ONE) $(SYNTH_PIECE_NAME) finished in $$(( $$(date +%s) - start )) s"
 
 # Place and route with the OpenROAD flow, outside CI
 # The whole block is far past what the host can route, so plain make pnr lays out

@@ -15,28 +15,66 @@ set sta_recovery_removal_checks_enabled 0
 # Map instance paths to modules
 # Yosys names every elaborated module after its instance path, so the
 # canonical RTLIL gives the module of each path without a second elaboration.
-set units {gfh_rx gfh_dgram gfh_arb gfh_seq gfh_hold gfh_spill gfh_axi gfh_rcv
-  gfh_rply_u gfh_rply_t gfh_merge gfh_out gfh_csr}
+# A block joined from separately mapped parts has no RTLIL of its own. There
+# SYNTH_MODULE_MAPS pairs the block with the RTLIL of its glue, whose black-box
+# cells name the part at each path, and each part with its own RTLIL.
+set units {gfh_rx gfh_dgram gfh_arb gfh_seq gfh_seq_offer gfh_seq_lost gfh_hold
+  gfh_spill gfh_axi gfh_rcv gfh_rply_u gfh_rply_t gfh_merge gfh_out gfh_csr}
+set maps [dict create $design [file join $::env(RESULTS_DIR) 1_1_yosys_canonicalize.rtlil]]
+if { [info exists ::env(SYNTH_MODULE_MAPS)] } {
+  set maps [dict merge $maps $::env(SYNTH_MODULE_MAPS)]
+}
 set module_of [dict create]
 set children 0
-set stream [open [file join $::env(RESULTS_DIR) 1_1_yosys_canonicalize.rtlil] r]
-while { [gets $stream line] >= 0 } {
-  if { [regexp {^module \\gfh_} $line] && $line ne "module \\$design" } {
-    incr children
-  }
-  if { [regexp {^module \\([A-Za-z0-9_]+)\$([^ ]+)$} $line -> module path] } {
-    set prefix "$design."
-    if { [string first $prefix $path] == 0 } {
-      dict set module_of [string range $path [string length $prefix] end] $module
+set part_paths [dict create]
+
+# Read the paths of one module's RTLIL below a path prefix
+proc read_paths { top prefix } {
+  global maps module_of children part_paths
+  set parts {}
+  set scope ""
+  set stream [open [dict get $maps $top] r]
+  while { [gets $stream line] >= 0 } {
+    if { [string match "module *" $line] } {
+      if { [regexp {^module \\gfh_} $line] && $line ne "module \\$top" } {
+        incr children
+      }
+      set scope [expr { $line eq "module \\$top" ? "" : "-" }]
+      if { [regexp {^module \\([A-Za-z0-9_]+)\$([^ ]+)$} $line -> module path] &&
+        [string first "$top." $path] == 0 } {
+        set scope [string range $path [string length "$top."] end]
+        dict set module_of "$prefix$scope" $module
+      }
+    } elseif { [string match {  cell \\gfh_*} $line] &&
+      [regexp {^  cell \\([A-Za-z0-9_]+) \\?(\S+)$} $line -> type name] &&
+      $scope ne "-" && $type ne $top && [dict exists $maps $type] } {
+      if { $scope eq "" } {
+        set path "$prefix$name"
+      } else {
+        set path "$prefix$scope.$name"
+      }
+      dict set module_of $path $type
+      dict lappend part_paths $type $path
+      lappend parts $type $path
     }
   }
+  close $stream
+  foreach {type path} $parts {
+    read_paths $type "$path."
+  }
 }
-close $stream
+read_paths $design ""
 
 # Fail only where submodules exist, since a flat unit has no module paths
 if { [dict size $module_of] == 0 && $children > 0 } {
   puts "sta: no module paths found in the canonical RTLIL"
   exit 1
+}
+foreach part [dict keys $maps] {
+  if { $part ne $design && ![dict exists $part_paths $part] } {
+    puts "sta: no instance of $part found in the glue RTLIL"
+    exit 1
+  }
 }
 
 # Split a flat name into its instance path

@@ -11,6 +11,11 @@ UNIT_FILES_gfh_seq := rtl/gfh_seq_pkg.sv rtl/gfh_seq_table_entries.sv rtl/gfh_se
   rtl/gfh_seq_table_steps.sv rtl/gfh_seq_table_query.sv rtl/gfh_seq_table.sv \
   rtl/gfh_seq_compare.sv rtl/gfh_seq_decide.sv rtl/gfh_seq.sv
 UNIT_FILES_gfh_seq_lost := rtl/gfh_seq_pkg.sv rtl/gfh_seq_lost.sv
+UNIT_FILES_gfh_seq_table := rtl/gfh_seq_pkg.sv rtl/gfh_seq_table_entries.sv \
+  rtl/gfh_seq_table_compare.sv rtl/gfh_seq_table_steps.sv rtl/gfh_seq_table_query.sv \
+  rtl/gfh_seq_table.sv
+UNIT_FILES_gfh_seq_table_compare := rtl/gfh_seq_pkg.sv rtl/gfh_seq_table_compare.sv
+UNIT_FILES_gfh_seq_compare := rtl/gfh_seq_pkg.sv rtl/gfh_seq_compare.sv
 UNIT_FILES_gfh_seq_offer := rtl/gfh_seq_offer.sv
 UNIT_FILES_gfh_hold := rtl/gfh_hold_banks.sv rtl/gfh_hold_discard.sv rtl/gfh_hold_drain.sv \
   rtl/gfh_hold_free.sv rtl/gfh_hold_write.sv rtl/gfh_hold.sv
@@ -46,3 +51,16 @@ PNR_SETTINGS_gfh_rply_u := HOLD_SLACK_MARGIN=25
 PNR_SETTINGS_gfh_hold := UNIT_DEFINES="-D GFH_REDUCED" HOLD_SLACK_MARGIN=25
 PNR_SETTINGS_gfh_seq_offer := CORE_UTILIZATION=8 HOLD_SLACK_MARGIN=25 \
   IO_CONSTRAINTS=$(CURDIR)/syn/pins_gfh_seq_offer.tcl
+
+# Units that whole-block synthesis maps in runs of their own
+# Each is instantiated once in a build, with its default parameters, and the
+# block keeps the hierarchy of every large module, so a separate run gives up
+# no optimization. gfh_rply names the build's own replay unit. gfh_rx and
+# gfh_dgram are instantiated once per source with different parameters and
+# stay in the glue. The compare blocks of gfh_seq and of its table are parts
+# as well, because ABC maps each of them for about as long as the rest of
+# gfh_seq. The runs start in this order, the longest first, after the glue.
+SYNTH_PARTS := gfh_seq_compare gfh_rcv gfh_arb gfh_seq_table gfh_spill gfh_seq_lost gfh_hold \
+  gfh_seq_table_compare gfh_seq gfh_merge gfh_seq_offer gfh_rply gfh_out
+SYNTH_PARTS_gfh_top_u := $(patsubst gfh_rply,gfh_rply_u,$(SYNTH_PARTS))
+SYNTH_PARTS_gfh_top_t := $(patsubst gfh_rply,gfh_rply_t,$(SYNTH_PARTS))
