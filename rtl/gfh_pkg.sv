@@ -6,22 +6,41 @@ package gfh_pkg;
 `ifdef GFH_FORMAL
   localparam int unsigned SEQ_WIDTH = 8;
   localparam int unsigned GAP_ENTRIES = 3;
+  localparam int unsigned FILL_RUNS = 4;
   localparam int unsigned OUTSTANDING = 2;
   localparam int unsigned HOLD_WINDOW = 8;
   localparam int unsigned HOLD_CELLS = 8;
+  localparam int unsigned LINE_BEATS = 1024;
+  localparam int unsigned LINE_ENTRIES = 1024;
+  localparam int unsigned LINE_FRAMES = 32;
   localparam int unsigned SERVERS = 2;
   localparam int unsigned STAMP_WIDTH = 8;
 `else
   localparam int unsigned SEQ_WIDTH = 64;
-  localparam int unsigned GAP_ENTRIES = 32;
   localparam int unsigned OUTSTANDING = 8;
 `ifdef GFH_REDUCED
   // Reduced sizes for the layout of a unit past 40,000 cells
-  localparam int unsigned HOLD_WINDOW = 256;
-  localparam int unsigned HOLD_CELLS = 256;
+  // Hold window and cells. The hold keeps 512 cells because its links and free lists leave the
+  // RAM macros below 4,096 bits, and at 256 cells their flops outweighed the full-size hold.
+  localparam int unsigned HOLD_WINDOW = 128;
+  localparam int unsigned HOLD_CELLS = 512;
+
+  // Arbiter line buffers
+  localparam int unsigned LINE_BEATS = 256;
+  localparam int unsigned LINE_ENTRIES = 256;
+  localparam int unsigned LINE_FRAMES = 8;
+
+  // Gap table and fill runs
+  localparam int unsigned GAP_ENTRIES = 4;
+  localparam int unsigned FILL_RUNS = 2;
 `else
   localparam int unsigned HOLD_WINDOW = 1024;
   localparam int unsigned HOLD_CELLS = 1024;
+  localparam int unsigned LINE_BEATS = 1024;
+  localparam int unsigned LINE_ENTRIES = 1024;
+  localparam int unsigned LINE_FRAMES = 32;
+  localparam int unsigned GAP_ENTRIES = 32;
+  localparam int unsigned FILL_RUNS = 4;
 `endif
   localparam int unsigned SERVERS = 4;
   localparam int unsigned STAMP_WIDTH = 32;
@@ -54,8 +73,14 @@ package gfh_pkg;
   localparam int unsigned DRAM_DATA_WIDTH = 128;
   localparam int unsigned DRAM_STRB_WIDTH = DRAM_DATA_WIDTH / 8;
   localparam int unsigned DRAM_ID_WIDTH = 6;
+`ifdef GFH_REDUCED
+  // DRAM reads and writes in flight, reduced for the layout of gfh_spill
+  localparam int unsigned DRAM_READS = 8;
+  localparam int unsigned DRAM_WRITES = 4;
+`else
   localparam int unsigned DRAM_READS = 32;
   localparam int unsigned DRAM_WRITES = 16;
+`endif
   localparam int unsigned CSR_ADDR_WIDTH = 12;
   localparam int unsigned CSR_DATA_WIDTH = 32;
 
@@ -338,12 +363,9 @@ package gfh_pkg;
 
   // gfh_arb and gfh_seq
 
-  localparam int unsigned LINE_BEATS = 1024;
   localparam int unsigned LINE_ADDR_WIDTH = $clog2(LINE_BEATS);
-  localparam int unsigned LINE_ENTRIES = 1024;
   localparam int unsigned ENTRY_ADDR_WIDTH = $clog2(LINE_ENTRIES);
   localparam int unsigned ENTRY_ID_WIDTH = 12;
-  localparam int unsigned LINE_FRAMES = 32;
   localparam int unsigned FRAME_SLOT_WIDTH = $clog2(LINE_FRAMES);
   localparam int unsigned TICKET_WIDTH = 5;
 
@@ -418,7 +440,6 @@ package gfh_pkg;
   } table_op_e;
 
   localparam int unsigned GAP_INDEX_WIDTH = $clog2(GAP_ENTRIES);
-  localparam int unsigned FILL_RUNS = 4;
 
   typedef logic [GAP_INDEX_WIDTH-1:0] gap_index_t;
 

@@ -48,9 +48,20 @@ PNR_UNITS := gfh_rx gfh_dgram gfh_arb gfh_seq gfh_seq_lost gfh_seq_offer gfh_hol
 PNR_SETTINGS_gfh_dgram := HOLD_SLACK_MARGIN=25
 PNR_SETTINGS_gfh_merge := HOLD_SLACK_MARGIN=25
 PNR_SETTINGS_gfh_rply_u := HOLD_SLACK_MARGIN=25
-PNR_SETTINGS_gfh_hold := UNIT_DEFINES="-D GFH_REDUCED" HOLD_SLACK_MARGIN=25
-PNR_SETTINGS_gfh_seq_offer := CORE_UTILIZATION=8 HOLD_SLACK_MARGIN=25 \
-  IO_CONSTRAINTS=$(CURDIR)/syn/pins_gfh_seq_offer.tcl
+PNR_SETTINGS_gfh_hold := UNIT_DEFINES="-D GFH_REDUCED" VERILOG_TOP_PARAMS="BANKS 2 DRAIN_ENTRIES 4" \
+  HOLD_SLACK_MARGIN=25
+# gfh_seq_offer has 5,966 ports, which M4 and M5 alone only place around a die
+# that its cells fill to under a tenth, so its pins also use M6 and M7.
+PNR_SETTINGS_gfh_seq_offer := CORE_UTILIZATION=20 HOLD_SLACK_MARGIN=25 \
+  IO_PLACER_H="M4 M6" IO_PLACER_V="M5 M7"
+PNR_SETTINGS_gfh_rply_t := HOLD_SLACK_MARGIN=25 \
+  VERILOG_TOP_PARAMS="DATAGRAMS 2 DECODER_RECENT_BEATS 2 DECODER_QUEUE_FRONT 4"
+PNR_SETTINGS_gfh_rcv := UNIT_DEFINES="-D GFH_REDUCED" VERILOG_TOP_PARAMS="ENTRIES 2" HOLD_SLACK_MARGIN=25
+PNR_SETTINGS_gfh_arb := UNIT_DEFINES="-D GFH_REDUCED" HOLD_SLACK_MARGIN=25
+PNR_SETTINGS_gfh_spill := UNIT_DEFINES="-D GFH_REDUCED" \
+  VERILOG_TOP_PARAMS="BUFFER_WORDS 128 DATA_DEPTH 64 INDEX_READS 2" HOLD_SLACK_MARGIN=25
+PNR_SETTINGS_gfh_seq := UNIT_DEFINES="-D GFH_REDUCED" HOLD_SLACK_MARGIN=25
+PNR_SETTINGS_gfh_seq_lost := HOLD_SLACK_MARGIN=25
 
 # Units that whole-block synthesis maps in runs of their own
 # Each is instantiated once in a build, with its default parameters, and the
