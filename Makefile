@@ -89,7 +89,8 @@ formal:
 # glue) with those units as black boxes. The netlists are then joined and timed as
 # one block. Plain make synth therefore keeps up to twice SYNTH_JOBS cores busy.
 # The setup and reset timing of a block run side by side, each in about 5 GB, and
-# SYNTH_TIMING_JOBS=1 runs them one after the other where memory is short.
+# SYNTH_TIMING_JOBS=1 runs them one after the other where memory is short. Their
+# steps are shown as they finish, with the seconds since each run started.
 include syn/units.mk
 
 SYNTH_DESIGNS := $(or $(DESIGN_NAME),$(TOP_u) $(TOP_t))
@@ -127,6 +128,7 @@ SYNTH_ONE_FLOW = $(SYNTH_FLOW) DESIGN_NAME=$(SYNTH_ONE) UNIT_FILES="$(SYNTH_ONE_
 SYNTH_ONE_REPORTS = $(SYNTH_WORK)/reports/asap7/$(SYNTH_ONE)/base
 SYNTH_ONE_RESULTS = $(SYNTH_WORK)/results/asap7/$(SYNTH_ONE)/base
 SYNTH_ONE_LOG = $(SYNTH_WORK)/$(SYNTH_ONE)
+SYNTH_PROGRESS = sed -u -n -e 's/^\(sta\|reset\): \(.* after [0-9]* s\)$$/synth: $(SYNTH_ONE) \1: \2/p'
 
 # Pieces of a whole block
 # A part runs in the flow variant named after its block, and the glue in the
@@ -168,14 +170,14 @@ synth_one:
 	echo "synth: $(SYNTH_ONE) netlist written after $$(( $$(date +%s) - start )) s, timing it"; \
 	rm -f $(SYNTH_ONE_REPORTS)/sta_summary.txt $(SYNTH_ONE_REPORTS)/reset_summary.txt; \
 	left=$$(( $(SYNTH_LIMIT) - ($$(date +%s) - start) )); \
-	timeout $$(( left > 0 ? left : 1 )) $(SYNTH_JOIN_FLOW) run RUN_SCRIPT=$(CURDIR)/syn/sta.tcl \
-	  RUN_LOG_NAME_STEM=sta_synth > $(SYNTH_ONE_LOG)_sta.log 2>&1 & sta=$$!; \
+	( timeout $$(( left > 0 ? left : 1 )) $(SYNTH_JOIN_FLOW) run RUN_SCRIPT=$(CURDIR)/syn/sta.tcl \
+	  RUN_LOG_NAME_STEM=sta_synth 2>&1 | tee $(SYNTH_ONE_LOG)_sta.log | $(SYNTH_PROGRESS) ) & sta=$$!; \
 	sta_failed=0; side=$$([ $(SYNTH_TIMING_JOBS) -gt 1 ] && echo 1 || echo 0); \
 	[ $$side = 1 ] || wait $$sta || sta_failed=1; \
 	left=$$(( $(SYNTH_LIMIT) - ($$(date +%s) - start) )); \
 	if [ -z "$(SYNTH_ONE_FILES)" ]; then \
-	  timeout $$(( left > 0 ? left : 1 )) $(SYNTH_JOIN_FLOW) run RUN_SCRIPT=$(CURDIR)/syn/reset.tcl \
-	    RUN_LOG_NAME_STEM=reset_synth > $(SYNTH_ONE_LOG)_reset.log 2>&1 & reset=$$!; \
+	  ( timeout $$(( left > 0 ? left : 1 )) $(SYNTH_JOIN_FLOW) run RUN_SCRIPT=$(CURDIR)/syn/reset.tcl \
+	    RUN_LOG_NAME_STEM=reset_synth 2>&1 | tee $(SYNTH_ONE_LOG)_reset.log | $(SYNTH_PROGRESS) ) & reset=$$!; \
 	fi; \
 	[ $$side = 0 ] || wait $$sta || sta_failed=1; \
 	reset_failed=0; [ -z "$(SYNTH_ONE_FILES)" ] && { wait $$reset || reset_failed=1; }; \
