@@ -48,11 +48,11 @@ PNR_UNITS := gfh_rx gfh_dgram gfh_arb gfh_seq gfh_seq_lost gfh_seq_offer gfh_hol
 PNR_SETTINGS_gfh_dgram := HOLD_SLACK_MARGIN=25
 PNR_SETTINGS_gfh_merge := HOLD_SLACK_MARGIN=25
 PNR_SETTINGS_gfh_rply_u := HOLD_SLACK_MARGIN=25
-# The clock of each large RAM macro of gfh_hold gets a leaf of its own. Clustered
-# four to a leaf, the macros sat up to 300 um down their clock wires, about 160 ps
-# of hold later than the flops that write them.
+# The large RAM macros of gfh_hold share a clock leaf two at a time. Four to a
+# leaf, they sat up to 300 um down their clock wires, about 160 ps of hold later
+# than the flops that write them, more than the hold repair could buffer.
 PNR_SETTINGS_gfh_hold := UNIT_DEFINES="-D GFH_REDUCED" VERILOG_TOP_PARAMS="BANKS 2 DRAIN_ENTRIES 4" \
-  HOLD_SLACK_MARGIN=25 CTS_ARGS="-sink_clustering_enable -repair_clock_nets -macro_clustering_size 1"
+  HOLD_SLACK_MARGIN=25 CTS_ARGS="-sink_clustering_enable -repair_clock_nets -macro_clustering_size 2"
 # gfh_seq_offer has 5,966 ports, which M4 and M5 alone only place around a die
 # that its cells fill to under a tenth, so its pins also use M6 and M7.
 PNR_SETTINGS_gfh_seq_offer := CORE_UTILIZATION=20 HOLD_SLACK_MARGIN=25 \
