@@ -454,6 +454,6 @@ The plan was reviewed before any design work by reviewers who had only the requi
    * - F54
      - gfh_seq_offer has 5,966 ports, which a die at the default utilization of 40 percent cannot place. At 8 percent its first layout routed cleanly and met hold but missed setup at the slow corner by 24.2 ps from the join input (``init_i``) to the mark valid (``mark_valid_o``), a path between ports that synthesis met by 52.1 ps within the 700 ps share of the mark.
      - medium
-     - None yet. The mark valid needs fewer gates behind ``init_i`` or a register, or the die a denser placement around its ports.
-     - ``make pnr`` of gfh_seq_offer with ``CORE_UTILIZATION=8`` and ``HOLD_SLACK_MARGIN=25``.
-     - fails (listed)
+     - The mark valid meets ``init_i`` in a single gate, and the pins also use M6 and M7 so that the die can be filled to 20 percent, which meets that path. Grouping the two pins at 8 percent made it worse (-167.8 ps), because the buffer that drives ``init_i`` to its many loads then crossed the die.
+     - ``make pnr DESIGN_NAME=gfh_seq_offer``.
+     - fails by 2.0 ps on an edit input behind four hold buffers (listed)

@@ -86,31 +86,14 @@ The proofs of `make formal`, at an 8-bit sequence with the formal sizes of the p
 
 ## Timing
 
-Every figure in this section comes from the OpenROAD flow at the slow corner (ASAP7, 600 MHz, 1,667 ps). A unit run synthesizes the package, the common modules and the unit's files:
-
-| unit | `UNIT_FILES` |
-|---|---|
-| gfh_seq | `rtl/gfh_seq_pkg.sv rtl/gfh_seq_table_entries.sv rtl/gfh_seq_table_compare.sv rtl/gfh_seq_table_steps.sv rtl/gfh_seq_table_query.sv rtl/gfh_seq_table.sv rtl/gfh_seq_compare.sv rtl/gfh_seq_decide.sv rtl/gfh_seq.sv` |
-| gfh_seq_lost | `rtl/gfh_seq_pkg.sv rtl/gfh_seq_lost.sv` |
-| gfh_seq_offer | `rtl/gfh_seq_offer.sv` |
-| gfh_merge | `rtl/gfh_merge_drain.sv rtl/gfh_merge_lane.sv rtl/gfh_merge_next.sv rtl/gfh_merge_output.sv rtl/gfh_merge_record.sv rtl/gfh_merge_steer.sv rtl/gfh_merge_store.sv rtl/gfh_merge.sv` |
-| gfh_hold | `rtl/gfh_hold_banks.sv rtl/gfh_hold_discard.sv rtl/gfh_hold_drain.sv rtl/gfh_hold_free.sv rtl/gfh_hold_write.sv rtl/gfh_hold.sv` |
-| gfh_arb | `rtl/gfh_arb_slots.sv rtl/gfh_arb_intake.sv rtl/gfh_arb_buffer.sv rtl/gfh_arb_claims.sv rtl/gfh_arb_release.sv rtl/gfh_arb_beats.sv rtl/gfh_arb_skew.sv rtl/gfh_arb_answer.sv rtl/gfh_arb_line.sv rtl/gfh_arb_replay.sv rtl/gfh_arb.sv` |
-| gfh_dgram | `rtl/gfh_dgram_parse.sv rtl/gfh_dgram_queue.sv rtl/gfh_dgram_buffer.sv rtl/gfh_dgram.sv` |
-| gfh_rcv | `rtl/gfh_rcv_tokens.sv rtl/gfh_rcv_deadline.sv rtl/gfh_rcv_timeout.sv rtl/gfh_rcv_table.sv rtl/gfh_rcv_reserve.sv rtl/gfh_rcv_query.sv rtl/gfh_rcv_issue.sv rtl/gfh_rcv.sv` |
-| gfh_spill | `rtl/gfh_axi.sv rtl/gfh_spill_entry.sv rtl/gfh_spill_front.sv rtl/gfh_spill_pack.sv rtl/gfh_spill_span.sv rtl/gfh_spill_read.sv rtl/gfh_spill_unpack.sv rtl/gfh_spill_write.sv rtl/gfh_spill.sv` |
-| gfh_rply_u | `rtl/gfh_rply_release.sv rtl/gfh_rply_u.sv` |
-| gfh_rply_t | the gfh_dgram files, then `rtl/gfh_rply_release.sv rtl/gfh_rply_t_rx.sv rtl/gfh_rply_t.sv` |
-| gfh_rply_release, gfh_csr, gfh_rx, gfh_out | `rtl/<unit>.sv` |
-
-You synthesize a unit with `make synth DESIGN_NAME=<unit> UNIT_FILES="..." SYNTH_CORES=1` and lay it out with `make pnr DESIGN_NAME=<unit> UNIT_FILES="..."`. An input or output of a unit run carries 30 percent of the period as external delay, counted from the clock at the unit's registers. A port on a path kept between units carries the other unit's share of the period instead, as the timing section of the specification gives it. The clock carries 50 ps of setup and 20 ps of hold uncertainty. The gfh_seq_table row was measured before the setup uncertainty was added and would lose about 50 ps under it.
+Every figure in this section comes from the OpenROAD flow at the slow corner (ASAP7, 600 MHz, 1,667 ps). A unit run synthesizes the package, the common modules and the unit's files, which `syn/units.mk` lists for each unit (gfh_spill with gfh_axi, gfh_rply_u with gfh_rply_release, and gfh_rply_t with a copy of the gfh_dgram files). You synthesize a unit with `make synth DESIGN_NAME=<unit>`. An input or output of a unit run carries 30 percent of the period as external delay, counted from the clock at the unit's registers. A port on a path kept between units carries the other unit's share of the period instead, as the timing section of the specification gives it. The clock carries 50 ps of setup and 20 ps of hold uncertainty. The gfh_seq_table row was measured before the setup uncertainty was added and would lose about 50 ps under it. The rows are of full-size units.
 
 | unit | worst setup slack | cells | area (um2) | macros | worst path |
 |---|---|---|---|---|---|
 | gfh_seq | +23.0 ps | 190,178 | 22,484 | 0 | between registers, from the port valid registers (`held_q`) through the decision of the ports into the entries of the gap table, 37 cells deep. Under the splits of the timing section of the specification, the results meet by 26.4 ps and the edits to gfh_seq_offer by 73.4 ps, from the mark through the place of the marked entry |
 | gfh_seq_table | +103.4 ps, before the setup uncertainty | 110,316 | 13,216 | 0 | the 128 full-width compares of the entries, in a run before the refusal of splits in a full table |
 | gfh_seq_lost | +261.4 ps | 33,727 | 4,015 | 0 | from the cursor into the run length, 26 cells deep |
-| gfh_seq_offer | +52.1 ps | 11,987 | 1,767 | 0 | from the join input (`init_i`) to the mark valid, 3 cells deep, within the 700 ps share of the mark. The edits of gfh_seq go straight into registers |
+| gfh_seq_offer | +52.1 ps, before the mark met the join input in one gate | 11,987 | 1,767 | 0 | from the join input (`init_i`) to the mark valid, 3 cells deep, within the 700 ps share of the mark. The edits of gfh_seq go straight into registers |
 | gfh_merge | +77.5 ps (+88.1 ps internal) | 42,141 | 5,697 | 0 | from hold's busy flag (`hold_busy_i`) 23 cells deep into the byte count of the output channel, and internally from the live lane position 33 cells deep to the same register. The replay beat passes a register stage ahead of its lane, so no path runs from `replay_i` to an output. The worst path between ports runs from the live message (`live_i`) to the head named to hold (`hold_live_ahead_o`) with +161.9 ps |
 | gfh_hold | +44.8 ps after sizing | 77,998 | 48,301 | 64 | from `replay_i` 8 cells deep to the live write ready (`live_ready_o`) (`make synth DESIGN_NAME=gfh_hold` with the files above). The write readies meet their share by 44.8 ps and the refusals theirs by 57.9 ps. `drain_ready_i` meets its share by 69.6 ps, 9 cells deep into the free cell count, because the drain keeps the beat after the head in a register and only selects between registers with the pop |
 | gfh_arb | +48.3 ps after sizing (`make synth DESIGN_NAME=gfh_arb`) | 180,752 | 58,744 | 128 | from the classification result (`result_i`), which the result row of the timing section of the specification lets arrive at 1,167 ps, 10 cells deep into the head of line B's claim queue. Each outcome of the answer is prepared from registers, and the answer only picks among them. Before sizing the worst path reads -299.8 ps, on the unbuffered nets from a line reader's push flag to the read enables of the beat buffer macros. The replay fill to gfh_rcv (`replay_fill_valid_o`) leaves a register, and gfh_rcv takes it straight into its deadlines |
@@ -122,7 +105,14 @@ You synthesize a unit with `make synth DESIGN_NAME=<unit> UNIT_FILES="..." SYNTH
 | gfh_rply_release | +519.2 ps | 18,045 | 4,241 | 6 | from the read pointer to `space_o` |
 | gfh_csr, gfh_rx, gfh_out | see Layout | | | | |
 
-The whole block was last synthesized from the RTL before the changes to gfh_arb, gfh_merge, gfh_hold, gfh_rcv, gfh_seq, gfh_dgram, gfh_out, gfh_rply_release and the constraints. Build U (`make synth SYNTH_LIMIT=9000 SYNTH_CORES=2`) gave -632.6 ps with 797,461 cells, 199,199 um2 and 268 macros, 1,920 s to the netlist. Build T (`make synth DESIGN_NAME=gfh_top_t RTL_LIST=<absolute path of rtl/gfh_t.f> SYNTH_LIMIT=9000 SYNTH_CORES=2`) gave -573.5 ps with 800,079 cells, 1,912 s to the netlist. The reset release (`syn/reset.tcl`) met recovery and removal at +1,415.4 ps slow and +29.3 ps fast. `make gate` passed on both netlists: from unknown state every control output is known after reset, and the register accesses read back as the register map gives them.
+Plain `make synth` takes both builds whole, side by side, each within the budget of 1,800 s (`SYNTH_LIMIT`) for synthesis, setup timing and reset timing together. Yosys and ABC run single-threaded, so a whole block is mapped in pieces, `SYNTH_JOBS` (default 4) at a time: each unit of the `SYNTH_PARTS` list of `syn/units.mk` alone with the parameters that its instance has, and the rest with those units as black boxes. The netlists are then joined through the flow's `SYNTH_NETLIST_FILES` and timed as one block by `syn/sta.tcl`, and `syn/reset.tcl` times the reset release after gain buffering. The run checks that the joined netlist links, that its cell count is the sum of the pieces, and fails on a negative setup slack after sizing or a negative release slack. The setup and reset timing each hold about 5 GB, and `SYNTH_TIMING_JOBS=1` runs them one after the other.
+
+Build U of the present RTL (`make synth DESIGN_NAME=gfh_top_u SYNTH_JOBS=4 SYNTH_TIMING_JOBS=1`, on a host loaded to 6 by layouts) maps to 954,402 cells with 268 macros. Its pieces took 991 s, the longest being the compare stage of gfh_seq at 670 s, and the joined netlist was written after 1,063 s. The budget then ended in setup timing, so the run failed (see Known issues). The scripts run alone on the joined netlist of an earlier run of the same RTL (955,673 cells, 218,389 um2) gave:
+
+- setup timing (`syn/sta.tcl`) in 535 s: -299.1 ps before sizing on 740 endpoints, all of the worst in gfh_arb, from a line's push flag 16 cells deep into the read enables of its beat buffer macros, and +20.3 ps after sizing, inside the replay decoder of build U (`u_dgram_replay/current` to `start`, 27 cells deep), then +39.5 ps in gfh_spill (`u_write/published_o` to `u_front/prev_seq_q`, 31 cells deep),
+- reset timing (`syn/reset.tcl`) in 950 s, of which gain buffering of the whole block took 777 s: the release meets recovery and removal by +1,372.0 ps at the slow corner and +9.3 ps at the fast corner.
+
+Build T has not been synthesized whole in this form. `make gate` passed on netlists of an earlier RTL of both builds: from unknown state every control output is known after reset, and the register accesses read back as the register map gives them.
 
 For the gate-level runs in Verilator, Yosys builds each ASAP7 cell from the Liberty files that synthesis used. `make gate_top` checks all 192 of these cells against the PDK Verilog models in Icarus (53,853 known outputs, no difference). `make gate_unit` ran the netlists of gfh_out (5,262 cells) and gfh_csr (20,226 cells) in lockstep with their RTL for 20,000 cycles of random inputs with no output different. `make gate_top` has not run on a whole-block netlist.
 
@@ -141,35 +131,53 @@ Every array over 4,096 bits sits behind a RAM wrapper (`rtl/common/gfh_ram_1p.sv
 
 ## Layout
 
-The whole block maps to about 800,000 cells, far more than the OpenROAD flow can route on a 24 GB host, so layout is made unit by unit, each with its own RAM macros, from the same `syn/config.mk` and `syn/constraint.sdc` that synthesis uses, at 600 MHz with the slow (WC) and fast (BC) corners. In a unit run every port budget counts from the clock as it reaches the unit's registers, because the units hang off one balanced tree. An output must not change before the 20 ps hold uncertainty has passed and an input is credited with that earliest arrival, so hold between units is met when each unit meets it in its own run. `rst_ni` of a unit run stands for a branch of the reset synchronizer and is timed as an input, so the release of the unit's reset tree is checked for recovery and removal.
+The whole block maps to about 955,000 cells, far more than the OpenROAD flow can route on a 24 GB host, so layout is made unit by unit, each with its own RAM macros, from the same `syn/config.mk` and `syn/constraint.sdc` that synthesis uses, at 600 MHz with the slow (WC) and fast (BC) corners. In a unit run every port budget counts from the clock as it reaches the unit's registers, because the units hang off one balanced tree. An output must not change before the 20 ps hold uncertainty has passed and an input is credited with that earliest arrival, so hold between units is met when each unit meets it in its own run. `rst_ni` of a unit run stands for a branch of the reset synchronizer and is timed as an input, so the release of the unit's reset tree is checked for recovery and removal. The glue of `gfh_core`, `gfh_arb_seq`, `gfh_merge_store` and the two tops, which only connects units, is timed in whole-block synthesis and not laid out.
 
-`make pnr` runs the flow to its final report, then `syn/signoff.tcl` on the routed design with extracted parasitics, then `syn/pnr_check.sh`, which fails on any miss or on any report section it cannot find. A run passes when every net is routed, the router reports no DRC violation and no setup, hold, recovery or removal slack is negative at either corner. `PNR_CORES` (default 2) and `PNR_LIMIT` (default 7,200 s) set the cores and the time limit.
+Plain `make pnr` lays out every unit of `PNR_UNITS` in `syn/units.mk`, `PNR_JOBS` (default 1) at a time on `PNR_CORES` cores each (by default the host's cores shared among the jobs), each with the settings that `syn/units.mk` gives it, and fails if any unit misses. `make pnr DESIGN_NAME=<unit>` lays out one unit with the same settings. Each run goes through the flow to its final report, then `syn/signoff.tcl` on the routed design with extracted parasitics, then `syn/pnr_check.sh`, which fails on any miss or on any report section it cannot find. A unit passes when every net is routed, the router reports no DRC violation, no setup, hold, recovery or removal slack is negative at either corner, and the flow ends within `PNR_LIMIT` (7,200 s). A detailed router held about 16 GB for a unit of 45,000 cells here, so on a 24 GB host you run one unit at a time.
+
+A unit past 40,000 cells is laid out at reduced sizes, set by `-D GFH_REDUCED` (the reduced branch of the sizes in `rtl/gfh_pkg.sv`) and by parameters of the unit's top. Only counts and depths shrink. Every width, pipeline stage and port keeps its full-size form, and the worst full-size path of each unit is still present at the reduced size.
+
+| unit | cells at full size | reduced sizes | cells reduced | worst setup slack reduced (`make synth` with the unit's settings) |
+|---|---|---|---|---|
+| gfh_seq | 190,178 | gap table of 4 entries, 2 fill runs | 50,018 | +122.2 ps |
+| gfh_arb | 180,752 | line buffers of 256 beats, 256 entries and 8 frames | 127,916 | +20.9 ps |
+| gfh_rcv | 132,468 | 2 request entries, hold window 128 | 45,870 (at a hold window of 256) | +119.0 ps |
+| gfh_spill with gfh_axi | 102,473 | 128-word write buffer, 64-word unpack buffer, 2 index reads, 8 DRAM reads and 4 writes in flight | 89,104 | +69.6 ps |
+| gfh_hold | 77,998 | hold window 128, 512 cells, 2 banks, 4 drain entries | 31,603 | +49.6 ps |
+| gfh_rply_t | 64,623 | 2 datagrams in release, 2 recent decoder beats, 4 decoder queue entries | 45,307 | +18.4 ps |
+
+The table below gives the last layout of each unit. Cells leave out fillers, decaps and tap cells, and slack is the worst over every timed path, ports included. No ECO or metal change was made to any layout, so the tree holds no such script.
 
 | unit | cells | area (um2) | macros | utilization | WC setup | WC hold | BC setup | BC hold | DRC | flow time | result |
 |---|---|---|---|---|---|---|---|---|---|---|---|
-| gfh_rx | 4,896 | 631.1 | 0 | 44.4 % | +80.9 ps | +13.0 ps | +705.2 ps | +7.5 ps | 0 | 544 s | passed |
-| gfh_out | 8,839 | 2,504.3 | 5 | 43.4 % | +223.5 ps | +34.5 ps | +543.6 ps | +11.3 ps | 0 | 1,418 s | passed |
-| gfh_csr | 27,651 | 3,808.4 | 0 | 46.4 % | +81.5 ps | +25.1 ps | +596.2 ps | +7.6 ps | 0 | 3,068 s | passed |
-| gfh_rply_release | 19,092 | 4,394.1 | 6 | 41.6 % | +206.3 ps | +28.5 ps | +564.5 ps | +7.5 ps | 0 | 2,515 s | passed |
-| gfh_dgram, before the RAM write stage | 36,560 | 7,846.2 | 12 | 41.7 % | -8.9 ps | +4.8 ps | +543.4 ps | +4.2 ps | 0 | 5,067 s | failed |
-| gfh_dgram, hold repair margin 10 ps | 39,067 | 8,203.7 | 12 | 42.2 % | +14.7 ps | +48.1 ps | +583.6 ps | -5.8 ps | 0 | 5,864 s | failed |
-| gfh_dgram, with `HOLD_SLACK_MARGIN=25` | 39,911 | 8,265.2 | 12 | 42.5 % | +14.9 ps | +69.9 ps | +569.1 ps | +8.4 ps | 0 | 4,445 s | passed |
-| gfh_merge, before the replay register stage, with `HOLD_SLACK_MARGIN=25` | 45,316 | 5,811.3 | 0 | 45.1 % | -64.7 ps | +43.4 ps | +45.8 ps | +20.5 ps | 0 | 5,635 s after a restart of detailed routing | failed |
-| gfh_merge, with `HOLD_SLACK_MARGIN=25` | 47,324 | 6,175.5 | 0 | 43.9 % | +9.8 ps | +42.3 ps | +174.6 ps | +22.1 ps | 0 | 5,909 s | passed |
-| gfh_seq_offer, with `CORE_UTILIZATION=8` and `HOLD_SLACK_MARGIN=25` | 14,816 | 2,021.2 | 0 | 9.2 % | -24.2 ps | +28.2 ps | +65.4 ps | +18.5 ps | 0 | 3,048 s | failed |
-| gfh_rply_u, with `HOLD_SLACK_MARGIN=25` | 24,408 | 5,033.8 | 6 | 42.2 % | +253.2 ps | +49.1 ps | +530.1 ps | +13.4 ps | 0 | 2,449 s | passed |
+| gfh_rx | 4,896 | 631.1 | 0 | 44.4 % | +80.9 ps | +13.0 ps | +705.2 ps | +7.5 ps | 0 | 544 s | passed, not run again since |
+| gfh_out | 8,839 | 2,504.3 | 5 | 43.4 % | +223.5 ps | +34.5 ps | +543.6 ps | +11.3 ps | 0 | 1,418 s | passed, not run again since |
+| gfh_csr | 27,651 | 3,808.4 | 0 | 46.4 % | +81.5 ps | +25.1 ps | +596.2 ps | +7.6 ps | 0 | 3,068 s | passed, not run again since |
+| gfh_dgram | 39,911 | 8,265.2 | 12 | 42.5 % | +14.9 ps | +69.9 ps | +569.1 ps | +8.4 ps | 0 | 4,445 s | passed, not run again since |
+| gfh_merge | 47,324 | 6,175.5 | 0 | 43.9 % | +9.8 ps | +42.3 ps | +174.6 ps | +22.1 ps | 0 | 5,909 s | passed, not run again since |
+| gfh_rply_u | 24,408 | 5,033.8 | 6 | 42.2 % | +253.2 ps | +49.1 ps | +530.1 ps | +13.4 ps | 0 | 2,449 s | passed, not run again since |
+| gfh_seq_offer | 14,301 | 1,962.3 | 0 | 22.9 % | -2.0 ps | +47.5 ps | +83.7 ps | +22.0 ps | 0 | 4,491 s | failed |
+| gfh_hold, reduced | | | 26 | | | | | | | | failed in clock tree synthesis, see below |
+| gfh_rply_t, reduced | 45,307 at synthesis | | 18 | | | | | | | stopped in detailed routing at 6,756 s | failed |
+| gfh_seq, reduced | 50,018 at synthesis | | 0 | | | | | | | stopped in detailed routing at 7,200 s | failed |
+| gfh_rcv, reduced | 45,870 at synthesis | | 0 | | | | | | | stopped in detailed routing at 7,200 s | failed |
+| gfh_seq_lost | 33,727 at synthesis | | 0 | | | | | | | | not run |
+| gfh_arb, reduced | 127,916 at synthesis | | 32 | | | | | | | | not run |
+| gfh_spill with gfh_axi, reduced | 89,104 at synthesis | | 16 | | | | | | | | not run |
 
-Recovery and removal of the reset release are met at both corners in every run, the least margin being +4.2 ps of removal in the first gfh_dgram run at the fast corner. Cells leave out fillers, decaps and tap cells, and slack is the worst over every timed path, ports included. The runs of gfh_rx, gfh_out, gfh_csr and gfh_rply_release used 2 cores and those of gfh_dgram and gfh_rply_u 3 cores, on a host shared with simulations and unit synthesis (a load of 4 to 11 on 8 cores). No ECO or metal change was made to any layout, so the tree holds no such script.
+"Not run again since" marks a layout made before the last change to the flow settings or to the unit. None of those changes reaches these units' netlists or settings, except that gfh_dgram gained two parameters whose defaults keep its logic, and `make pnr` now gives each unit the hold repair margin it passed with. Recovery and removal of the reset release are met at both corners in every finished run. These runs shared the host with simulations and other layouts, at loads of 4 to 11 on 8 cores.
 
-The first layout of gfh_dgram missed setup at the slow corner on 15 endpoints (-71.9 ps in all), every one a path from `beat_i` through the parser into the write data of a message queue RAM macro, whose clock pin sees the clock later than the flops and which adds 50 ps of setup. The queue and the datagram header RAM are now written from a register stage, and the second layout (`make pnr DESIGN_NAME=gfh_dgram UNIT_FILES="<gfh_dgram row>" PNR_CORES=3`) meets setup at both corners. It misses hold at the fast corner by 5.8 ps on 4 endpoints, each from `beat_i` into the write data of a `fakeregfile_128x64` macro of the beat buffer, whose clock pin sees the clock 93 ps after its leaf buffer. The third layout repairs hold to 25 ps, as for gfh_rply_u below, and passes at both corners (`make pnr DESIGN_NAME=gfh_dgram UNIT_FILES="<gfh_dgram row>" HOLD_SLACK_MARGIN=25 PNR_CORES=3`, on a host shared with six simulation and synthesis jobs). A first layout of gfh_rply_u with the default hold repair margin of 10 ps missed hold at the fast corner by 6.2 ps on 6 endpoints, from the read pointer of its release buffer into the read address of a `fakeregfile_128x64` macro, whose clock reaches it through a heavily loaded leaf about 35 ps later than the flop's. Repair runs on global-route parasitics, so the passing run repairs hold to 25 ps (`make pnr DESIGN_NAME=gfh_rply_u UNIT_FILES="rtl/gfh_rply_release.sv rtl/gfh_rply_u.sv" HOLD_SLACK_MARGIN=25`).
+gfh_dgram, gfh_merge, gfh_rply_u and every unit laid out after them repair hold to 25 ps (`HOLD_SLACK_MARGIN=25`), because repair sees global-route parasitics and the extracted fast corner landed a few picoseconds below them with the default 10 ps on macro inputs whose clock pins see the clock late.
 
-The first layout of gfh_merge missed setup at the slow corner by 64.7 ps, from the replay head (`replay_i`) through three gates of the replay lane to the head it names to hold (`hold_replay_ahead_o`), a path with 150 ps between its port shares. The replay beat now passes a register stage ahead of the lane, and the second layout (`make pnr DESIGN_NAME=gfh_merge UNIT_FILES="<gfh_merge row>" HOLD_SLACK_MARGIN=25 PNR_CORES=3`) passes. Its worst setup path at the slow corner runs between ports, from the frame event (`frame_i`) to the load of hold (`hold_load_o`), with 9.8 ps to spare.
+gfh_seq_offer has 5,966 ports, which M4 and M5 alone can only place around a die that its cells fill to 9 percent. With pins on M4 and M5 only, its layouts missed setup from the join input (`init_i`) to the mark valid (`mark_valid_o`), a path between ports with 150 ps between the port budgets of the mark, of which the buffer that drives the join input to its many loads across the wide die took 116 ps (-167.8 ps with the two pins placed together, -24.2 ps without). The mark now meets the join input in a single gate, and the pins also use M6 and M7, which lets the die be filled to 20 percent. The layout with both (`make pnr DESIGN_NAME=gfh_seq_offer`, resumed in detailed routing after the flow's limit had ended its first run there) meets that path and misses setup at the slow corner by 2.0 ps on two endpoints, from an edit input (`joined_i`), which the timing section lets arrive at 1,450 ps, straight into its register. Four hold buffers sit on that input, because hold is repaired to 25 ps and the input is credited with the earliest arrival of 20 ps.
 
-gfh_hold carries 64 macros at full size. For its layout you set a reduced hold of 256 sequences and 256 cells with `UNIT_DEFINES="-D GFH_HOLD_REDUCED"`, which leaves 14 macros. gfh_seq, gfh_hold, gfh_arb, gfh_rcv and gfh_rply_t meet 600 MHz in synthesis but have not been laid out yet. A layout of gfh_rply_t was stopped in detailed routing, where it held 21 GB of memory, and its RTL has changed since. gfh_seq_offer has 5,966 ports, more than the die that the default utilization of 40 percent gives it can place, so its layout needs `CORE_UTILIZATION=8`. That layout (`make pnr DESIGN_NAME=gfh_seq_offer UNIT_FILES=rtl/gfh_seq_offer.sv CORE_UTILIZATION=8 HOLD_SLACK_MARGIN=25 PNR_CORES=3`) routes cleanly and meets hold, but misses setup at the slow corner by 24.2 ps from the join input (`init_i`) to the mark valid (`mark_valid_o`), a path between ports within the 700 ps share of the mark that synthesis met by 52.1 ps. The ports spread over a die of which the cells fill 9.2 percent, so the path crosses long wires. A layout of gfh_spill with gfh_axi has not finished.
+gfh_hold at its reduced size missed hold in clock tree synthesis: the repair stopped at its buffer limit after 7,785 hold buffers, at -36.8 ps into the write data of a bank RAM macro. Its large macros shared a clock leaf four at a time, up to 300 um down their clock wires, and were about 160 ps late for hold. With two macros to a leaf the repair meets hold at 25 ps with 5,555 buffers, but leaves -60.8 ps of setup at the live refusal (`live_refuse_o`) after clock tree synthesis. That layout had not finished when these figures were taken.
+
+The detailed routers of gfh_rply_t, gfh_seq and gfh_rcv were held back at times so that only one ran at once within the host's memory, and the flow's limit ended each of them in detailed routing. gfh_arb and gfh_spill are past what the host can route even at their reduced sizes, by the memory and time seen on the units above, and gfh_seq_lost was not reached.
 
 ## Known issues
 
-The block is not ready for a release. Recovery still crawls and miscounts under random traffic, a live latency case with both lines misses the 10-cycle target, and most units have not been laid out. The tests that fail on the design as it stands are listed in `dv/known_failures.txt` with their reasons, and the items below give what is known of each cause, then the limits that no test shows.
+The block is not ready for a release. Recovery still crawls and miscounts under random traffic, a live latency case with both lines misses the 10-cycle target, and neither `make synth` nor `make pnr` passes. The tests that fail on the design as it stands are listed in `dv/known_failures.txt` with their reasons, and the items below give what is known of each cause, then the limits that no test shows.
 
 - A sweep of `random` and `random_all` on seeds 21 to 35 outside the suite, 59 runs over both builds, failed on 12, none in a LOSS that the reference model rejects. The causes of seven are mended. In build U on seed 35 the part at N went to a silent server again and again (F49), in build T on seed 34 the output waited inside a speculative run for good (F51), in build T on seeds 26 and 33 replay FRAMES and REQUESTS were one off at a connection failure (F52, F53), and the DUPLICATES bounds of build U `random` on seeds 33 and 35 and build T `random_all` on seed 30 were too tight in the counter model. On the present tree `top_u.random_all.35` fails `OneOwner` (F50, listed), and `random_all` of build U on seed 30 and of build T on seed 28 pass without a change traced to them. `random_all` of build T on seed 22 (to 713 of 3,047), of build U on seed 28 (to 1,722 of 2,847) and of build T on seed 32 (to 1,214 of 3,408, where an earlier tree failed `OneOwner`) crawl until the test's budget ends, with causes not traced. In the suite, `top_u.random_all.13` and `top_t.random.12` crawl because the gap table is full of gaps above the catch-up gap and each shuffled answer that would split the catch-up gap is dropped (Full gap table, F48), and are listed.
 - A replay copy that a full gap table drops as a split pushes the deadlines and spares the timeout of its request as a refused answer does (Gaps and requests), so `split_answers_full_table` of both builds, in which the answers inside the catch-up gap are dropped that way, delivers everything with no FAILOVER, and `top_u.relist_beside_flight_full` and `top_u.full_table_shuffled_answers` pass. The timeout of a request from whose range a store refused a message while it lay above N counts no attempt. The refusal that marks the request also covers a line copy that hold refused, so a request can be spared in that way although its server never answered. Keeping a relisted range out of requested entries, with the gap wait held for it, stopped `blocked_parts_gap_at_next` of both builds, so the gap table still joins such a range to a touching requested entry.
@@ -190,8 +198,9 @@ The block is not ready for a release. Recovery still crawls and miscounts under 
 - The request lane at `next` (see Gaps and requests) lets `blocked_parts_gap_at_next` pass in both builds on its suite seed and on seeds 2 and 3.
 - A fresh part that has waited more than 16 cycles since its offer is checked against the gap table before it is sent. `top_u.random_all.7` asked for 937 to 945 at cycle 135,000 from an offer that gfh_seq had made at cycle 1,143, which waited behind the join backlog while line A filled those sequences. A part sent within 16 cycles of its offer is not checked.
 - gfh_rply_release writes its buffer from a register stage and waits a cycle to read a beat still in that stage. The decoder never sends a beat and its datagram's end in one cycle, so no test reaches the wait.
-- The unit runs meet 600 MHz, several with thin margins for a layout, which lost 67.7 ps against synthesis on gfh_merge: gfh_seq by 23.0 ps, gfh_rcv by 52.5 ps, gfh_arb by 48.3 ps after sizing, gfh_rply_t by 10.7 ps, gfh_hold by 44.8 ps and gfh_merge by 77.5 ps. gfh_seq meets at its ports only under the splits that the timing section lists for next, the results and the edits between gfh_seq and gfh_seq_offer, and its port margins of 26 to 76 ps are thin for a layout. The worst paths of gfh_rply_t lie inside its decoder, a copy of gfh_dgram, whose mapping moves with any change to the session client: with the decoder unchanged, its slack has ranged from -37.9 to +90.1 ps. The whole-block figures are of an earlier RTL and took longer than the 30 minutes budgeted for `make synth`.
-- Layout passes on gfh_rx, gfh_out, gfh_csr, gfh_rply_release, gfh_rply_u, gfh_dgram and gfh_merge only. gfh_merge passes with 9.8 ps of setup slack at the slow corner, between two ports. The first layout of gfh_seq_offer misses setup by 24.2 ps from `init_i` to `mark_valid_o` (see Layout), which needs the mark valid from fewer gates or a denser die. Each of gfh_rply_u and gfh_dgram needs the hold repair margin of 25 ps to pass. The hold budget of the ports is paid in hold buffers, which the flow's repair inserted 1,706 times in gfh_out and 1,987 times in gfh_csr.
+- Plain `make synth` fails. A whole block needs more than its budget of 1,800 s: build U of the present RTL took 1,063 s to its joined netlist, then 535 s of setup timing and 950 s of reset timing measured alone, about 2,550 s in all one after the other. Gain buffering of the whole block for the reset release takes 777 s of that. Build T was not run whole. The joined netlist of build U meets setup after sizing by 20.3 ps (see Timing).
+- The unit runs meet 600 MHz, several with thin margins for a layout, which lost 67.7 ps against synthesis on gfh_merge: gfh_seq by 23.0 ps, gfh_rcv by 52.5 ps, gfh_arb by 48.3 ps after sizing, gfh_rply_t by 10.7 ps, gfh_hold by 44.8 ps and gfh_merge by 77.5 ps. gfh_seq meets at its ports only under the splits that the timing section lists for next, the results and the edits between gfh_seq and gfh_seq_offer, and its port margins of 26 to 76 ps are thin for a layout. The worst paths of gfh_rply_t lie inside its decoder, a copy of gfh_dgram, whose mapping moves with any change to the session client: with the decoder unchanged, its slack has ranged from -37.9 to +90.1 ps.
+- Plain `make pnr` fails. Layout passes on gfh_rx, gfh_out, gfh_csr, gfh_dgram, gfh_merge and gfh_rply_u only (see Layout). gfh_seq_offer misses setup at the slow corner by 2.0 ps from `joined_i` into its register, behind four hold buffers. gfh_hold at its reduced size failed hold repair in clock tree synthesis with four macros to a clock leaf, and with two to a leaf leaves -60.8 ps of setup at `live_refuse_o` after it, with no finished layout. gfh_rply_t, gfh_seq and gfh_rcv at their reduced sizes were stopped by the time limit in detailed routing, gfh_seq_lost was not run, and gfh_arb (127,916 cells) and gfh_spill (89,104 cells) stay past what a 24 GB host routes at their reduced sizes. gfh_merge passes with 9.8 ps of setup slack at the slow corner, between two ports. The hold budget of the ports is paid in hold buffers, which the flow's repair inserted 1,706 times in gfh_out and 1,987 times in gfh_csr.
 - `gfh_merge.sv` (about 1,220 lines), `gfh_rcv.sv` (817), `gfh_arb_line.sv` (1,140) and `gfh_rcv_table.sv` (813) stay past the house size, mostly in ports, declarations and instance connections, and in gfh_arb_line the outcomes of the classification answer that it prepares from registers. `gfh_rcv_issue.sv` (1,166) holds the whole request issue pipeline with its checks against the other entries.
 - The pipeline model of gfh_seq with the relist of refused fills ran past five minutes (851 s loaded, 2,999 s on two threads with the hold of rule 17), so `make model` cuts it.
 - Each part of a next level counts its own timeouts, and in a full table a part that times out joins its entry's level, which keeps the lower count (Gaps and requests). `next_level_part_attempts` shows the parts keeping their counts. `silent_server_part_at_next` reaches the full table in which the part at N joins a level with another count, and the part at N keeps its own count there. A part above N that joins its entry's level across sequences that another entry took from it gives them two owners, which `top_u.random_all.35` shows (known failure).
@@ -212,8 +221,8 @@ make lint test elab
 | `make coverage` | merges the coverage of the last `make test` runs with `verilator_coverage` and fails below 90 percent of lines or branches per build and in total, on an unhit cover point or a failed run |
 | `make formal` | the SymbiYosys proofs of `dv/formal/`, one pass or fail line per property |
 | `make mutants` | each row of `dv/mutants/mutants.tsv`, planted in a copy of the tree and run against the test named in its row, rows side by side |
-| `make synth` | the OpenROAD flow synthesizes `gfh_top_u` (or one unit with `DESIGN_NAME` and `UNIT_FILES`) and reports cells, area, macros and the ten worst paths at the slow corner (outside CI) |
-| `make pnr` | the OpenROAD flow lays out one unit (`DESIGN_NAME` and `UNIT_FILES`) to a routed design, times it with extracted parasitics at both corners, and fails on any miss that `syn/pnr_check.sh` reads in the reports (outside CI) |
+| `make synth` | the OpenROAD flow synthesizes both builds whole, in pieces side by side (or one top or unit with `DESIGN_NAME`), reports cells, area, macros and the ten worst paths at the slow corner, times the reset release of a whole block, and fails past 1,800 s or on a negative slack (outside CI) |
+| `make pnr` | the OpenROAD flow lays out every unit of `syn/units.mk` (or one with `DESIGN_NAME`) to a routed design, times each with extracted parasitics at both corners, and fails on any miss that `syn/pnr_check.sh` reads in the reports (outside CI) |
 | `make gate` | the synthesized netlist in Icarus Verilog from unknown state, with the ASAP7 cell models and `dv/macros/` (outside CI) |
 | `make gate_unit` | the netlist of one unit from `make synth` (`DESIGN_NAME` and `UNIT_FILES`) in lockstep with its RTL in Verilator, on random inputs for 20,000 cycles after reset with every output compared each cycle (`GATE_QUALIFY` compares a data output only while its valid is set) (outside CI) |
 | `make gate_top` | one build U top-level test (`GATE_TEST`, by default `gap_request`) on the synthesized netlist in Verilator, after the cell models that Yosys builds from the Liberty files of the synthesis have been checked against the PDK cell models in Icarus (outside CI) |
