@@ -171,7 +171,7 @@ gfh_dgram, gfh_merge, gfh_rply_u and every unit laid out after them repair hold 
 
 gfh_seq_offer has 5,966 ports, which M4 and M5 alone can only place around a die that its cells fill to 9 percent. With pins on M4 and M5 only, its layouts missed setup from the join input (`init_i`) to the mark valid (`mark_valid_o`), a path between ports with 150 ps between the port budgets of the mark, of which the buffer that drives the join input to its many loads across the wide die took 116 ps (-167.8 ps with the two pins placed together, -24.2 ps without). The mark now meets the join input in a single gate, and the pins also use M6 and M7, which lets the die be filled to 20 percent. The layout with both (`make pnr DESIGN_NAME=gfh_seq_offer`, resumed in detailed routing after the flow's limit had ended its first run there) meets that path and misses setup at the slow corner by 2.0 ps on two endpoints, from an edit input (`joined_i`), which the timing section lets arrive at 1,450 ps, straight into its register. Four hold buffers sit on that input, because hold is repaired to 25 ps and the input is credited with the earliest arrival of 20 ps.
 
-gfh_hold at its reduced size missed hold in clock tree synthesis: the repair stopped at its buffer limit after 7,785 hold buffers, at -36.8 ps into the write data of a bank RAM macro. Its large macros shared a clock leaf four at a time, up to 300 um down their clock wires, and were about 160 ps late for hold. With two macros to a leaf the repair meets hold at 25 ps with 5,555 buffers, but leaves -60.8 ps of setup at the live refusal (`live_refuse_o`) after clock tree synthesis. That layout had not finished when these figures were taken.
+gfh_hold at its reduced size missed hold in clock tree synthesis: the repair stopped at its buffer limit after 7,785 hold buffers, at -36.8 ps into the write data of a bank RAM macro. Its large macros shared a clock leaf four at a time, up to 300 um down their clock wires, and were about 160 ps late for hold. With two macros to a leaf the repair meets hold at 25 ps with 5,555 buffers, but leaves -60.8 ps of setup at the live refusal (`live_refuse_o`) after clock tree synthesis. That layout was stopped in its first pass of detailed routing, which after 37 minutes held 18.4 GB with 6,564 violations still open.
 
 The detailed routers of gfh_rply_t, gfh_seq and gfh_rcv were held back at times so that only one ran at once within the host's memory, and the flow's limit ended each of them in detailed routing. gfh_arb and gfh_spill are past what the host can route even at their reduced sizes, by the memory and time seen on the units above, and gfh_seq_lost was not reached.
 
@@ -200,7 +200,7 @@ The block is not ready for a release. Recovery still crawls and miscounts under 
 - gfh_rply_release writes its buffer from a register stage and waits a cycle to read a beat still in that stage. The decoder never sends a beat and its datagram's end in one cycle, so no test reaches the wait.
 - Plain `make synth` fails. A whole block needs more than its budget of 1,800 s: build U of the present RTL took 1,063 s to its joined netlist, then 535 s of setup timing and 950 s of reset timing measured alone, about 2,550 s in all one after the other. Gain buffering of the whole block for the reset release takes 777 s of that. Build T was not run whole. The joined netlist of build U meets setup after sizing by 20.3 ps (see Timing).
 - The unit runs meet 600 MHz, several with thin margins for a layout, which lost 67.7 ps against synthesis on gfh_merge: gfh_seq by 23.0 ps, gfh_rcv by 52.5 ps, gfh_arb by 48.3 ps after sizing, gfh_rply_t by 10.7 ps, gfh_hold by 44.8 ps and gfh_merge by 77.5 ps. gfh_seq meets at its ports only under the splits that the timing section lists for next, the results and the edits between gfh_seq and gfh_seq_offer, and its port margins of 26 to 76 ps are thin for a layout. The worst paths of gfh_rply_t lie inside its decoder, a copy of gfh_dgram, whose mapping moves with any change to the session client: with the decoder unchanged, its slack has ranged from -37.9 to +90.1 ps.
-- Plain `make pnr` fails. Layout passes on gfh_rx, gfh_out, gfh_csr, gfh_dgram, gfh_merge and gfh_rply_u only (see Layout). gfh_seq_offer misses setup at the slow corner by 2.0 ps from `joined_i` into its register, behind four hold buffers. gfh_hold at its reduced size failed hold repair in clock tree synthesis with four macros to a clock leaf, and with two to a leaf leaves -60.8 ps of setup at `live_refuse_o` after it, with no finished layout. gfh_rply_t, gfh_seq and gfh_rcv at their reduced sizes were stopped by the time limit in detailed routing, gfh_seq_lost was not run, and gfh_arb (127,916 cells) and gfh_spill (89,104 cells) stay past what a 24 GB host routes at their reduced sizes. gfh_merge passes with 9.8 ps of setup slack at the slow corner, between two ports. The hold budget of the ports is paid in hold buffers, which the flow's repair inserted 1,706 times in gfh_out and 1,987 times in gfh_csr.
+- Plain `make pnr` fails. Layout passes on gfh_rx, gfh_out, gfh_csr, gfh_dgram, gfh_merge and gfh_rply_u only (see Layout). gfh_seq_offer misses setup at the slow corner by 2.0 ps from `joined_i` into its register, behind four hold buffers. gfh_hold at its reduced size failed hold repair in clock tree synthesis with four macros to a clock leaf, and with two to a leaf leaves -60.8 ps of setup at `live_refuse_o` after it and was stopped in detailed routing. gfh_rply_t, gfh_seq and gfh_rcv at their reduced sizes were stopped by the time limit in detailed routing, gfh_seq_lost was not run, and gfh_arb (127,916 cells) and gfh_spill (89,104 cells) stay past what a 24 GB host routes at their reduced sizes. gfh_merge passes with 9.8 ps of setup slack at the slow corner, between two ports. The hold budget of the ports is paid in hold buffers, which the flow's repair inserted 1,706 times in gfh_out and 1,987 times in gfh_csr.
 - `gfh_merge.sv` (about 1,220 lines), `gfh_rcv.sv` (817), `gfh_arb_line.sv` (1,140) and `gfh_rcv_table.sv` (813) stay past the house size, mostly in ports, declarations and instance connections, and in gfh_arb_line the outcomes of the classification answer that it prepares from registers. `gfh_rcv_issue.sv` (1,166) holds the whole request issue pipeline with its checks against the other entries.
 - The pipeline model of gfh_seq with the relist of refused fills ran past five minutes (851 s loaded, 2,999 s on two threads with the hold of rule 17), so `make model` cuts it.
 - Each part of a next level counts its own timeouts, and in a full table a part that times out joins its entry's level, which keeps the lower count (Gaps and requests). `next_level_part_attempts` shows the parts keeping their counts. `silent_server_part_at_next` reaches the full table in which the part at N joins a level with another count, and the part at N keeps its own count there. A part above N that joins its entry's level across sequences that another entry took from it gives them two owners, which `top_u.random_all.35` shows (known failure).
