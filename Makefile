@@ -135,8 +135,10 @@ SYNTH_PROGRESS = sed -u -n -e 's/^\(sta\|reset\): \(.* after [0-9]* s\)$$/synth:
 # variant glue of the block itself.
 synth_variant = $(if $(filter $(1),$(SYNTH_ONE)),glue,$(SYNTH_ONE))
 synth_results = $(SYNTH_WORK)/results/asap7/$(1)/$(call synth_variant,$(1))
+synth_reports = $(SYNTH_WORK)/reports/asap7/$(1)/$(call synth_variant,$(1))
 SYNTH_PIECES = $(SYNTH_ONE) $(SYNTH_ONE_PARTS)
 SYNTH_NETLISTS = $(foreach piece,$(SYNTH_PIECES),$(call synth_results,$(piece))/1_2_yosys.v)
+SYNTH_STATS = $(foreach piece,$(SYNTH_PIECES),$(call synth_reports,$(piece))/synth_stat.txt)
 SYNTH_MAPS = $(foreach piece,$(SYNTH_PIECES),\
   $(piece) $(call synth_results,$(piece))/1_1_yosys_canonicalize.rtlil)
 SYNTH_JOIN_FLOW = $(SYNTH_ONE_FLOW) $(if $(SYNTH_ONE_PARTS),\
@@ -189,10 +191,8 @@ synth_one:
 	awk -f syn/summary.awk $(SYNTH_ONE_REPORTS)/sta_summary.txt; \
 	echo "synth: full timing report in $(SYNTH_ONE_REPORTS)/sta_synth.txt"; \
 	if [ -n "$(SYNTH_ONE_PARTS)" ]; then \
-	  for piece in $(SYNTH_PIECES); do \
-	    case $$piece in $(SYNTH_ONE)) variant=glue;; *) variant=$(SYNTH_ONE);; esac; \
-	    awk '/^ +[0-9]+ +[^ ]+ cells$$/ { cells = $$1 } END { print cells + 0 }' \
-	      $(SYNTH_WORK)/reports/asap7/$$piece/$$variant/synth_stat.txt; \
+	  for stat in $(SYNTH_STATS); do \
+	    awk '/^ +[0-9]+ +[^ ]+ cells$$/ { cells = $$1 } END { print cells + 0 }' $$stat; \
 	  done | awk -v parts=$(words $(SYNTH_ONE_PARTS)) \
 	    -v joined=$$(awk '/^cells / { print $$2 }' $(SYNTH_ONE_REPORTS)/sta_summary.txt) \
 	    '{ sum += $$1 } END { \

@@ -212,7 +212,7 @@ proc starts_at_logic { path_end } {
 # worst path fails the test may still hide a passing path worse than those
 # found, so the next paths of such endpoints are searched in turn, and only
 # when they do not settle it is the exact -from search run. Each result is a
-# list of slack, description and full report.
+# pair of slack and path end.
 proc worst_passing { test count targets exact_from } {
   set to [expr { [llength $targets] > 0 ? [list -to $targets] : {} }]
   set found {}
@@ -225,7 +225,7 @@ proc worst_passing { test count targets exact_from } {
     set hidden {}
     foreach path_end $path_ends {
       if { [$test $path_end] } {
-        lappend found [list [$path_end slack] [describe_path $path_end] [path_text $path_end]]
+        lappend found [list [$path_end slack] $path_end]
         if { [llength $found] == $count } {
           break
         }
@@ -262,7 +262,7 @@ proc worst_passing { test count targets exact_from } {
       continue
     }
     if { [$test $path_end] } {
-      lappend found [list [$path_end slack] [describe_path $path_end] [path_text $path_end]]
+      lappend found [list [$path_end slack] $path_end]
       dict set settled $end 1
     } else {
       dict incr seen $end
@@ -285,7 +285,7 @@ proc exact_passing { count targets exact_from } {
   set found {}
   foreach path_end [find_timing_paths -path_delay max -corner WC -sort_by_slack \
       -from [{*}$exact_from] {*}$to -group_path_count $count -endpoint_path_count 1] {
-    lappend found [list [$path_end slack] [describe_path $path_end] [path_text $path_end]]
+    lappend found [list [$path_end slack] $path_end]
   }
   return $found
 }
@@ -330,8 +330,8 @@ progress "$failing failing endpoints counted"
 set internal [worst_passing starts_at_register 1 [all_registers -data_pins] \
   {all_registers -clock_pins}]
 if { [llength $internal] > 0 } {
-  set internal_line [lindex $internal 0 1]
-  set internal_text [lindex $internal 0 2]
+  set internal_line [describe_path [lindex $internal 0 1]]
+  set internal_text [path_text [lindex $internal 0 1]]
 } else {
   set internal_line none
   set internal_text "No paths found.\n"
@@ -399,7 +399,7 @@ progress "sized path found"
 # the slack of any path it starts. syn/reset.tcl times the release.
 set logic_lines {}
 foreach path [worst_passing starts_at_logic 10 {} logic_starts] {
-  lappend logic_lines [lindex $path 1]
+  lappend logic_lines [describe_path [lindex $path 1]]
 }
 progress "logic paths found"
 
