@@ -122,9 +122,7 @@ module gfh_core
 
   assign cfg_o = cfg;
 
-  // Reset synchronizer with one branch per unit
-  // rst_ni is the asynchronous reset of the block. Each unit takes its own branch, so no
-  // single net drives every reset pin of the core.
+  // Reset branches of the units, from the synchronizer in gfh_control
   typedef enum int unsigned {
     RST_RX_A,
     RST_RX_B,
@@ -135,19 +133,10 @@ module gfh_core
     RST_SPILL,
     RST_RCV,
     RST_CSR,
-    RST_CORE,
-    RST_BRANCHES
+    RST_UNITS
   } rst_branch_e;
 
-  logic [RST_BRANCHES-1:0] unit_rst_n;
-
-  gfh_rst_sync #(
-      .COUNT(RST_BRANCHES)
-  ) u_rst_sync (
-      .clk_i (clk_i),
-      .rst_ni(rst_ni),
-      .rst_no(unit_rst_n)
-  );
+  logic [RST_UNITS-1:0] unit_rst_n;
 
   // Line front ends
   localparam int unsigned DecoderWaitWidth = 4;
@@ -443,7 +432,8 @@ module gfh_core
   logic                                  merge_idle;
   logic                                  end_sent;
   logic                                  session_end;
-  logic                                  session_known_q;
+  logic                                  merge_join;
+  logic                                  merge_change;
   logic           [HOLD_COUNT_WIDTH-1:0] hold_free_cells;
   logic                                  spill_wr_valid;
   logic                                  spill_wr_ready;
@@ -473,16 +463,6 @@ module gfh_core
   logic                                  replay_copy_event;
   logic                  [           1:0] lane_copy_event;
 
-  // A session learned since the join makes the next adoption a session change
-  always_ff @(posedge clk_i or negedge unit_rst_n[RST_CORE]) begin
-    if (!unit_rst_n[RST_CORE]) begin
-      session_known_q <= 1'b0;
-    end else begin
-      session_known_q <= init_valid ||
-          (session_known_q && (rcv_state == RCV_CATCHUP || rcv_state == RCV_LIVE));
-    end
-  end
-
   gfh_merge_store u_merge_store (
       .clk_i                (clk_i),
       .rst_ni               (unit_rst_n[RST_STORE]),
@@ -503,8 +483,8 @@ module gfh_core
       .query_busy_i         (query_busy),
       .refuse_valid_o       (refuse_valid),
       .refuse_seq_o         (refuse_seq),
-      .join_i               (init_valid && !session_known_q),
-      .change_i             (init_valid && session_known_q),
+      .join_i               (merge_join),
+      .change_i             (merge_change),
       .join_first_i         (init_next),
       .leave_i              (leave),
       .idle_o               (merge_idle),
@@ -604,11 +584,11 @@ module gfh_core
       .dram_rready_o      (dram_rready_o)
   );
 
-  // Recovery engine. No gap is offered while the old session drains, since hold still
-  // belongs to it and a response of the new session would only be refused.
-  logic rcv_offer_ready;
-
-  assign offer_ready = rcv_offer_ready && !draining;
+  // Recovery engine
+  logic       rcv_offer_valid;
+  logic       rcv_offer_ready;
+  logic       output_stalled;
+  logic [2:0] seen_valid;
 
   gfh_rcv u_rcv (
       .clk_i              (clk_i),
@@ -635,12 +615,10 @@ module gfh_core
       .refusing_i         (replay_refusing_i),
       .replay_refused_i   (refuse_valid),
       .refuse_seq_i       (refuse_seq),
-      .output_stalled_i   (out_tvalid_o && !out_tready_i),
-      .seen_valid_i       ({
-        replay_valid_i && replay_i.first, msg_valid[1] && msg[1].first, msg_valid[0] && msg[0].first
-      }),
+      .output_stalled_i   (output_stalled),
+      .seen_valid_i       (seen_valid),
       .seen_len_i         ({replay_i.desc.len, msg[1].desc.len, msg[0].desc.len}),
-      .offer_valid_i      (offer_valid && !draining),
+      .offer_valid_i      (rcv_offer_valid),
       .offer_ready_o      (rcv_offer_ready),
       .offer_i            (offer),
       .query_valid_o      (query_valid),
@@ -677,321 +655,124 @@ module gfh_core
       .server_o           (rcv_server)
   );
 
-  // Recovery state for the session client of build T
-  assign rply_active_o        = rcv_state != RCV_IDLE;
-  assign rply_session_known_o = rcv_state == RCV_CATCHUP || rcv_state == RCV_LIVE;
-  assign rply_server_o        = rcv_server;
+  assign rply_server_o = rcv_server;
+  assign session_o     = session;
+  assign epoch_o       = epoch;
 
-  assign session_o            = session;
-  assign epoch_o              = epoch;
-
-  // Mark what has no consumer yet: two arbiter counters have no register, the request counts
-  // are kept in the register file, the record counts are taken at the output port, and only line
-  // B waits for a late first beat of the other line
+  // Mark what has no consumer yet: the request counts are kept in the register file, the
+  // record counts are taken at the output port, and only line B waits for a late first beat of
+  // the other line
   /* verilator lint_off UNUSEDSIGNAL */
   logic unused_signals;
   /* verilator lint_on UNUSEDSIGNAL */
-  assign unused_signals = ^{arb_events.overflow, arb_events.frame_skipped, requests, retries,
-      late_next[1],
-      retract_event, loss_event, rcv_events.loss};
+  assign unused_signals = ^{requests, retries, late_next[1], retract_event, loss_event};
 
-  // Session records: SESSION at each adoption, END_OF_SESSION when the end is known
-  logic           session_pending_q;
-  session_event_t session_pending_q_event;
-  logic           end_pending_q;
-  logic           end_known_q;
-  logic           end_check_q;
-  logic           end_high_greater_q;
-  logic           end_high_equal_q;
-  logic           end_low_greater_q;
-  seq_t           end_head_q;
-  seq_t           end_seq_q;
-  time_t          end_time_q;
-  source_e        end_source_q;
-  logic           end_take;
-  logic           ending_q;
+  // Session control, the register view and the reset synchronizer
+  csr_status_t                   status;
+  csr_events_t                   events;
+  logic        [GAP_ENTRIES-1:0] gap_valid;
 
-  // Take only the first end of a session; an adoption or a leave forgets it
-  assign end_take = end_valid && !end_known_q;
-
-  always_ff @(posedge clk_i or negedge unit_rst_n[RST_CORE]) begin
-    if (!unit_rst_n[RST_CORE]) begin
-      session_pending_q <= 1'b0;
-      end_pending_q     <= 1'b0;
-      end_known_q       <= 1'b0;
-      end_check_q       <= 1'b0;
-    end else begin
-      if (session_valid && session_ready) begin
-        if (session_pending_q) session_pending_q <= 1'b0;
-        else end_pending_q <= 1'b0;
-      end
-      end_check_q <= end_take;
-      if (end_check_q) end_pending_q <= 1'b1;
-      if (end_take) end_known_q <= 1'b1;
-      if (init_valid) begin
-        session_pending_q <= 1'b1;
-        end_pending_q     <= 1'b0;
-        end_known_q       <= 1'b0;
-        end_check_q       <= 1'b0;
-      end
-      if (leave) begin
-        session_pending_q <= 1'b0;
-        end_pending_q     <= 1'b0;
-        end_known_q       <= 1'b0;
-        end_check_q       <= 1'b0;
-      end
-    end
+  for (genvar entry = 0; entry < GAP_ENTRIES; entry++) begin : g_gap_valid
+    assign gap_valid[entry] = gaps[entry].valid;
   end
 
-  // Remember the datagram each session was learned from
-  time_t   learned_time_q;
-  source_e learned_source_q;
-
-  always_ff @(posedge clk_i) begin
-    if (learn_valid) begin
-      learned_time_q   <= learn.ingress_time;
-      learned_source_q <= learn.source;
-    end
-    if (adopt_valid) begin
-      learned_time_q   <= adopt.ingress_time;
-      learned_source_q <= adopt.source;
-    end
-  end
-
-  // Fix the end at the datagram's sequence, or at the head if that is higher. The halves are
-  // compared in the first cycle and the end chosen in the second.
-  always_ff @(posedge clk_i) begin
-    if (init_valid) begin
-      session_pending_q_event <= '{
-          end_of_session: 1'b0,
-          session: session,
-          seq: init_next,
-          epoch: epoch,
-          ingress_time: learned_time_q,
-          source: learned_source_q
-      };
-    end
-    if (end_take) begin
-      end_high_greater_q <= head[SEQ_WIDTH-1:SEQ_WIDTH/2] > end_seq[SEQ_WIDTH-1:SEQ_WIDTH/2];
-      end_high_equal_q   <= head[SEQ_WIDTH-1:SEQ_WIDTH/2] == end_seq[SEQ_WIDTH-1:SEQ_WIDTH/2];
-      end_low_greater_q  <= head[SEQ_WIDTH/2-1:0] > end_seq[SEQ_WIDTH/2-1:0];
-      end_head_q         <= head;
-      end_seq_q          <= end_seq;
-      end_time_q         <= end_time;
-      end_source_q       <= end_source;
-    end
-    if (end_check_q && (end_high_greater_q || (end_high_equal_q && end_low_greater_q))) begin
-      end_seq_q <= end_head_q;
-    end
-  end
-
-  assign session_valid = session_pending_q || end_pending_q;
-  assign session_event = session_pending_q ? session_pending_q_event : '{
-          end_of_session: 1'b1,
-          session: session,
-          seq: end_seq_q,
-          epoch: epoch,
-          ingress_time: end_time_q,
-          source: end_source_q
-      };
-
-  // Return to IDLE once END_OF_SESSION has left and the merge has let go of the output and hold
-  always_ff @(posedge clk_i or negedge unit_rst_n[RST_CORE]) begin
-    if (!unit_rst_n[RST_CORE]) begin
-      ending_q <= 1'b0;
-    end else if (init_valid || leave || session_end) begin
-      ending_q <= 1'b0;
-    end else if (end_sent) begin
-      ending_q <= 1'b1;
-    end
-  end
-
-  assign session_end = ending_q && merge_idle;
-
-  // Bursts open on the DRAM port, which a leave waits for
-  localparam int unsigned BurstCountWidth = 8;
-
-  logic       [BurstCountWidth-1:0] reads_open_q;
-  logic       [BurstCountWidth-1:0] writes_open_q;
-  logic                             read_start;
-  logic                             read_end;
-  logic                             write_start;
-  logic                             write_end;
-  logic                             leave_busy_q;
-  logic                             leave_seen_q;
-  logic                             leave_done;
-  rcv_state_e                       leave_state_q;
-  rcv_state_e                       shown_state;
-
-  assign read_start  = dram_arvalid_o && dram_arready_i;
-  assign read_end    = dram_rvalid_i && dram_rready_o && dram_rlast_i;
-  assign write_start = dram_awvalid_o && dram_awready_i;
-  assign write_end   = dram_bvalid_i && dram_bready_o;
-
-  always_ff @(posedge clk_i or negedge unit_rst_n[RST_CORE]) begin
-    if (!unit_rst_n[RST_CORE]) begin
-      reads_open_q  <= '0;
-      writes_open_q <= '0;
-    end else begin
-      reads_open_q  <= reads_open_q + BurstCountWidth'(read_start) - BurstCountWidth'(read_end);
-      writes_open_q <= writes_open_q + BurstCountWidth'(write_start) - BurstCountWidth'(write_end);
-    end
-  end
-
-  // Keep STATE and LEAVING until the output is empty and the DRAM has answered. The leave must
-  // first have reached the units, since the spill ring starts its discard a cycle after it.
-  assign leave_done = leave_busy_q && leave_seen_q && !cmd.leave_session && !leave &&
-      rcv_state == RCV_IDLE && !spill_discarding && merge_idle && !out_tvalid_o &&
-      reads_open_q == '0 && writes_open_q == '0;
-
-  always_ff @(posedge clk_i or negedge unit_rst_n[RST_CORE]) begin
-    if (!unit_rst_n[RST_CORE]) begin
-      leave_busy_q  <= 1'b0;
-      leave_seen_q  <= 1'b0;
-      leave_state_q <= RCV_IDLE;
-    end else begin
-      if (cmd.leave_session && !leave_busy_q) begin
-        leave_state_q <= shown_state;
-      end
-      if (cmd.leave_session) begin
-        leave_busy_q <= 1'b1;
-        leave_seen_q <= 1'b0;
-      end else if (leave) begin
-        leave_seen_q <= 1'b1;
-      end else if (leave_done) begin
-        leave_busy_q <= 1'b0;
-        leave_seen_q <= 1'b0;
-      end
-    end
-  end
-
-  // Show WAIT_LIVE from the cycle a join is issued, before the recovery engine has taken it
-  logic join_busy_q;
-
-  always_ff @(posedge clk_i or negedge unit_rst_n[RST_CORE]) begin
-    if (!unit_rst_n[RST_CORE]) begin
-      join_busy_q <= 1'b0;
-    end else if (cmd.join_session) begin
-      join_busy_q <= 1'b1;
-    end else if (rcv_state != RCV_IDLE || cmd.leave_session) begin
-      join_busy_q <= 1'b0;
-    end
-  end
-
-  always_comb begin
-    if (leave_busy_q) begin
-      shown_state = leave_state_q;
-    end else if (cmd.join_session || join_busy_q) begin
-      shown_state = RCV_WAIT_LIVE;
-    end else begin
-      shown_state = rcv_state;
-    end
-  end
-
-  // Registers
-  csr_status_t       status;
-  csr_events_t       events;
-  rcv_state_e        shown_state_q;
-  logic        [5:0] gap_count;
-
-  always_comb begin
-    gap_count = '0;
-    for (int entry = 0; entry < GAP_ENTRIES; entry++) gap_count += 6'(gaps[entry].valid);
-  end
-
-  always_ff @(posedge clk_i or negedge unit_rst_n[RST_CORE]) begin
-    if (!unit_rst_n[RST_CORE]) shown_state_q <= RCV_IDLE;
-    else shown_state_q <= shown_state;
-  end
-
-  always_comb begin
-    status           = '0;
-    status.state     = shown_state;
-    status.mode      = mode;
-    status.line_a_up = line_up[0];
-    status.line_b_up = line_up[1];
-    status.epoch     = epoch;
-    status.leaving   = ending_q || spill_discarding || leave_busy_q || cmd.leave_session;
-    status.draining  = draining;
-    status.next      = next;
-    status.head      = head;
-    status.spilled   = spill_count;
-    status.gaps      = gap_count;
-    status.session   = session;
-    status.server    = BUILD_T ? rply_server_i : rcv_server;
-    status.in_flight = 4'(rcv_in_flight);
-    status.tokens    = rcv_tokens;
-    status.tcp_state = rply_tcp_state_i;
-  end
-
-  // Records as they leave the output port, of which only the kind and sequence are counted
-  /* verilator lint_off UNUSEDSIGNAL */
-  out_user_t out_user;
-  /* verilator lint_on UNUSEDSIGNAL */
-  logic      record_sent;
-
-  assign out_user    = out_user_t'(out_tuser_o);
-  assign record_sent = out_tvalid_o && out_tready_i && out_tlast_o;
-
-  // Keep whether the request that the session client is sending asks again. Build T counts a
-  // request only once its last byte has gone, since a failed connection drops a request that is
-  // still being sent. The client sends one message at a time, so one flag covers it.
-  logic rply_retry_q;
-
-  always_ff @(posedge clk_i or negedge unit_rst_n[RST_CORE]) begin
-    if (!unit_rst_n[RST_CORE]) rply_retry_q <= 1'b0;
-    else if (rcv_events.request) rply_retry_q <= rcv_events.retry;
-  end
-
-  always_comb begin
-    events = '0;
-    for (int line = 0; line < 2; line++) begin
-      events.rx[line] = rx_events_of(
-        rx_frame[line],
-        rx_drop[line],
-        dgram_count[line],
-        arb_events.duplicate[line],
-        arb_events.other_session[line],
-        arb_events.buffer_full[line]
-      );
-    end
-    for (int line = 0; line < 2; line++) begin
-      events.skipped[line] = arb_events.skipped[line] + SKIP_COUNT_WIDTH'(lane_copy_event[line]);
-    end
-    events.skipped[2]        = SKIP_COUNT_WIDTH'(arb_events.replay_duplicate) +
-        SKIP_COUNT_WIDTH'(replay_copy_event);
-    events.rx[2] = replay_rx_events_i;
-    events.gap_opened = seq_events.opened;
-    events.gap_merge = seq_events.merged;
-    events.gap_split_refused = seq_events.split_refused;
-    events.request = BUILD_T ? rply_request_sent_i : rcv_events.request;
-    events.retry = BUILD_T ? rply_request_sent_i && rply_retry_q : rcv_events.retry;
-    events.timeouts = 4'(rcv_events.timeout) + 4'(rcv_connection_timeouts);
-    events.failover = BUILD_T ? rply_moved_i : rcv_events.failover;
-    events.loss = record_sent && out_user.kind == REC_LOSS;
-    events.loss_first = out_user.seq;
-    events.loss_last = seq_t'(out_tdata_o[SEQ_WIDTH-1:0]);
-    events.spill_drop = spill_drop;
-    events.spill_loss = spill_loss_valid;
-    events.spill_loss_seq = spill_loss_seq;
-    events.retract = record_sent && out_user.kind == REC_RETRACT;
-    events.frames_failed = 2'(arb_events.frame_failed);
-    events.replay_drop = count_t'(replay_drop_event) + count_t'(arb_events.replay_drop) +
-        replay_drops_i;
-    events.replay_refusal = count_t'(replay_refuse_event) + replay_refused_i;
-    events.dram_errors = 2'(dram_resp_error[0]) + 2'(dram_resp_error[1]);
-    events.session_change = arb_events.session_change;
-    events.line_a_down = arb_events.went_down[0];
-    events.line_b_down = arb_events.went_down[1];
-    events.entered_live = shown_state == RCV_LIVE && shown_state_q != RCV_LIVE;
-    events.session_adopted = init_valid;
-    events.end_of_session = record_sent && out_user.kind == REC_END_OF_SESSION;
-    events.returned_idle = shown_state == RCV_IDLE && shown_state_q != RCV_IDLE;
-    events.replay_down = rply_replay_down_i;
-    events.skew_valid = skew_valid;
-    events.skew_late_b = skew_line == SRC_LINE_B;
-    events.skew = skew;
-  end
+  gfh_control #(
+      .BUILD_T(BUILD_T),
+      .UNITS  (RST_UNITS)
+  ) u_control (
+      .clk_i                    (clk_i),
+      .rst_ni                   (rst_ni),
+      .unit_rst_no              (unit_rst_n),
+      .cmd_join_i               (cmd.join_session),
+      .cmd_leave_i              (cmd.leave_session),
+      .rcv_state_i              (rcv_state),
+      .init_valid_i             (init_valid),
+      .init_next_i              (init_next),
+      .leave_i                  (leave),
+      .session_i                (session),
+      .epoch_i                  (epoch),
+      .rcv_events_i             (rcv_events),
+      .rcv_connection_timeouts_i(rcv_connection_timeouts),
+      .rcv_tokens_i             (rcv_tokens),
+      .rcv_in_flight_i          (rcv_in_flight),
+      .rcv_server_i             (rcv_server),
+      .session_end_o            (session_end),
+      .seen_valid_o             (seen_valid),
+      .output_stalled_o         (output_stalled),
+      .offer_valid_i            (offer_valid),
+      .offer_ready_o            (offer_ready),
+      .rcv_offer_valid_o        (rcv_offer_valid),
+      .rcv_offer_ready_i        (rcv_offer_ready),
+      .learn_valid_i            (learn_valid),
+      .learn_time_i             (learn.ingress_time),
+      .learn_source_i           (learn.source),
+      .adopt_valid_i            (adopt_valid),
+      .adopt_time_i             (adopt.ingress_time),
+      .adopt_source_i           (adopt.source),
+      .end_valid_i              (end_valid),
+      .end_seq_i                (end_seq),
+      .end_time_i               (end_time),
+      .end_source_i             (end_source),
+      .head_i                   (head),
+      .gap_valid_i              (gap_valid),
+      .line_up_i                (line_up),
+      .skew_valid_i             (skew_valid),
+      .skew_line_i              (skew_line),
+      .skew_i                   (skew),
+      .arb_events_i             (arb_events),
+      .seq_events_i             (seq_events),
+      .merge_idle_i             (merge_idle),
+      .end_sent_i               (end_sent),
+      .draining_i               (draining),
+      .next_i                   (next),
+      .mode_i                   (mode),
+      .replay_drop_event_i      (replay_drop_event),
+      .replay_refuse_event_i    (replay_refuse_event),
+      .replay_copy_event_i      (replay_copy_event),
+      .lane_copy_event_i        (lane_copy_event),
+      .merge_join_o             (merge_join),
+      .merge_change_o           (merge_change),
+      .session_valid_o          (session_valid),
+      .session_ready_i          (session_ready),
+      .session_o                (session_event),
+      .spill_count_i            (spill_count),
+      .spill_discarding_i       (spill_discarding),
+      .spill_loss_valid_i       (spill_loss_valid),
+      .spill_loss_seq_i         (spill_loss_seq),
+      .spill_drop_i             (spill_drop),
+      .dram_resp_error_i        (dram_resp_error),
+      .rx_frame_i               (rx_frame),
+      .rx_drop_i                (rx_drop),
+      .dgram_count_i            (dgram_count),
+      .beat_valid_i             ({replay_valid_i, msg_valid[1], msg_valid[0]}),
+      .beat_first_i             ({replay_i.first, msg[1].first, msg[0].first}),
+      .replay_drops_i           (replay_drops_i),
+      .replay_refused_i         (replay_refused_i),
+      .replay_rx_events_i       (replay_rx_events_i),
+      .rply_active_o            (rply_active_o),
+      .rply_session_known_o     (rply_session_known_o),
+      .rply_server_i            (rply_server_i),
+      .rply_tcp_state_i         (rply_tcp_state_i),
+      .rply_moved_i             (rply_moved_i),
+      .rply_replay_down_i       (rply_replay_down_i),
+      .rply_request_sent_i      (rply_request_sent_i),
+      .out_tuser_i              (out_tuser_o),
+      .out_last_seq_i           (out_tdata_o[SEQ_WIDTH-1:0]),
+      .out_tvalid_i             (out_tvalid_o),
+      .out_tlast_i              (out_tlast_o),
+      .out_tready_i             (out_tready_i),
+      .dram_awvalid_i           (dram_awvalid_o),
+      .dram_awready_i           (dram_awready_i),
+      .dram_bvalid_i            (dram_bvalid_i),
+      .dram_bready_i            (dram_bready_o),
+      .dram_arvalid_i           (dram_arvalid_o),
+      .dram_arready_i           (dram_arready_i),
+      .dram_rvalid_i            (dram_rvalid_i),
+      .dram_rready_i            (dram_rready_o),
+      .dram_rlast_i             (dram_rlast_i),
+      .status_o                 (status),
+      .events_o                 (events)
+  );
 
   gfh_csr #(
       .BUILD_T(BUILD_T)
@@ -1022,11 +803,5 @@ module gfh_core
       .cmd_o    (cmd),
       .irq_o    (irq_o)
   );
-
-  // Checks
-  `GFH_ASSERT(reads_counted, !(read_end && !read_start && reads_open_q == '0), clk_i,
-              unit_rst_n[RST_CORE])
-  `GFH_ASSERT(writes_counted, !(write_end && !write_start && writes_open_q == '0), clk_i,
-              unit_rst_n[RST_CORE])
 
 endmodule

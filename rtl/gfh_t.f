@@ -32,6 +32,7 @@ rtl/gfh_seq_lost.sv
 rtl/gfh_seq_compare.sv
 rtl/gfh_seq_decide.sv
 rtl/gfh_seq.sv
+rtl/gfh_seq_relist.sv
 rtl/gfh_arb_seq.sv
 rtl/gfh_hold_banks.sv
 rtl/gfh_hold_discard.sv
@@ -69,5 +70,6 @@ rtl/gfh_rply_t_rx.sv
 rtl/gfh_rply_release.sv
 rtl/gfh_rply_t.sv
 rtl/gfh_csr.sv
+rtl/gfh_control.sv
 rtl/gfh_core.sv
 rtl/gfh_top_t.sv

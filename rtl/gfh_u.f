@@ -32,6 +32,7 @@ rtl/gfh_seq_lost.sv
 rtl/gfh_seq_compare.sv
 rtl/gfh_seq_decide.sv
 rtl/gfh_seq.sv
+rtl/gfh_seq_relist.sv
 rtl/gfh_arb_seq.sv
 rtl/gfh_hold_banks.sv
 rtl/gfh_hold_discard.sv
@@ -68,5 +69,6 @@ rtl/gfh_rcv.sv
 rtl/gfh_rply_release.sv
 rtl/gfh_rply_u.sv
 rtl/gfh_csr.sv
+rtl/gfh_control.sv
 rtl/gfh_core.sv
 rtl/gfh_top_u.sv
