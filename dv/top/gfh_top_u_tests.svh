@@ -1691,6 +1691,7 @@ task run();
     "random_all_output_ready": test_random_all_output_ready();
     "run_rest_after_resolve": test_run_rest_after_resolve();
     "silent_server_part_at_next": test_silent_server_part_at_next();
+    "next_level_two_owners": test_next_level_two_owners();
     default: check(1'b0, $sformatf("test %s exists", test_name));
   endcase
   end_test();
@@ -1708,6 +1709,7 @@ endtask
 `include "gfh_top_port_tests.svh"
 `include "gfh_top_spill_tests.svh"
 `include "gfh_top_owner_tests.svh"
+`include "gfh_top_owner_directed_tests.svh"
 `include "gfh_top_rcv_tests.svh"
 `include "gfh_top_retract_tests.svh"
 `include "gfh_top_skew_tests.svh"
