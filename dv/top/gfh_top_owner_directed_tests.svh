@@ -33,9 +33,9 @@ endfunction
 // inside the catch-up gap is dropped as a split, so a request above N whose answer comes times
 // out with no attempt. The catch-up gap is asked for as 1+1 and 2+11, and after the timeout of
 // 2+11 its retry work is sent in parts of 2, 3 and 2 by PACE_BURST. The answer to 2+2 is dropped
-// as splits, so 2 to 3 becomes a next level with the count of the retry work. Server 0 loses its
-// answer to 4+3, which therefore counts an attempt and becomes a next level of its own in a free
-// entry. The answer to 7+2 is dropped as splits again, so its timeout counts no attempt and its
+// as splits, so 2 to 3 becomes a next level with the count of the retry work. The servers lose
+// their answer to 4+3, which therefore counts an attempt and becomes a next level of its own in a
+// free entry. The answer to 7+2 is dropped as splits again, so its timeout counts no attempt and its
 // count equals the level 2 to 3. No two entries may hold overlapping ranges (OneOwner), no
 // request may overlap one in flight, and every message but the withheld one must come out.
 task test_next_level_two_owners();
@@ -94,15 +94,13 @@ task test_next_level_two_owners();
 
   // Retry work in parts of 2, 3 and 2, with the answer to the second part lost
   wait_request_from(2, whole, Timeout + 4 * Backoff, first_part);
-  farm.servers[0].drop_per_mille = 1_000;
+  foreach (farm.servers[i]) farm.servers[i].drop_per_mille = 1_000;
   write(REG_PACE_BURST, 3);
   check_request(first_part, 2, 2, "the first retry part");
   wait_request_from(4, first_part, 4 * Timeout, second_part);
-  farm.servers[0].drop_per_mille = 0;
+  foreach (farm.servers[i]) farm.servers[i].drop_per_mille = 0;
   write(REG_PACE_BURST, 2);
-  check_request(second_part, 4, 3, "the second retry part");
-  check(second_part >= 0 && farm.log[second_part].server == 0,
-        "the second retry part goes to server 0, which loses its answer");
+  check_request(second_part, 4, 3, "the second retry part, whose answer is lost");
   wait_request_from(7, second_part, 4 * Timeout, third_part);
   check_request(third_part, 7, 2, "the third retry part");
 

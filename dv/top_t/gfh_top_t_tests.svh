@@ -1151,6 +1151,7 @@ task run();
     "leave_during_answers": test_leave_during_answers();
     "line_skew_phases_random": test_line_skew_phases_random();
     "catchup_shuffled_answers": test_catchup_shuffled_answers();
+    "next_level_two_owners": test_next_level_two_owners();
     default: check(1'b0, $sformatf("test %s exists", test_name));
   endcase
   end_test();
@@ -1222,6 +1223,7 @@ task test_old_session_replay_drops();
 endtask
 
 `include "gfh_top_t_owner_tests.svh"
+`include "gfh_top_owner_directed_tests.svh"
 `include "gfh_top_rcv_tests.svh"
 `include "gfh_top_retract_tests.svh"
 `include "gfh_top_skew_tests.svh"
