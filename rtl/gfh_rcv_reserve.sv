@@ -79,7 +79,7 @@ module gfh_rcv_reserve
 
   // Order of the replay answers. An answer below the one before it shows that answers can reach
   // hold above next, so the cell rules hold for the rest of that window and the whole next one.
-  // Every cancel starts the block in that state again, before the servers have shown their order.
+  // The order belongs to the servers, so a cancel leaves it as it is.
   logic                  answer_q;
   logic [OrderWidth-1:0] answer_seq_q;
   logic [OrderWidth-1:0] answer_last_q;
@@ -97,9 +97,9 @@ module gfh_rcv_reserve
       answer_seq_q     <= '0;
       answer_last_q    <= '0;
       below_q          <= 1'b0;
-      unordered_q      <= 1'b1;
-      unordered_last_q <= 1'b1;
-      ordered_q        <= 1'b0;
+      unordered_q      <= 1'b0;
+      unordered_last_q <= 1'b0;
+      ordered_q        <= 1'b1;
     end else begin
       answer_q     <= answer_valid_i;
       answer_seq_q <= answer_seq_i[OrderWidth-1:0];
@@ -116,12 +116,6 @@ module gfh_rcv_reserve
         unordered_q <= 1'b1;
       end
       ordered_q <= !unordered_q && !unordered_last_q && !below_q;
-
-      if (cancel_i) begin
-        unordered_q      <= 1'b1;
-        unordered_last_q <= 1'b1;
-        ordered_q        <= 1'b0;
-      end
     end
   end
 
@@ -262,6 +256,6 @@ module gfh_rcv_reserve
           32'(quotient_q + 1'b1) * 32'(divisor_q) > 32'(free_q))
   `GFH_ASSERT(AdmissionWithinRoom,
               !$past(ordered_q) |-> admission_q <= RESERVE_WIDTH'($past(room_q)))
-  `GFH_ASSERT(OrderedAfterQuiet, ordered_q |-> !$past(below_q) && !$past(cancel_i))
+  `GFH_ASSERT(OrderedAfterQuiet, ordered_q |-> !$past(below_q))
 
 endmodule

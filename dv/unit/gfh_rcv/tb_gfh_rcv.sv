@@ -169,6 +169,8 @@ module tb_gfh_rcv;
   logic                                answer_end;
   logic                                fill_valid;
   seq_t                                fill_seq;
+  logic                                split_valid = 1'b0;
+  seq_t                                split_seq = '0;
   seq_t                                refused_seq;
 
   logic                                req_valid;
@@ -249,6 +251,8 @@ module tb_gfh_rcv;
       .connection_moved_i (connection_moved),
       .replay_fill_valid_i(fill_valid),
       .replay_fill_seq_i  (fill_seq),
+      .replay_split_valid_i(split_valid),
+      .replay_split_seq_i (split_seq),
       .req_valid_o        (req_valid),
       .req_ready_i        (req_ready),
       .req_o              (req),
@@ -513,6 +517,7 @@ module tb_gfh_rcv;
   bit                                    refusal_latched;
   longint unsigned                       cells_short_at;
   longint unsigned                       order_event_at;
+  bit                                    order_seen;
   seq_t                                  answer_last;
   longint unsigned                       level_next_at;
   int unsigned                           refusal_free;
@@ -670,7 +675,8 @@ module tb_gfh_rcv;
     figure_top = 1;
     req_wait = 0;
     cells_short_at = 0;
-    order_event_at = cycle;
+    order_event_at = 0;
+    order_seen = 1'b0;
     answer_last = 0;
     level_next_at = 0;
     owed_q.delete();
@@ -1320,10 +1326,15 @@ module tb_gfh_rcv;
     if (free_least / figure_top <= owed_most()) cells_short_at = cycle;
   endfunction
 
-  // The block keeps to the cell rule for at least a whole window of 32,768 cycles after a cancel
-  // or a replay answer below the one before it
+  // The block keeps to the cell rule for at least a whole window of 32,768 cycles after a replay
+  // answer below the one before it
   function automatic bit answers_unordered();
-    return cycle <= order_event_at + OrderWindow;
+    return order_seen && cycle <= order_event_at + OrderWindow;
+  endfunction
+
+  function automatic void answers_disorder();
+    order_seen = 1'b1;
+    order_event_at = cycle;
   endfunction
 
   // Largest count the cell rule allows a request taken now: the room of the free cells of the
@@ -2354,7 +2365,7 @@ module tb_gfh_rcv;
             if (item.seq != next_model) held[item.seq] = 1'b1;
             fill_valid_d = 1'b1;
             fill_seq_d   = item.seq;
-            if (item.seq < answer_last) order_event_at = cycle;
+            if (item.seq < answer_last) answers_disorder();
             answer_last = item.seq;
             fills_reported++;
           end
@@ -2537,7 +2548,18 @@ module tb_gfh_rcv;
     repeat (2) @(negedge clk);
     rst_n = 1'b1;
     pacing_start = cycle;
-    repeat (4) @(posedge clk);
+
+    // Show the block two answers out of order, so that the cell rules apply from the start
+    @(posedge clk);
+    split_valid <= 1'b1;
+    split_seq <= 2;
+    @(posedge clk);
+    split_seq <= 1;
+    @(posedge clk);
+    split_valid <= 1'b0;
+    answers_disorder();
+    answer_last = 1;
+    @(posedge clk);
     check(
         state == RCV_IDLE && !learning && !req_valid && !lost_valid && !init_valid &&
           !tx_tvalid && requests == 0 && retries == 0,
@@ -2558,7 +2580,6 @@ module tb_gfh_rcv;
     command.servers = servers;
     @(posedge clk);
     cmd <= command;
-    order_event_at = cycle;
     @(posedge clk);
     cmd <= '0;
   endtask
@@ -2569,7 +2590,6 @@ module tb_gfh_rcv;
     command.leave_session = 1'b1;
     @(posedge clk);
     cmd <= command;
-    order_event_at = cycle;
     @(posedge clk);
     cmd <= '0;
   endtask
@@ -2587,7 +2607,6 @@ module tb_gfh_rcv;
     @(posedge clk);
     learn_valid <= 1'b1;
     learn <= '{value, seq, '0, SRC_LINE_A};
-    order_event_at = cycle;
     @(posedge clk);
     learn_valid <= 1'b0;
   endtask
@@ -2595,7 +2614,6 @@ module tb_gfh_rcv;
   task automatic send_session_end();
     @(posedge clk);
     session_end <= 1'b1;
-    order_event_at = cycle;
     @(posedge clk);
     session_end <= 1'b0;
   endtask
@@ -2604,7 +2622,6 @@ module tb_gfh_rcv;
     @(posedge clk);
     adopt_valid <= 1'b1;
     adopt <= '{value, seq, '0, SRC_LINE_A};
-    order_event_at = cycle;
     @(posedge clk);
     adopt_valid <= 1'b0;
   endtask
