@@ -47,7 +47,7 @@ known() {
 }
 
 # Tests that simulate longest, started first and given a longer wall-clock limit
-long=" catchup r4_double_loss_catchup random_reset random_all r3_low_rate_switchover random shuffled_answers_pace ordered_answers_pace catchup_shuffled_answers "
+long=" catchup r4_double_loss_catchup random_reset random_all r3_low_rate_switchover random shuffled_answers_pace ordered_answers_pace catchup_shuffled_answers ordered_answers_large "
 
 # Run one test and record its verdict
 run() {

@@ -1691,6 +1691,8 @@ task run();
     "random_all_output_ready": test_random_all_output_ready();
     "run_rest_after_resolve": test_run_rest_after_resolve();
     "silent_server_part_at_next": test_silent_server_part_at_next();
+    "ordered_answers_large": test_ordered_answers_large();
+    "catchup_hold_full": test_catchup_hold_full();
     default: check(1'b0, $sformatf("test %s exists", test_name));
   endcase
   end_test();
@@ -1713,3 +1715,4 @@ endtask
 `include "gfh_top_skew_tests.svh"
 `include "gfh_top_recovery_checks.svh"
 `include "gfh_top_traced_tests.svh"
+`include "gfh_top_pace_tests.svh"

@@ -1151,6 +1151,7 @@ task run();
     "leave_during_answers": test_leave_during_answers();
     "line_skew_phases_random": test_line_skew_phases_random();
     "catchup_shuffled_answers": test_catchup_shuffled_answers();
+    "catchup_hold_full": test_catchup_hold_full();
     default: check(1'b0, $sformatf("test %s exists", test_name));
   endcase
   end_test();

@@ -8,9 +8,16 @@ task test_traced_answers_pace(bit shuffled);
   test_answers_pace(shuffled);
 endtask
 
+// The same with 482-byte messages, which need about 4.8 bytes a cycle
+task test_traced_answers_large();
+  tcp.random_splits = 1'b0;
+  test_ordered_answers_large();
+endtask
+
 // Dispatch of the traced cases, ahead of the test table of the build
 function automatic bit traced_case(string name);
-  return name inside {"shuffled_answers_pace", "ordered_answers_pace", "random_all_answer_at_next",
+  return name inside {"shuffled_answers_pace", "ordered_answers_pace", "ordered_answers_large",
+                      "random_all_answer_at_next",
                       "run_rest_after_resolve", "connection_fails_after_whole_data",
                       "connection_fails_request_offered"};
 endfunction
@@ -19,6 +26,7 @@ task run_traced();
   case (test_name)
     "shuffled_answers_pace": test_traced_answers_pace(1'b1);
     "ordered_answers_pace": test_traced_answers_pace(1'b0);
+    "ordered_answers_large": test_traced_answers_large();
     "random_all_answer_at_next": test_random_all_answer_at_next();
     "run_rest_after_resolve": test_run_rest_after_resolve();
     "connection_fails_after_whole_data": test_connection_fails_after_whole_data();

@@ -154,6 +154,7 @@ module tb_gfh_top_t;
     `include "gfh_top_port_tests.svh"
     `include "gfh_top_spill_tests.svh"
     `include "gfh_top_recovery_checks.svh"
+    `include "gfh_top_pace_tests.svh"
     `include "gfh_top_t_traced_tests.svh"
     `include "gfh_top_t_sweep_tests.svh"
   endclass
