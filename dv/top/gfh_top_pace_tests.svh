@@ -162,20 +162,22 @@ endtask
 // every 150 to 300 cycles fill hold and then the spill ring. The servers answer every request
 // in order 20,000 cycles after it, and the DRAM fails responses as dram_error_phases gives. An
 // answer in order leaves straight from N, so a hold full of live messages must not keep the
-// requests to one message a round trip. The block must return to LIVE and deliver every message.
+// requests to one message a round trip. The block must return to LIVE and deliver every message
+// within the catch-up formula for its numbers, with a round trip more for every PACE_OUTSTANDING
+// DRAM errors, since each error lists a gap that is requested at once.
 task test_catchup_hold_full();
   localparam int unsigned RoundTrip = 20_000;
   localparam int unsigned Tick = 600;
   localparam int unsigned Rate = 60;
   localparam int unsigned Backlog = 500;
-  localparam u64_t ErrorsEnd = 34_000;
-  u64_t bound, join_accepted, figure, last_error, restart, deadline;
+  localparam int unsigned Outstanding = 8;
+  u64_t bound, join_accepted, figure, last_error, deadline;
+  int unsigned given, rounds;
   gfh_record cut;
   logic [31:0] refusals, timeouts, errors;
   bit reached;
 
-  // 1.1 x 500 / (60/600 - 4/225) + 20,000 = 26,689 cycles, counted from the last DRAM error,
-  // since an error lists its messages again as a gap requested at once
+  // 1.1 x 500 / (60/600 - 4/225) + 20,000 = 26,689 cycles before the DRAM errors
   bound = u64_t'(1.1 * real'(Backlog) / (real'(Rate) / real'(Tick) - 4.0 / 225.0))
       + u64_t'(RoundTrip);
   start(4'b0011, RoundTrip);
@@ -184,12 +186,12 @@ task test_catchup_hold_full();
   write(REG_TICK_CYCLES, Tick);
   write(REG_PACE_RATE, Rate);
   write(REG_PACE_BURST, 512);
-  write(REG_PACE_OUTSTANDING, 8);
+  write(REG_PACE_OUTSTANDING, Outstanding);
   prepublish(Backlog);
   join_session(1'b1, '0, 1, 4'b0011);
   join_accepted = last_command_accepted();
-  max_cycles = join_accepted + ErrorsEnd + bound + 500_000;
-  $display("[%0d] joined with %0d messages in backlog, catch-up bound %0d cycles after the DRAM errors",
+  max_cycles = join_accepted + bound + 1_000_000;
+  $display("[%0d] joined with %0d messages in backlog, catch-up bound %0d cycles before the DRAM errors",
            cycle, Backlog, bound);
 
   // Live feed, DRAM errors and the switch
@@ -199,10 +201,12 @@ task test_catchup_hold_full();
     watch_pace();
   join_none
   dram_error_phases(join_accepted, last_error);
-  restart = last_error > join_accepted + ErrorsEnd ? last_error - join_accepted : ErrorsEnd;
-  $display("[%0d] last DRAM error response at %0d, LIVE due by %0d cycles after the JOIN", cycle,
-           last_error, restart + bound);
-  deadline = join_accepted + restart + bound + 100_000;
+  given = dram.write_errors_sent + dram.read_errors_sent;
+  rounds = (given + Outstanding - 1) / Outstanding;
+  bound += u64_t'(rounds) * u64_t'(RoundTrip);
+  $display("[%0d] %0d DRAM error responses, the last at %0d, LIVE due by %0d cycles after the JOIN",
+           cycle, given, last_error, bound);
+  deadline = join_accepted + bound + 100_000;
   wait_state(STATE_LIVE, deadline > cycle ? deadline - cycle : 64, reached);
   pace_watch = 1'b0;
   stop_feeds();
@@ -220,8 +224,8 @@ task test_catchup_hold_full();
   check(dram.write_errors_sent >= 3 && dram.read_errors_sent >= 3, $sformatf(
         "DRAM write and read errors given (%0d and %0d)", dram.write_errors_sent,
         dram.read_errors_sent));
-  check(reached && cut != null && figure <= restart + bound, $sformatf(
-        "LIVE within %0d cycles of the JOIN (%0d, %s)", restart + bound, figure,
+  check(reached && cut != null && figure <= bound, $sformatf(
+        "LIVE within %0d cycles of the JOIN (%0d, %s)", bound, figure,
         cut != null ? "reached" : "not reached"));
   expect_complete(400_000);
   check(refmodel.losses == 0, "no LOSS");
