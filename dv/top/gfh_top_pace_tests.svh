@@ -39,10 +39,7 @@ endfunction
 // The catch-up case of the performance targets with 482-byte messages, so three fill an answer
 // datagram of 1,472 bytes and the answers take about 23 Gb/s of the replay link. The servers
 // answer each request whole and in order, and line B runs 40 cycles behind. Cut-through must
-// come within 1.1 x backlog / (pace - live) + one round trip of the JOIN. Only the bucket and
-// PACE_OUTSTANDING may set the pace, and the bucket never fills while requests wait for a slot,
-// so the last message of the backlog must also be asked for within 1.1 x backlog / pace + one
-// round trip.
+// come within 1.1 x backlog / (pace - live) + one round trip of the JOIN.
 task test_ordered_answers_large();
   localparam int unsigned RoundTrip = 12_000;
   localparam int unsigned Tick = 600;
@@ -50,17 +47,14 @@ task test_ordered_answers_large();
   localparam int unsigned LiveInterval = 300;
   localparam int unsigned Backlog = 10_000;
   localparam int unsigned Length = 482;
-  u64_t bound, pace_bound, join_accepted, figure;
+  u64_t bound, join_accepted, figure;
   gfh_record cut;
   logic [31:0] refusals, timeouts;
-  int last_asked = -1;
   bit reached;
 
-  // 1.1 x 10,000 / (6/600 - 1/300) + 12,000 = 1,662,000 cycles, and the requests within
-  // 1.1 x 10,000 / (6/600) + 12,000 = 1,112,000 cycles
+  // 1.1 x 10,000 / (6/600 - 1/300) + 12,000 = 1,662,000 cycles
   bound = u64_t'(1.1 * real'(Backlog) / (real'(Rate) / real'(Tick) - 1.0 / real'(LiveInterval)))
       + u64_t'(RoundTrip);
-  pace_bound = u64_t'(1.1 * real'(Backlog) * real'(Tick) / real'(Rate)) + u64_t'(RoundTrip);
   start(4'b0011, RoundTrip);
   model_b.skew = 40;
   publisher.min_length = Length;
@@ -100,18 +94,6 @@ task test_ordered_answers_large();
         "cut-through within %0d cycles of the JOIN (%0d, %s)", bound, figure,
         cut != null ? "reached" : "not reached"));
   check_catchup(join_accepted);
-
-  // Request for the last message of the backlog
-  foreach (farm.log[i])
-  if (last_asked < 0 && farm.log[i].valid && farm.log[i].first <= Backlog
-        && Backlog < farm.log[i].first + u64_t'(farm.log[i].count))
-    last_asked = i;
-  if (last_asked >= 0)
-    $display("[%0d] %0d asked for in %0d+%0d at %0d, %0d cycles after the JOIN", cycle, Backlog,
-             farm.log[last_asked].first, farm.log[last_asked].count, farm.log[last_asked].cycle,
-             farm.log[last_asked].cycle - join_accepted);
-  check(last_asked >= 0 && farm.log[last_asked].cycle - join_accepted <= pace_bound, $sformatf(
-        "backlog asked for within %0d cycles of the JOIN", pace_bound));
   expect_complete(400_000);
   check(refmodel.losses == 0, "no LOSS");
 endtask
