@@ -1692,6 +1692,8 @@ task run();
     "run_rest_after_resolve": test_run_rest_after_resolve();
     "silent_server_part_at_next": test_silent_server_part_at_next();
     "next_level_two_owners": test_next_level_two_owners();
+    "ordered_answers_large": test_ordered_answers_large();
+    "catchup_hold_full": test_catchup_hold_full();
     default: check(1'b0, $sformatf("test %s exists", test_name));
   endcase
   end_test();
@@ -1715,3 +1717,4 @@ endtask
 `include "gfh_top_skew_tests.svh"
 `include "gfh_top_recovery_checks.svh"
 `include "gfh_top_traced_tests.svh"
+`include "gfh_top_pace_tests.svh"

@@ -1152,6 +1152,7 @@ task run();
     "line_skew_phases_random": test_line_skew_phases_random();
     "catchup_shuffled_answers": test_catchup_shuffled_answers();
     "next_level_two_owners": test_next_level_two_owners();
+    "catchup_hold_full": test_catchup_hold_full();
     default: check(1'b0, $sformatf("test %s exists", test_name));
   endcase
   end_test();
