@@ -1664,6 +1664,7 @@ task run();
     "relist_beside_flight_room": test_relist_beside_flight(1'b0);
     "relist_beside_flight_full": test_relist_beside_flight(1'b1);
     "latency_short_runs": test_latency_short_runs();
+    "latency_close_lines": test_latency_close_lines();
     "dead_server_hold_full": test_dead_server_hold_full();
     "spared_timeout_hold_full": test_spared_timeout_hold_full();
     "relist_in_retry": test_relist_in_retry();
@@ -1706,6 +1707,7 @@ endtask
 `include "gfh_top_replay_tests.svh"
 `include "gfh_top_u_store_tests.svh"
 `include "gfh_top_port_tests.svh"
+`include "gfh_top_latency_tests.svh"
 `include "gfh_top_spill_tests.svh"
 `include "gfh_top_owner_tests.svh"
 `include "gfh_top_rcv_tests.svh"

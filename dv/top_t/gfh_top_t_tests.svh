@@ -1136,6 +1136,7 @@ task run();
     "relist_beside_flight_room": test_relist_beside_flight(1'b0);
     "relist_beside_flight_full": test_relist_beside_flight(1'b1);
     "latency_short_runs": test_latency_short_runs();
+    "latency_close_lines": test_latency_close_lines();
     "dead_server_hold_full": test_dead_server_hold_full();
     "relist_in_retry": test_relist_in_retry();
     "refusal_inside_flight": test_refusal_inside_flight();

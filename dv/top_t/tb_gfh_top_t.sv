@@ -152,6 +152,7 @@ module tb_gfh_top_t;
     `include "gfh_top_session_tests.svh"
     `include "gfh_top_replay_tests.svh"
     `include "gfh_top_port_tests.svh"
+    `include "gfh_top_latency_tests.svh"
     `include "gfh_top_spill_tests.svh"
     `include "gfh_top_recovery_checks.svh"
     `include "gfh_top_t_traced_tests.svh"
