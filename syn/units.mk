@@ -34,13 +34,15 @@ UNIT_FILES_gfh_rply_u := rtl/gfh_rply_release.sv rtl/gfh_rply_u.sv
 UNIT_FILES_gfh_rply_t := $(UNIT_FILES_gfh_dgram) rtl/gfh_rply_release.sv rtl/gfh_rply_t_rx.sv \
   rtl/gfh_rply_t.sv
 UNIT_FILES_gfh_csr := rtl/gfh_csr.sv
+UNIT_FILES_gfh_control := rtl/gfh_control.sv
+UNIT_FILES_gfh_seq_relist := rtl/gfh_seq_relist.sv
 
 # Units that make pnr lays out
 # Together they hold every module of both builds except the wrappers that only
-# connect units (gfh_core, gfh_arb_seq, gfh_merge_store and the two tops) and the
-# reset synchronizer, which whole-block synthesis times.
-PNR_UNITS := gfh_rx gfh_dgram gfh_arb gfh_seq gfh_seq_lost gfh_seq_offer gfh_hold gfh_merge \
-  gfh_out gfh_spill gfh_rcv gfh_rply_u gfh_rply_t gfh_csr
+# connect units (gfh_core, gfh_arb_seq and gfh_merge_store) and the two tops, whose
+# only logic is the reset synchronizer of their replay units.
+PNR_UNITS := gfh_rx gfh_dgram gfh_arb gfh_seq gfh_seq_lost gfh_seq_offer gfh_seq_relist gfh_hold \
+  gfh_merge gfh_out gfh_spill gfh_rcv gfh_rply_u gfh_rply_t gfh_csr gfh_control
 
 # Layout settings of each unit
 # A unit past 40,000 cells is laid out at the reduced sizes of GFH_REDUCED in
@@ -55,7 +57,7 @@ PNR_SETTINGS_gfh_hold := UNIT_DEFINES="-D GFH_REDUCED" VERILOG_TOP_PARAMS="BANKS
   HOLD_SLACK_MARGIN=25 CTS_ARGS="-sink_clustering_enable -repair_clock_nets -macro_clustering_size 2"
 # gfh_seq_offer has 5,966 ports, which M4 and M5 alone only place around a die
 # that its cells fill to under a tenth, so its pins also use M6 and M7.
-PNR_SETTINGS_gfh_seq_offer := CORE_UTILIZATION=20 HOLD_SLACK_MARGIN=25 \
+PNR_SETTINGS_gfh_seq_offer := CORE_UTILIZATION=20 HOLD_SLACK_MARGIN=10 \
   IO_PLACER_H="M4 M6" IO_PLACER_V="M5 M7"
 PNR_SETTINGS_gfh_rply_t := HOLD_SLACK_MARGIN=25 \
   VERILOG_TOP_PARAMS="DATAGRAMS 2 DECODER_RECENT_BEATS 2 DECODER_QUEUE_FRONT 4"
@@ -65,6 +67,8 @@ PNR_SETTINGS_gfh_spill := UNIT_DEFINES="-D GFH_REDUCED" \
   VERILOG_TOP_PARAMS="BUFFER_WORDS 128 DATA_DEPTH 64 INDEX_READS 2" HOLD_SLACK_MARGIN=25
 PNR_SETTINGS_gfh_seq := UNIT_DEFINES="-D GFH_REDUCED" HOLD_SLACK_MARGIN=25
 PNR_SETTINGS_gfh_seq_lost := HOLD_SLACK_MARGIN=25
+PNR_SETTINGS_gfh_seq_relist := HOLD_SLACK_MARGIN=25
+PNR_SETTINGS_gfh_control := HOLD_SLACK_MARGIN=25
 
 # Units that whole-block synthesis maps in runs of their own
 # Each is instantiated once in a build, with its default parameters, and the
