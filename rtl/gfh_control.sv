@@ -375,15 +375,23 @@ module gfh_control
   // Registers
   rcv_state_e       shown_state_q;
   logic       [5:0] gap_count;
+  logic       [5:0] gap_count_q;
 
   always_comb begin
     gap_count = '0;
     for (int entry = 0; entry < GAP_ENTRIES; entry++) gap_count += 6'(gap_valid_i[entry]);
   end
 
+  // Register the gap count, since the sum of the gap table's valid bits and the status
+  // path of gfh_csr do not fit one period between units. STATUS shows it a cycle late.
   always_ff @(posedge clk_i or negedge control_rst_n) begin
-    if (!control_rst_n) shown_state_q <= RCV_IDLE;
-    else shown_state_q <= shown_state;
+    if (!control_rst_n) begin
+      shown_state_q <= RCV_IDLE;
+      gap_count_q   <= '0;
+    end else begin
+      shown_state_q <= shown_state;
+      gap_count_q   <= gap_count;
+    end
   end
 
   always_comb begin
@@ -398,7 +406,7 @@ module gfh_control
     status_o.next      = next_i;
     status_o.head      = head_i;
     status_o.spilled   = spill_count_i;
-    status_o.gaps      = gap_count;
+    status_o.gaps      = gap_count_q;
     status_o.session   = session_i;
     status_o.server    = BUILD_T ? rply_server_i : rcv_server_i;
     status_o.in_flight = 4'(rcv_in_flight_i);
