@@ -146,7 +146,8 @@ endtask
 // answer in order leaves straight from N, so a hold full of live messages must not keep the
 // requests to one message a round trip. The block must return to LIVE and deliver every message
 // within the catch-up formula for its numbers, with a round trip more for every PACE_OUTSTANDING
-// DRAM errors, since each error lists a gap that is requested at once.
+// DRAM errors, since each error lists a gap that is requested at once, and in build T one more
+// for the login at the join.
 task test_catchup_hold_full();
   localparam int unsigned RoundTrip = 20_000;
   localparam int unsigned Tick = 600;
@@ -184,7 +185,7 @@ task test_catchup_hold_full();
   join_none
   dram_error_phases(join_accepted, last_error);
   given = dram.write_errors_sent + dram.read_errors_sent;
-  rounds = (given + Outstanding - 1) / Outstanding;
+  rounds = (given + Outstanding - 1) / Outstanding + session_round_trips();
   bound += u64_t'(rounds) * u64_t'(RoundTrip);
   $display("[%0d] %0d DRAM error responses, the last at %0d, LIVE due by %0d cycles after the JOIN",
            cycle, given, last_error, bound);

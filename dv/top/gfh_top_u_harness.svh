@@ -332,6 +332,11 @@ always @(posedge clk) begin
   end
 end
 
+// Round trips of the replay session before the first request, none over UDP
+function automatic int unsigned session_round_trips();
+  return 0;
+endfunction
+
 // Longest wait for a record, at least twice the request timeout in force
 function automatic u64_t progress_limit();
   return stall_limit > 2 * u64_t'(timeout_cycles) ? stall_limit : 2 * u64_t'(timeout_cycles);

@@ -328,6 +328,11 @@ function automatic bit answers_owed();
   return 1'b0;
 endfunction
 
+// Round trips of the replay session before the first request, the login at the join
+function automatic int unsigned session_round_trips();
+  return 1;
+endfunction
+
 // Longest wait for a record, at least twice the request timeout in force
 function automatic u64_t progress_limit();
   return stall_limit > 2 * u64_t'(timeout_cycles) ? stall_limit : 2 * u64_t'(timeout_cycles);
