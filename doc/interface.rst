@@ -1064,7 +1064,7 @@ A fill that a store refuses is dropped, and its sequence is listed again some cy
 
 After ATTEMPTS timeouts on one server, the parts fail over at once, with no backoff, to the next server in index order, wrapping around, among the servers that are enabled and in the join set and that this range has not yet used up. FAILOVER is raised, and new requests go to that server from then on. When a range has used up every usable server, it is declared lost.
 
-Each part of a range counts its own timeouts. A part that times out while its entry holds a next level with a different count, or a level that it neither touches nor overlaps, is placed in a free entry as a next level of its own. With no free entry a part that touches or overlaps the level joins it, and the level keeps the lower count, which is the one with fewer servers used up or, with as many, fewer timeouts on its server. A part that does not touch the level must not join it, since another entry may own the sequences between the two. With no free entry it goes back in front of its entry's retry work, which starts right above it, and is asked again from there without a backoff. It then takes the count of that retry work, or keeps its own count where the entry holds no retry work. In a full table a part can therefore be asked of a server more than ATTEMPTS times, but it never fails over or is declared lost before it has timed out ATTEMPTS times on each server it has used up.
+Each part of a range counts its own timeouts. A part that times out while its entry holds a next level with a different count is placed in a free entry as a next level of its own. With no free entry it joins the level, and the level keeps the lower count, which is the one with fewer servers used up or, with as many, fewer timeouts on its server. In a full table a part can therefore be asked of a server more than ATTEMPTS times, but it never fails over or is declared lost before it has timed out ATTEMPTS times on each server it has used up.
 
 The part at N keeps its own count even in a full table, because a server that never answers would otherwise hold N for good. When a request whose range covers N times out, the block keeps that range with the request's count, and the next request that starts at N from retry work or a next level takes that count and ends where that range ends. The part at N therefore fails over after ATTEMPTS timeouts on its server and is declared lost once it has used up every usable server, whatever count the level that it joined keeps.
 

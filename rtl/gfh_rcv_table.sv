@@ -248,21 +248,10 @@ module gfh_rcv_table
     end
   end
 
-  // Request range that touches or overlaps the next level. The flag is a cycle late, which is
-  // safe, because neither range of an entry in flight moves in the cycle before its timeout.
-  logic [ENTRIES-1:0] join_touch_q;
-
-  always_ff @(posedge clk_i) begin
-    for (int entry = 0; entry < ENTRIES; entry++) begin
-      join_touch_q[entry] <= $signed(req_first_q[entry][31:0] - high_last_q[entry][31:0]) <= 1 &&
-          $signed(high_first_q[entry][31:0] - req_last_q[entry][31:0]) <= 1;
-    end
-  end
-
-  // Part that times out beside a next level of another count, or apart from its level. It keeps
-  // its own count as the next level of a free entry. Its timeout is due a cycle before it is
-  // taken, and the issue pipeline claims no free entry in the cycle after a due one, so only a
-  // split of this cycle and the entry that the pipeline holds for its request are left out.
+  // Part that times out beside a next level of another count. It keeps its own count as the next
+  // level of a free entry. Its timeout is due a cycle before it is taken, and the issue pipeline
+  // claims no free entry in the cycle after a due one, so only a split of this cycle and the entry
+  // that the pipeline holds for its request are left out.
   logic      [    ENTRIES-1:0] level_timeout;
   logic      [    ENTRIES-1:0] apart_need;
   logic      [    ENTRIES-1:0] apart_free;
@@ -270,7 +259,6 @@ module gfh_rcv_table
   logic                        apart_exists;
   logic                        apart;
   logic      [    ENTRIES-1:0] join_level;
-  logic      [    ENTRIES-1:0] join_front;
   seq_t                        apart_first;
   seq_t                        apart_last;
   rcv_meta_t                   apart_meta;
@@ -291,15 +279,10 @@ module gfh_rcv_table
     level_timeout = timeout_i & ~timeout_lost_i & ~borrowed_q;
     for (int entry = 0; entry < ENTRIES; entry++) begin
       apart_need[entry] = level_timeout[entry] && high_valid_q[entry] &&
-          (timeout_meta_i[entry] != high_meta_q[entry] || !join_touch_q[entry]);
+          timeout_meta_i[entry] != high_meta_q[entry];
     end
     apart = apart_need != '0 && apart_exists && !cancel_i;
-
-    // With no free entry, a part apart from its level goes back in front of its retry work,
-    // which starts right above it, since the sequences between it and the level may have
-    // another owner
-    join_front = apart_exists ? '0 : level_timeout & high_valid_q & ~join_touch_q;
-    join_level = level_timeout & ~(apart_need & {ENTRIES{apart_exists}}) & ~join_front;
+    join_level = level_timeout & ~(apart_need & {ENTRIES{apart_exists}});
 
     apart_first   = '0;
     apart_last    = '0;
@@ -315,19 +298,6 @@ module gfh_rcv_table
         apart_age     = apart_age | due_age_q[entry];
       end
     end
-  end
-
-  // Part put in front of retry work while the issue pipeline holds its entry for a top part. The
-  // pipeline's drop of that work, or its last part taking the rest of it, then leaves the part.
-  logic [ENTRIES-1:0] front_held_q;
-  logic [ENTRIES-1:0] front_held;
-
-  assign front_held = front_held_q | join_front;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) front_held_q <= '0;
-    else if (cancel_i) front_held_q <= '0;
-    else front_held_q <= front_held & issue_owns_i;
   end
 
   // Count of a level that a part joins when no entry is free. The level keeps the lower count,
@@ -442,19 +412,8 @@ module gfh_rcv_table
         if (split_open && split_pick[entry]) high_valid_q[entry] <= 1'b0;
       end
 
-      // Take a part back in front of its retry work
-      for (int entry = 0; entry < ENTRIES; entry++) begin
-        if (join_front[entry]) begin
-          low_valid_q[entry]   <= 1'b1;
-          low_blocked_q[entry] <= 1'b0;
-          if (!low_valid_q[entry]) merge_valid_q[entry] <= 1'b0;
-        end
-      end
-
       // Drop empty retry work, or an empty next level
-      if (no_parts_i && !from_level_i && !front_held[hold_slot_i]) begin
-        low_valid_q[hold_slot_i] <= 1'b0;
-      end
+      if (no_parts_i && !from_level_i) low_valid_q[hold_slot_i] <= 1'b0;
       if (no_parts_i && from_level_i) high_valid_q[hold_slot_i] <= 1'b0;
 
       // Mark a held-back part
@@ -478,7 +437,7 @@ module gfh_rcv_table
       end
       if (finish_i && !from_fresh_i && finish_spent_i) begin
         if (from_level_i) high_valid_q[hold_slot_i] <= 1'b0;
-        else if (!front_held[hold_slot_i]) low_valid_q[hold_slot_i] <= 1'b0;
+        else low_valid_q[hold_slot_i] <= 1'b0;
       end
 
       if (cancel_i) begin
@@ -511,13 +470,6 @@ module gfh_rcv_table
             lower_count(timeout_meta_i[entry].tried, timeout_meta_i[entry].attempts,
                         high_meta_q[entry].tried, high_meta_q[entry].attempts)) begin
           high_meta_q[entry] <= timeout_meta_i[entry];
-        end
-      end
-      if (join_front[entry]) begin
-        low_first_q[entry] <= req_first_q[entry];
-        if (!low_valid_q[entry]) begin
-          low_last_q[entry] <= req_last_q[entry];
-          meta_q[entry]     <= timeout_meta_i[entry];
         end
       end
       if (level_start[entry]) begin
@@ -559,9 +511,6 @@ module gfh_rcv_table
       if (from_level_i && !finish_spent_i) high_first_q[hold_slot_i] <= rest_first_i;
       if (!from_bottom_i && !from_fresh_i && !finish_spent_i) begin
         low_last_q[hold_slot_i] <= rest_last_i;
-      end
-      if (!from_bottom_i && !from_fresh_i && finish_spent_i && front_held[hold_slot_i]) begin
-        low_last_q[hold_slot_i] <= req_last_q[hold_slot_i];
       end
     end
   end
@@ -854,20 +803,12 @@ module gfh_rcv_table
 
 `ifndef SYNTHESIS
   logic [ENTRIES-1:0] backoff_spent;
-  logic [ENTRIES-1:0] rest_above;
-
-  always_comb begin
-    for (int entry = 0; entry < ENTRIES; entry++) begin
-      rest_above[entry] = low_first_q[entry] == req_last_q[entry] + seq_t'(1);
-    end
-  end
 
   always_comb begin
     for (int entry = 0; entry < ENTRIES; entry++) backoff_spent[entry] = backoff_q[entry] == '0;
   end
 
   `GFH_ASSERT(BackoffZeroFlag, backoff_zero_q == backoff_spent)
-  `GFH_ASSERT(FrontBesideRest, (join_front & low_valid_q & ~rest_above) == '0)
 `endif
 
 endmodule
