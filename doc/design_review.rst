@@ -1,7 +1,7 @@
 Design review
 =============
 
-The plan was reviewed before any design work by reviewers who had only the requirements and the plan. They worked concrete cases through it and reported only faults that they could show, each with its failing case. Rows R1 to R14 are their findings, and rows S1 to S6 are six further cases found by a later reading of the plan. Rows F1 to F54 are faults that tests, proofs and synthesis runs found in the design later, each reduced to its failing case in the same way. Every fix below is in the architecture or the interface specification. The status column gives the result of the covering test in ``make test`` as it stands.
+The plan was reviewed before any design work by reviewers who had only the requirements and the plan. They worked concrete cases through it and reported only faults that they could show, each with its failing case. Rows R1 to R14 are their findings, and rows S1 to S6 are six further cases found by a later reading of the plan. Rows F1 to F57 are faults that tests, proofs and synthesis runs found in the design later, each reduced to its failing case in the same way. Every fix below is in the architecture or the interface specification. The status column gives the result of the covering test in ``make test`` as it stands.
 
 .. list-table::
    :header-rows: 1
@@ -430,8 +430,8 @@ The plan was reviewed before any design work by reviewers who had only the requi
    * - F50
      - A part whose count differs from its entry's next level takes a free entry, and a later part of the entry that does not touch the level then joins it across the sequences that the free entry holds. ``random_all`` of build U on seed 35 joins 333 to 334 to the level 328 to 329 while another entry owns 330 to 332.
      - medium
-     - None yet. A part should join its entry's next level only where the two touch.
-     - Top test ``top_u.random_all.35``.
+     - None yet. A part should join its entry's next level only where the two touch. Putting such a part back in front of its entry's retry work, with that work's count and no backoff, kept ``OneOwner`` but broke the part counts of the ``gfh_rcv`` testbench and the TIMEOUTS bound of ``top_u.random`` on seed 12, so it was taken back.
+     - Top tests ``next_level_two_owners`` of both builds and ``top_u.random_all.35``.
      - fails (listed)
    * - F51
      - A frame whose speculative run was on the output yielded to the other line's earlier copy once it had resolved. In ``random_all`` of build T on seed 34 line B's frame resolved with 2761 to 2764 still in its buffer, line A showed its earlier copy of 2753 behind a full claim queue, and neither line could move: the output waited inside line B's run for good.
@@ -455,5 +455,23 @@ The plan was reviewed before any design work by reviewers who had only the requi
      - gfh_seq_offer has 5,966 ports, which a die at the default utilization of 40 percent cannot place. At 8 percent its first layout routed cleanly and met hold but missed setup at the slow corner by 24.2 ps from the join input (``init_i``) to the mark valid (``mark_valid_o``), a path between ports that synthesis met by 52.1 ps within the 700 ps share of the mark.
      - medium
      - The mark valid meets ``init_i`` in a single gate, and the pins also use M6 and M7 so that the die can be filled to 20 percent, which meets that path. Grouping the two pins at 8 percent made it worse (-167.8 ps), because the buffer that drives ``init_i`` to its many loads then crossed the die.
-     - ``make pnr DESIGN_NAME=gfh_seq_offer``.
-     - fails by 2.0 ps on an edit input behind four hold buffers (listed)
+     - ``make pnr DESIGN_NAME=gfh_seq_offer``. With hold repaired to 25 ps, four hold buffers on an edit input (``joined_i``) left -2.0 ps of setup, so this unit repairs hold to the flow's 10 ps.
+     - passes
+   * - F55
+     - A request was kept to the room that hold's free cells give for messages of the largest recent size, less the messages owed to the requests in flight, and to 1,024 cells of such messages above N. Answers that arrive in order go straight to the output and take no cell, yet they held the room. With hold full of live messages each round trip asked for one message at N, and a late join behind 500 messages with DRAM errors crawled at one message per 20,000 cycles.
+     - high
+     - The block watches the order of the replay fills. While the answers come in order the requests follow the bucket and PACE_OUTSTANDING alone. From an answer below the one before it to the end of the next 32,768-cycle window, the room and the reach apply as before (Gaps and requests).
+     - Top tests ``catchup_hold_full`` and ``ordered_answers_large`` of both builds, with ``shuffled_answers_pace``, ``ordered_answers_pace`` and ``catchup_shuffled_answers``.
+     - passes. ``ordered_answers_large`` (482-byte messages in ordered answers) also met its target before the change
+   * - F56
+     - With both lines carrying every datagram 1 to 5 cycles apart and their framing drawn apart, a message waits in the arbiter behind the other line's frame of the datagram before it until that frame resolves, and then takes 12 to 29 cycles from the beat holding its last byte. In the same run line A's copy of 4100 wins where line B's copy was stamped a cycle earlier.
+     - high
+     - None yet.
+     - Top test ``latency_close_lines`` of both builds.
+     - fails (listed)
+   * - F57
+     - The logic of ``gfh_core`` (session records, join and leave state, the DRAM bursts open, the gap count, the status and events for ``gfh_csr`` and the reset synchronizer) and of ``gfh_arb_seq`` (the run of refused sequences) lay in no unit that ``make pnr`` lays out, so none of it was placed, routed or signed off.
+     - medium
+     - The logic moved unchanged into two units, ``gfh_control`` and ``gfh_seq_relist``, which ``make pnr`` lays out, and ``gfh_core`` and ``gfh_arb_seq`` only connect units. The unit run of ``gfh_control`` missed setup by 24.2 ps from the gap table's valid bits through their sum into STATUS, so the gap count now leaves a register and STATUS shows it a cycle later.
+     - ``make pnr DESIGN_NAME=gfh_control`` and ``make pnr DESIGN_NAME=gfh_seq_relist``, and the top-level tests of both builds.
+     - see the Layout section of the README

@@ -131,7 +131,7 @@ Every array over 4,096 bits sits behind a RAM wrapper (`rtl/common/gfh_ram_1p.sv
 
 ## Layout
 
-The whole block maps to about 955,000 cells, far more than the OpenROAD flow can route on a 24 GB host, so layout is made unit by unit, each with its own RAM macros, from the same `syn/config.mk` and `syn/constraint.sdc` that synthesis uses, at 600 MHz with the slow (WC) and fast (BC) corners. In a unit run every port budget counts from the clock as it reaches the unit's registers, because the units hang off one balanced tree. An output must not change before the 20 ps hold uncertainty has passed and an input is credited with that earliest arrival, so hold between units is met when each unit meets it in its own run. `rst_ni` of a unit run stands for a branch of the reset synchronizer and is timed as an input, so the release of the unit's reset tree is checked for recovery and removal. The glue of `gfh_core`, `gfh_arb_seq`, `gfh_merge_store` and the two tops, which only connects units, is timed in whole-block synthesis and not laid out.
+The whole block maps to about 955,000 cells, far more than the OpenROAD flow can route on a 24 GB host, so layout is made unit by unit, each with its own RAM macros, from the same `syn/config.mk` and `syn/constraint.sdc` that synthesis uses, at 600 MHz with the slow (WC) and fast (BC) corners. In a unit run every port budget counts from the clock as it reaches the unit's registers, because the units hang off one balanced tree. An output must not change before the 20 ps hold uncertainty has passed and an input is credited with that earliest arrival, so hold between units is met when each unit meets it in its own run. `rst_ni` of a unit run stands for a branch of the reset synchronizer and is timed as an input, so the release of the unit's reset tree is checked for recovery and removal. `gfh_core`, `gfh_arb_seq` and `gfh_merge_store` only connect units, and their logic lies in `gfh_control` (the reset synchronizer of the core, session records, join and leave state, the DRAM bursts open, the gap count and the status and events for `gfh_csr`) and `gfh_seq_relist` (the run of refused sequences), which are laid out like any unit. The two tops connect units too, but each also holds the reset synchronizer of its replay units (`gfh_rst_sync`), whose flops lie in no layout and are timed only in whole-block synthesis (see Known issues).
 
 Plain `make pnr` lays out every unit of `PNR_UNITS` in `syn/units.mk`, `PNR_JOBS` (default 1) at a time on `PNR_CORES` cores each (by default the host's cores shared among the jobs), each with the settings that `syn/units.mk` gives it, and fails if any unit misses. `make pnr DESIGN_NAME=<unit>` lays out one unit with the same settings. Each run goes through the flow to its final report, then `syn/signoff.tcl` on the routed design with extracted parasitics, then `syn/pnr_check.sh`, which fails on any miss or on any report section it cannot find. A unit passes when every net is routed, the router reports no DRC violation, no setup, hold, recovery or removal slack is negative at either corner, and the flow ends within `PNR_LIMIT` (7,200 s). A detailed router held about 16 GB for a unit of 45,000 cells here, so on a 24 GB host you run one unit at a time.
 
@@ -156,33 +156,35 @@ The table below gives the last layout of each unit. Cells leave out fillers, dec
 | gfh_dgram | 39,911 | 8,265.2 | 12 | 42.5 % | +14.9 ps | +69.9 ps | +569.1 ps | +8.4 ps | 0 | 4,445 s | passed, not run again since |
 | gfh_merge | 47,324 | 6,175.5 | 0 | 43.9 % | +9.8 ps | +42.3 ps | +174.6 ps | +22.1 ps | 0 | 5,909 s | passed, not run again since |
 | gfh_rply_u | 24,408 | 5,033.8 | 6 | 42.2 % | +253.2 ps | +49.1 ps | +530.1 ps | +13.4 ps | 0 | 2,449 s | passed, not run again since |
-| gfh_seq_offer | 14,301 | 1,962.3 | 0 | 22.9 % | -2.0 ps | +47.5 ps | +83.7 ps | +22.0 ps | 0 | 4,491 s | failed |
+| gfh_seq_offer | 13,763 | 1,923.0 | 0 | 22.5 % | +14.9 ps | +23.5 ps | +87.5 ps | +8.7 ps | 0 | 2,814 s | passed |
 | gfh_hold, reduced | | | 26 | | | | | | | | failed in clock tree synthesis, see below |
 | gfh_rply_t, reduced | 45,307 at synthesis | | 18 | | | | | | | stopped in detailed routing at 6,756 s | failed |
 | gfh_seq, reduced | 50,018 at synthesis | | 0 | | | | | | | stopped in detailed routing at 7,200 s | failed |
-| gfh_rcv, reduced | 45,870 at synthesis | | 0 | | | | | | | stopped in detailed routing at 7,200 s | failed |
-| gfh_seq_lost | 33,727 at synthesis | | 0 | | | | | | | | not run |
+| gfh_rcv, reduced | 45,870 at synthesis | | 0 | | | | | | | stopped in detailed routing at 7,200 s | failed, on the RTL before the present request count rule, not run since |
+| gfh_seq_lost | 33,543 | 4,140.6 | 0 | 41.4 % | -0.1 ps | +68.3 ps | +518.1 ps | +23.9 ps | 0 | 4,394 s | failed |
 | gfh_arb, reduced | 127,916 at synthesis | | 32 | | | | | | | | not run |
 | gfh_spill with gfh_axi, reduced | 89,104 at synthesis | | 16 | | | | | | | | not run |
 
 "Not run again since" marks a layout made before the last change to the flow settings or to the unit. None of those changes reaches these units' netlists or settings, except that gfh_dgram gained two parameters whose defaults keep its logic, and `make pnr` now gives each unit the hold repair margin it passed with. Recovery and removal of the reset release are met at both corners in every finished run. These runs shared the host with simulations and other layouts, at loads of 4 to 11 on 8 cores.
 
-gfh_dgram, gfh_merge, gfh_rply_u and every unit laid out after them repair hold to 25 ps (`HOLD_SLACK_MARGIN=25`), because repair sees global-route parasitics and the extracted fast corner landed a few picoseconds below them with the default 10 ps on macro inputs whose clock pins see the clock late.
+gfh_dgram, gfh_merge, gfh_rply_u and every unit laid out after them except gfh_seq_offer repair hold to 25 ps (`HOLD_SLACK_MARGIN=25`), because repair sees global-route parasitics and the extracted fast corner landed a few picoseconds below them with the default 10 ps on macro inputs whose clock pins see the clock late.
 
-gfh_seq_offer has 5,966 ports, which M4 and M5 alone can only place around a die that its cells fill to 9 percent. With pins on M4 and M5 only, its layouts missed setup from the join input (`init_i`) to the mark valid (`mark_valid_o`), a path between ports with 150 ps between the port budgets of the mark, of which the buffer that drives the join input to its many loads across the wide die took 116 ps (-167.8 ps with the two pins placed together, -24.2 ps without). The mark now meets the join input in a single gate, and the pins also use M6 and M7, which lets the die be filled to 20 percent. The layout with both (`make pnr DESIGN_NAME=gfh_seq_offer`, resumed in detailed routing after the flow's limit had ended its first run there) meets that path and misses setup at the slow corner by 2.0 ps on two endpoints, from an edit input (`joined_i`), which the timing section lets arrive at 1,450 ps, straight into its register. Four hold buffers sit on that input, because hold is repaired to 25 ps and the input is credited with the earliest arrival of 20 ps.
+gfh_seq_offer has 5,966 ports, which M4 and M5 alone can only place around a die that its cells fill to 9 percent. With pins on M4 and M5 only, its layouts missed setup from the join input (`init_i`) to the mark valid (`mark_valid_o`), a path between ports with 150 ps between the port budgets of the mark, of which the buffer that drives the join input to its many loads across the wide die took 116 ps (-167.8 ps with the two pins placed together, -24.2 ps without). The mark now meets the join input in a single gate, and the pins also use M6 and M7, which lets the die be filled to 20 percent. With hold repaired to 25 ps, that layout met the path but missed setup at the slow corner by 2.0 ps from an edit input (`joined_i`), which the timing section lets arrive at 1,450 ps, straight into its register behind four hold buffers, because the input is credited with the earliest arrival of 20 ps. gfh_seq_offer therefore repairs hold to the flow's 10 ps, and its layout (`make pnr DESIGN_NAME=gfh_seq_offer`) passes at both corners.
 
 gfh_hold at its reduced size missed hold in clock tree synthesis: the repair stopped at its buffer limit after 7,785 hold buffers, at -36.8 ps into the write data of a bank RAM macro. Its large macros shared a clock leaf four at a time, up to 300 um down their clock wires, and were about 160 ps late for hold. With two macros to a leaf the repair meets hold at 25 ps with 5,555 buffers, but leaves -60.8 ps of setup at the live refusal (`live_refuse_o`) after clock tree synthesis. That layout was stopped in its first pass of detailed routing, which after 37 minutes held 18.4 GB with 6,564 violations still open.
 
-The detailed routers of gfh_rply_t, gfh_seq and gfh_rcv were held back at times so that only one ran at once within the host's memory, and the flow's limit ended each of them in detailed routing. gfh_arb and gfh_spill are past what the host can route even at their reduced sizes, by the memory and time seen on the units above, and gfh_seq_lost was not reached.
+The detailed routers of gfh_rply_t, gfh_seq and gfh_rcv were held back at times so that only one ran at once within the host's memory, and the flow's limit ended each of them in detailed routing. gfh_arb and gfh_spill are past what the host can route even at their reduced sizes, by the memory and time seen on the units above.
+
+gfh_seq_lost (`make pnr DESIGN_NAME=gfh_seq_lost`) routes cleanly and meets hold, but misses setup at the slow corner by 0.1 ps on one internal path, from the cursor 26 cells deep into the run bits (`cursor_q` to `bits_q`), which synthesis met by 261.4 ps before placement buffered it. A second run that repaired setup to a 20 ps margin (`SETUP_SLACK_MARGIN=20`), on two cores beside other work, was ended by the flow's limit in its final report.
 
 ## Known issues
 
-The block is not ready for a release. Recovery still crawls and miscounts under random traffic, a live latency case with both lines misses the 10-cycle target, and neither `make synth` nor `make pnr` passes. The tests that fail on the design as it stands are listed in `dv/known_failures.txt` with their reasons, and the items below give what is known of each cause, then the limits that no test shows.
+The block is not ready for a release. Recovery still crawls and miscounts under random traffic, two live latency cases with both lines carrying every datagram miss the 10-cycle target, and neither `make synth` nor `make pnr` passes. The tests that fail on the design as it stands are listed in `dv/known_failures.txt` with their reasons, and the items below give what is known of each cause, then the limits that no test shows.
 
 - A sweep of `random` and `random_all` on seeds 21 to 35 outside the suite, 59 runs over both builds, failed on 12, none in a LOSS that the reference model rejects. The causes of seven are mended. In build U on seed 35 the part at N went to a silent server again and again (F49), in build T on seed 34 the output waited inside a speculative run for good (F51), in build T on seeds 26 and 33 replay FRAMES and REQUESTS were one off at a connection failure (F52, F53), and the DUPLICATES bounds of build U `random` on seeds 33 and 35 and build T `random_all` on seed 30 were too tight in the counter model. On the present tree `top_u.random_all.35` fails `OneOwner` (F50, listed), and `random_all` of build U on seed 30 and of build T on seed 28 pass without a change traced to them. `random_all` of build T on seed 22 (to 713 of 3,047), of build U on seed 28 (to 1,722 of 2,847) and of build T on seed 32 (to 1,214 of 3,408, where an earlier tree failed `OneOwner`) crawl until the test's budget ends, with causes not traced. In the suite, `top_u.random_all.13` and `top_t.random.12` crawl because the gap table is full of gaps above the catch-up gap and each shuffled answer that would split the catch-up gap is dropped (Full gap table, F48), and are listed.
 - A replay copy that a full gap table drops as a split pushes the deadlines and spares the timeout of its request as a refused answer does (Gaps and requests), so `split_answers_full_table` of both builds, in which the answers inside the catch-up gap are dropped that way, delivers everything with no FAILOVER, and `top_u.relist_beside_flight_full` and `top_u.full_table_shuffled_answers` pass. The timeout of a request from whose range a store refused a message while it lay above N counts no attempt. The refusal that marks the request also covers a line copy that hold refused, so a request can be spared in that way although its server never answered. Keeping a relisted range out of requested entries, with the gap wait held for it, stopped `blocked_parts_gap_at_next` of both builds, so the gap table still joins such a range to a touching requested entry.
 - `reordered_answers_attempts` (both servers answer every request with each answer datagram delayed by up to 3,000 cycles in shuffled order, ATTEMPTS 3) passes in both builds, build U on seeds 1 and 3. A timeout counts no attempt once N has reached a sequence that a store refused from its answer (see Gaps and requests).
-- The gap table merges a range listed again after a refused fill with a touching entry that is already requested, clears its requested mark and offers the merged range again at once. gfh_rcv therefore gives each sequence one owner among its entries (see Gaps and requests). A part stops below another entry's range, a fresh part that starts inside another entry's retry work, next level or lost range moves past it, and a fresh part that another entry's range cuts short is not parked, so the offer behind it waits until the part is sent. `OneOwner` (`dv/sva/gfh_sva_owner.svh`) checks in every top-level run of both builds that no two entries hold overlapping ranges. No test run of the suites fails it. In a full table an entry's next level still joins its retry work into one range, and that range also spans the sequences between the two, which another entry may have taken since. Both top-level testbenches fail a request that asks again for a sequence while an earlier request covering it is within its REQUEST_TIMEOUT (`top_t.random.16`, outside the suite, failed that check on an earlier RTL). A new gap at the head that meets a full table merges into the top entry in the same way.
+- The gap table merges a range listed again after a refused fill with a touching entry that is already requested, clears its requested mark and offers the merged range again at once. gfh_rcv therefore gives each sequence one owner among its entries (see Gaps and requests). A part stops below another entry's range, a fresh part that starts inside another entry's retry work, next level or lost range moves past it, and a fresh part that another entry's range cuts short is not parked, so the offer behind it waits until the part is sent. `OneOwner` (`dv/sva/gfh_sva_owner.svh`) checks in every top-level run of both builds that no two entries hold overlapping ranges. Only `top_u.random_all.35` and `next_level_two_owners` of both builds fail it (see the item on next levels below). In a full table an entry's next level still joins its retry work into one range, and that range also spans the sequences between the two, which another entry may have taken since. Both top-level testbenches fail a request that asks again for a sequence while an earlier request covering it is within its REQUEST_TIMEOUT (`top_t.random.16`, outside the suite, failed that check on an earlier RTL). A new gap at the head that meets a full table merges into the top entry in the same way.
 - While the answers come out of order, a request asks for no more messages than hold can store in any order of arrival, each sized by the largest message seen lately (Gaps and requests). Answers in order take no cell, so the requests then follow the bucket and PACE_OUTSTANDING alone, also while hold is full of live messages. An answer that seemed in order can still arrive out of order, and hold then refuses what it has no cell for until the block sees the order. With it, the catch-up case of the performance targets with each answer sent whole in shuffled order reaches cut-through within its bound in both builds (`shuffled_answers_pace`). Sizing every message by the largest one lately seen makes requests small when message sizes vary widely.
 - A timeout is spared as no attempt when any cycle of its deadline ran while hold had no cell and no request in flight covered N. A dead server can then be asked again without limit while hold stays full in that way. `dead_server_hold_full` of both builds, in which the other server is alive, passes.
 - A full line buffer loses a copy with its frame, counted under DROP_BUFFER_FULL of its line. A line message that reaches the merge at or below the last spilled sequence and finds no cell in hold is dropped and listed again, and no counter counts it (Joining a session). This happens to a first copy that waited in a full line buffer while the other line's fills of the gap above it were spilled, so `first_copy_slow_dram` bounds DROP_BUFFER_FULL from below only by the frames whose missing messages all came through replay. On seeds outside the suite the bound fails: on seeds 2 and 6 of build T and 6 of build U, a line B frame that passed delivers all its messages but the first, which line A's copy supplies about 700 cycles later with no request, and on seed 4 of build T line B DUPLICATES reads 1 against 0, nine cycles after line A's copy of a frame that line B's buffer lost. Neither case is traced.
@@ -190,6 +192,7 @@ The block is not ready for a release. Recovery still crawls and miscounts under 
 - The ports show neither which copies hold refused nor which answers a full gap table dropped as splits, so the reference model judges a LOSS conservatively. A sequence counts as having arrived only through a good line copy that came as NEW or AHEAD, which needs no listed gap and is always stored. A server that answers every request counts as able to supply a sequence only until it has been asked for it ATTEMPTS times since the join, because a refusal inside the request that covers N still counts an attempt. A LOSS of a sequence that a refused replay copy or line fill had brought is therefore accepted. `random_all` checks no LOSS only against the answers that the reliable servers really sent. A LOSS counts against it only while some reliable server has fewer than ATTEMPTS requests for the range that brought back no good datagram of it.
 - A merged entry of a full gap table lists sequences that were already accepted. A line copy of such a sequence that the table refuses as a split counts under GAP_SPLITS_REFUSED and not under DUPLICATES (Counters), so the counter check of the random tests lowers each receiver's low bound of DUPLICATES by GAP_SPLITS_REFUSED. A copy of such a sequence at one end of a merged entry, or inside one once the table has room, is taken as a fill and counted under neither, and the check allows for it only as far as GAP_SPLITS_REFUSED gives room.
 - `latency_two_lines` of both builds meets the live latency target with line B 5 to 1,500 cycles behind, but with line B 2 cycles behind, 13 of 751 messages of 17 bytes take 11 to 22 cycles. Line B's copy of the datagram 262 to 265 is stamped a cycle before line A's and wins it, but its frame ends 12 cycles after line A's. Its frame result reaches the arbiter 6 cycles after its tlast, and the tracker answers line A's next datagram PENDING until line B's frame resolves, as Speculation and failed frames requires, so 266 is classified 11 cycles after that result. The arbiter alone cannot meet the target here. Only line B's run may be on the output until its COMMIT, which leaves the output 3 cycles after its frame event leaves the arbiter, and that event leaves a register a cycle after the frame result at the earliest. Line A's 267 has its last byte 3 cycles after line B's tlast, so behind the COMMIT and the two beats of 266 it leaves 11 cycles after its last byte at best, even if the tracker classified line A's next datagram while line B's frame is open. In runs of the same test outside the suite with line B 1 to 4 cycles behind, line A's messages complete up to 24 cycles before line B's winning frame of the previous datagram ends and take up to 47 cycles.
+- `latency_close_lines` of both builds (both lines carry every datagram, line B 1 to 5 cycles behind, messages of 8 to 40 bytes, the framing of each line drawn apart) misses the live latency target: five of the first 4,111 records take 12 to 29 cycles, because a message waits in the arbiter behind the other line's frame of the datagram before it until that frame resolves (Speculation and failed frames). At record 4,344 the run stops on a copy of line A that wins where the reference model expects line B's copy, whose first 16 bytes were stamped a cycle earlier. Neither cause is mended (F56, listed).
 - LINE_SKEW is measured from the copies as the decoders pass them on. A copy lost on the other line holds the measurement open for 65,535 cycles, as Status gives it, so after a loss on one line LINE_SKEW can keep its last value for that long. `line_skew_phases` of both builds checks the skew in 12 phases from -40 to 20 cycles.
 - `latency_short_runs` of both builds (runs of 1 to 5-byte messages on line A, line B 1 to 40 cycles behind) passes, but with no margin on two messages on seed 1. Its bound adds to the 10 cycles the decoder and arbiter waits that the Arbitration and Short messages sections allow, including the wait behind the other line's copies of a datagram already delivered while that line has taken a later datagram, so it does not show the miss of `latency_two_lines`. The ports do not show when a copy leaves a line buffer, so the test stands in the other line's next header step for it.
 - The claim-once proof of property 2 assumes two rules of the neighbours. A retract reaches the sequencer within 4 cycles of the failure, and a line that asks without the speculative mark while its frame is open then commits that frame. `NextBack` and `PassedFrameCommits` in `gfh_sva_once` check both in every top-level run.
@@ -200,10 +203,10 @@ The block is not ready for a release. Recovery still crawls and miscounts under 
 - gfh_rply_release writes its buffer from a register stage and waits a cycle to read a beat still in that stage. The decoder never sends a beat and its datagram's end in one cycle, so no test reaches the wait.
 - Plain `make synth` fails. A whole block needs more than its budget of 1,800 s: build U of the present RTL took 1,063 s to its joined netlist, then 535 s of setup timing and 950 s of reset timing measured alone, about 2,550 s in all one after the other. Gain buffering of the whole block for the reset release takes 777 s of that. Build T was not run whole. The joined netlist of build U meets setup after sizing by 20.3 ps (see Timing).
 - The unit runs meet 600 MHz, several with thin margins for a layout, which lost 67.7 ps against synthesis on gfh_merge: gfh_seq by 23.0 ps, gfh_rcv by 52.5 ps, gfh_arb by 48.3 ps after sizing, gfh_rply_t by 10.7 ps, gfh_hold by 44.8 ps and gfh_merge by 77.5 ps. gfh_seq meets at its ports only under the splits that the timing section lists for next, the results and the edits between gfh_seq and gfh_seq_offer, and its port margins of 26 to 76 ps are thin for a layout. The worst paths of gfh_rply_t lie inside its decoder, a copy of gfh_dgram, whose mapping moves with any change to the session client: with the decoder unchanged, its slack has ranged from -37.9 to +90.1 ps.
-- Plain `make pnr` fails. Layout passes on gfh_rx, gfh_out, gfh_csr, gfh_dgram, gfh_merge and gfh_rply_u only (see Layout). gfh_seq_offer misses setup at the slow corner by 2.0 ps from `joined_i` into its register, behind four hold buffers. gfh_hold at its reduced size failed hold repair in clock tree synthesis with four macros to a clock leaf, and with two to a leaf leaves -60.8 ps of setup at `live_refuse_o` after it and was stopped in detailed routing. gfh_rply_t, gfh_seq and gfh_rcv at their reduced sizes were stopped by the time limit in detailed routing, gfh_seq_lost was not run, and gfh_arb (127,916 cells) and gfh_spill (89,104 cells) stay past what a 24 GB host routes at their reduced sizes. gfh_merge passes with 9.8 ps of setup slack at the slow corner, between two ports. The hold budget of the ports is paid in hold buffers, which the flow's repair inserted 1,706 times in gfh_out and 1,987 times in gfh_csr.
+- Plain `make pnr` fails. Layout passes on gfh_rx, gfh_out, gfh_csr, gfh_dgram, gfh_merge, gfh_rply_u and gfh_seq_offer only (see Layout). gfh_seq_lost misses setup at the slow corner by 0.1 ps on an internal path. gfh_hold at its reduced size failed hold repair in clock tree synthesis with four macros to a clock leaf, and with two to a leaf leaves -60.8 ps of setup at `live_refuse_o` after it and was stopped in detailed routing. gfh_rply_t, gfh_seq and gfh_rcv at their reduced sizes were stopped by the time limit in detailed routing, gfh_rcv on the RTL before its present request count rule, which has not been laid out, and gfh_arb (127,916 cells) and gfh_spill (89,104 cells) stay past what a 24 GB host routes at their reduced sizes. gfh_merge passes with 9.8 ps of setup slack at the slow corner, between two ports. The hold budget of the ports is paid in hold buffers, which the flow's repair inserted 1,706 times in gfh_out and 1,987 times in gfh_csr. The reset synchronizer of the replay units in each top lies in no unit that `make pnr` lays out and is timed only in whole-block synthesis.
 - `gfh_merge.sv` (about 1,220 lines), `gfh_rcv.sv` (817), `gfh_arb_line.sv` (1,140) and `gfh_rcv_table.sv` (813) stay past the house size, mostly in ports, declarations and instance connections, and in gfh_arb_line the outcomes of the classification answer that it prepares from registers. `gfh_rcv_issue.sv` (1,166) holds the whole request issue pipeline with its checks against the other entries.
 - The pipeline model of gfh_seq with the relist of refused fills ran past five minutes (851 s loaded, 2,999 s on two threads with the hold of rule 17), so `make model` cuts it.
-- Each part of a next level counts its own timeouts, and in a full table a part that times out joins its entry's level, which keeps the lower count (Gaps and requests). `next_level_part_attempts` shows the parts keeping their counts. `silent_server_part_at_next` reaches the full table in which the part at N joins a level with another count, and the part at N keeps its own count there. A part above N that joins its entry's level across sequences that another entry took from it gives them two owners, which `top_u.random_all.35` shows (known failure).
+- Each part of a next level counts its own timeouts, and in a full table a part that times out joins its entry's level, which keeps the lower count (Gaps and requests). `next_level_part_attempts` shows the parts keeping their counts. `silent_server_part_at_next` reaches the full table in which the part at N joins a level with another count, and the part at N keeps its own count there. A part above N that joins its entry's level across sequences that another entry took from it gives them two owners, which `top_u.random_all.35` and the directed `next_level_two_owners` of both builds show (known failures).
 
 ## Running the checks
 
