@@ -68,7 +68,9 @@ PNR_SETTINGS_gfh_spill := UNIT_DEFINES="-D GFH_REDUCED" \
 PNR_SETTINGS_gfh_seq := UNIT_DEFINES="-D GFH_REDUCED" HOLD_SLACK_MARGIN=25
 PNR_SETTINGS_gfh_seq_lost := HOLD_SLACK_MARGIN=25
 PNR_SETTINGS_gfh_seq_relist := HOLD_SLACK_MARGIN=25
-PNR_SETTINGS_gfh_control := HOLD_SLACK_MARGIN=25
+# gfh_control has 1,973 ports, more than M4 and M5 place around its die, so its
+# pins also use M6 and M7.
+PNR_SETTINGS_gfh_control := HOLD_SLACK_MARGIN=25 IO_PLACER_H="M4 M6" IO_PLACER_V="M5 M7"
 
 # Units that whole-block synthesis maps in runs of their own
 # Each is instantiated once in a build, with its default parameters, and the
