@@ -1046,11 +1046,7 @@ A gap may be requested GAP_WAIT cycles after its first sighting, or at once when
 
 A range that is listed where it touches or overlaps a listed gap joins that gap, as does one that a full gap table merges into its nearest entry. The joined gap keeps the first sighting of the gap it joins, the earlier one where it joins two, and it may be requested at once when either part was listed to be requested at once. A gap that may be requested therefore stays so through every merge, however often ranges are listed next to it.
 
-The token bucket holds up to PACE_BURST tokens, starts empty at reset and gains PACE_RATE tokens every TICK_CYCLES cycles. A request takes the lowest unrequested part of the lowest requestable gap, and its count is the smallest of that part, PACE_BURST and the tokens held. It is sent when that count is at least one and fewer than PACE_OUTSTANDING requests are in flight. The count is debited from the bucket when the request is sent. An offered gap can wait behind the gap offered before it, and a line can fill it meanwhile, so a part that has waited more than 16 cycles since its offer is checked against the gap table first, and only what the table still lists is requested.
-
-While the answers come in order, each replay message arrives at N and goes straight to the output, and nothing else limits the count. While they come out of order, the count is also kept to what hold can store whatever the order in which the answer's datagrams arrive. The block then sizes every message it has to store by the largest message seen lately, which is the larger of the largest message that the line and replay decoders started in the current window of 32,768 cycles and the largest of the last window that saw a message (one 64-byte cell before the first message). The windows are counted from reset. Hold has room for its free cells divided by the cells of that message, and a request is sent only for as many messages as that room holds beyond the messages still owed to the requests in flight. A request whose first sequence is N may ask for one message more, since its first message goes straight to the output while the others can arrive ahead of it. A request also asks only for sequences that hold could store together with every sequence between N and them, so its last sequence lies no more than 1,024 cells divided by the cells of that message above N (a part that would start beyond that waits until N has moved). The room follows the free cells with a delay. It is taken from the free cells as hold reported them up to 30 cycles before the request is decided, not counting the cycles in which the request waits for the replay port. When hold takes cells in that time, a request can ask for more messages than hold then has room for, by at most the cells taken divided by the cells of that message and rounded up, and hold refuses the excess as given below.
-
-The block compares the sequence of every replay message that fills a gap or is dropped as a split (see Full gap table) with that of the one before it. The answers are in order from reset. They are out of order from a message that lies below the one before it to the end of the next window, and in order again after that. The order describes the servers, so a JOIN, a LEAVE or a session change leaves it as it stands. The order reaches the request sizes with a delay of up to 10 cycles, not counting the cycles in which a request waits for the replay port. When answers taken to be in order arrive out of order, hold refuses what it has no cell for as given below, and the refused messages are asked for again.
+The token bucket holds up to PACE_BURST tokens, starts empty at reset and gains PACE_RATE tokens every TICK_CYCLES cycles. A request takes the lowest unrequested part of the lowest requestable gap, and its count is the smallest of that part, PACE_BURST and the tokens held. It is sent when that count is at least one and fewer than PACE_OUTSTANDING requests are in flight, and the count is also kept to what hold can store whatever the order in which the answer's datagrams arrive. The block sizes every message it has to store by the largest message seen lately, which is the larger of the largest message that the line and replay decoders started in the current window of 32,768 cycles and the largest of the last window that saw a message (one 64-byte cell before the first message). Hold then has room for its free cells divided by the cells of that message, and a request is sent only for as many messages as that room holds beyond the messages still owed to the requests in flight. A request whose first sequence is N may ask for one message more, since its first message goes straight to the output while the others can arrive ahead of it. A request also asks only for sequences that hold could store together with every sequence between N and them, so its last sequence lies no more than 1,024 cells divided by the cells of that message above N (a part that would start beyond that waits until N has moved). The room follows the free cells with a delay. It is taken from the free cells as hold reported them up to 30 cycles before the request is decided, not counting the cycles in which the request waits for the replay port. When hold takes cells in that time, a request can ask for more messages than hold then has room for, by at most the cells taken divided by the cells of that message and rounded up, and hold refuses the excess as given below. The count is debited from the bucket when the request is sent. An offered gap can wait behind the gap offered before it, and a line can fill it meanwhile, so a part that has waited more than 16 cycles since its offer is checked against the gap table first, and only what the table still lists is requested.
 
 A request is in flight from the cycle it is decided, before its first byte leaves the replay port, until it retires or its deadline passes. Each request in flight has a deadline REQUEST_TIMEOUT cycles after it was sent, and every fill inside its range pushes the deadline to REQUEST_TIMEOUT cycles after the fill. A server answers its requests in order, so a fill also pushes, in the same way, the deadline of every request in flight that was sent to the same server after the request whose range holds the fill. This holds whether or not a store takes the filling message, because a deadline measures the server and not the block's own refusals. A replay copy that a full gap table drops as a split (see Full gap table) has also been sent by its server, so it pushes the deadlines as a fill does, and the rules below on the timeouts of refused messages count it as a message that a store refused. It does not show that hold has no cell, so it never stops a deadline. A line copy dropped as a split changes no request. A request whose own answer is lost is not pushed by the answers to later requests, so it still times out on time. Every answer reaches the block on one replay port, so the answer to the request whose range covers N can wait behind answers from other servers. A fill inside any request sent before it therefore pushes that request's deadline too, whatever its server. The deadline stops running while the block itself refuses or back-pressures replay. This happens while the output is stalled, while a checked replay datagram waits to enter the block (in build T also while ``tcp_rx_tready_o`` is low), and while hold has no cell for a replay message, which it then refuses. Hold has no cell from the cycle a store refuses a message until hold next frees a cell, and this stops the deadlines only while a request in flight covers N. Without such a request hold may never free a cell, so the deadlines run, and the requests above N time out and give up their entries. Such time never counts as an attempt, and neither does the timeout of a request from whose range a store refused a message while the request did not cover N, because its server has answered it. A refusal inside the request that covers N marks it only once N reaches the refused sequence, which shows that the server has sent what lies below it. That request then times out once its deadline has run REQUEST_TIMEOUT cycles since it was sent, however often fills have pushed it, and the timeout counts no attempt. A sequence that no server has holds N below every refused sequence, so it is still given up. The deadline of the request whose range covers N is the exception. It stops only while the output is stalled, never because hold is full or a store has refused a message. A request retires when the gap table lists nothing in its range.
 

@@ -584,8 +584,6 @@ module gfh_rcv
       .hold_free_cells_i(hold_free_cells_i),
       .seen_valid_i     (seen_valid_i),
       .seen_len_i       (seen_len_i),
-      .answer_valid_i   (replay_fill_valid_i || replay_split_valid_i),
-      .answer_seq_i     (replay_split_valid_i ? replay_split_seq_i : replay_fill_seq_i),
       .in_flight_i      (in_flight),
       .fill_hit_i       (fill_hit),
       .req_end_i        (req_end),

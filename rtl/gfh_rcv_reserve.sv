@@ -15,8 +15,6 @@ module gfh_rcv_reserve
     input  logic   [   CELL_WIDTH-1:0] hold_free_cells_i,
     input  logic     [       SEEN-1:0] seen_valid_i,
     input  msg_len_t [       SEEN-1:0] seen_len_i,
-    input  logic                       answer_valid_i,
-    input  seq_t                       answer_seq_i,
     input  logic   [      ENTRIES-1:0] in_flight_i,
     input  logic   [      ENTRIES-1:0] fill_hit_i,
     input  logic   [      ENTRIES-1:0] req_end_i,
@@ -30,7 +28,6 @@ module gfh_rcv_reserve
   `include "gfh_assert.svh"
 
   localparam int unsigned StepWidth = $clog2(CELL_WIDTH + 1);
-  localparam int unsigned OrderWidth = (SEQ_WIDTH < 24) ? SEQ_WIDTH : 24;
 
   typedef logic [MSG_CELLS_WIDTH-1:0] cells_t;
 
@@ -77,48 +74,6 @@ module gfh_rcv_reserve
     end
   end
 
-  // Order of the replay answers. An answer below the one before it shows that answers can reach
-  // hold above next, so the cell rules hold for the rest of that window and the whole next one.
-  // The order belongs to the servers, so a cancel leaves it as it is.
-  logic                  answer_q;
-  logic [OrderWidth-1:0] answer_seq_q;
-  logic [OrderWidth-1:0] answer_last_q;
-  logic [OrderWidth-1:0] answer_step;
-  logic                  below_q;
-  logic                  unordered_q;
-  logic                  unordered_last_q;
-  logic                  ordered_q;
-
-  assign answer_step = answer_seq_q - answer_last_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      answer_q         <= 1'b0;
-      answer_seq_q     <= '0;
-      answer_last_q    <= '0;
-      below_q          <= 1'b0;
-      unordered_q      <= 1'b0;
-      unordered_last_q <= 1'b0;
-      ordered_q        <= 1'b1;
-    end else begin
-      answer_q     <= answer_valid_i;
-      answer_seq_q <= answer_seq_i[OrderWidth-1:0];
-
-      // Compare each answer with the one before
-      below_q <= answer_q && answer_step[OrderWidth-1];
-      if (answer_q) answer_last_q <= answer_seq_q;
-
-      // Keep them out of order to the end of the window after the one of a lower answer
-      if (window_q == '1) begin
-        unordered_last_q <= unordered_q;
-        unordered_q      <= below_q;
-      end else if (below_q) begin
-        unordered_q <= 1'b1;
-      end
-      ordered_q <= !unordered_q && !unordered_last_q && !below_q;
-    end
-  end
-
   // Messages of the figure that the whole of hold takes
   function automatic logic [CELL_WIDTH-1:0] hold_messages(cells_t cells);
     logic [CELL_WIDTH-1:0] messages;
@@ -131,10 +86,9 @@ module gfh_rcv_reserve
 
   logic [CELL_WIDTH-1:0] reach_q;
 
-  // Answers in order reach the output at next and take no cell, so they limit no reach
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) reach_q <= CELL_WIDTH'(HOLD_CELLS);
-    else reach_q <= ordered_q ? '1 : hold_messages(figure_q);
+    else reach_q <= hold_messages(figure_q);
   end
 
   assign reach_o = reach_q;
@@ -218,15 +172,8 @@ module gfh_rcv_reserve
       release_q <= released;
       reserve_q <= reserve_valid_i ? reserve_count_i : '0;
       reserved_q <= reserved_sum[RESERVE_WIDTH] ? '0 : reserved_sum[RESERVE_WIDTH-1:0];
-
-      // Admit whatever the bucket allows while the answers come in order
-      if (ordered_q) begin
-        admission_q <= '1;
-      end else if (RESERVE_WIDTH'(room_q) > reserved_q) begin
-        admission_q <= RESERVE_WIDTH'(room_q) - reserved_q;
-      end else begin
-        admission_q <= '0;
-      end
+      admission_q <= (RESERVE_WIDTH'(room_q) > reserved_q) ? RESERVE_WIDTH'(room_q) - reserved_q :
+          '0;
 
       if (cancel_i) begin
         release_q  <= '0;
@@ -239,14 +186,6 @@ module gfh_rcv_reserve
 
   assign admission_o = admission_q;
 
-  // Low parts compared only
-  if (SEQ_WIDTH > OrderWidth) begin : g_answer_high
-    /* verilator lint_off UNUSEDSIGNAL */
-    logic unused_high;
-    /* verilator lint_on UNUSEDSIGNAL */
-    assign unused_high = ^answer_seq_i[SEQ_WIDTH-1:OrderWidth];
-  end
-
   // Assertions
   `GFH_ASSERT(FigureKnown, figure_q != '0)
   `GFH_ASSERT(
@@ -254,8 +193,6 @@ module gfh_rcv_reserve
       step_q == StepWidth'(CELL_WIDTH) |->
           32'(quotient_q) * 32'(divisor_q) <= 32'(free_q) &&
           32'(quotient_q + 1'b1) * 32'(divisor_q) > 32'(free_q))
-  `GFH_ASSERT(AdmissionWithinRoom,
-              !$past(ordered_q) |-> admission_q <= RESERVE_WIDTH'($past(room_q)))
-  `GFH_ASSERT(OrderedAfterQuiet, ordered_q |-> !$past(below_q))
+  `GFH_ASSERT(AdmissionWithinRoom, admission_q <= RESERVE_WIDTH'($past(room_q)))
 
 endmodule

@@ -17,7 +17,6 @@ module tb_gfh_rcv;
   localparam int unsigned CellHistory = 64;
   // Cycles from the free cells that the room is taken from to the request leaving the pipeline
   localparam int unsigned RoomLag = 30;
-  localparam int unsigned OrderWindow = 32_768;
 
   // Flight phases
   localparam int unsigned FlightActive = 0;
@@ -169,8 +168,6 @@ module tb_gfh_rcv;
   logic                                answer_end;
   logic                                fill_valid;
   seq_t                                fill_seq;
-  logic                                split_valid = 1'b0;
-  seq_t                                split_seq = '0;
   seq_t                                refused_seq;
 
   logic                                req_valid;
@@ -251,8 +248,6 @@ module tb_gfh_rcv;
       .connection_moved_i (connection_moved),
       .replay_fill_valid_i(fill_valid),
       .replay_fill_seq_i  (fill_seq),
-      .replay_split_valid_i(split_valid),
-      .replay_split_seq_i (split_seq),
       .req_valid_o        (req_valid),
       .req_ready_i        (req_ready),
       .req_o              (req),
@@ -516,9 +511,6 @@ module tb_gfh_rcv;
   seq_t                                  refusal_seq;
   bit                                    refusal_latched;
   longint unsigned                       cells_short_at;
-  longint unsigned                       order_event_at;
-  bit                                    order_seen;
-  seq_t                                  answer_last;
   longint unsigned                       level_next_at;
   int unsigned                           refusal_free;
   bit                                    stall_force;
@@ -675,9 +667,6 @@ module tb_gfh_rcv;
     figure_top = 1;
     req_wait = 0;
     cells_short_at = 0;
-    order_event_at = 0;
-    order_seen = 1'b0;
-    answer_last = 0;
     level_next_at = 0;
     owed_q.delete();
     answer_q.delete();
@@ -1326,17 +1315,6 @@ module tb_gfh_rcv;
     if (free_least / figure_top <= owed_most()) cells_short_at = cycle;
   endfunction
 
-  // The block keeps to the cell rule for at least a whole window of 32,768 cycles after a replay
-  // answer below the one before it
-  function automatic bit answers_unordered();
-    return order_seen && cycle <= order_event_at + OrderWindow;
-  endfunction
-
-  function automatic void answers_disorder();
-    order_seen = 1'b1;
-    order_event_at = cycle;
-  endfunction
-
   // Largest count the cell rule allows a request taken now: the room of the free cells of the
   // last RoomLag cycles and of the time the request waited for the replay port, beyond the
   // messages owed, plus the message at next
@@ -1506,7 +1484,7 @@ module tb_gfh_rcv;
     at_next = (request.first == next);
     foreach (next_hist[i]) if (next_hist[i] == request.first) at_next = 1'b1;
     allowed = cells_allow(at_next, free_most, figure_least);
-    if (answers_unordered()) check(request.count <= allowed, $sformatf(
+    check(request.count <= allowed, $sformatf(
           "request %s asks for %0d messages but hold had room for at most %0d (%0d free cells, %0d per message, %0d owed%s)",
           span_text(
               request.first, last
@@ -1518,7 +1496,7 @@ module tb_gfh_rcv;
           owed_hist.size() != 0 ? owed_hist[$] : 0,
           at_next ? ", at next" : ""
           ));
-    if (answers_unordered()) check(last <= next + seq_t'(HOLD_CELLS / figure_least), $sformatf(
+    check(last <= next + seq_t'(HOLD_CELLS / figure_least), $sformatf(
           "request %s ends beyond the reach of hold from next %0d (%0d cells per message)",
           span_text(
               request.first, last
@@ -2365,8 +2343,6 @@ module tb_gfh_rcv;
             if (item.seq != next_model) held[item.seq] = 1'b1;
             fill_valid_d = 1'b1;
             fill_seq_d   = item.seq;
-            if (item.seq < answer_last) answers_disorder();
-            answer_last = item.seq;
             fills_reported++;
           end
         end
@@ -2548,18 +2524,7 @@ module tb_gfh_rcv;
     repeat (2) @(negedge clk);
     rst_n = 1'b1;
     pacing_start = cycle;
-
-    // Show the block two answers out of order, so that the cell rules apply from the start
-    @(posedge clk);
-    split_valid <= 1'b1;
-    split_seq <= 2;
-    @(posedge clk);
-    split_seq <= 1;
-    @(posedge clk);
-    split_valid <= 1'b0;
-    answers_disorder();
-    answer_last = 1;
-    @(posedge clk);
+    repeat (4) @(posedge clk);
     check(
         state == RCV_IDLE && !learning && !req_valid && !lost_valid && !init_valid &&
           !tx_tvalid && requests == 0 && retries == 0,
@@ -3190,83 +3155,6 @@ module tb_gfh_rcv;
     end
     check(reach_runs && reach_end == 100, $sformatf(
           "the rest of the gap as next moves to 41:%s", log_text(0)));
-    end_test();
-  endtask
-
-  // Answers in order take no cell, so after a whole window of them the requests follow the bucket
-  // even with no free cell, and an answer below the one before brings the cell rule back
-  task automatic test_ordered_answers();
-    longint unsigned ordered_at;
-    longint unsigned shuffled_at;
-    int unsigned     wide;
-    int unsigned     above;
-    int unsigned     after;
-    int unsigned     cut;
-    setup_default();
-    setup.pace_burst = 50;
-    setup.pace_rate = 50;
-    setup.tick_cycles = 200;
-    begin_test("answers in order");
-
-    // One answer at a time, each in order, so that answers never interleave
-    server_rtt[0] = 1_000;
-    server_spread[0] = 0;
-    hold_force = 1'b1;
-    hold_force_value = 0;
-    wait_cycles(40);
-    send_join(SessionA, 1'b1, 1, 4'b0001);
-    send_learn(SessionA, 20_001, 0);
-    wait_init(0, 64);
-
-    // Out of order after the join: one message at next a round trip
-    wait_cycles(20_000);
-    wide = 0;
-    foreach (req_log[i]) if (req_log[i].request.count > 1) wide++;
-    check(req_log.size() > 10 && wide == 0, $sformatf(
-          "%0d requests and %0d for more than one message with no free cell after the join",
-          req_log.size(), wide));
-    $display("[%0d] gfh_rcv: %0d requests of one message, next at %0d", cycle, req_log.size(),
-             next);
-
-    // Two windows of answers in order lift the cell rule
-    ordered_at = order_event_at + 2 * OrderWindow + 64;
-    while (cycle < ordered_at) @(posedge clk);
-    check(order_event_at + 2 * OrderWindow < cycle, "the answers came in order since the join");
-    wait_cycles(4_000);
-    wide = 0;
-    above = 0;
-    foreach (req_log[i]) begin
-      if (req_log[i].cycle < ordered_at) continue;
-      if (req_log[i].request.count == setup.pace_burst) wide++;
-      // A request sent within the round trip of the one before lies above next
-      if (i > 0 && req_log[i].cycle < req_log[i-1].cycle + server_rtt[0] &&
-          req_log[i].request.first > req_log[i-1].request.first) begin
-        above++;
-      end
-    end
-    check(wide >= 4 && above >= 2, $sformatf(
-          "%0d requests of PACE_BURST and %0d sent behind another once the answers came in order",
-          wide, above));
-    $display("[%0d] gfh_rcv: %0d requests of %0d in order, next at %0d", cycle, wide,
-             setup.pace_burst, next);
-
-    // Shuffled answers bring back the cell rule
-    server_shuffle[0] = 1'b1;
-    shuffled_at = order_event_at;
-    while (order_event_at == shuffled_at && cycle < ordered_at + 40_000) @(posedge clk);
-    shuffled_at = order_event_at;
-    check(shuffled_at > ordered_at, "a shuffled answer came below the one before it");
-    cut = req_log.size();
-    wait_cycles(6_000);
-    after = 0;
-    wide = 0;
-    for (int i = cut; i < req_log.size(); i++) begin
-      if (req_log[i].cycle <= shuffled_at + 12) continue;
-      after++;
-      if (req_log[i].request.count > 1) wide++;
-    end
-    check(after != 0 && wide == 0, $sformatf(
-          "%0d requests after the shuffled answer, %0d for more than one message", after, wide));
     end_test();
   endtask
 
@@ -4241,7 +4129,6 @@ module tb_gfh_rcv;
     if (selected("refusal_at_next")) test_refusal_at_next();
     if (selected("connection_failure")) test_connection_failure();
     if (selected("push_at_next")) test_push_at_next();
-    if (selected("ordered_answers")) test_ordered_answers();
 
     // Offer to first request beat
     worst = 0;

@@ -29,7 +29,7 @@ Every unit of both builds is written and wired into `gfh_top_u` and `gfh_top_t`,
 - Speculative release before a frame ends, with COMMIT and RETRACT records and refill from the other line when a frame fails its FCS or UDP checksum, or carries a corrupted sequence. A speculative record that leaves hold while its frame fails ends at the frame's cut with the aborted flag, and `next` returns to the sequencer at once while the RETRACT follows the record.
 - Gap recovery. Copies are looked up in the gap table inside a sequence window of two aligned 4,096-sequence blocks around `next`, and a copy outside it is classified against `next` and the head alone. The gap table offers each gap once it is due, answers retries with the parts still listed, relists what the stores refuse and what a DRAM error loses, and hands every lost range to the merge. The merge delivers what hold or spill has, waits for a fill that a line holds claimed anywhere in its buffer, and sends LOSS for the rest.
 - Late join from any sequence, with the live feed spilled to DRAM, paced replay, the drain of the spill and the switch to cut-through at the live head.
-- Requests with a token bucket, deadlines that stop only for the block's own refusals as the specification gives them, backoff that doubles with each attempt, failover through the servers for exactly the unfilled range, and loss once every usable server has used its attempts. The retry work that holds N is sent before any part above it, and a fill inside any earlier request also pushes the deadline of the request that covers N, since every answer shares the one replay port. A replay copy that a full gap table drops as a split counts as an answer of its server, so it uses up no attempt. While the answers come in order the requests follow the bucket and PACE_OUTSTANDING alone, and once they come out of order each request asks for no more messages than hold can store in any order of arrival. Each part of a range counts its own timeouts.
+- Requests with a token bucket, deadlines that stop only for the block's own refusals as the specification gives them, backoff that doubles with each attempt, failover through the servers for exactly the unfilled range, and loss once every usable server has used its attempts. The retry work that holds N is sent before any part above it, and a fill inside any earlier request also pushes the deadline of the request that covers N, since every answer shares the one replay port. A replay copy that a full gap table drops as a split counts as an answer of its server, so it uses up no attempt. Each request asks for no more messages than hold can store in any order of arrival, and each part of a range counts its own timeouts.
 - A full spill ring reported as LOSS from the first dropped sequence.
 - A session change drains the old session, with its stored messages delivered and LOSS for the rest, while the new session is tracked and spilled. The new session is adopted only from a frame that passed every check, once every line that is up has shown it or the skew window has passed. A further session that appears during the drain is dropped and counted until the drain ends.
 - END_OF_SESSION with the time and line of the datagram that fixed the end, and the return to IDLE after it. LEAVE stops the output at a record boundary and discards the spill ring by reading it back, and STATE and LEAVING hold until the output is empty and the DRAM has answered every burst.
@@ -185,7 +185,7 @@ The block is not ready for a release. Recovery still crawls and miscounts under 
 - A replay copy that a full gap table drops as a split pushes the deadlines and spares the timeout of its request as a refused answer does (Gaps and requests), so `split_answers_full_table` of both builds, in which the answers inside the catch-up gap are dropped that way, delivers everything with no FAILOVER, and `top_u.relist_beside_flight_full` and `top_u.full_table_shuffled_answers` pass. The timeout of a request from whose range a store refused a message while it lay above N counts no attempt. The refusal that marks the request also covers a line copy that hold refused, so a request can be spared in that way although its server never answered. Keeping a relisted range out of requested entries, with the gap wait held for it, stopped `blocked_parts_gap_at_next` of both builds, so the gap table still joins such a range to a touching requested entry.
 - `reordered_answers_attempts` (both servers answer every request with each answer datagram delayed by up to 3,000 cycles in shuffled order, ATTEMPTS 3) passes in both builds, build U on seeds 1 and 3. A timeout counts no attempt once N has reached a sequence that a store refused from its answer (see Gaps and requests).
 - The gap table merges a range listed again after a refused fill with a touching entry that is already requested, clears its requested mark and offers the merged range again at once. gfh_rcv therefore gives each sequence one owner among its entries (see Gaps and requests). A part stops below another entry's range, a fresh part that starts inside another entry's retry work, next level or lost range moves past it, and a fresh part that another entry's range cuts short is not parked, so the offer behind it waits until the part is sent. `OneOwner` (`dv/sva/gfh_sva_owner.svh`) checks in every top-level run of both builds that no two entries hold overlapping ranges. Only `top_u.random_all.35` and `next_level_two_owners` of both builds fail it (see the item on next levels below). In a full table an entry's next level still joins its retry work into one range, and that range also spans the sequences between the two, which another entry may have taken since. Both top-level testbenches fail a request that asks again for a sequence while an earlier request covering it is within its REQUEST_TIMEOUT (`top_t.random.16`, outside the suite, failed that check on an earlier RTL). A new gap at the head that meets a full table merges into the top entry in the same way.
-- While the answers come out of order, a request asks for no more messages than hold can store in any order of arrival, each sized by the largest message seen lately (Gaps and requests). Answers in order take no cell, so the requests then follow the bucket and PACE_OUTSTANDING alone, also while hold is full of live messages. An answer that seemed in order can still arrive out of order, and hold then refuses what it has no cell for until the block sees the order. With it, the catch-up case of the performance targets with each answer sent whole in shuffled order reaches cut-through within its bound in both builds (`shuffled_answers_pace`). Sizing every message by the largest one lately seen makes requests small when message sizes vary widely.
+- A request asks for no more messages than hold can store in any order of arrival, each sized by the largest message seen lately (Gaps and requests). With it, the catch-up case of the performance targets with each answer sent whole in shuffled order reaches cut-through within its bound in both builds (`shuffled_answers_pace`). Sizing every message by the largest one lately seen makes requests small when message sizes vary widely.
 - A timeout is spared as no attempt when any cycle of its deadline ran while hold had no cell and no request in flight covered N. A dead server can then be asked again without limit while hold stays full in that way. `dead_server_hold_full` of both builds, in which the other server is alive, passes.
 - A full line buffer loses a copy with its frame, counted under DROP_BUFFER_FULL of its line. A line message that reaches the merge at or below the last spilled sequence and finds no cell in hold is dropped and listed again, and no counter counts it (Joining a session). This happens to a first copy that waited in a full line buffer while the other line's fills of the gap above it were spilled, so `first_copy_slow_dram` bounds DROP_BUFFER_FULL from below only by the frames whose missing messages all came through replay. On seeds outside the suite the bound fails: on seeds 2 and 6 of build T and 6 of build U, a line B frame that passed delivers all its messages but the first, which line A's copy supplies about 700 cycles later with no request, and on seed 4 of build T line B DUPLICATES reads 1 against 0, nine cycles after line A's copy of a frame that line B's buffer lost. Neither case is traced.
 - RETRIES counts a request that asks again for part of an earlier request's range. A parked fresh part keeps its lowest unasked sequence, so a request sent from it counts only when it starts below that sequence. RETRIES can read low: a part at N sent again from a free entry or a borrowed slot after its request timed out, and a gap listed again and then asked for as a fresh part, are not counted. The counter model's bounds allow both.
