@@ -460,9 +460,9 @@ The plan was reviewed before any design work by reviewers who had only the requi
    * - F55
      - A request was kept to the room that hold's free cells give for messages of the largest recent size, less the messages owed to the requests in flight, and to 1,024 cells of such messages above N. Answers that arrive in order go straight to the output and take no cell, yet they held the room. With hold full of live messages each round trip asked for one message at N, and a late join behind 500 messages with DRAM errors crawled at one message per 20,000 cycles.
      - high
-     - The block watches the order of the replay fills. While the answers come in order the requests follow the bucket and PACE_OUTSTANDING alone. From an answer below the one before it to the end of the next 32,768-cycle window, the room and the reach apply as before (Gaps and requests).
-     - Top tests ``catchup_hold_full`` and ``ordered_answers_large`` of both builds, with ``shuffled_answers_pace``, ``ordered_answers_pace`` and ``catchup_shuffled_answers``.
-     - passes. ``ordered_answers_large`` (482-byte messages in ordered answers) also met its target before the change
+     - None yet. Limiting requests by the room only while the answers come out of order met ``catchup_hold_full`` in build U, but ``top_u.random`` on seed 12 then read TIMEOUTS above the counter model's bound, with the cause not traced, so it was taken back.
+     - Top tests ``catchup_hold_full`` and ``ordered_answers_large`` of both builds.
+     - ``catchup_hold_full`` fails (listed). ``ordered_answers_large`` (482-byte messages in ordered answers) meets its target
    * - F56
      - With both lines carrying every datagram 1 to 5 cycles apart and their framing drawn apart, a message waits in the arbiter behind the other line's frame of the datagram before it until that frame resolves, and then takes 12 to 29 cycles from the beat holding its last byte. In the same run line A's copy of 4100 wins where line B's copy was stamped a cycle earlier.
      - high

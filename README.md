@@ -179,13 +179,13 @@ gfh_seq_lost (`make pnr DESIGN_NAME=gfh_seq_lost`) routes cleanly and meets hold
 
 ## Known issues
 
-The block is not ready for a release. Recovery still crawls and miscounts under random traffic, two live latency cases with both lines carrying every datagram miss the 10-cycle target, and neither `make synth` nor `make pnr` passes. The tests that fail on the design as it stands are listed in `dv/known_failures.txt` with their reasons, and the items below give what is known of each cause, then the limits that no test shows.
+The block is not ready for a release. Recovery still crawls and miscounts under random traffic and with hold full of live messages, two live latency cases with both lines carrying every datagram miss the 10-cycle target, and neither `make synth` nor `make pnr` passes. The tests that fail on the design as it stands are listed in `dv/known_failures.txt` with their reasons, and the items below give what is known of each cause, then the limits that no test shows.
 
 - A sweep of `random` and `random_all` on seeds 21 to 35 outside the suite, 59 runs over both builds, failed on 12, none in a LOSS that the reference model rejects. The causes of seven are mended. In build U on seed 35 the part at N went to a silent server again and again (F49), in build T on seed 34 the output waited inside a speculative run for good (F51), in build T on seeds 26 and 33 replay FRAMES and REQUESTS were one off at a connection failure (F52, F53), and the DUPLICATES bounds of build U `random` on seeds 33 and 35 and build T `random_all` on seed 30 were too tight in the counter model. On the present tree `top_u.random_all.35` fails `OneOwner` (F50, listed), and `random_all` of build U on seed 30 and of build T on seed 28 pass without a change traced to them. `random_all` of build T on seed 22 (to 713 of 3,047), of build U on seed 28 (to 1,722 of 2,847) and of build T on seed 32 (to 1,214 of 3,408, where an earlier tree failed `OneOwner`) crawl until the test's budget ends, with causes not traced. In the suite, `top_u.random_all.13` and `top_t.random.12` crawl because the gap table is full of gaps above the catch-up gap and each shuffled answer that would split the catch-up gap is dropped (Full gap table, F48), and are listed.
 - A replay copy that a full gap table drops as a split pushes the deadlines and spares the timeout of its request as a refused answer does (Gaps and requests), so `split_answers_full_table` of both builds, in which the answers inside the catch-up gap are dropped that way, delivers everything with no FAILOVER, and `top_u.relist_beside_flight_full` and `top_u.full_table_shuffled_answers` pass. The timeout of a request from whose range a store refused a message while it lay above N counts no attempt. The refusal that marks the request also covers a line copy that hold refused, so a request can be spared in that way although its server never answered. Keeping a relisted range out of requested entries, with the gap wait held for it, stopped `blocked_parts_gap_at_next` of both builds, so the gap table still joins such a range to a touching requested entry.
 - `reordered_answers_attempts` (both servers answer every request with each answer datagram delayed by up to 3,000 cycles in shuffled order, ATTEMPTS 3) passes in both builds, build U on seeds 1 and 3. A timeout counts no attempt once N has reached a sequence that a store refused from its answer (see Gaps and requests).
 - The gap table merges a range listed again after a refused fill with a touching entry that is already requested, clears its requested mark and offers the merged range again at once. gfh_rcv therefore gives each sequence one owner among its entries (see Gaps and requests). A part stops below another entry's range, a fresh part that starts inside another entry's retry work, next level or lost range moves past it, and a fresh part that another entry's range cuts short is not parked, so the offer behind it waits until the part is sent. `OneOwner` (`dv/sva/gfh_sva_owner.svh`) checks in every top-level run of both builds that no two entries hold overlapping ranges. Only `top_u.random_all.35` and `next_level_two_owners` of both builds fail it (see the item on next levels below). In a full table an entry's next level still joins its retry work into one range, and that range also spans the sequences between the two, which another entry may have taken since. Both top-level testbenches fail a request that asks again for a sequence while an earlier request covering it is within its REQUEST_TIMEOUT (`top_t.random.16`, outside the suite, failed that check on an earlier RTL). A new gap at the head that meets a full table merges into the top entry in the same way.
-- A request asks for no more messages than hold can store in any order of arrival, each sized by the largest message seen lately (Gaps and requests). With it, the catch-up case of the performance targets with each answer sent whole in shuffled order reaches cut-through within its bound in both builds (`shuffled_answers_pace`). Sizing every message by the largest one lately seen makes requests small when message sizes vary widely.
+- A request asks for no more messages than hold can store in any order of arrival, each sized by the largest message seen lately (Gaps and requests). With it, the catch-up case of the performance targets with each answer sent whole in shuffled order reaches cut-through within its bound in both builds (`shuffled_answers_pace`). Sizing every message by the largest one lately seen makes requests small when message sizes vary widely. The room also counts answers that arrive in order and go straight to the output, so with hold full of live messages each round trip asks for one message at N, and `catchup_hold_full` of both builds (a late join behind 500 messages with hold full and DRAM errors) crawls far past its bound (F55, listed). `ordered_answers_large` (the catch-up case with 482-byte messages in ordered answers, where the room caps the messages in flight at 128) meets its target of 1,662,000 cycles in both builds.
 - A timeout is spared as no attempt when any cycle of its deadline ran while hold had no cell and no request in flight covered N. A dead server can then be asked again without limit while hold stays full in that way. `dead_server_hold_full` of both builds, in which the other server is alive, passes.
 - A full line buffer loses a copy with its frame, counted under DROP_BUFFER_FULL of its line. A line message that reaches the merge at or below the last spilled sequence and finds no cell in hold is dropped and listed again, and no counter counts it (Joining a session). This happens to a first copy that waited in a full line buffer while the other line's fills of the gap above it were spilled, so `first_copy_slow_dram` bounds DROP_BUFFER_FULL from below only by the frames whose missing messages all came through replay. On seeds outside the suite the bound fails: on seeds 2 and 6 of build T and 6 of build U, a line B frame that passed delivers all its messages but the first, which line A's copy supplies about 700 cycles later with no request, and on seed 4 of build T line B DUPLICATES reads 1 against 0, nine cycles after line A's copy of a frame that line B's buffer lost. Neither case is traced.
 - RETRIES counts a request that asks again for part of an earlier request's range. A parked fresh part keeps its lowest unasked sequence, so a request sent from it counts only when it starts below that sequence. RETRIES can read low: a part at N sent again from a free entry or a borrowed slot after its request timed out, and a gap listed again and then asked for as a fresh part, are not counted. The counter model's bounds allow both.
