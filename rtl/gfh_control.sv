@@ -4,7 +4,8 @@ module gfh_control
   import gfh_pkg::*;
 #(
     parameter bit          BUILD_T = 1'b0,
-    parameter int unsigned UNITS   = 1
+    // Nine units of the core and the three replay units of build U
+    parameter int unsigned UNITS   = 12
 ) (
     input logic clk_i,
     input logic rst_ni,

@@ -3,11 +3,13 @@
 module gfh_core
   import gfh_pkg::*;
 #(
-    parameter bit BUILD_T = 1'b0
+    parameter bit          BUILD_T       = 1'b0,
+    parameter int unsigned REPLAY_RESETS = 3
 ) (
-    input logic  clk_i,
-    input logic  rst_ni,
-    input time_t time_i,
+    input  logic                     clk_i,
+    input  logic                     rst_ni,
+    output logic [REPLAY_RESETS-1:0] replay_rst_no,
+    input  time_t                    time_i,
 
     // Line A
     input  logic [     LINE_WIDTH-1:0] line_a_tdata_i,
@@ -123,6 +125,7 @@ module gfh_core
   assign cfg_o = cfg;
 
   // Reset branches of the units, from the synchronizer in gfh_control
+  // The replay units of the build take the branches above the core's own.
   typedef enum int unsigned {
     RST_RX_A,
     RST_RX_B,
@@ -136,7 +139,9 @@ module gfh_core
     RST_UNITS
   } rst_branch_e;
 
-  logic [RST_UNITS-1:0] unit_rst_n;
+  logic [RST_UNITS+REPLAY_RESETS-1:0] unit_rst_n;
+
+  assign replay_rst_no = unit_rst_n[RST_UNITS+:REPLAY_RESETS];
 
   // Line front ends
   localparam int unsigned DecoderWaitWidth = 4;
@@ -678,7 +683,7 @@ module gfh_core
 
   gfh_control #(
       .BUILD_T(BUILD_T),
-      .UNITS  (RST_UNITS)
+      .UNITS  (RST_UNITS + REPLAY_RESETS)
   ) u_control (
       .clk_i                    (clk_i),
       .rst_ni                   (rst_ni),

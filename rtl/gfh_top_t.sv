@@ -102,16 +102,8 @@ module gfh_top_t
 
   `include "gfh_assert.svh"
 
-  // Reset of the session client
-  // The core synchronizes rst_ni for its own units in the same way, so every unit leaves reset
-  // at the second edge after rst_ni rises.
+  // Reset of the session client, from the synchronizer of the core
   logic rst_n;
-
-  gfh_rst_sync u_rst_sync (
-      .clk_i (clk_i),
-      .rst_ni(rst_ni),
-      .rst_no(rst_n)
-  );
 
   // Replay session client
   gfh_cfg_t                     cfg;
@@ -193,10 +185,12 @@ module gfh_top_t
   assign unused_connection = logged_in;
 
   gfh_core #(
-      .BUILD_T(1'b1)
+      .BUILD_T      (1'b1),
+      .REPLAY_RESETS(1)
   ) u_core (
       .clk_i                   (clk_i),
       .rst_ni                  (rst_ni),
+      .replay_rst_no           (rst_n),
       .time_i                  (time_i),
       .line_a_tdata_i          (line_a_tdata_i),
       .line_a_tkeep_i          (line_a_tkeep_i),

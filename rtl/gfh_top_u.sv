@@ -101,18 +101,8 @@ module gfh_top_u
 
   `include "gfh_assert.svh"
 
-  // Reset branches of the replay units
-  // The core synchronizes rst_ni for its own units in the same way, so every unit leaves reset
-  // at the second edge after rst_ni rises.
+  // Reset branches of the replay units, from the synchronizer of the core
   logic [2:0] replay_rst_n;
-
-  gfh_rst_sync #(
-      .COUNT(3)
-  ) u_rst_sync (
-      .clk_i (clk_i),
-      .rst_ni(rst_ni),
-      .rst_no(replay_rst_n)
-  );
 
   // Replay receive path
   gfh_cfg_t       cfg;
@@ -225,9 +215,12 @@ module gfh_top_u
       replay_frame, replay_drop, replay_count, 1'b0, replay_dropped, 1'b0
   );
 
-  gfh_core u_core (
+  gfh_core #(
+      .REPLAY_RESETS(3)
+  ) u_core (
       .clk_i                   (clk_i),
       .rst_ni                  (rst_ni),
+      .replay_rst_no           (replay_rst_n),
       .time_i                  (time_i),
       .line_a_tdata_i          (line_a_tdata_i),
       .line_a_tkeep_i          (line_a_tkeep_i),
