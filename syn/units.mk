@@ -39,8 +39,7 @@ UNIT_FILES_gfh_seq_relist := rtl/gfh_seq_relist.sv
 
 # Units that make pnr lays out
 # Together they hold every module of both builds except the wrappers that only
-# connect units (gfh_core, gfh_arb_seq and gfh_merge_store) and the two tops, whose
-# only logic is the reset synchronizer of their replay units.
+# connect units (gfh_core, gfh_arb_seq, gfh_merge_store and the two tops).
 PNR_UNITS := gfh_rx gfh_dgram gfh_arb gfh_seq gfh_seq_lost gfh_seq_offer gfh_seq_relist gfh_hold \
   gfh_merge gfh_out gfh_spill gfh_rcv gfh_rply_u gfh_rply_t gfh_csr gfh_control
 

@@ -131,7 +131,7 @@ Every array over 4,096 bits sits behind a RAM wrapper (`rtl/common/gfh_ram_1p.sv
 
 ## Layout
 
-The whole block maps to about 955,000 cells, far more than the OpenROAD flow can route on a 24 GB host, so layout is made unit by unit, each with its own RAM macros, from the same `syn/config.mk` and `syn/constraint.sdc` that synthesis uses, at 600 MHz with the slow (WC) and fast (BC) corners. In a unit run every port budget counts from the clock as it reaches the unit's registers, because the units hang off one balanced tree. An output must not change before the 20 ps hold uncertainty has passed and an input is credited with that earliest arrival, so hold between units is met when each unit meets it in its own run. `rst_ni` of a unit run stands for a branch of the reset synchronizer and is timed as an input, so the release of the unit's reset tree is checked for recovery and removal. `gfh_core`, `gfh_arb_seq` and `gfh_merge_store` only connect units, and their logic lies in `gfh_control` (the reset synchronizer of the core, session records, join and leave state, the DRAM bursts open, the gap count and the status and events for `gfh_csr`) and `gfh_seq_relist` (the run of refused sequences), which are laid out like any unit. The two tops connect units too, but each also holds the reset synchronizer of its replay units (`gfh_rst_sync`), whose flops lie in no layout and are timed only in whole-block synthesis (see Known issues).
+The whole block maps to about 955,000 cells, far more than the OpenROAD flow can route on a 24 GB host, so layout is made unit by unit, each with its own RAM macros, from the same `syn/config.mk` and `syn/constraint.sdc` that synthesis uses, at 600 MHz with the slow (WC) and fast (BC) corners. In a unit run every port budget counts from the clock as it reaches the unit's registers, because the units hang off one balanced tree. An output must not change before the 20 ps hold uncertainty has passed and an input is credited with that earliest arrival, so hold between units is met when each unit meets it in its own run. `rst_ni` of a unit run stands for a branch of the reset synchronizer and is timed as an input, so the release of the unit's reset tree is checked for recovery and removal. `gfh_core`, `gfh_arb_seq`, `gfh_merge_store` and the two tops only connect units. Their logic lies in `gfh_control` (the reset synchronizer of every unit, session records, join and leave state, the DRAM bursts open, the gap count and the status and events for `gfh_csr`) and `gfh_seq_relist` (the run of refused sequences), which are laid out like any other unit.
 
 Plain `make pnr` lays out every unit of `PNR_UNITS` in `syn/units.mk`, `PNR_JOBS` (default 1) at a time on `PNR_CORES` cores each (by default the host's cores shared among the jobs), each with the settings that `syn/units.mk` gives it, and fails if any unit misses. `make pnr DESIGN_NAME=<unit>` lays out one unit with the same settings. Each run goes through the flow to its final report, then `syn/signoff.tcl` on the routed design with extracted parasitics, then `syn/pnr_check.sh`, which fails on any miss or on any report section it cannot find. A unit passes when every net is routed, the router reports no DRC violation, no setup, hold, recovery or removal slack is negative at either corner, and the flow ends within `PNR_LIMIT` (7,200 s). A detailed router held about 16 GB for a unit of 45,000 cells here, so on a 24 GB host you run one unit at a time.
 
@@ -203,7 +203,7 @@ The block is not ready for a release. Recovery still crawls and miscounts under 
 - gfh_rply_release writes its buffer from a register stage and waits a cycle to read a beat still in that stage. The decoder never sends a beat and its datagram's end in one cycle, so no test reaches the wait.
 - Plain `make synth` fails. A whole block needs more than its budget of 1,800 s: build U of the present RTL took 1,063 s to its joined netlist, then 535 s of setup timing and 950 s of reset timing measured alone, about 2,550 s in all one after the other. Gain buffering of the whole block for the reset release takes 777 s of that. Build T was not run whole. The joined netlist of build U meets setup after sizing by 20.3 ps (see Timing).
 - The unit runs meet 600 MHz, several with thin margins for a layout, which lost 67.7 ps against synthesis on gfh_merge: gfh_seq by 23.0 ps, gfh_rcv by 52.5 ps, gfh_arb by 48.3 ps after sizing, gfh_rply_t by 10.7 ps, gfh_hold by 44.8 ps and gfh_merge by 77.5 ps. gfh_seq meets at its ports only under the splits that the timing section lists for next, the results and the edits between gfh_seq and gfh_seq_offer, and its port margins of 26 to 76 ps are thin for a layout. The worst paths of gfh_rply_t lie inside its decoder, a copy of gfh_dgram, whose mapping moves with any change to the session client: with the decoder unchanged, its slack has ranged from -37.9 to +90.1 ps.
-- Plain `make pnr` fails. Layout passes on gfh_rx, gfh_out, gfh_csr, gfh_dgram, gfh_merge, gfh_rply_u and gfh_seq_offer only (see Layout). gfh_seq_lost misses setup at the slow corner by 0.1 ps on an internal path. gfh_hold at its reduced size failed hold repair in clock tree synthesis with four macros to a clock leaf, and with two to a leaf leaves -60.8 ps of setup at `live_refuse_o` after it and was stopped in detailed routing. gfh_rply_t, gfh_seq and gfh_rcv at their reduced sizes were stopped by the time limit in detailed routing, gfh_rcv on the RTL before its present request count rule, which has not been laid out, and gfh_arb (127,916 cells) and gfh_spill (89,104 cells) stay past what a 24 GB host routes at their reduced sizes. gfh_merge passes with 9.8 ps of setup slack at the slow corner, between two ports. The hold budget of the ports is paid in hold buffers, which the flow's repair inserted 1,706 times in gfh_out and 1,987 times in gfh_csr. The reset synchronizer of the replay units in each top lies in no unit that `make pnr` lays out and is timed only in whole-block synthesis.
+- Plain `make pnr` fails. Layout passes on gfh_rx, gfh_out, gfh_csr, gfh_dgram, gfh_merge, gfh_rply_u and gfh_seq_offer only (see Layout). gfh_seq_lost misses setup at the slow corner by 0.1 ps on an internal path. gfh_hold at its reduced size failed hold repair in clock tree synthesis with four macros to a clock leaf, and with two to a leaf leaves -60.8 ps of setup at `live_refuse_o` after it and was stopped in detailed routing. gfh_rply_t, gfh_seq and gfh_rcv at their reduced sizes were stopped by the time limit in detailed routing, gfh_rcv on the RTL before its present request count rule, which has not been laid out, and gfh_arb (127,916 cells) and gfh_spill (89,104 cells) stay past what a 24 GB host routes at their reduced sizes. gfh_merge passes with 9.8 ps of setup slack at the slow corner, between two ports. The hold budget of the ports is paid in hold buffers, which the flow's repair inserted 1,706 times in gfh_out and 1,987 times in gfh_csr.
 - `gfh_merge.sv` (about 1,220 lines), `gfh_rcv.sv` (817), `gfh_arb_line.sv` (1,140) and `gfh_rcv_table.sv` (813) stay past the house size, mostly in ports, declarations and instance connections, and in gfh_arb_line the outcomes of the classification answer that it prepares from registers. `gfh_rcv_issue.sv` (1,166) holds the whole request issue pipeline with its checks against the other entries.
 - The pipeline model of gfh_seq with the relist of refused fills ran past five minutes (851 s loaded, 2,999 s on two threads with the hold of rule 17), so `make model` cuts it.
 - Each part of a next level counts its own timeouts, and in a full table a part that times out joins its entry's level, which keeps the lower count (Gaps and requests). `next_level_part_attempts` shows the parts keeping their counts. `silent_server_part_at_next` reaches the full table in which the part at N joins a level with another count, and the part at N keeps its own count there. A part above N that joins its entry's level across sequences that another entry took from it gives them two owners, which `top_u.random_all.35` and the directed `next_level_two_owners` of both builds show (known failures).
