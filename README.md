@@ -103,6 +103,8 @@ Every figure in this section comes from the OpenROAD flow at the slow corner (AS
 | gfh_rply_u | +580.3 ps | 21,560 | 4,694 | 6 | from `replay_ready_i` to `refusing_o` |
 | gfh_rply_t | +10.7 ps (`make synth DESIGN_NAME=gfh_rply_t`) | 64,623 | 13,558 | 18 | inside its decoder, from the current parse state (`u_dgram/current`) 28 to 29 cells deep into the queue total and start. The decoder is a copy of gfh_dgram, unchanged, but its mapping moves with every change to the session client, and its slack has ranged from -37.9 to +90.1 ps |
 | gfh_rply_release | +519.2 ps | 18,045 | 4,241 | 6 | from the read pointer to `space_o` |
+| gfh_control | +176.2 ps (`make synth DESIGN_NAME=gfh_control`) | 3,743 | 474.3 | 0 | from the replay drop count of gfh_rply_u (`replay_drops_i`) 10 cells deep into the events for gfh_csr (`events_o`), between ports |
+| gfh_seq_relist | not reported, because `syn/sta.tcl` stops with a crash of OpenROAD (see Known issues) | 7,415 | 1,085.0 | 0 | |
 | gfh_csr, gfh_rx, gfh_out | see Layout | | | | |
 
 Plain `make synth` takes both builds whole, side by side, each within the budget of 1,800 s (`SYNTH_LIMIT`) for synthesis, setup timing and reset timing together. Yosys and ABC run single-threaded, so a whole block is mapped in pieces, `SYNTH_JOBS` (default 4) at a time: each unit of the `SYNTH_PARTS` list of `syn/units.mk` alone with the parameters that its instance has, and the rest with those units as black boxes. The netlists are then joined through the flow's `SYNTH_NETLIST_FILES` and timed as one block by `syn/sta.tcl`, and `syn/reset.tcl` times the reset release after gain buffering. The run checks that the joined netlist links, that its cell count is the sum of the pieces, and fails on a negative setup slack after sizing or a negative release slack. The setup and reset timing each hold about 5 GB, and `SYNTH_TIMING_JOBS=1` runs them one after the other.
@@ -201,6 +203,8 @@ The block is not ready for a release. Recovery still crawls and miscounts under 
 - The request lane at `next` (see Gaps and requests) lets `blocked_parts_gap_at_next` pass in both builds on its suite seed and on seeds 2 and 3.
 - A fresh part that has waited more than 16 cycles since its offer is checked against the gap table before it is sent. `top_u.random_all.7` asked for 937 to 945 at cycle 135,000 from an offer that gfh_seq had made at cycle 1,143, which waited behind the join backlog while line A filled those sequences. A part sent within 16 cycles of its offer is not checked.
 - gfh_rply_release writes its buffer from a register stage and waits a cycle to read a beat still in that stage. The decoder never sends a beat and its datagram's end in one cycle, so no test reaches the wait.
+- `make synth DESIGN_NAME=gfh_seq_relist` fails. OpenROAD crashes (signal 11, in its path expansion) while `syn/sta.tcl` looks for the worst internal path, after it has counted no failing endpoint, so the script reports no slack for this unit. Its layout times it (see Layout).
+- Some signals pass between two units through gates of `gfh_control` or `gfh_seq_relist` with no flop on either side: the status and events into gfh_csr, the gating of offers, the join and session changes, the end of a session, the seen flags of the decoders, the output stall and the state of the session client, and the restart and hurry of the offer and loss units. These gates sat in `gfh_core` and `gfh_arb_seq` before. The Timing between units section of the specification has no row for these paths, so each unit run gives them its default port budget of 500 ps and nothing checks the sum. Only whole-block synthesis times them end to end.
 - Plain `make synth` fails. A whole block needs more than its budget of 1,800 s: build U of the present RTL took 1,063 s to its joined netlist, then 535 s of setup timing and 950 s of reset timing measured alone, about 2,550 s in all one after the other. Gain buffering of the whole block for the reset release takes 777 s of that. Build T was not run whole. The joined netlist of build U meets setup after sizing by 20.3 ps (see Timing).
 - The unit runs meet 600 MHz, several with thin margins for a layout, which lost 67.7 ps against synthesis on gfh_merge: gfh_seq by 23.0 ps, gfh_rcv by 52.5 ps, gfh_arb by 48.3 ps after sizing, gfh_rply_t by 10.7 ps, gfh_hold by 44.8 ps and gfh_merge by 77.5 ps. gfh_seq meets at its ports only under the splits that the timing section lists for next, the results and the edits between gfh_seq and gfh_seq_offer, and its port margins of 26 to 76 ps are thin for a layout. The worst paths of gfh_rply_t lie inside its decoder, a copy of gfh_dgram, whose mapping moves with any change to the session client: with the decoder unchanged, its slack has ranged from -37.9 to +90.1 ps.
 - Plain `make pnr` fails. Layout passes on gfh_rx, gfh_out, gfh_csr, gfh_dgram, gfh_merge, gfh_rply_u and gfh_seq_offer only (see Layout). gfh_seq_lost misses setup at the slow corner by 0.1 ps on an internal path. gfh_hold at its reduced size failed hold repair in clock tree synthesis with four macros to a clock leaf, and with two to a leaf leaves -60.8 ps of setup at `live_refuse_o` after it and was stopped in detailed routing. gfh_rply_t, gfh_seq and gfh_rcv at their reduced sizes were stopped by the time limit in detailed routing, gfh_rcv on the RTL before its present request count rule, which has not been laid out, and gfh_arb (127,916 cells) and gfh_spill (89,104 cells) stay past what a 24 GB host routes at their reduced sizes. gfh_merge passes with 9.8 ps of setup slack at the slow corner, between two ports. The hold budget of the ports is paid in hold buffers, which the flow's repair inserted 1,706 times in gfh_out and 1,987 times in gfh_csr.
