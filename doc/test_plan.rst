@@ -233,6 +233,14 @@ Directed tests
      - Build T. The random test of 200 datagrams on seed 12 with only the servers' answer faults and the pace and stalls of the TCP engine. Every message is delivered, and a LOSS is accepted only where no server that answers every request is left with attempts.
    * - ``random_all_short``
      - Build T. The random test with every fault on seed 41, cut to its first 125 datagrams and with the DRAM always ready, so that the connection to server 2 drops inside a Data message. The block reconnects and delivers every message.
+   * - ``ordered_answers_large``
+     - Both builds. The catch-up case of the performance targets with 482-byte messages, three to a datagram, two servers answering every request in order 20 us after it, TICK_CYCLES 600, PACE_RATE 6, PACE_BURST 512 and PACE_OUTSTANDING 8. Cut-through comes within 1.1 x backlog / (pace - live) + one round trip (1,662,000 cycles) of the JOIN.
+   * - ``catchup_hold_full``
+     - Both builds. A late join behind 500 messages of 32 to 200 bytes while live datagrams of 2 to 6 messages every 150 to 300 cycles fill hold, PACE_RATE 60, servers answering in order 20,000 cycles after each request, and DRAM write and read errors. The block reaches LIVE within the catch-up formula for these numbers plus a round trip for every PACE_OUTSTANDING DRAM error responses (and in build T one for the login), and delivers every message.
+   * - ``next_level_two_owners``
+     - Both builds. A late join of 12 short messages with sequence 1 withheld by every server and a full gap table, so that one entry's next level 2 to 3 and another entry's next level 4 to 6 stand side by side, and the part 7+2 of the first entry times out with no attempt and the count of its level. No two entries may hold overlapping ranges (``OneOwner``), no request may overlap one in flight, and every message but the withheld one comes out.
+   * - ``latency_close_lines``
+     - Both builds. Both lines carry every datagram of 4 to 30 messages of 8 to 40 bytes, with 1 to 24 idle cycles between datagrams, both lines at 65 percent duty, half of the frames of each line with an 802.1Q tag and 30 percent with IPv4 options, drawn apart for each line, and line B 1 to 5 cycles behind line A. Every message reaches the output within 10 cycles of the beat holding its last byte, apart from the wait behind a predecessor whose delivered copy is still arriving.
    * - ``line_skew_phases``
      - Both builds. Both lines carry every datagram of 1 to 4 messages, one every 150 to 300 cycles, with the same framing at full rate. Line A runs 1 cycle behind line B, then the lines run 2, -2, 3, -3, 5, -5, 9, -9, 20 and -40 cycles apart for about 4,000 cycles each, and last side by side. LINE_SKEW read at the end of each phase gives that phase's skew, with VALID set and LATE_B set while line B is the later line or the lines are side by side, and every message is delivered.
 
