@@ -474,4 +474,4 @@ The plan was reviewed before any design work by reviewers who had only the requi
      - medium
      - The logic moved unchanged into two units, ``gfh_control`` and ``gfh_seq_relist``, which ``make pnr`` lays out, and ``gfh_core`` and ``gfh_arb_seq`` only connect units. The unit run of ``gfh_control`` missed setup by 24.2 ps from the gap table's valid bits through their sum into STATUS, so the gap count now leaves a register and STATUS shows it a cycle later.
      - ``make pnr DESIGN_NAME=gfh_control`` and ``make pnr DESIGN_NAME=gfh_seq_relist``, and the top-level tests of both builds.
-     - see the Layout section of the README
+     - passes (both layouts at both corners)

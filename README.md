@@ -68,9 +68,9 @@ Line and branch coverage of the RTL over the runs of `make test`, as `make cover
 
 | scope | lines | branches |
 |---|---|---|
-| build U, every top-level run | 97.1 percent (1,421 of 1,463) | 97.4 percent (2,821 of 2,896) |
-| build T, every top-level run | 96.4 percent (1,472 of 1,527) | 96.3 percent (2,920 of 3,032) |
-| total, with the unit testbenches | 97.4 percent (1,510 of 1,551) | 98.0 percent (2,996 of 3,056) |
+| build U, every top-level run | 97.0 percent (1,419 of 1,463) | 97.4 percent (2,822 of 2,896) |
+| build T, every top-level run | 96.4 percent (1,472 of 1,527) | 96.2 percent (2,918 of 3,032) |
+| total, with the unit testbenches | 97.3 percent (1,509 of 1,551) | 98.0 percent (2,996 of 3,056) |
 
 No line or branch is excluded. Every cover point of the test plan is hit except the bin of a commit riding on a message, which is an ignore bin because the block never sends one. A run of a listed known failure leaves no coverage data and is not counted.
 
@@ -159,6 +159,8 @@ The table below gives the last layout of each unit. Cells leave out fillers, dec
 | gfh_merge | 47,324 | 6,175.5 | 0 | 43.9 % | +9.8 ps | +42.3 ps | +174.6 ps | +22.1 ps | 0 | 5,909 s | passed, not run again since |
 | gfh_rply_u | 24,408 | 5,033.8 | 6 | 42.2 % | +253.2 ps | +49.1 ps | +530.1 ps | +13.4 ps | 0 | 2,449 s | passed, not run again since |
 | gfh_seq_offer | 13,763 | 1,923.0 | 0 | 22.5 % | +14.9 ps | +23.5 ps | +87.5 ps | +8.7 ps | 0 | 2,814 s | passed |
+| gfh_seq_relist | 7,737 | 1,140.5 | 0 | 42.3 % | +378.9 ps | +51.6 ps | +579.4 ps | +24.8 ps | 0 | 5,163 s on one core | passed |
+| gfh_control | 5,715 | 628.4 | 0 | 53.8 % | +81.6 ps | +48.2 ps | +368.2 ps | +23.1 ps | 0 | 2,545 s on two cores | passed |
 | gfh_hold, reduced | | | 26 | | | | | | | | failed in clock tree synthesis, see below |
 | gfh_rply_t, reduced | 45,307 at synthesis | | 18 | | | | | | | stopped in detailed routing at 6,756 s | failed |
 | gfh_seq, reduced | 50,018 at synthesis | | 0 | | | | | | | stopped in detailed routing at 7,200 s | failed |
@@ -207,7 +209,7 @@ The block is not ready for a release. Recovery still crawls and miscounts under 
 - Some signals pass between two units through gates of `gfh_control` or `gfh_seq_relist` with no flop on either side: the status and events into gfh_csr, the gating of offers, the join and session changes, the end of a session, the seen flags of the decoders, the output stall and the state of the session client, and the restart and hurry of the offer and loss units. These gates sat in `gfh_core` and `gfh_arb_seq` before. The Timing between units section of the specification has no row for these paths, so each unit run gives them its default port budget of 500 ps and nothing checks the sum. Only whole-block synthesis times them end to end.
 - Plain `make synth` fails. A whole block needs more than its budget of 1,800 s: build U of the present RTL took 1,063 s to its joined netlist, then 535 s of setup timing and 950 s of reset timing measured alone, about 2,550 s in all one after the other. Gain buffering of the whole block for the reset release takes 777 s of that. Build T was not run whole. The joined netlist of build U meets setup after sizing by 20.3 ps (see Timing).
 - The unit runs meet 600 MHz, several with thin margins for a layout, which lost 67.7 ps against synthesis on gfh_merge: gfh_seq by 23.0 ps, gfh_rcv by 52.5 ps, gfh_arb by 48.3 ps after sizing, gfh_rply_t by 10.7 ps, gfh_hold by 44.8 ps and gfh_merge by 77.5 ps. gfh_seq meets at its ports only under the splits that the timing section lists for next, the results and the edits between gfh_seq and gfh_seq_offer, and its port margins of 26 to 76 ps are thin for a layout. The worst paths of gfh_rply_t lie inside its decoder, a copy of gfh_dgram, whose mapping moves with any change to the session client: with the decoder unchanged, its slack has ranged from -37.9 to +90.1 ps.
-- Plain `make pnr` fails. Layout passes on gfh_rx, gfh_out, gfh_csr, gfh_dgram, gfh_merge, gfh_rply_u and gfh_seq_offer only (see Layout). gfh_seq_lost misses setup at the slow corner by 0.1 ps on an internal path. gfh_hold at its reduced size failed hold repair in clock tree synthesis with four macros to a clock leaf, and with two to a leaf leaves -60.8 ps of setup at `live_refuse_o` after it and was stopped in detailed routing. gfh_rply_t, gfh_seq and gfh_rcv at their reduced sizes were stopped by the time limit in detailed routing, and gfh_arb (127,916 cells) and gfh_spill (89,104 cells) stay past what a 24 GB host routes at their reduced sizes. gfh_merge passes with 9.8 ps of setup slack at the slow corner, between two ports. The hold budget of the ports is paid in hold buffers, which the flow's repair inserted 1,706 times in gfh_out and 1,987 times in gfh_csr.
+- Plain `make pnr` fails. Layout passes on gfh_rx, gfh_out, gfh_csr, gfh_dgram, gfh_merge, gfh_rply_u, gfh_seq_offer, gfh_seq_relist and gfh_control only (see Layout). gfh_seq_lost misses setup at the slow corner by 0.1 ps on an internal path. gfh_hold at its reduced size failed hold repair in clock tree synthesis with four macros to a clock leaf, and with two to a leaf leaves -60.8 ps of setup at `live_refuse_o` after it and was stopped in detailed routing. gfh_rply_t, gfh_seq and gfh_rcv at their reduced sizes were stopped by the time limit in detailed routing, and gfh_arb (127,916 cells) and gfh_spill (89,104 cells) stay past what a 24 GB host routes at their reduced sizes. gfh_merge passes with 9.8 ps of setup slack at the slow corner, between two ports. The hold budget of the ports is paid in hold buffers, which the flow's repair inserted 1,706 times in gfh_out and 1,987 times in gfh_csr.
 - `gfh_merge.sv` (about 1,220 lines), `gfh_rcv.sv` (817), `gfh_arb_line.sv` (1,140) and `gfh_rcv_table.sv` (813) stay past the house size, mostly in ports, declarations and instance connections, and in gfh_arb_line the outcomes of the classification answer that it prepares from registers. `gfh_rcv_issue.sv` (1,166) holds the whole request issue pipeline with its checks against the other entries.
 - The pipeline model of gfh_seq with the relist of refused fills ran past five minutes (851 s loaded, 2,999 s on two threads with the hold of rule 17), so `make model` cuts it.
 - Each part of a next level counts its own timeouts, and in a full table a part that times out joins its entry's level, which keeps the lower count (Gaps and requests). `next_level_part_attempts` shows the parts keeping their counts. `silent_server_part_at_next` reaches the full table in which the part at N joins a level with another count, and the part at N keeps its own count there. A part above N that joins its entry's level across sequences that another entry took from it gives them two owners, which `top_u.random_all.35` and the directed `next_level_two_owners` of both builds show (known failures).
@@ -239,7 +241,7 @@ A test that fails on the design as it stands is listed in `dv/known_failures.txt
 
 The mutants are deliberate test bugs, each planted alone in a copy of the tree. Every row is killed by the test named in it or proved equivalent to the design, the six rows of the top-level tests (M01, M02, M11, M16, M25 and M30) each by its own top-level test. M07, M19 and M23 are proved by SymbiYosys proofs that the changed reset value is never read before a write, and M08 and M24 by eqy, each with its proof in `dv/mutants/equiv/`. M05 is waived with its reason in `dv/mutants/waived.txt`.
 
-The tools are Verilator 5.052, slang, Yosys with `read_slang`, eqy and SymbiYosys, Icarus Verilog, gcc for the register header check, the OpenROAD flow and Verible for formatting. `.ci/run` installs tshark (Debian package `tshark`) for the request decode and ccache, which shares compiled testbench objects between `make test` and `make mutants`. It then runs the test command, `make coverage`, with `make formal` and `make mutants` beside them, and fails if any of the four fails. Each proof has a limit of 600 s, and the gap request proof 1,200 s. In a clean clone with an empty HOME, `.ci/run` of the present RTL with `JOBS=4` took 3,483 s on an 8-core host that also ran two layouts: 296 tests passed and the 5 listed known failures ran, 30 mutant rows were killed, proved equivalent or waived, every proof passed (the gap request proof in 354 s beside the tests) and `make coverage` passed. An earlier tree took 1,860 s on a quiet host with every core. `make model` uses rumur (Debian package `rumur`).
+The tools are Verilator 5.052, slang, Yosys with `read_slang`, eqy and SymbiYosys, Icarus Verilog, gcc for the register header check, the OpenROAD flow and Verible for formatting. `.ci/run` installs tshark (Debian package `tshark`) for the request decode and ccache, which shares compiled testbench objects between `make test` and `make mutants`. It then runs the test command, `make coverage`, with `make formal` and `make mutants` beside them, and fails if any of the four fails. Each proof has a limit of 600 s, and the gap request proof 1,200 s. In a clean clone with an empty HOME, `.ci/run` of the present RTL with `JOBS=6` took 2,450 s on an 8-core host that also ran two small layouts: 298 tests passed and the 11 listed known failures ran, 30 mutant rows were killed, proved equivalent or waived, every proof passed (the gap request proof in 361 s beside the tests) and `make coverage` passed. An earlier tree took 1,860 s on a quiet host with every core. `make model` uses rumur (Debian package `rumur`).
 
 ## Repository
 
